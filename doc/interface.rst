@@ -1,0 +1,422 @@
+=========================
+Matane-MIMO Interface
+=========================
+
+1. Overview
+===========
+
+Matane-MIMO detects the uplink of a 64T64R cell. Software writes job
+templates and pushes jobs over APB. Each job reads its descriptor, samples
+and channel estimates from shared memory over two AXI4 read masters and
+writes LLRs and group reports over one AXI4 write master. The block has one
+clock and one active-low reset.
+
+The block is configured per job: N of 16, 32 or 64 antennas, M of 1 to 16
+layers, a subcarrier group size S of 2 to 12, a modulation per layer and an
+inverse mode. A job covers up to 3,276 subcarriers by 14 symbols. Subcarriers
+are numbered from the job's first subcarrier, so subcarrier k of a job is its
+k-th subcarrier (k = 0 to K-1) and group g covers subcarriers gS to gS+S-1.
+The last group may be short.
+
+2. Ports
+========
+
+The ports are listed below. All AXI data buses are 512 bits wide and every
+burst is INCR with 64-byte beats (AxSIZE = 6).
+
+.. table:: Ports
+
+   ======================= ====== ======= ==========================================
+   Port                    Dir    Width   Description
+   ======================= ====== ======= ==========================================
+   clk_i                   in     1       clock, 480 MHz
+   rst_ni                  in     1       reset, active low, asynchronous assert,
+                                          release synchronous to clk_i
+   psel_i .. pprot_i       in             APB4 slave request (12-bit address)
+   pready_o, prdata_o,     out            APB4 slave response
+   pslverr_o
+   rd0_ar_o, rd0_arvalid_o out            AXI4 read master 0 address (samples)
+   rd0_arready_i           in     1
+   rd0_r_i, rd0_rvalid_i   in             AXI4 read master 0 data
+   rd0_rready_o            out    1
+   rd1_*                                  AXI4 read master 1 (channel estimates,
+                                          descriptors), as master 0
+   wr_aw_o, wr_awvalid_o   out            AXI4 write address
+   wr_awready_i            in     1
+   wr_w_o, wr_wvalid_o     out            AXI4 write data with byte strobes
+   wr_wready_i             in     1
+   wr_b_i, wr_bvalid_i     in             AXI4 write response
+   wr_bready_o             out    1
+   irq_o                   out    1       interrupt, active high level
+   ======================= ====== ======= ==========================================
+
+The AXI channel payloads are the packed structures of the package. Address
+and write channels carry id (6 bits), addr (32 bits), len (8 bits), size,
+burst, cache and prot. Read data carries id, data, resp and last. The write
+response carries id and resp. Each read master uses one ID for every
+outstanding burst and accepts read data in any ID order. The write master
+may use several IDs, and B responses may return in any order.
+
+3. Memory Layout
+================
+
+All data is little-endian. A complex word is 32 bits with the 16-bit
+two's-complement I part in bits 15:0 and the Q part in bits 31:16. Every base
+address and every stride must be a multiple of 64 bytes.
+
+.. table:: Addresses of job data
+
+   ======================= =================================================
+   Data                    Byte address
+   ======================= =================================================
+   Descriptor              the pushed descriptor address (one 64-byte beat)
+   Uplink sample           sample_base + t * sample_stride + k * 4N + 4n,
+                           antenna n of RE (t, k)
+   Channel estimate        estimate_base + g * group_stride + 64n + 4m,
+                           antenna n and layer m of group g
+   LLR record              output_base + t * output_stride + k * R,
+                           R bytes for RE (t, k)
+   Group report            report_base + 64g
+   ======================= =================================================
+
+An LLR record holds R = sum of Q_m over layers m < M bytes, one byte per LLR.
+Q_m is 2, 4, 6 or 8 for QPSK, 16-QAM, 64-QAM and 256-QAM. Layer 0 comes first,
+and the LLRs of each layer are in NR bit order (b0, b1, ...). An LLR is an
+8-bit two's-complement value from -127 to 127, positive when bit 0 is more
+likely. Records are packed without gaps, so a record may straddle a 64-byte
+boundary. Bytes outside requested records and reports are never written.
+
+The channel estimate of a group is an N x 16 matrix stored as N rows of
+64 bytes. Layers m at or above M are ignored.
+
+4. Jobs
+=======
+
+4.1 Templates
+-------------
+
+There are eight job templates. Each has a staging copy, written and read over
+APB, and a live copy. A write of any value to the template's COMMIT register
+copies the whole staging copy into the live copy in one cycle. A push takes
+a snapshot of the live copy of the selected template, so a job never sees a
+template write made after its push, and software may write and commit the
+template again as soon as the push has returned. The live copy is not
+readable.
+
+4.2 Push
+--------
+
+A push is three register writes: PUSH_CONFIG (template index and job tag),
+PUSH_DEADLINE (cycles) and PUSH_DESCRIPTOR (descriptor address). The write to
+PUSH_DESCRIPTOR performs the push. It is accepted when the job queue (16
+entries) is not full, the block is not draining, and a completion record can
+be reserved for the job. Otherwise it ends with PSLVERR, sets
+IRQ_STATUS.PUSH_REFUSED and stores nothing.
+
+Each accepted push reserves one of the 32 entries of the completion FIFO.
+A reservation is held from the push until software pops the job's record,
+so the FIFO can never overflow and a finished job never waits for space.
+With no records unread, all 16 queue entries are usable. Software that
+leaves records unread has fewer jobs available, down to none at 32 reserved
+entries.
+
+The tag is chosen by software and is copied into the job's completion
+record. Tags should be unique among jobs that are queued or unread.
+
+4.3 Descriptor
+--------------
+
+The descriptor is one 64-byte beat of 16 little-endian 32-bit words.
+
+.. table:: Descriptor words
+
+   ====== ============ ==================================================
+   Word   Bits         Field
+   ====== ============ ==================================================
+   0      11:0         first_subcarrier (0 to 3,275)
+   0      27:16        subcarrier_count K (1 to 3,276)
+   1      3:0          symbol_count T (1 to 14)
+   2      31:0         sample_base
+   3      31:0         sample_stride
+   4      31:0         estimate_base
+   5      31:0         group_stride
+   6      31:0         output_base
+   7      31:0         output_stride
+   8      31:0         report_base, zero disables group reports
+   9-15                reserved, ignored
+   ====== ============ ==================================================
+
+4.4 Execution
+-------------
+
+Jobs run one at a time in push order. The scheduler fetches the descriptor
+on read master 1 and checks it before any data moves. A job whose check
+fails ends at once with status DESC_ERROR. The checks are:
+
+* first_subcarrier + K is at most 3,276 and K is at least 1;
+* T is 1 to 14;
+* every base and stride is a multiple of 64 (report_base may be zero);
+* the template's antenna code is valid, M is 1 to 16 and at most N, S is 2
+  to 12, and the inverse mode is defined.
+
+A job whose direction or inverse mode is not available in this release ends
+with status UNSUPPORTED before any data moves. The current release runs
+uplink jobs in Cholesky mode.
+
+A job completes when every LLR beat and group report has its write response.
+Its completion record then enters the completion FIFO, the counters are
+updated, and IRQ_STATUS.JOB_DONE is set (and JOB_ERROR for any status other
+than OK).
+
+4.5 Job status
+--------------
+
+The status codes of the completion record are listed below.
+
+.. table:: Job status
+
+   ===== ============== =================================================
+   Code  Name           Meaning
+   ===== ============== =================================================
+   0     OK             every output written
+   1     DESC_ERROR     descriptor failed a check, nothing written
+   2     BUS_ERROR      an AXI response was not OKAY
+   3     ABORTED        ended by an abort
+   4     DEADLINE_MISS  deadline expired
+   5     FLUSHED        retired from the queue by a flush
+   6     UNSUPPORTED    direction or mode not available, nothing written
+   ===== ============== =================================================
+
+A read error on a descriptor ends the job with BUS_ERROR before any data
+moves. A read or write error during a job sets READ_ERROR or WRITE_ERROR in
+IRQ_STATUS and the job's status becomes BUS_ERROR. In this release the job
+runs to its end after a bus error.
+
+5. Registers
+============
+
+Registers are 32 bits wide and word aligned. PSTRB is ignored and every
+write writes the whole register. An access to an unmapped address, a write
+to a read-only register or a read of a write-only register ends with
+PSLVERR and has no effect. Every access completes with no wait state
+(PREADY high in the access phase).
+
+.. table:: Register map
+
+   ======== ================= ==== =======================================
+   Offset   Name              Type Description
+   ======== ================= ==== =======================================
+   0x000    ID                RO   0x4D544E31
+   0x004    VERSION           RO   0x00010000
+   0x008    CTRL              RW   control
+   0x00C    STATUS            RO   status
+   0x010    IRQ_ENABLE        RW   interrupt enables, as IRQ_STATUS
+   0x014    IRQ_STATUS        W1C  sticky events
+   0x018    SAMPLE_LEAD       RW   sample lead in beats, reset 208
+   0x01C    ESTIMATE_LEAD     RW   estimate leads in beats
+   0x020    PUSH_CONFIG       RW   template index and tag of the next push
+   0x024    PUSH_DEADLINE     RW   deadline of the next push, in cycles
+   0x028    PUSH_DESCRIPTOR   RW   descriptor address, a write pushes
+   0x030    COMPLETION_COUNT  RO   records in the completion FIFO
+   0x034    COMPLETION_WORD0  RO   head record, tag and status
+   0x038    COMPLETION_WORD1  RO   head record, groups
+   0x03C    COMPLETION_WORD2  RO   head record, retries and failures
+   0x040    COMPLETION_POP    WO   any write removes the head record
+   0x044    JOB_COUNT         RO   jobs completed since reset
+   0x048    ERROR_COUNT       RO   jobs completed with a status other than OK
+   0x04C    RETRY_COUNT       RO   Cholesky retries since reset
+   0x050    FAILURE_COUNT     RO   failed groups since reset
+   0x100    TEMPLATE0         RW   template 0, 16 words
+   ...
+   0x2C0    TEMPLATE7         RW   template 7, 16 words
+   ======== ================= ==== =======================================
+
+The CTRL, STATUS and IRQ bits are below. Counters saturate at their maximum.
+
+.. table:: CTRL (0x008)
+
+   ===== ============ ====================================================
+   Bit   Name         Description
+   ===== ============ ====================================================
+   0     DRAIN        refuse pushes, run the queued jobs, then set DRAINED
+   1     QUIESCE      start no new job; STATUS.QUIESCED once the running
+                      job has completed and no AXI transfer is outstanding
+   ===== ============ ====================================================
+
+.. table:: STATUS (0x00C)
+
+   ====== ============ ===================================================
+   Bits   Name         Description
+   ====== ============ ===================================================
+   0      BUSY         a job is running
+   1      DRAINED      DRAIN is set, the queue is empty and no job runs
+   2      QUIESCED     QUIESCE is set, no job runs and no AXI transfer is
+                       outstanding
+   12:8   QUEUED       jobs in the queue, not counting the running job
+   21:16  RESERVED     completion entries reserved
+   ====== ============ ===================================================
+
+.. table:: IRQ_STATUS (0x014) and IRQ_ENABLE (0x010)
+
+   ===== ============== ==================================================
+   Bit   Name           Set when
+   ===== ============== ==================================================
+   0     JOB_DONE       a completion record is written
+   1     JOB_ERROR      a record with a status other than OK is written
+   2     PUSH_REFUSED   a push ended with PSLVERR
+   3     DESC_ERROR     a descriptor failed its checks
+   4     READ_ERROR     an AXI read response was not OKAY
+   5     WRITE_ERROR    an AXI write response was not OKAY
+   6     DRAINED        STATUS.DRAINED rose
+   7     QUIESCED       STATUS.QUIESCED rose
+   ===== ============== ==================================================
+
+irq_o is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+.. table:: ESTIMATE_LEAD (0x01C)
+
+   ====== ============ ===================================================
+   Bits   Field        Description
+   ====== ============ ===================================================
+   15:0   CHOLESKY     lead for jobs that can reach the Cholesky array,
+                       reset 1,400
+   31:16  NEUMANN      lead for Neumann and matched-filter jobs without
+                       fallback, reset 700
+   ====== ============ ===================================================
+
+A lead is counted in sample beats of the filter application, one beat per
+cycle at full rate. The sample walker issues a burst only when the burst's
+group has a committed filter and its first beat lies less than SAMPLE_LEAD
+beats ahead of the application. The estimate walker issues a group only
+when the group's first sample beat lies less than the estimate lead ahead.
+
+.. table:: PUSH_CONFIG (0x020)
+
+   ====== ============ ===================================================
+   Bits   Field        Description
+   ====== ============ ===================================================
+   2:0    TEMPLATE     template index
+   31:16  TAG          job tag
+   ====== ============ ===================================================
+
+.. table:: Completion record words
+
+   ====== ====== ===========================================================
+   Word   Bits   Field
+   ====== ====== ===========================================================
+   0      15:0   tag
+   0      19:16  status
+   0      31:20  flags: 0 retry, 1 failed group, 2 erased layer,
+                 3 divergence, 4 fallback, 5 deadline flagged
+   1      12:0   groups processed
+   2      15:0   Cholesky retries in the job
+   2      31:16  failed groups in the job
+   ====== ====== ===========================================================
+
+Reading the completion words with the FIFO empty returns zero. A pop of an
+empty FIFO ends with PSLVERR.
+
+5.1 Template words
+------------------
+
+Template t occupies 16 words at 0x100 + 64t. Words 0 to 7 are the staging
+copy and read back as written. A write to word 15 (COMMIT) copies the staging
+copy to the live copy. Words 8 to 14 are unmapped.
+
+.. table:: Template words
+
+   ====== ====== =================== ========================================
+   Word   Bits   Field               Format
+   ====== ====== =================== ========================================
+   0      0      direction           0 uplink, 1 downlink
+   0      2:1    antennas            0: N = 16, 1: 32, 2: 64
+   0      7:3    layers              M, 1 to 16
+   0      11:8   group_size          S, 2 to 12
+   0      14:12  inverse_mode        0 matched filter, 1 Neumann,
+                                     2 Cholesky, 3 auto
+   0      16:15  neumann_terms       k, 2 or 3
+   0      17     fallback_enable
+   0      18     deadline_flag_only
+   1      31:0   modulation          layer m in bits 2m+1:2m, 0 QPSK,
+                                     1 16-QAM, 2 64-QAM, 3 256-QAM
+   2      15:0   es                  Es, unsigned Q1.15
+   3      31:0   noise               N0 in squared sample units, unsigned
+                                     Q24.8 (alpha for downlink)
+   4      15:0   load_step           delta_0, unsigned Q0.16 of the
+                                     normalized matrix
+   4      31:16  mu_min              unsigned Q1.15
+   5      15:0   neumann_level       a, unsigned Q8.8
+   5      31:16  neumann_tau         tau, unsigned Q0.16
+   6      15:0   llr_scale           unsigned Q8.8
+   7      31:0   power_target        downlink power target
+   15            COMMIT              write only
+   ====== ====== =================== ========================================
+
+6. Group Report
+===============
+
+When report_base is not zero, every group writes one 64-byte report with
+all strobes set.
+
+.. table:: Group report
+
+   ======= ===========================================================
+   Bytes   Field
+   ======= ===========================================================
+   0-1     group index g
+   2       bits 2:0 inverse mode used, 3 fallback, 5:4 Cholesky
+           retries, 6 failed, 7 divergent
+   3       block exponent of A, signed
+   4-5     erased-layer mask, bit m for layer m
+   6-7     phi, zero in this release
+   8-15    zero (downlink fields)
+   16-47   SINR of layers 0 to 15, 16 bits each
+   48-63   zero
+   ======= ===========================================================
+
+A SINR word holds exponent e in bits 15:11 and fraction f in bits 10:0. It
+stands for (1 + f/2048) x 2^(e-16) when e is at least 1, and for zero when
+e is 0. Layers at or above M report zero.
+
+7. Detection
+============
+
+The received samples follow y = Hx + n, with x on the unit-energy NR
+constellation of each layer. The detector forms A = Es G + N0 I with
+G = H^H H, and applies the filter W = Es A^-1 H^H. The gain of layer i is
+mu_i = K_ii with K = Es A^-1 G, and the estimate x_hat_i / mu_i is demapped
+with max-log LLRs scaled by the layer's post-equalization SINR and the
+template's llr_scale. A layer whose mu is below mu_min, and every layer of a
+group whose factorization failed, gets LLRs of zero (erasures). The exact
+arithmetic is given in the arithmetic documents, which the reference model
+follows bit for bit.
+
+8. Reset
+========
+
+rst_ni resets the whole block. While it is low, pready_o, every AXI valid
+and every AXI ready are low, so no port accepts or starts a transfer. The
+registers, templates, queue, completion FIFO and counters return to their
+reset values, and every job is lost without a completion record. The first
+APB access after the release of reset is served normally.
+
+A reset does not complete AXI bursts that are open on the ports. Before the
+block alone is reset, software must set CTRL.QUIESCE and wait for
+STATUS.QUIESCED, which guarantees that no burst is open. Any other reset of
+the block must also reset the AXI interconnect and memory ports attached to
+it.
+
+9. Ordering
+===========
+
+APB accesses are served one at a time, so template writes, commits and
+pushes take effect in the order software issues them. A push snapshots the
+live copy as it stands after every earlier access. A push that arrives in the
+same cycle as a job start is judged on the queue occupancy before that
+cycle, so it may be refused although the queue drains in the same cycle.
+
+Jobs run one at a time, and every write of a job has its response before the
+next job's descriptor is fetched. Within a job, LLR records and reports are
+written in group order, but the order of bursts in flight is free. Software
+must not let the records or reports of one job overlap; if they do, which
+byte is written last is not defined.
