@@ -1,0 +1,157 @@
+=============================
+Registers (mtn_registers)
+=============================
+
+1. Design
+=========
+
+The register unit is the APB4 slave of the block. It holds the control
+registers, the eight job templates, the push registers, the interrupt
+registers, the counters and the 32-entry completion FIFO. The register map
+and the software view are given in the Matane-MIMO Interface document,
+section 5. The field definitions for software are in sw/include/mtn_regs.h.
+
+Every transfer completes without a wait state. The address is decoded in the
+setup phase into a register select, which is registered together with the
+template index and word, PWRITE and the access error. The staging word and
+the head record of the completion FIFO are also read in the setup phase,
+because only APB accesses change them once software can see them. The access
+phase drives PRDATA from these registers and the current register contents,
+so a read sees every earlier access. PRDATA and PSLVERR are not gated by
+PSEL or PENABLE, which keeps the APB ports free of input-to-output paths.
+
+PREADY is a flop that is cleared by reset and set at the first clock edge
+after it, so no transfer is accepted during reset and a setup phase in the
+first cycle after reset is served normally. An address that is not word
+aligned is unmapped.
+
+The unit has two parts.
+
+.. table:: Submodules
+
+   ==================== ======================================================
+   Module               Contents
+   ==================== ======================================================
+   mtn_template_bank    staging words, decoded live templates, live select
+   mtn_fifo             completion FIFO, 32 records of completion_t
+   ==================== ======================================================
+
+2. Ports
+========
+
+The ports are those used by the top level and are listed below.
+
+.. table:: Ports
+
+   ==================== ====== ============== ================================
+   Port                 Dir    Type           Description
+   ==================== ====== ============== ================================
+   clk_i                in     logic          clock
+   rst_ni               in     logic          asynchronous reset, active low
+   psel_i .. pprot_i    in     APB4           request, PSTRB and PPROT unused
+   pready_o             out    logic          low in reset, then high
+   prdata_o             out    32 bits        read data, zero unless a read
+   pslverr_o            out    logic          access error
+   push_valid_o         out    logic          accepted push, one cycle
+   push_o               out    push_t         tag, template snapshot,
+                                              deadline, descriptor address
+   push_ready_i         in     logic          queue not full, not draining
+   jobs_outstanding_i   in     6 bits         jobs queued or running
+   ctrl_o               out    ctrl_t         leads, drain, quiesce
+   abort_valid_o        out    logic          zero in this release
+   abort_tag_o          out    16 bits        zero in this release
+   flush_o              out    logic          zero in this release
+   completion_valid_i   in     logic          record written
+   completion_i         in     completion_t   record
+   status_i             in     sched_status_t scheduler status
+   events_i             in     events_t       event pulses
+   irq_o                out    logic          interrupt
+   ==================== ====== ============== ================================
+
+3. Templates
+============
+
+The staging copy keeps every word 0 to 7 as written. A write to the COMMIT
+word decodes the eight staging words into template_t and stores the result
+as the live copy in the same cycle. A push reads the live copy of the
+template named in PUSH_CONFIG during the PUSH_DESCRIPTOR access, so the
+snapshot includes every earlier commit and no later one.
+
+4. Push and Reservation
+=======================
+
+A PUSH_DESCRIPTOR write is accepted when push_ready_i is high and fewer than
+32 completion entries are reserved. The reserved count is the sum below,
+and it never exceeds 32 (checked by an assertion).
+
+.. table:: Reserved completion entries
+
+   ==================== ======================================================
+   Term                 Meaning
+   ==================== ======================================================
+   jobs_outstanding_i   jobs in the queue and the running job
+   FIFO count           records not yet popped
+   push_valid_o         an accepted push on its way to the queue
+   ==================== ======================================================
+
+The push is registered and reaches the scheduler one cycle after the access.
+The next APB access comes at least two cycles after the previous one, so it
+already sees the job in the queue. A refused push sets
+IRQ_STATUS.PUSH_REFUSED, ends with PSLVERR and leaves PUSH_DESCRIPTOR
+unchanged.
+
+The completion FIFO cannot overflow, because every record has a
+reservation. An assertion checks that a record never meets a full FIFO.
+
+5. Interrupts and Counters
+==========================
+
+IRQ_STATUS bits are set from the event pulses of the scheduler, from a
+refused push and from the rising edges of STATUS.DRAINED and
+STATUS.QUIESCED. A set and a clear in the same cycle leave the bit set. The
+counters add the record's retries and failures and saturate at 2^32 - 1.
+
+6. Limitations
+==============
+
+Abort and flush are not in the register map yet, so abort_valid_o,
+abort_tag_o and flush_o are tied to zero. The deadline of a push is carried
+to the queue but no counter runs.
+
+7. Verification
+===============
+
+The unit testbench in dv/unit/regs drives the register unit and the
+scheduler together over APB, with a descriptor port stub that returns
+descriptors from memory and a datapath stub that emits group events,
+output_done_i, the idle signals and injected bus errors. A scoreboard
+predicts every completion record and the job context of every started job
+from the values written by the testbench. The sequences are listed below.
+
+.. table:: Testbench sequences
+
+   ===================== =====================================================
+   Sequence              Checks
+   ===================== =====================================================
+   first access          PREADY low in reset, setup in the first cycle after
+                         reset served without a wait state
+   reset values          every register and template word
+   register access       read-write fields, read-only writes, write-only
+                         reads, unmapped and unaligned addresses, empty pop,
+                         staging read-back
+   interrupts            W1C, enables, irq_o, DRAINED and PUSH_REFUSED
+   basic job             N = 64, M = 16, K = 3,276, record words and counters
+   template snapshot     rewrite and commit while jobs run and wait, commit
+                         left out, each job sees its pushed snapshot
+   full queue            16 queued jobs, refused 17th push, record order
+   reservation           20 unread records, refusal at 32 reserved with room
+                         in the queue, release by a pop, 32 records held
+   descriptor checks     every failing descriptor and template field, limits
+                         that pass, UNSUPPORTED cases, descriptor read error,
+                         unaligned descriptor address
+   geometry              K = 3,276 and short last groups for S = 2 to 12
+   bus errors            read and write errors during a job
+   quiesce and drain     quiesce during a job, QUIESCED waiting for the DMA,
+                         drain refusal and DRAINED
+   reset during a job    asynchronous reset with a job running and queued
+   ===================== =====================================================

@@ -1,0 +1,145 @@
+=============================
+Job Scheduler (mtn_scheduler)
+=============================
+
+1. Design
+=========
+
+The scheduler keeps the 16-entry job queue, runs one job at a time in push
+order, and writes one completion record for every job it takes from the
+queue. For each job it fetches the descriptor, checks it against the
+Matane-MIMO Interface document, section 4.4, computes the job geometry and
+broadcasts the job context while the job runs.
+
+The unit has three parts.
+
+.. table:: Submodules
+
+   ==================== ======================================================
+   Module               Contents
+   ==================== ======================================================
+   mtn_job_queue        job queue, 16 entries of push_t in two FIFOs
+   mtn_desc_check       descriptor and template checks, registered status
+   mtn_job_geometry     group count, last group size and record bytes
+   ==================== ======================================================
+
+The queue keeps the template snapshot and the other job fields in two
+FIFOs that move together, because one 16-entry array of push_t would exceed
+the 4,096-bit limit that synthesis sets for flop memories.
+
+2. Ports
+========
+
+The ports are those used by the top level and are listed below.
+
+.. table:: Ports
+
+   ===================== ====== ============== ===============================
+   Port                  Dir    Type           Description
+   ===================== ====== ============== ===============================
+   clk_i                 in     logic          clock
+   rst_ni                in     logic          asynchronous reset, active low
+   push_valid_i          in     logic          push from the registers
+   push_i                in     push_t         queue entry
+   push_ready_o          out    logic          queue not full, not draining
+   jobs_outstanding_o    out    6 bits         queued jobs plus running job
+   ctrl_i                in     ctrl_t         drain and quiesce
+   abort_valid_i         in     logic          unused in this release
+   abort_tag_i           in     16 bits        unused in this release
+   flush_i               in     logic          unused in this release
+   desc_req_valid_o      out    logic          descriptor fetch request
+   desc_req_addr_o       out    32 bits        descriptor address
+   desc_req_ready_i      in     logic          request taken
+   desc_rsp_valid_i      in     logic          descriptor beat
+   desc_rsp_data_i       in     512 bits       descriptor words
+   desc_rsp_error_i      in     logic          read response not OKAY
+   job_start_o           out    logic          job start pulse
+   job_active_o          out    logic          job running
+   job_clear_o           out    logic          return to idle, one cycle
+   job_ctx_o             out    job_ctx_t      job context
+   dma_idle_i            in     logic          no AXI transfer open
+   write_idle_i          in     logic          every B response back
+   read_error_i          in     logic          read error pulse
+   write_error_i         in     logic          write error pulse
+   output_done_i         in     logic          last LLR beat and report out
+   group_event_valid_i   in     logic          group finished
+   group_event_flags_i   in     group_flags_t  retries and failure of a group
+   completion_valid_o    out    logic          record written
+   completion_o          out    completion_t   record
+   status_o              out    sched_status_t status fields
+   events_o              out    events_t       event pulses
+   ===================== ====== ============== ===============================
+
+3. Job Sequence
+===============
+
+A job passes through the states below. Jobs that fail before the start go
+straight to FINISH, so they write their record without a job_start_o or a
+job_clear_o pulse.
+
+.. table:: States
+
+   ========== ================================================================
+   State      Action
+   ========== ================================================================
+   IDLE       take the head job when the queue is not empty and QUIESCE is
+              clear; an unaligned descriptor address gives DESC_ERROR
+   FETCH      hold desc_req_valid_o until desc_req_ready_i
+   WAIT       wait for the descriptor beat; an error gives BUS_ERROR
+   CHECK      DESC_ERROR or UNSUPPORTED from the registered checks
+   GEOMETRY   16 cycles of division and record length
+   START      job_start_o, context valid
+   RUN        until output_done_i was seen with write_idle_i and dma_idle_i
+   FINISH     completion_valid_o, job_clear_o after a started job
+   ========== ================================================================
+
+UNSUPPORTED is given for a downlink template and for every inverse mode
+other than Cholesky, because this release has only the uplink Cholesky
+path. A descriptor error takes precedence over UNSUPPORTED.
+
+The job status is BUS_ERROR when read_error_i or write_error_i pulsed while
+the job was active, and OK otherwise. job_id counts the started jobs modulo
+256.
+
+4. Geometry
+===========
+
+The geometry unit runs a restoring division of K - 1 by S, one quotient bit
+per cycle over 12 cycles, which gives group_count = q + 1 and
+last_group_size = r + 1 without a divide operator. In the same 16 cycles it
+adds Q_m for one layer per cycle over m < M to form record_bytes.
+
+5. Completion Record
+====================
+
+The record counts the group events of the job. The flags are formed as
+listed below.
+
+.. table:: Completion flags
+
+   ====== ================ ===================================================
+   Bit    Name             Source
+   ====== ================ ===================================================
+   0      retry            a group with retries
+   1      failed group     a group with failed set
+   2      erased layer     a failed group (low-mu erasures are not reported on
+                           the group event port)
+   3      divergence       a group with divergent set
+   4      fallback         a group with fallback set
+   5      deadline flagged zero, deadlines are not enforced yet
+   ====== ================ ===================================================
+
+6. Status
+=========
+
+BUSY is high from the moment a job leaves the queue until its record is
+written. DRAINED is high when DRAIN is set, the queue is empty and no job is
+taken. QUIESCED is high when QUIESCE is set, no job is taken and dma_idle_i
+is high. jobs_outstanding_o changes on the same clock edge as the FIFO
+count in the registers, so the reserved count stays exact.
+
+7. Limitations
+==============
+
+Deadlines are stored in every queue entry but not counted or enforced.
+Abort and flush inputs are ignored.

@@ -1,0 +1,518 @@
+// =============================================================================
+// mtn_registers.sv
+// APB register file, push port and completion FIFO
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_registers
+  import mtn_pkg::*;
+  import mtn_regs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pslverr_o,
+
+    // Scheduler
+    output logic                         push_valid_o,
+    output push_t                        push_o,
+    input  logic                         push_ready_i,
+    input  logic          [         5:0] jobs_outstanding_i,
+    output ctrl_t                        ctrl_o,
+    output logic                         abort_valid_o,
+    output logic          [TagWidth-1:0] abort_tag_o,
+    output logic                         flush_o,
+    input  logic                         completion_valid_i,
+    input  completion_t                  completion_i,
+    input  sched_status_t                status_i,
+    input  events_t                      events_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned CountWidth = $clog2(CompletionDepth + 1);
+  localparam int unsigned ReservedWidth = CountWidth + 1;
+  localparam int unsigned CounterWidth = ApbDataWidth;
+
+  // ===========================================================================
+  // APB phases
+  // ===========================================================================
+
+  logic ready_q;
+  logic setup;
+  logic access;
+
+  // PREADY stays low during reset and rises at the first clock edge after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = ready_q;
+  assign setup    = psel_i && !penable_i;
+  assign access   = psel_i && penable_i && ready_q;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  reg_sel_e                          sel_d;
+  reg_sel_e                          sel_q;
+  logic     [TemplateIndexWidth-1:0] template_index_d;
+  logic     [TemplateIndexWidth-1:0] template_index_q;
+  logic     [ TemplateWordWidth-1:0] template_word_d;
+  logic     [ TemplateWordWidth-1:0] template_word_q;
+  logic                              readable;
+  logic                              writable;
+  logic                              decode_error_q;
+  logic                              write_q;
+
+  always_comb begin
+    sel_d            = SEL_NONE;
+    template_index_d = {paddr_i[9], paddr_i[7:6]};
+    template_word_d  = paddr_i[TemplateWordWidth+1:2];
+
+    unique case (paddr_i)
+      RegId:              sel_d = SEL_ID;
+      RegVersion:         sel_d = SEL_VERSION;
+      RegCtrl:            sel_d = SEL_CTRL;
+      RegStatus:          sel_d = SEL_STATUS;
+      RegIrqEnable:       sel_d = SEL_IRQ_ENABLE;
+      RegIrqStatus:       sel_d = SEL_IRQ_STATUS;
+      RegSampleLead:      sel_d = SEL_SAMPLE_LEAD;
+      RegEstimateLead:    sel_d = SEL_ESTIMATE_LEAD;
+      RegPushConfig:      sel_d = SEL_PUSH_CONFIG;
+      RegPushDeadline:    sel_d = SEL_PUSH_DEADLINE;
+      RegPushDescriptor:  sel_d = SEL_PUSH_DESCRIPTOR;
+      RegCompletionCount: sel_d = SEL_COMPLETION_COUNT;
+      RegCompletionWord0: sel_d = SEL_COMPLETION_WORD0;
+      RegCompletionWord1: sel_d = SEL_COMPLETION_WORD1;
+      RegCompletionWord2: sel_d = SEL_COMPLETION_WORD2;
+      RegCompletionPop:   sel_d = SEL_COMPLETION_POP;
+      RegJobCount:        sel_d = SEL_JOB_COUNT;
+      RegErrorCount:      sel_d = SEL_ERROR_COUNT;
+      RegRetryCount:      sel_d = SEL_RETRY_COUNT;
+      RegFailureCount:    sel_d = SEL_FAILURE_COUNT;
+      default: begin
+        // Templates occupy 0x100 to 0x2FF, 64 bytes each
+        if ((paddr_i[11:10] == 2'b00) && (paddr_i[9] != paddr_i[8]) &&
+            (paddr_i[1:0] == 2'b00)) begin
+          if (paddr_i[5:2] < 4'(TemplateWords)) begin
+            sel_d = SEL_TEMPLATE_WORD;
+          end else if (paddr_i[5:2] == 4'(TemplateCommitWord)) begin
+            sel_d = SEL_TEMPLATE_COMMIT;
+          end
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    readable = 1'b1;
+    writable = 1'b0;
+    unique case (sel_d)
+      SEL_NONE: begin
+        readable = 1'b0;
+      end
+      SEL_CTRL, SEL_IRQ_ENABLE, SEL_IRQ_STATUS, SEL_SAMPLE_LEAD,
+      SEL_ESTIMATE_LEAD, SEL_PUSH_CONFIG, SEL_PUSH_DEADLINE,
+      SEL_PUSH_DESCRIPTOR, SEL_TEMPLATE_WORD: begin
+        writable = 1'b1;
+      end
+      SEL_COMPLETION_POP, SEL_TEMPLATE_COMMIT: begin
+        readable = 1'b0;
+        writable = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Decode registered in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q            <= SEL_NONE;
+      template_index_q <= '0;
+      template_word_q  <= '0;
+      decode_error_q   <= 1'b0;
+      write_q          <= 1'b0;
+    end else if (setup) begin
+      sel_q            <= sel_d;
+      template_index_q <= template_index_d;
+      template_word_q  <= template_word_d;
+      decode_error_q   <= pwrite_i ? !writable : !readable;
+      write_q          <= pwrite_i;
+    end
+  end
+
+  // ===========================================================================
+  // Access phase
+  // ===========================================================================
+
+  logic write;
+
+  assign write = access && pwrite_i && !decode_error_q;
+
+  // PSTRB is ignored by specification and PPROT carries no protection here
+  logic unused_apb;
+  assign unused_apb = ^{pstrb_i, pprot_i};
+
+  // ===========================================================================
+  // Control and leads
+  // ===========================================================================
+
+  logic                 drain_q;
+  logic                 quiesce_q;
+  logic [LeadWidth-1:0] sample_lead_q;
+  logic [LeadWidth-1:0] lead_cholesky_q;
+  logic [LeadWidth-1:0] lead_neumann_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q         <= 1'b0;
+      quiesce_q       <= 1'b0;
+      sample_lead_q   <= SampleLeadDefault;
+      lead_cholesky_q <= EstimateLeadCholeskyDefault;
+      lead_neumann_q  <= EstimateLeadNeumannDefault;
+    end else if (write) begin
+      if (sel_q == SEL_CTRL) begin
+        drain_q   <= pwdata_i[CtrlDrainBit];
+        quiesce_q <= pwdata_i[CtrlQuiesceBit];
+      end
+      if (sel_q == SEL_SAMPLE_LEAD) begin
+        sample_lead_q <= pwdata_i[LeadWidth-1:0];
+      end
+      if (sel_q == SEL_ESTIMATE_LEAD) begin
+        lead_cholesky_q <= pwdata_i[LeadWidth-1:0];
+        lead_neumann_q  <= pwdata_i[LeadNeumannLsb+:LeadWidth];
+      end
+    end
+  end
+
+  always_comb begin
+    ctrl_o                        = '0;
+    ctrl_o.sample_lead            = sample_lead_q;
+    ctrl_o.estimate_lead_cholesky = lead_cholesky_q;
+    ctrl_o.estimate_lead_neumann  = lead_neumann_q;
+    ctrl_o.drain                  = drain_q;
+    ctrl_o.quiesce                = quiesce_q;
+  end
+
+  // Abort and flush are not in the register map yet
+  assign abort_valid_o = 1'b0;
+  assign abort_tag_o   = '0;
+  assign flush_o       = 1'b0;
+
+  // ===========================================================================
+  // Templates
+  // ===========================================================================
+
+  logic      [      ApbDataWidth-1:0] template_read_data;
+  logic      [      ApbDataWidth-1:0] template_read_q;
+  template_t                          live_template;
+  logic      [TemplateIndexWidth-1:0] push_template_q;
+
+  mtn_template_bank u_template_bank (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_en_i    (write && (sel_q == SEL_TEMPLATE_WORD)),
+      .write_index_i (template_index_q),
+      .write_word_i  (template_word_q),
+      .write_data_i  (pwdata_i),
+      .commit_en_i   (write && (sel_q == SEL_TEMPLATE_COMMIT)),
+      .commit_index_i(template_index_q),
+      .read_index_i  (template_index_d),
+      .read_word_i   (template_word_d),
+      .read_data_o   (template_read_data),
+      .live_index_i  (push_template_q),
+      .live_o        (live_template)
+  );
+
+  // Staging words change only by APB writes, so the word is read in the setup
+  // phase to split the deep mux between the address and PRDATA.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      template_read_q <= '0;
+    end else if (setup) begin
+      template_read_q <= template_read_data;
+    end
+  end
+
+  // ===========================================================================
+  // Completion FIFO
+  // ===========================================================================
+
+  logic                         completion_ready;
+  logic                         head_valid;
+  completion_t                  head_raw;
+  completion_t                  head_q;
+  logic        [CountWidth-1:0] completion_count;
+  logic                         pop_selected;
+  logic                         pop_request;
+
+  assign pop_selected = write_q && !decode_error_q && (sel_q == SEL_COMPLETION_POP);
+  assign pop_request  = write && (sel_q == SEL_COMPLETION_POP);
+
+  mtn_fifo #(
+      .Width($bits(completion_t)),
+      .Depth(CompletionDepth)
+  ) u_completion_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (completion_valid_i),
+      .in_ready_o (completion_ready),
+      .in_data_i  (completion_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop_request),
+      .out_data_o (head_raw),
+      .count_o    (completion_count)
+  );
+
+  // The head record is read in the setup phase to keep the FIFO read mux
+  // off the PRDATA path. Only a pop changes a head that software has seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (setup) begin
+      head_q <= head_valid ? head_raw : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Push
+  // ===========================================================================
+
+  logic  [     TagWidth-1:0] push_tag_q;
+  logic  [DeadlineWidth-1:0] push_deadline_q;
+  logic  [ AxiAddrWidth-1:0] push_descriptor_q;
+  logic                      push_valid_q;
+  push_t                     push_q;
+  logic  [ReservedWidth-1:0] reserved;
+  logic                      push_selected;
+  logic                      push_allowed;
+  logic                      push_request;
+  logic                      push_accept;
+  logic                      push_refuse;
+
+  // A push in flight to the queue already holds its reservation
+  assign reserved = ReservedWidth'(jobs_outstanding_i) +
+                    ReservedWidth'(completion_count) +
+                    ReservedWidth'(push_valid_q);
+
+  assign push_selected = write_q && !decode_error_q && (sel_q == SEL_PUSH_DESCRIPTOR);
+  assign push_allowed = push_ready_i && (reserved < ReservedWidth'(CompletionDepth));
+  assign push_request = write && (sel_q == SEL_PUSH_DESCRIPTOR);
+  assign push_accept = push_request && push_allowed;
+  assign push_refuse = push_request && !push_allowed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_template_q   <= '0;
+      push_tag_q        <= '0;
+      push_deadline_q   <= '0;
+      push_descriptor_q <= '0;
+    end else if (write) begin
+      if (sel_q == SEL_PUSH_CONFIG) begin
+        push_template_q <= pwdata_i[TemplateIndexWidth-1:0];
+        push_tag_q      <= pwdata_i[PushTagLsb+:TagWidth];
+      end
+      if (sel_q == SEL_PUSH_DEADLINE) begin
+        push_deadline_q <= pwdata_i;
+      end
+      if (push_accept) begin
+        push_descriptor_q <= pwdata_i;
+      end
+    end
+  end
+
+  // The queue takes the push one cycle after the access. The next access is
+  // at least two cycles later, so it sees the queue with this job in it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= push_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_accept) begin
+      push_q.tag             <= push_tag_q;
+      push_q.template_index  <= push_template_q;
+      push_q.tmpl            <= live_template;
+      push_q.deadline        <= push_deadline_q;
+      push_q.descriptor_addr <= pwdata_i;
+    end
+  end
+
+  assign push_valid_o = push_valid_q;
+  assign push_o       = push_q;
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_clear;
+  logic               drained_q;
+  logic               quiesced_q;
+
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[IrqJobDone]     = events_i.job_done;
+    irq_set[IrqJobError]    = events_i.job_error;
+    irq_set[IrqPushRefused] = push_refuse;
+    irq_set[IrqDescError]   = events_i.desc_error;
+    irq_set[IrqReadError]   = events_i.read_error;
+    irq_set[IrqWriteError]  = events_i.write_error;
+    irq_set[IrqDrained]     = status_i.drained && !drained_q;
+    irq_set[IrqQuiesced]    = status_i.quiesced && !quiesced_q;
+  end
+
+  assign irq_clear = (write && (sel_q == SEL_IRQ_STATUS)) ? pwdata_i[IrqBits-1:0] : '0;
+
+  // A new event wins over a clear in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= '0;
+      irq_status_q <= '0;
+      drained_q    <= 1'b0;
+      quiesced_q   <= 1'b0;
+    end else begin
+      if (write && (sel_q == SEL_IRQ_ENABLE)) begin
+        irq_enable_q <= pwdata_i[IrqBits-1:0];
+      end
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      drained_q    <= status_i.drained;
+      quiesced_q   <= status_i.quiesced;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // Events kept for interrupt bits of a later release. The FIFO ready is
+  // never low by construction and only feeds the check below.
+  logic unused_events;
+  assign unused_events = ^{completion_ready, events_i.deadline_miss, events_i.abort_ignored,
+                           events_i.fallback, events_i.retry, events_i.failure,
+                           status_i.outstanding, status_i.running_tag};
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [CounterWidth-1:0] job_count_q;
+  logic [CounterWidth-1:0] error_count_q;
+  logic [CounterWidth-1:0] retry_count_q;
+  logic [CounterWidth-1:0] failure_count_q;
+
+  function automatic logic [CounterWidth-1:0] saturate_add(logic [CounterWidth-1:0] count,
+                                                           logic [15:0] step);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, count} + (CounterWidth + 1)'(step);
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_count_q     <= '0;
+      error_count_q   <= '0;
+      retry_count_q   <= '0;
+      failure_count_q <= '0;
+    end else if (completion_valid_i) begin
+      job_count_q     <= saturate_add(job_count_q, 16'd1);
+      error_count_q   <= saturate_add(error_count_q, 16'(completion_i.status != JOB_OK));
+      retry_count_q   <= saturate_add(retry_count_q, completion_i.retries);
+      failure_count_q <= saturate_add(failure_count_q, completion_i.failures);
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic [ApbDataWidth-1:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    unique case (sel_q)
+      SEL_ID:               read_data = IdValue;
+      SEL_VERSION:          read_data = VersionValue;
+      SEL_CTRL: begin
+        read_data[CtrlDrainBit]   = drain_q;
+        read_data[CtrlQuiesceBit] = quiesce_q;
+      end
+      SEL_STATUS: begin
+        read_data[StatusBusyBit]                                = status_i.busy;
+        read_data[StatusDrainedBit]                             = status_i.drained;
+        read_data[StatusQuiescedBit]                            = status_i.quiesced;
+        read_data[StatusQueuedLsb+:$bits(status_i.queue_count)] = status_i.queue_count;
+        read_data[StatusReservedLsb+:ReservedWidth]             = reserved;
+      end
+      SEL_IRQ_ENABLE:       read_data = ApbDataWidth'(irq_enable_q);
+      SEL_IRQ_STATUS:       read_data = ApbDataWidth'(irq_status_q);
+      SEL_SAMPLE_LEAD:      read_data = ApbDataWidth'(sample_lead_q);
+      SEL_ESTIMATE_LEAD:    read_data = {lead_neumann_q, lead_cholesky_q};
+      SEL_PUSH_CONFIG: begin
+        read_data[TemplateIndexWidth-1:0] = push_template_q;
+        read_data[PushTagLsb+:TagWidth]   = push_tag_q;
+      end
+      SEL_PUSH_DEADLINE:    read_data = push_deadline_q;
+      SEL_PUSH_DESCRIPTOR:  read_data = push_descriptor_q;
+      SEL_COMPLETION_COUNT: read_data = ApbDataWidth'(completion_count);
+      SEL_COMPLETION_WORD0: read_data = {head_q.flags, head_q.status, head_q.tag};
+      SEL_COMPLETION_WORD1: read_data = ApbDataWidth'(head_q.groups);
+      SEL_COMPLETION_WORD2: read_data = {head_q.failures, head_q.retries};
+      SEL_JOB_COUNT:        read_data = job_count_q;
+      SEL_ERROR_COUNT:      read_data = error_count_q;
+      SEL_RETRY_COUNT:      read_data = retry_count_q;
+      SEL_FAILURE_COUNT:    read_data = failure_count_q;
+      SEL_TEMPLATE_WORD:    read_data = template_read_q;
+      default: begin
+      end
+    endcase
+  end
+
+  // PRDATA and PSLVERR come from the registered decode and never from PSEL
+  // or PENABLE, so the APB ports have no input-to-output path. The bus
+  // samples them only in the access phase.
+  assign prdata_o = (!write_q && !decode_error_q) ? read_data : '0;
+  assign pslverr_o = decode_error_q || (push_selected && !push_allowed) ||
+                     (pop_selected && !head_valid);
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `MTN_ASSERT(completion_never_full, completion_valid_i |-> completion_ready)
+  `MTN_ASSERT(reserved_in_range, reserved <= ReservedWidth'(CompletionDepth))
+  `MTN_ASSERT(push_taken, push_valid_o |-> push_ready_i)
+  `MTN_ASSERT(apb_enable_after_setup, (psel_i && penable_i) |-> $past(psel_i))
+  `MTN_ASSERT_HANDSHAKE(push, push_valid_o, push_ready_i, push_o)
+  `MTN_ASSERT(pwrite_held, (psel_i && penable_i) |-> (pwrite_i == write_q))
+  `MTN_ASSERT(refusal_flagged, (push_refuse || (pop_request && !head_valid)) |-> pslverr_o)
+  `MTN_ASSERT_KNOWN(pslverr_known, pslverr_o)
+  `MTN_ASSERT_KNOWN(prdata_known, prdata_o)
+  `MTN_ASSERT_KNOWN(irq_known, irq_o)
+  `MTN_COVER(cover_push_refused, push_refuse)
+  `MTN_COVER(cover_pop_empty, pop_request && !head_valid)
+  `MTN_COVER(cover_reserved_full, reserved == ReservedWidth'(CompletionDepth))
+
+endmodule
