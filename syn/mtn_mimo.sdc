@@ -1,0 +1,26 @@
+# =============================================================================
+# mtn_mimo.sdc
+# Timing constraints, one 480 MHz clock
+# =============================================================================
+
+# Units are picoseconds on ASAP7
+set clock_period 2083
+set input_max    [expr {0.60 * $clock_period}]
+set input_min    50
+set output_max   [expr {0.60 * $clock_period}]
+set output_min   50
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Data ports
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# The reset is released by the SoC's synchronizer one cycle ahead of use and
+# is not buffered before placement, so it is left out of data timing here.
+set_false_path -from [get_ports rst_ni]
