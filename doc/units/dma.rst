@@ -1,0 +1,219 @@
+===============
+DMA (mtn_dma)
+===============
+
+1. Design
+=========
+
+The DMA moves every byte between the block and shared memory. Two read
+engines fetch samples (master 0) and channel estimates and descriptors
+(master 1), and one write engine stores LLR beats and group reports. Two
+walkers turn the job context into bursts for the read engines, paced by the
+filter application.
+
+The unit has four submodules and a package of its own.
+
+.. table:: Submodules
+
+   ==================== ======================================================
+   Module               Contents
+   ==================== ======================================================
+   mtn_dma_pkg          read request and write burst types, burst helpers
+   mtn_sample_walker    sample bursts of group g, symbol t, in job order
+   mtn_estimate_walker  estimate bursts of group g, H-slot limit
+   mtn_read_engine      AR issue, 64 burst slots, reorder buffer, output FIFO
+   mtn_write_engine     input skids, burst forming, staging buffer, AW, W, B
+   mtn_dma              engine instances, descriptor priority, estimate tags
+   ==================== ======================================================
+
+Every burst is INCR with 64-byte beats, at most 16 beats long, and never
+crosses a 4 KB boundary. ARCACHE, ARPROT, AWCACHE and AWPROT are zero.
+
+2. Ports
+========
+
+The ports are those that the top level uses. They are listed below.
+
+.. table:: Ports
+
+   ===================== ====== ============== ===================================
+   Port                  Dir    Type           Description
+   ===================== ====== ============== ===================================
+   clk_i                 in     logic          clock
+   rst_ni                in     logic          asynchronous reset, active low
+   job_start_i           in     logic          job starts, job_ctx_i valid
+   job_active_i          in     logic          job running
+   job_clear_i           in     logic          return to the reset state
+   job_ctx_i             in     job_ctx_t      job geometry and addresses
+   ctrl_i                in     ctrl_t         sample and estimate leads
+   rd0_*                 both   axi_ax_t,      AXI4 read master 0, samples
+                                axi_r_t
+   rd1_*                 both   axi_ax_t,      AXI4 read master 1, estimates and
+                                axi_r_t        descriptors
+   wr_*                  both   axi_ax_t,      AXI4 write master
+                                axi_w_t,
+                                axi_b_t
+   desc_req_valid_i      in     logic          descriptor fetch request
+   desc_req_addr_i       in     32 bits        descriptor address, 64-byte aligned
+   desc_req_ready_o      out    logic          request taken
+   desc_rsp_valid_o      out    logic          descriptor beat, one cycle
+   desc_rsp_data_o       out    512 bits       descriptor beat
+   desc_rsp_error_o      out    logic          RRESP was not OKAY
+   est_valid_o           out    logic          estimate beat valid
+   est_o                 out    est_beat_t     seq g, row n, last, 16 layers
+   est_ready_i           in     logic          estimate beat taken
+   hslot_release_i       in     logic          one H slot freed, in group order
+   smp_valid_o           out    logic          sample beat valid
+   smp_data_o            out    512 bits       sample beat, in job order
+   smp_ready_i           in     logic          sample beat taken
+   pace_i                in     pace_t         application position
+   wr_llr_valid_i        in     logic          LLR beat valid
+   wr_llr_i              in     wr_beat_t      LLR beat, address, strobes, flush
+   wr_llr_ready_o        out    logic          LLR beat taken
+   wr_rep_valid_i        in     logic          report beat valid
+   wr_rep_i              in     wr_beat_t      report beat
+   wr_rep_ready_o        out    logic          report beat taken
+   idle_o                out    logic          nothing outstanding anywhere
+   write_idle_o          out    logic          nothing staged, every B returned
+   read_error_o          out    logic          pulse, sample or estimate error
+   write_error_o         out    logic          pulse, B response not OKAY
+   ===================== ====== ============== ===================================
+
+No port takes a transfer during reset or at the first clock edge after
+it. Every ready and valid output is low during reset.
+
+3. Read Engines
+===============
+
+A read engine takes burst requests of 1 to 16 beats. A request is admitted
+only when a burst slot is free and its beats are reserved in the reorder
+buffer, so read data is always accepted (RREADY is high outside reset). The
+admitted burst is registered onto AR with its slot number as ARID. Slots are allocated and retired in issue order, so up to 64 bursts
+are in flight with IDs 0 to 63.
+
+Read data may return in any ID order and interleaved. The beat's buffer
+address is looked up from its slot (base plus beats received) as it arrives,
+and the beat is written one cycle later. Beats leave strictly in issue order
+from a release pointer that waits for the valid bit of its entry. The buffer
+RAM has one cycle of read latency, so a four-entry output FIFO takes every
+read in flight and the engine sustains one beat per cycle.
+
+.. table:: Read engine sizes
+
+   ============================= ============== ==============
+   Item                          Master 0       Master 1
+   ============================= ============== ==============
+   reorder buffer (512 bits)     256 beats      128 beats
+   burst slots, ARID range       64, 0 to 63    64, 0 to 63
+   output FIFO                   4 beats        4 beats
+   ============================= ============== ==============
+
+On master 1 a descriptor request goes ahead of any estimate burst and is
+issued as one single-beat burst. Its beat leaves the engine in issue order
+like any other beat and is presented on desc_rsp for one cycle, with
+desc_rsp_error_o set when RRESP was not OKAY. read_error_o pulses one cycle
+after a sample or estimate beat with a non-OKAY RRESP is handed over. The
+beat itself is delivered unchanged.
+
+4. Walkers
+==========
+
+The sample walker visits group g, then symbol t = 0 to T-1, then the
+group's subcarriers, as one chunk of S_g x N/16 beats at
+sample_base + t x sample_stride + k_first x 4N. Addresses are kept by adding
+the symbol stride and the chunk size, with no multiplier. Each chunk is cut
+into bursts of at most 16 beats that end at 4 KB boundaries. A burst whose
+first beat has job-level index b is issued only when both conditions hold:
+
+* b < beat_position + sample_lead,
+* g < committed_groups.
+
+The estimate walker issues group g as N beats at
+estimate_base + g x group_stride, cut into bursts in the same way. Group g is
+issued only when fewer than six groups hold an H slot (g minus the number of
+hslot_release_i pulses) and first_beat(g) < beat_position + lead. The lead is
+estimate_lead_neumann when the template's inverse mode is INV_NEUMANN or
+INV_MATCHED with fallback disabled, and estimate_lead_cholesky otherwise.
+first_beat(g) is summed by adding T x S x N/16 per group. Estimate beats are
+tagged on the way out with seq = g, row = n and last on row N-1.
+
+Both walkers register pace_i and ctrl_i before the comparison. The position
+is one cycle old, which only delays an issue, because every pacing count
+rises monotonically within a job.
+
+5. Write Engine
+===============
+
+LLR and report beats enter through their own skid buffers. An LLR beat is
+preferred. A report is taken when no LLR beat is waiting, when the open burst
+is empty or sealed, or after the report has waited two cycles. Each taken
+beat is written into the 64-entry staging RAM (512 data bits and 64 strobe
+bits) and either joins the open burst or starts a new one.
+
+A beat joins the open burst when its address is the next beat address and
+the burst is neither sealed nor old. The open burst is closed and queued for
+AW in any of these cases:
+
+* it holds 16 beats,
+* its last beat ends a 4 KB page,
+* a beat had its flush or last bit set,
+* the next beat is not contiguous,
+* its first beat has been open for four cycles.
+
+A closed burst is issued on AW when fewer than 64 bursts await B and the
+W queue (eight bursts) has room. The W data
+follows from the staging RAM in burst order, with WLAST on the last beat.
+All writes use AWID 0, so B responses return in order. With AW and W ready,
+a beat is seen on AW no more than 8 cycles after its handshake at
+wr_llr or wr_rep.
+
+write_idle_o is high when the skids, the open burst, the staging buffer and
+both queues are empty and every B has returned. write_error_o pulses one
+cycle after a B response that is not OKAY.
+
+6. Job Clear and Reset
+======================
+
+job_clear_i returns the walkers, the slot and buffer pointers, the valid
+bits, the skids and every queue to the reset state. The scheduler clears
+only between jobs with nothing outstanding, and an assertion checks that no
+burst is outstanding and nothing is staged when job_clear_i arrives.
+
+7. Verification
+===============
+
+The unit testbench (dv/unit/dma) runs a job list against an AXI memory
+model with 200 cycles of latency, per-beat reordering and interleaving
+across IDs, random ready and valid on every channel and injected error
+responses. Read data is a function of the address. An application model
+consumes samples and estimates at random rates, commits groups after their
+estimates within three banks and releases H slots in order. A demapper model
+writes records of 2 to 128 bytes with random flushes and group reports.
+
+.. table:: Checks of the testbench
+
+   ========================================= =================================
+   Check                                     Where
+   ========================================= =================================
+   every sample beat in job order, data      application model
+   every estimate beat, seq, row, last, data application model
+   descriptor data and error flag            descriptor model
+   burst length, 4 KB, size, INCR, ID reuse  memory model and assertions
+   WLAST, W count per burst                  memory model
+   every planned byte written exactly once   byte image after each job
+   no byte written outside the records       byte image after each job
+   read and write error pulse counts         after each job
+   AW within 8 cycles of the beat            jobs with AW, W ready high
+   one sample beat per cycle at 200 cycles   throughput jobs
+   no valid or ready in reset, request in    reset in mid-traffic
+   the first cycle after reset
+   ========================================= =================================
+
+The job list covers N = 16, 32 and 64, group sizes 2, 5 and 12, T = 1 and 14,
+short last groups and 4 KB splits on both sides, and the run fails if any of
+these is missing. With the memory in order at 200 cycles and every ready
+high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,
+T = 14, both with a large sample lead and with the default lead of 208.
+Master 1 is bounded by its 128-beat buffer to about 0.64 beat per cycle at
+200 cycles of latency, above the 0.19 beat per cycle that 64-beat groups
+need at a 336-cycle group period.

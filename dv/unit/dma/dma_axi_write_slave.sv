@@ -1,0 +1,142 @@
+// =============================================================================
+// dma_axi_write_slave.sv
+// AXI4 write memory model with byte tracking
+// =============================================================================
+
+module dma_axi_write_slave
+  import mtn_pkg::*;
+  import dma_tb_pkg::*;
+(
+  input  logic    clk_i,
+  input  logic    rst_ni,
+  input  axi_ax_t aw_i,
+  input  logic    awvalid_i,
+  output logic    awready_o,
+  input  axi_w_t  w_i,
+  input  logic    wvalid_i,
+  output logic    wready_o,
+  output axi_b_t  b_o,
+  output logic    bvalid_o,
+  input  logic    bready_i
+);
+
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned beats;
+    int unsigned done;
+    longint      shown;
+  } burst_s;
+
+  // Settings, written by the testbench between jobs
+  int unsigned       ready_pct = 100;
+  int unsigned       error_one_in = 0;
+
+  // Byte image of the job
+  int unsigned       written          [longint];
+  longint            beat_shown       [longint];
+
+  // Statistics
+  int unsigned       bursts = 0;
+  int unsigned       max_pending = 0;
+  int unsigned       errors = 0;
+  int unsigned       bad_bytes = 0;
+
+  burst_s            aw_q             [$];
+  longint            b_due_q          [$];
+  logic        [1:0] b_resp_q         [$];
+  longint            cycle = 0;
+  longint            aw_first = -1;
+
+  // A beat is known by its address and first strobe lane, since partial
+  // beats at one address never share a byte
+  function automatic longint beat_key(logic [31:0] addr, logic [AxiStrbWidth-1:0] strb);
+    int unsigned first;
+    first = 0;
+    for (int lane = AxiStrbWidth - 1; lane >= 0; lane--) begin
+      if (strb[lane]) first = lane;
+    end
+    return (longint'(addr) << 8) | longint'(first);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awready_o <= 1'b0;
+      wready_o  <= 1'b0;
+      bvalid_o  <= 1'b0;
+      b_o       <= '0;
+      aw_q.delete();
+      b_due_q.delete();
+      b_resp_q.delete();
+      aw_first = -1;
+    end else begin
+      cycle++;
+
+      // The first cycle a burst's AW is seen counts for the hold-time check
+      if (awvalid_i && (aw_first < 0)) aw_first = longint'($time);
+
+      if (awvalid_i && awready_o) begin
+        burst_s burst;
+        if (aw_i.len > 15) $error("write: burst of %0d beats", aw_i.len + 1);
+        if (aw_i.size != AxiSize64 || aw_i.burst != AxiBurstIncr)
+          $error("write: size or burst type");
+        if (aw_i.addr[5:0] != 0) $error("write: address %h not beat aligned", aw_i.addr);
+        if ((int'(aw_i.addr[11:0]) + 64 * (int'(aw_i.len) + 1)) > 4096) begin
+          $error("write: burst at %h of %0d beats crosses 4 KB", aw_i.addr, aw_i.len + 1);
+        end
+        burst.addr  = aw_i.addr;
+        burst.beats = int'(aw_i.len) + 1;
+        burst.done  = 0;
+        burst.shown = aw_first;
+        aw_q.push_back(burst);
+        aw_first = -1;
+        bursts++;
+      end
+      awready_o <= ($urandom_range(0, 99) < ready_pct);
+
+      if (wvalid_i && wready_o) begin
+        logic [31:0] addr;
+        if (aw_q.size() == 0) begin
+          $error("write: W beat without AW");
+        end else begin
+          addr                                 = aw_q[0].addr + 32'(64 * aw_q[0].done);
+          beat_shown[beat_key(addr, w_i.strb)] = aw_q[0].shown;
+          for (int lane = 0; lane < AxiStrbWidth; lane++) begin
+            if (w_i.strb[lane]) begin
+              longint byte_addr;
+              byte_addr = longint'(addr) + longint'(lane);
+              if (written.exists(byte_addr)) written[byte_addr]++;
+              else written[byte_addr] = 1;
+              if (w_i.data[lane*8+:8] != pattern_byte(32'(byte_addr))) bad_bytes++;
+            end
+          end
+          aw_q[0].done++;
+          if (w_i.last != (aw_q[0].done == aw_q[0].beats)) begin
+            $error("write: WLAST %0b on beat %0d of %0d", w_i.last, aw_q[0].done, aw_q[0].beats);
+          end
+          if (aw_q[0].done == aw_q[0].beats) begin
+            b_due_q.push_back(cycle + longint'(Latency));
+            b_resp_q.push_back(((error_one_in != 0) && ($urandom_range(1, error_one_in
+                               ) == 1)) ? AxiRespSlverr : AxiRespOkay);
+            void'(aw_q.pop_front());
+            if (b_due_q.size() > max_pending) max_pending = b_due_q.size();
+          end
+        end
+      end
+      wready_o <= (aw_q.size() != 0) && ($urandom_range(0, 99) < ready_pct);
+
+      if (bvalid_o && bready_i) begin
+        if (b_o.resp != AxiRespOkay) errors++;
+        void'(b_due_q.pop_front());
+        void'(b_resp_q.pop_front());
+        bvalid_o <= 1'b0;
+      end else if (!bvalid_o && (b_due_q.size() != 0) && (b_due_q[0] <= cycle) && ($urandom_range(
+          0, 99
+        ) < ready_pct)) begin
+        bvalid_o <= 1'b1;
+        b_o.id   <= '0;
+        b_o.resp <= b_resp_q[0];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+// =============================================================================
+// dma_tb_pkg.sv
+// DMA testbench patterns and job settings
+// =============================================================================
+
+package dma_tb_pkg;
+
+  import mtn_pkg::*;
+
+  localparam int unsigned Latency = 200;
+  localparam int unsigned HoldLimit = 8;
+  localparam longint Watchdog = 200_000;
+
+  // ===========================================================================
+  // Memory patterns
+  // ===========================================================================
+
+  function automatic logic [31:0] pattern_word(logic [31:0] addr);
+    return (addr * 32'h9e37_79b1) ^ 32'h5a17_c3e9;
+  endfunction
+
+  function automatic logic [AxiDataWidth-1:0] pattern_beat(logic [31:0] addr);
+    logic [AxiDataWidth-1:0] beat;
+    for (int word = 0; word < AxiDataWidth / 32; word++) begin
+      beat[word*32+:32] = pattern_word(addr + 32'(4 * word));
+    end
+    return beat;
+  endfunction
+
+  function automatic logic [7:0] pattern_byte(logic [31:0] addr);
+    logic [31:0] mix;
+    mix = (addr * 32'h0101_0f1b) ^ (addr >> 11);
+    return mix[15:8];
+  endfunction
+
+  // Read error injection, a function of the beat address and a per-job salt
+  function automatic bit error_at(logic [31:0] addr, int unsigned salt);
+    logic [31:0] mix;
+    if (salt == 0) begin
+      return 1'b0;
+    end
+    mix = ((addr >> 6) * 32'h2c9c_2d35) ^ salt;
+    return (mix[13:8] == 6'd5);
+  endfunction
+
+  // ===========================================================================
+  // Job settings
+  // ===========================================================================
+
+  typedef struct {
+    string         name;
+    int unsigned   antennas;
+    int unsigned   group_size;
+    int unsigned   symbols;
+    int unsigned   subcarriers;
+    int unsigned   record_bytes;
+    logic [31:0]   sample_base;
+    logic [31:0]   sample_stride;
+    logic [31:0]   estimate_base;
+    logic [31:0]   group_stride;
+    logic [31:0]   output_base;
+    logic [31:0]   output_stride;
+    logic [31:0]   report_base;
+    int unsigned   sample_lead;
+    int unsigned   estimate_lead;
+    inverse_mode_e mode;
+    bit            fallback;
+    bit            reorder;
+    int unsigned   ready_pct;
+    int unsigned   consume_pct;
+    int unsigned   write_pct;
+    int unsigned   flush_pct;
+    int unsigned   error_salt;
+    bit            write_error;
+    bit            strict;
+  } job_cfg_t;
+
+endpackage

@@ -1,0 +1,928 @@
+// =============================================================================
+// tb.sv
+// DMA unit testbench
+// =============================================================================
+
+module tb;
+
+  import mtn_pkg::*;
+  import dma_tb_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #1 clk_i = !clk_i;
+
+  logic                         job_start = 1'b0;
+  logic                         job_active = 1'b0;
+  logic                         job_clear = 1'b0;
+  job_ctx_t                     job_ctx = '0;
+  ctrl_t                        ctrl = '0;
+
+  axi_ax_t                      rd0_ar;
+  logic                         rd0_arvalid;
+  logic                         rd0_arready;
+  axi_r_t                       rd0_r;
+  logic                         rd0_rvalid;
+  logic                         rd0_rready;
+  axi_ax_t                      rd1_ar;
+  logic                         rd1_arvalid;
+  logic                         rd1_arready;
+  axi_r_t                       rd1_r;
+  logic                         rd1_rvalid;
+  logic                         rd1_rready;
+  axi_ax_t                      wr_aw;
+  logic                         wr_awvalid;
+  logic                         wr_awready;
+  axi_w_t                       wr_w;
+  logic                         wr_wvalid;
+  logic                         wr_wready;
+  axi_b_t                       wr_b;
+  logic                         wr_bvalid;
+  logic                         wr_bready;
+
+  logic                         desc_req_valid = 1'b0;
+  bit                           desc_start = 1'b0;
+  logic      [AxiAddrWidth-1:0] desc_req_addr = '0;
+  logic                         desc_req_ready;
+  logic                         desc_rsp_valid;
+  logic      [AxiDataWidth-1:0] desc_rsp_data;
+  logic                         desc_rsp_error;
+
+  logic                         est_valid;
+  est_beat_t                    est;
+  logic                         est_ready = 1'b0;
+  logic                         hslot_release = 1'b0;
+  logic                         smp_valid;
+  logic      [AxiDataWidth-1:0] smp_data;
+  logic                         smp_ready = 1'b0;
+  pace_t                        pace;
+  logic      [            23:0] pace_position = '0;
+  logic      [      SeqWidth:0] pace_committed = '0;
+  logic      [      SeqWidth:0] pace_finished = '0;
+
+  assign pace.beat_position    = pace_position;
+  assign pace.committed_groups = pace_committed;
+  assign pace.finished_groups  = pace_finished;
+
+  logic     wr_llr_valid = 1'b0;
+  wr_beat_t wr_llr = '0;
+  logic     wr_llr_ready;
+  logic     wr_rep_valid = 1'b0;
+  wr_beat_t wr_rep = '0;
+  logic     wr_rep_ready;
+
+  logic     dma_idle;
+  logic     write_idle;
+  logic     read_error;
+  logic     write_error;
+
+  mtn_dma u_dma (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_start_i     (job_start),
+    .job_active_i    (job_active),
+    .job_clear_i     (job_clear),
+    .job_ctx_i       (job_ctx),
+    .ctrl_i          (ctrl),
+    .rd0_ar_o        (rd0_ar),
+    .rd0_arvalid_o   (rd0_arvalid),
+    .rd0_arready_i   (rd0_arready),
+    .rd0_r_i         (rd0_r),
+    .rd0_rvalid_i    (rd0_rvalid),
+    .rd0_rready_o    (rd0_rready),
+    .rd1_ar_o        (rd1_ar),
+    .rd1_arvalid_o   (rd1_arvalid),
+    .rd1_arready_i   (rd1_arready),
+    .rd1_r_i         (rd1_r),
+    .rd1_rvalid_i    (rd1_rvalid),
+    .rd1_rready_o    (rd1_rready),
+    .wr_aw_o         (wr_aw),
+    .wr_awvalid_o    (wr_awvalid),
+    .wr_awready_i    (wr_awready),
+    .wr_w_o          (wr_w),
+    .wr_wvalid_o     (wr_wvalid),
+    .wr_wready_i     (wr_wready),
+    .wr_b_i          (wr_b),
+    .wr_bvalid_i     (wr_bvalid),
+    .wr_bready_o     (wr_bready),
+    .desc_req_valid_i(desc_req_valid),
+    .desc_req_addr_i (desc_req_addr),
+    .desc_req_ready_o(desc_req_ready),
+    .desc_rsp_valid_o(desc_rsp_valid),
+    .desc_rsp_data_o (desc_rsp_data),
+    .desc_rsp_error_o(desc_rsp_error),
+    .est_valid_o     (est_valid),
+    .est_o           (est),
+    .est_ready_i     (est_ready),
+    .hslot_release_i (hslot_release),
+    .smp_valid_o     (smp_valid),
+    .smp_data_o      (smp_data),
+    .smp_ready_i     (smp_ready),
+    .pace_i          (pace),
+    .wr_llr_valid_i  (wr_llr_valid),
+    .wr_llr_i        (wr_llr),
+    .wr_llr_ready_o  (wr_llr_ready),
+    .wr_rep_valid_i  (wr_rep_valid),
+    .wr_rep_i        (wr_rep),
+    .wr_rep_ready_o  (wr_rep_ready),
+    .idle_o          (dma_idle),
+    .write_idle_o    (write_idle),
+    .read_error_o    (read_error),
+    .write_error_o   (write_error)
+  );
+
+  dma_axi_read_slave u_rd0 (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .ar_i     (rd0_ar),
+    .arvalid_i(rd0_arvalid),
+    .arready_o(rd0_arready),
+    .r_o      (rd0_r),
+    .rvalid_o (rd0_rvalid),
+    .rready_i (rd0_rready)
+  );
+
+  dma_axi_read_slave u_rd1 (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .ar_i     (rd1_ar),
+    .arvalid_i(rd1_arvalid),
+    .arready_o(rd1_arready),
+    .r_o      (rd1_r),
+    .rvalid_o (rd1_rvalid),
+    .rready_i (rd1_rready)
+  );
+
+  dma_axi_write_slave u_wr (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .aw_i     (wr_aw),
+    .awvalid_i(wr_awvalid),
+    .awready_o(wr_awready),
+    .w_i      (wr_w),
+    .wvalid_i (wr_wvalid),
+    .wready_o (wr_wready),
+    .b_o      (wr_b),
+    .bvalid_o (wr_bvalid),
+    .bready_i (wr_bready)
+  );
+
+  // ===========================================================================
+  // Scoreboard state
+  // ===========================================================================
+
+  longint             cycle = 0;
+  int unsigned        failures = 0;
+  int unsigned        read_error_pulses = 0;
+  int unsigned        write_error_pulses = 0;
+  int unsigned        expected_read_errors = 0;
+
+  logic        [31:0] sample_addr_q            [$];
+  int unsigned        group_end_q              [$];
+  int unsigned        group_count;
+  int unsigned        finished_groups;
+  int unsigned        committed_groups;
+
+  wr_beat_t           llr_beats_q              [$];
+  int unsigned        group_last_beat_q        [$];
+  bit                 expected_bytes           [longint];
+  longint             handshake_time           [longint];
+
+  longint             sample_first;
+  longint             sample_last;
+  longint             estimate_first;
+  longint             estimate_last;
+  int unsigned        estimate_beats;
+
+  // Coverage of the job list
+  bit                 seen_antennas            [int unsigned];
+  bit                 seen_group_size          [int unsigned];
+  bit                 seen_symbols             [int unsigned];
+  int unsigned        short_groups = 0;
+  int unsigned        read_page_splits = 0;
+  int unsigned        write_page_splits = 0;
+  int unsigned        write_chunk_splits = 0;
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+    if (rst_ni && read_error) read_error_pulses++;
+    if (rst_ni && write_error) write_error_pulses++;
+    if (rst_ni && wr_awvalid && wr_awready &&
+        ((int'(wr_aw.addr[11:0]) + 64 * (int'(wr_aw.len) + 1)) == 4096)) begin
+      write_page_splits++;
+    end
+  end
+
+  function automatic void fail(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+  function automatic longint beat_key(logic [31:0] addr, logic [AxiStrbWidth-1:0] strb);
+    int unsigned first;
+    first = 0;
+    for (int lane = AxiStrbWidth - 1; lane >= 0; lane--) begin
+      if (strb[lane]) first = lane;
+    end
+    return (longint'(addr) << 8) | longint'(first);
+  endfunction
+
+  // ===========================================================================
+  // Expected streams
+  // ===========================================================================
+
+  function automatic int unsigned size_of_group(job_cfg_t cfg, int unsigned group);
+    int unsigned rest;
+    rest = cfg.subcarriers - group * cfg.group_size;
+    return (rest < cfg.group_size) ? rest : cfg.group_size;
+  endfunction
+
+  function automatic void plan_samples(job_cfg_t cfg);
+    int unsigned beats_per_re;
+    sample_addr_q.delete();
+    group_end_q.delete();
+    beats_per_re = cfg.antennas / 16;
+    for (int unsigned group = 0; group < group_count; group++) begin
+      for (int unsigned symbol = 0; symbol < cfg.symbols; symbol++) begin
+        logic        [31:0] chunk;
+        int unsigned        chunk_beats;
+        chunk = cfg.sample_base + symbol * cfg.sample_stride
+              + group * cfg.group_size * 4 * cfg.antennas;
+        chunk_beats = size_of_group(cfg, group) * beats_per_re;
+        if ((int'(chunk[11:0]) + 64 * chunk_beats) > 4096) read_page_splits++;
+        for (int unsigned beat = 0; beat < chunk_beats; beat++) begin
+          sample_addr_q.push_back(chunk + 64 * beat);
+        end
+      end
+      group_end_q.push_back(sample_addr_q.size());
+    end
+  endfunction
+
+  function automatic void emit(ref wr_beat_t beat, input bit flush);
+    if (beat.strb == '0) return;
+    beat.flush = flush;
+    llr_beats_q.push_back(beat);
+    beat.strb = '0;
+    beat.data = '0;
+  endfunction
+
+  function automatic void plan_writes(job_cfg_t cfg);
+    wr_beat_t beat;
+    llr_beats_q.delete();
+    group_last_beat_q.delete();
+    expected_bytes.delete();
+    beat = '0;
+    for (int unsigned group = 0; group < group_count; group++) begin
+      int unsigned records;
+      records = size_of_group(cfg, group);
+      for (int unsigned symbol = 0; symbol < cfg.symbols; symbol++) begin
+        logic [31:0] chunk;
+        chunk = cfg.output_base + symbol * cfg.output_stride
+              + group * cfg.group_size * cfg.record_bytes;
+        if ((int'(chunk[11:0]) + records * cfg.record_bytes) > 4096) write_chunk_splits++;
+        for (int unsigned record = 0; record < records; record++) begin
+          for (int unsigned index = 0; index < cfg.record_bytes; index++) begin
+            logic [31:0] addr;
+            addr = chunk + record * cfg.record_bytes + index;
+            if ((beat.strb != '0) && (beat.addr != {addr[31:6], 6'd0})) emit(beat, 1'b0);
+            beat.addr                      = {addr[31:6], 6'd0};
+            beat.strb[addr[5:0]]           = 1'b1;
+            beat.data[addr[5:0]*8+:8]      = pattern_byte(addr);
+            expected_bytes[longint'(addr)] = 1'b1;
+          end
+          if ($urandom_range(0, 99) < cfg.flush_pct) emit(beat, 1'b1);
+        end
+        emit(beat, 1'b1);
+      end
+      group_last_beat_q.push_back(llr_beats_q.size());
+      if (cfg.report_base != 0) begin
+        for (int unsigned index = 0; index < 64; index++) begin
+          logic [31:0] addr;
+          addr                           = cfg.report_base + 32'(64 * group + index);
+          expected_bytes[longint'(addr)] = 1'b1;
+        end
+      end
+    end
+    llr_beats_q[llr_beats_q.size()-1].last = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Application side
+  // ===========================================================================
+
+  // Every driver is a clocked process, so it sees the DUT outputs of the
+  // cycle that ends at this edge.
+  bit          job_running = 1'b0;
+  job_cfg_t    cfg_now;
+  int unsigned sample_index;
+  int unsigned estimate_group;
+  int unsigned estimate_row;
+  int unsigned released_groups;
+  int unsigned commit_wait;
+  int unsigned release_wait;
+
+  always @(posedge clk_i) begin
+    if (smp_valid && smp_ready) begin
+      if (sample_index >= sample_addr_q.size()) begin
+        fail("sample beat beyond the job");
+      end else begin
+        if (smp_data !== pattern_beat(sample_addr_q[sample_index])) begin
+          fail(
+            $sformatf(
+            "sample beat %0d (address %h) has wrong data", sample_index, sample_addr_q[sample_index]
+            ));
+        end
+        if (error_at(sample_addr_q[sample_index], cfg_now.error_salt)) expected_read_errors++;
+        if (sample_index == 0) sample_first = cycle;
+        sample_last = cycle;
+        sample_index++;
+        if (sample_index == group_end_q[finished_groups]) finished_groups++;
+        pace_position <= 24'(sample_index);
+        pace_finished <= (SeqWidth + 1)'(finished_groups);
+      end
+    end
+    if (job_start) begin
+      pace_position <= '0;
+      pace_finished <= '0;
+    end
+    smp_ready <= job_running && ($urandom_range(0, 99) < cfg_now.consume_pct);
+  end
+
+  always @(posedge clk_i) begin
+    if (est_valid && est_ready) begin
+      logic [31:0] addr;
+      addr = cfg_now.estimate_base + estimate_group * cfg_now.group_stride + 64 * estimate_row;
+      if (estimate_group >= group_count) begin
+        fail("estimate beat beyond the job");
+      end else begin
+        if ((est.seq != SeqWidth'(estimate_group)) || (est.row != AntennaIndexWidth'(estimate_row)) ||
+            (est.last != (estimate_row == cfg_now.antennas - 1))) begin
+          fail($sformatf(
+               "estimate tag seq %0d row %0d last %0b, expected group %0d row %0d",
+               est.seq,
+               est.row,
+               est.last,
+               estimate_group,
+               estimate_row
+               ));
+        end
+        if (est.data !== beat16_t'(pattern_beat(addr))) begin
+          fail($sformatf("estimate group %0d row %0d has wrong data", estimate_group, estimate_row
+               ));
+        end
+        if (error_at(addr, cfg_now.error_salt)) expected_read_errors++;
+        if (estimate_beats == 0) estimate_first = cycle;
+        estimate_last = cycle;
+        estimate_beats++;
+        estimate_row++;
+        if (estimate_row == cfg_now.antennas) begin
+          estimate_row = 0;
+          estimate_group++;
+        end
+      end
+    end
+    est_ready <= job_running && ($urandom_range(0, 99) < cfg_now.consume_pct);
+  end
+
+  // Filter commits need the group's estimates and one of three banks, and
+  // H slots come back in group order some time after the commit.
+  always @(posedge clk_i) begin
+    hslot_release <= 1'b0;
+    if (job_running) begin
+      if ((committed_groups < group_count) && (estimate_group > committed_groups) &&
+          (committed_groups < finished_groups + 3)) begin
+        if (commit_wait == 0) begin
+          committed_groups++;
+          pace_committed <= (SeqWidth + 1)'(committed_groups);
+          commit_wait = cfg_now.strict ? 0 : $urandom_range(0, 40);
+        end else begin
+          commit_wait--;
+        end
+      end
+      if (released_groups < committed_groups) begin
+        if (release_wait == 0) begin
+          hslot_release <= 1'b1;
+          released_groups++;
+          release_wait = cfg_now.strict ? 0 : $urandom_range(0, 60);
+        end else begin
+          release_wait--;
+        end
+      end
+    end
+    if (job_start) pace_committed <= '0;
+  end
+
+  // ===========================================================================
+  // Demapper side
+  // ===========================================================================
+
+  int unsigned llr_index;
+  int unsigned report_index;
+  int unsigned report_wait;
+
+  always @(posedge clk_i) begin
+    if (wr_llr_valid && wr_llr_ready) begin
+      handshake_time[beat_key(wr_llr.addr, wr_llr.strb)] = longint'($time);
+      llr_index++;
+    end
+    if (!rst_ni) begin
+      wr_llr_valid <= 1'b0;
+    end else if (!wr_llr_valid || wr_llr_ready) begin
+      if (job_running && (llr_index < llr_beats_q.size()) && ($urandom_range(
+          0, 99
+        ) < cfg_now.write_pct)) begin
+        wr_llr_valid <= 1'b1;
+        wr_llr       <= llr_beats_q[llr_index];
+      end else begin
+        wr_llr_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (wr_rep_valid && wr_rep_ready) begin
+      handshake_time[beat_key(wr_rep.addr, wr_rep.strb)] = longint'($time);
+      report_index++;
+      report_wait = $urandom_range(0, 12);
+    end
+    if (!rst_ni) begin
+      wr_rep_valid <= 1'b0;
+    end else if (!wr_rep_valid || wr_rep_ready) begin
+      wr_rep_valid <= 1'b0;
+      if (job_running && (cfg_now.report_base != 0) && (report_index < group_count) &&
+          (llr_index >= group_last_beat_q[report_index])) begin
+        if (report_wait == 0) begin
+          wr_beat_t beat;
+          beat       = '0;
+          beat.addr  = cfg_now.report_base + 64 * report_index;
+          beat.strb  = '1;
+          beat.flush = 1'b1;
+          for (int unsigned index = 0; index < 64; index++) begin
+            beat.data[index*8+:8] = pattern_byte(beat.addr + index);
+          end
+          wr_rep_valid <= 1'b1;
+          wr_rep       <= beat;
+        end else begin
+          report_wait--;
+        end
+      end
+    end
+  end
+
+  function automatic bit job_streams_done();
+    return (sample_index == sample_addr_q.size()) && (estimate_group == group_count) &&
+           (released_groups == group_count) && (llr_index == llr_beats_q.size()) &&
+           ((cfg_now.report_base == 0) || (report_index == group_count));
+  endfunction
+
+  // ===========================================================================
+  // Descriptor fetch
+  // ===========================================================================
+
+  bit                 desc_busy = 1'b0;
+  bit                 desc_waiting = 1'b0;
+  logic        [31:0] desc_addr;
+  int unsigned        desc_salt;
+  int unsigned        desc_wait;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && !desc_busy) begin
+      desc_req_valid <= 1'b0;
+      desc_waiting = 1'b0;
+    end
+    if (desc_start) begin
+      desc_start = 1'b0;
+      desc_req_valid <= 1'b1;
+      desc_req_addr  <= desc_addr;
+    end
+    if (desc_req_valid && desc_req_ready) begin
+      desc_req_valid <= 1'b0;
+      desc_waiting = 1'b1;
+    end
+    if (rst_ni && desc_rsp_valid) begin
+      if (!desc_waiting) begin
+        fail("descriptor beat without a request");
+      end else begin
+        if (desc_rsp_data !== pattern_beat(desc_addr)) begin
+          fail($sformatf("descriptor at %h has wrong data", desc_addr));
+        end
+        if (desc_rsp_error !== error_at(desc_addr, desc_salt)) begin
+          fail($sformatf("descriptor at %h error flag", desc_addr));
+        end
+      end
+      desc_waiting = 1'b0;
+      desc_busy    = 1'b0;
+    end
+    if (desc_start || !desc_busy) begin
+      desc_wait = 0;
+    end else begin
+      desc_wait++;
+      if (desc_wait > 4000) begin
+        fail($sformatf("descriptor at %h never returned", desc_addr));
+        desc_waiting = 1'b0;
+        desc_busy    = 1'b0;
+      end
+    end
+  end
+
+  task automatic fetch_descriptor(logic [31:0] addr, int unsigned salt);
+    @(posedge clk_i);
+    desc_addr  = addr;
+    desc_salt  = salt;
+    desc_busy  = 1'b1;
+    desc_start = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // One job
+  // ===========================================================================
+
+  function automatic job_ctx_t make_ctx(job_cfg_t cfg);
+    job_ctx_t ctx;
+    ctx = '0;
+    unique case (cfg.antennas)
+      32:      ctx.tmpl.antennas = ANT_32;
+      64:      ctx.tmpl.antennas = ANT_64;
+      default: ctx.tmpl.antennas = ANT_16;
+    endcase
+    ctx.tmpl.group_size       = GroupSizeWidth'(cfg.group_size);
+    ctx.tmpl.inverse_mode     = cfg.mode;
+    ctx.tmpl.fallback_enable  = cfg.fallback;
+    ctx.desc.symbol_count     = SymbolWidth'(cfg.symbols);
+    ctx.desc.subcarrier_count = SubcarrierWidth'(cfg.subcarriers);
+    ctx.desc.sample_base      = cfg.sample_base;
+    ctx.desc.sample_stride    = cfg.sample_stride;
+    ctx.desc.estimate_base    = cfg.estimate_base;
+    ctx.desc.group_stride     = cfg.group_stride;
+    ctx.desc.output_base      = cfg.output_base;
+    ctx.desc.output_stride    = cfg.output_stride;
+    ctx.desc.report_base      = cfg.report_base;
+    ctx.antenna_count         = (AntennaIndexWidth + 1)'(cfg.antennas);
+    ctx.group_count           = SeqWidth'(group_count);
+    ctx.last_group_size       = GroupSizeWidth'(size_of_group(cfg, group_count - 1));
+    ctx.record_bytes          = 8'(cfg.record_bytes);
+    return ctx;
+  endfunction
+
+  task automatic run_job(job_cfg_t cfg);
+    longint      start;
+    int unsigned wait_cycles;
+    int unsigned read_errors_before;
+    int unsigned write_errors_before;
+    int unsigned slave_write_errors_before;
+    longint      hold_max;
+
+    seen_antennas[cfg.antennas]     = 1'b1;
+    seen_group_size[cfg.group_size] = 1'b1;
+    seen_symbols[cfg.symbols]       = 1'b1;
+    if ((cfg.subcarriers % cfg.group_size) != 0) short_groups++;
+
+    u_rd0.ready_pct    = cfg.ready_pct;
+    u_rd0.valid_pct    = cfg.ready_pct;
+    u_rd0.reorder      = cfg.reorder;
+    u_rd0.error_salt   = cfg.error_salt;
+    u_rd0.max_inflight = 0;
+    u_rd1.ready_pct    = cfg.ready_pct;
+    u_rd1.valid_pct    = cfg.ready_pct;
+    u_rd1.reorder      = cfg.reorder;
+    u_rd1.error_salt   = cfg.error_salt;
+    u_rd1.max_inflight = 0;
+    u_wr.ready_pct     = cfg.strict ? 100 : cfg.ready_pct;
+    u_wr.error_one_in  = cfg.write_error ? 23 : 0;
+    u_wr.written.delete();
+    u_wr.beat_shown.delete();
+    u_wr.max_pending = 0;
+    handshake_time.delete();
+
+    expected_read_errors      = 0;
+    read_errors_before        = read_error_pulses;
+    write_errors_before       = write_error_pulses;
+    slave_write_errors_before = u_wr.errors;
+
+    // Descriptor fetch ahead of the job
+    fetch_descriptor(32'h0800_0000 + 64 * $urandom_range(0, 1023), cfg.error_salt);
+    while (desc_busy) @(posedge clk_i);
+
+    start_job(cfg);
+    start = cycle;
+
+    // One more descriptor fetch while estimates flow
+    repeat ($urandom_range(50, 400)) @(posedge clk_i);
+    fetch_descriptor(32'h0900_0000 + 64 * $urandom_range(0, 1023), cfg.error_salt);
+
+    while (!job_streams_done() || desc_busy) @(posedge clk_i);
+    job_running = 1'b0;
+
+    wait_cycles = 0;
+    while (!(dma_idle && write_idle) && (wait_cycles < 5000)) begin
+      @(posedge clk_i);
+      wait_cycles++;
+    end
+    if (!(dma_idle && write_idle)) fail($sformatf("%s: DMA not idle after the job", cfg.name));
+    repeat (2) @(posedge clk_i);
+
+    job_active <= 1'b0;
+    job_clear  <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    @(posedge clk_i);
+
+    // Every planned byte exactly once and nothing else
+    foreach (u_wr.written[addr]) begin
+      if (!expected_bytes.exists(addr)) begin
+        fail($sformatf("%s: byte %h written outside the records", cfg.name, addr));
+        break;
+      end else if (u_wr.written[addr] != 1) begin
+        fail($sformatf("%s: byte %h written %0d times", cfg.name, addr, u_wr.written[addr]));
+        break;
+      end
+    end
+    foreach (expected_bytes[addr]) begin
+      if (!u_wr.written.exists(addr)) begin
+        fail($sformatf("%s: byte %h never written", cfg.name, addr));
+        break;
+      end
+    end
+    if (u_wr.bad_bytes != 0)
+      fail($sformatf("%s: %0d bytes with wrong data", cfg.name, u_wr.bad_bytes));
+    u_wr.bad_bytes = 0;
+
+    // Error pulses
+    if ((read_error_pulses - read_errors_before) != expected_read_errors) begin
+      fail($sformatf(
+           "%s: %0d read error pulses, expected %0d",
+           cfg.name,
+           read_error_pulses - read_errors_before,
+           expected_read_errors
+           ));
+    end
+    if ((write_error_pulses - write_errors_before) != (u_wr.errors - slave_write_errors_before)) begin
+      fail($sformatf(
+           "%s: %0d write error pulses, expected %0d",
+           cfg.name,
+           write_error_pulses - write_errors_before,
+           u_wr.errors - slave_write_errors_before
+           ));
+    end
+
+    // Hold time from the beat handshake to its burst's AW
+    hold_max = 0;
+    foreach (handshake_time[key]) begin
+      if (!u_wr.beat_shown.exists(key)) begin
+        fail($sformatf("%s: beat %h never written", cfg.name, key));
+        break;
+      end else if ((u_wr.beat_shown[key] - handshake_time[key]) / 2 > hold_max) begin
+        hold_max = (u_wr.beat_shown[key] - handshake_time[key]) / 2;
+      end
+    end
+    if (cfg.strict && (cfg.consume_pct == 100) &&
+        ((sample_last - sample_first + 1) > longint'(sample_addr_q.size()) + 16)) begin
+      fail($sformatf(
+           "%s: %0d sample beats took %0d cycles",
+           cfg.name,
+           sample_addr_q.size(),
+           sample_last - sample_first + 1
+           ));
+    end
+    if (cfg.strict && (hold_max > longint'(HoldLimit))) begin
+      foreach (handshake_time[key]) begin
+        if ((u_wr.beat_shown[key] - handshake_time[key]) / 2 > longint'(HoldLimit)) begin
+          $display("late beat at %h, lane %0d, taken at %0t, AW at %0t", key >> 8, key[7:0],
+                   handshake_time[key], u_wr.beat_shown[key]);
+        end
+      end
+      fail($sformatf("%s: a beat waited %0d cycles for its AW", cfg.name, hold_max));
+    end
+
+    $display(
+      "%s N=%0d S=%0d T=%0d K=%0d R=%0d: %0d cycles, sample %0d beats in %0d cycles, estimate %0d beats in %0d cycles, in flight rd0 %0d rd1 %0d, B pending %0d, hold %0d",
+      cfg.name, cfg.antennas, cfg.group_size, cfg.symbols, cfg.subcarriers, cfg.record_bytes,
+      cycle - start, sample_addr_q.size(), sample_last - sample_first + 1, estimate_beats,
+      estimate_last - estimate_first + 1, u_rd0.max_inflight, u_rd1.max_inflight, u_wr.max_pending,
+      hold_max);
+  endtask
+
+  // ===========================================================================
+  // Reset in mid-traffic
+  // ===========================================================================
+
+  // While in reset every valid is low and no port takes a transfer
+  always @(posedge clk_i) begin
+    if (!rst_ni && (cycle > 4)) begin
+      if (rd0_arvalid || rd1_arvalid || wr_awvalid || wr_wvalid || smp_valid || est_valid ||
+          desc_rsp_valid || read_error || write_error) begin
+        fail("a valid is asserted in reset");
+      end
+      if (rd0_rready || rd1_rready || wr_bready || desc_req_ready || wr_llr_ready || wr_rep_ready) begin
+        fail("a ready is asserted in reset");
+      end
+    end
+  end
+
+  task automatic start_job(job_cfg_t cfg);
+    group_count = (cfg.subcarriers + cfg.group_size - 1) / cfg.group_size;
+    plan_samples(cfg);
+    plan_writes(cfg);
+    cfg_now          = cfg;
+    sample_index     = 0;
+    estimate_group   = 0;
+    estimate_row     = 0;
+    released_groups  = 0;
+    commit_wait      = $urandom_range(0, 40);
+    release_wait     = $urandom_range(0, 60);
+    llr_index        = 0;
+    report_index     = 0;
+    report_wait      = 0;
+    finished_groups  = 0;
+    committed_groups = 0;
+    estimate_beats   = 0;
+    ctrl.sample_lead            <= LeadWidth'(cfg.sample_lead);
+    ctrl.estimate_lead_cholesky <= LeadWidth'(cfg.estimate_lead);
+    ctrl.estimate_lead_neumann  <= LeadWidth'(cfg.estimate_lead / 2);
+    @(posedge clk_i);
+    job_start  <= 1'b1;
+    job_active <= 1'b1;
+    job_ctx    <= make_ctx(cfg);
+    @(posedge clk_i);
+    job_start <= 1'b0;
+    job_running = 1'b1;
+  endtask
+
+  // Reset lands while every port is busy, and a descriptor request is
+  // already waiting in the first cycle after it
+  task automatic run_reset(job_cfg_t cfg);
+    start_job(cfg);
+    repeat ($urandom_range(300, 700)) @(posedge clk_i);
+    rst_ni     <= 1'b0;
+    job_active <= 1'b0;
+    @(posedge clk_i);
+    job_running = 1'b0;
+    repeat (4) @(posedge clk_i);
+    desc_addr  = 32'h0a00_0000 + 64 * $urandom_range(0, 1023);
+    desc_salt  = cfg.error_salt;
+    desc_busy  = 1'b1;
+    desc_start = 1'b1;
+    repeat (2) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+    if (!desc_req_valid) fail("no descriptor request in the first cycle after reset");
+    while (desc_busy) @(posedge clk_i);
+    $display("%s: reset after %0d sample beats, descriptor fetched after reset", cfg.name,
+             sample_index);
+  endtask
+
+  // ===========================================================================
+  // Job list
+  // ===========================================================================
+
+  function automatic job_cfg_t base_cfg(string name, int unsigned antennas, int unsigned group_size,
+                                        int unsigned symbols, int unsigned subcarriers);
+    job_cfg_t        cfg;
+    logic     [31:0] re_bytes;
+    cfg.name = name;
+    cfg.antennas = antennas;
+    cfg.group_size = group_size;
+    cfg.symbols = symbols;
+    cfg.subcarriers = subcarriers;
+    cfg.record_bytes = $urandom_range(2, 128);
+    re_bytes = 4 * antennas * subcarriers;
+    cfg.sample_base = 32'h1000_0000 + 64 * $urandom_range(0, 4095);
+    cfg.sample_stride = ((re_bytes + 63) & ~32'd63) + 64 * $urandom_range(0, 80);
+    cfg.estimate_base = 32'h2000_0000 + 64 * $urandom_range(0, 4095);
+    cfg.group_stride = 64 * antennas + 64 * $urandom_range(0, 40);
+    cfg.output_base = 32'h3000_0000 + 64 * $urandom_range(0, 4095);
+    cfg.output_stride = ((subcarriers * cfg.record_bytes + 63) & ~32'd63) +
+      64 * $urandom_range(0, 8);
+    cfg.report_base = 32'h4000_0000 + 64 * $urandom_range(0, 4095);
+    cfg.sample_lead = int'(SampleLeadDefault);
+    cfg.estimate_lead = int'(EstimateLeadCholeskyDefault);
+    cfg.mode = INV_CHOLESKY;
+    cfg.fallback = 1'b0;
+    cfg.reorder = 1'b1;
+    cfg.ready_pct = 75;
+    cfg.consume_pct = 70;
+    cfg.write_pct = 50;
+    cfg.flush_pct = 15;
+    cfg.error_salt = 0;
+    cfg.write_error = 1'b0;
+    cfg.strict = 1'b0;
+    return cfg;
+  endfunction
+
+  initial begin
+    job_cfg_t cfg;
+
+    // Reset falls at time 0, so every flop sees its asynchronous reset
+    rst_ni = 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (5) @(posedge clk_i);
+
+    // Small groups, one symbol, short last group
+    cfg = base_cfg("n16_s2_t1", 16, 2, 1, 7);
+    run_job(cfg);
+
+    cfg      = base_cfg("n32_s5_t14", 32, 5, 14, 23);
+    cfg.mode = INV_NEUMANN;
+    run_job(cfg);
+
+    // Chunks of 48 beats with 4 KB splits
+    cfg             = base_cfg("n64_s12_t3", 64, 12, 3, 30);
+    cfg.sample_base = 32'h1000_0f00;
+    run_job(cfg);
+
+    cfg             = base_cfg("n16_s12_t14", 16, 12, 14, 24);
+    cfg.report_base = 0;
+    cfg.flush_pct   = 60;
+    run_job(cfg);
+
+    // Error responses on reads and writes
+    cfg             = base_cfg("errors", 32, 2, 2, 9);
+    cfg.error_salt  = 32'h00c0_ffee;
+    cfg.write_error = 1'b1;
+    run_job(cfg);
+
+    // Back-to-back jobs of other sizes
+    for (int job = 0; job < 4; job++) begin
+      int unsigned antennas;
+      int unsigned group_size;
+      int unsigned symbols;
+      int unsigned subcarriers;
+      antennas = 16 << $urandom_range(0, 2);
+      group_size = $urandom_range(2, 12);
+      symbols = $urandom_range(1, 14);
+      subcarriers = $urandom_range(2, 40);
+      cfg = base_cfg($sformatf("random%0d", job), antennas, group_size, symbols, subcarriers);
+      cfg.consume_pct = $urandom_range(20, 100);
+      cfg.ready_pct = $urandom_range(30, 100);
+      cfg.write_pct = $urandom_range(20, 100);
+      run_job(cfg);
+    end
+
+    // Throughput: memory in order at a fixed latency, every ready high
+    cfg               = base_cfg("rate", 64, 6, 14, 48);
+    cfg.reorder       = 1'b0;
+    cfg.ready_pct     = 100;
+    cfg.consume_pct   = 100;
+    cfg.flush_pct     = 2;
+    cfg.write_pct     = 10 + (100 * cfg.record_bytes) / 256;
+    cfg.sample_lead   = 4000;
+    cfg.estimate_lead = 32'hffff;
+    cfg.strict        = 1'b1;
+    run_job(cfg);
+
+    // The same with the default sample lead
+    cfg             = base_cfg("rate_lead", 64, 6, 14, 48);
+    cfg.reorder     = 1'b0;
+    cfg.ready_pct   = 100;
+    cfg.consume_pct = 100;
+    cfg.flush_pct   = 2;
+    cfg.write_pct   = 10 + (100 * cfg.record_bytes) / 256;
+    cfg.strict      = 1'b1;
+    run_job(cfg);
+
+    // Reset in mid-traffic, then a full job
+    cfg = base_cfg("reset", 32, 4, 6, 20);
+    run_reset(cfg);
+    cfg = base_cfg("after_reset", 16, 5, 3, 11);
+    run_job(cfg);
+
+    // Hold time of small records with every write ready high
+    cfg               = base_cfg("hold", 16, 12, 4, 36);
+    cfg.record_bytes  = 3;
+    cfg.output_stride = ((36 * 3 + 63) & ~32'd63);
+    cfg.strict        = 1'b1;
+    cfg.write_pct     = 30;
+    run_job(cfg);
+
+    // Coverage of the job list
+    foreach (seen_antennas[value]) $display("covered N = %0d", value);
+    if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
+      fail("N not covered");
+    if (!(seen_group_size.exists(2) && seen_group_size.exists(5) && seen_group_size.exists(12)))
+      fail("group sizes not covered");
+    if (!(seen_symbols.exists(1) && seen_symbols.exists(14))) fail("symbol counts not covered");
+    if (short_groups == 0) fail("no short last group");
+    if (read_page_splits == 0 || u_rd0.page_splits == 0) fail("no 4 KB split on reads");
+    if (write_chunk_splits == 0 || write_page_splits == 0) fail("no 4 KB split on writes");
+    $display("4 KB splits: read chunks %0d, read bursts %0d, write chunks %0d, write bursts %0d",
+             read_page_splits, u_rd0.page_splits, write_chunk_splits, write_page_splits);
+
+    if (failures == 0) begin
+      $display("PASS: DMA unit test, %0d cycles", cycle);
+    end else begin
+      $error("FAIL: %0d checks failed", failures);
+    end
+    $finish;
+  end
+
+endmodule

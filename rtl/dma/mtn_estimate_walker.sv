@@ -1,0 +1,180 @@
+// =============================================================================
+// mtn_estimate_walker.sv
+// Channel-estimate burst walker with H-slot limit
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_estimate_walker
+  import mtn_pkg::*;
+  import mtn_dma_pkg::*;
+(
+  input logic     clk_i,
+  input logic     rst_ni,
+  input logic     job_start_i,
+  input logic     job_clear_i,
+  // Each walker reads only its own fields of the shared structures
+  /* verilator lint_off UNUSEDSIGNAL */
+  input job_ctx_t job_ctx_i,
+  input ctrl_t    ctrl_i,
+  input pace_t    pace_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic     hslot_release_i,
+
+  output logic      req_valid_o,
+  output read_req_t req_o,
+  input  logic      req_ready_i
+);
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  logic                       active_q;
+  logic                       neumann_lead_q;
+  logic [       SeqWidth-1:0] group_q;
+  logic [       SeqWidth-1:0] last_group_q;
+  logic [         SeqWidth:0] released_q;
+  logic [   AxiAddrWidth-1:0] group_addr_q;
+  logic [   AxiAddrWidth-1:0] burst_addr_q;
+  logic [   AxiAddrWidth-1:0] stride_q;
+  logic [ChunkBeatsWidth-1:0] remain_q;
+  logic [ChunkBeatsWidth-1:0] rows_q;
+  logic [GroupBeatsWidth-1:0] group_beats_q;
+  logic [ BeatIndexWidth-1:0] first_beat_q;
+  logic [   BeatIndexWidth:0] beat_limit_q;
+  logic                       slot_free_q;
+
+  logic [ChunkBeatsWidth-1:0] start_chunk_beats;
+  logic                       start_neumann;
+  logic [BurstBeatsWidth-1:0] beats;
+  logic                       group_end;
+  logic                       accept;
+  logic [      LeadWidth-1:0] lead;
+  logic [         SeqWidth:0] groups_held;
+
+  always_comb begin
+    case (job_ctx_i.antenna_count)
+      Antennas32: begin
+        start_chunk_beats = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size) << 1;
+      end
+      Antennas64: begin
+        start_chunk_beats = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size) << 2;
+      end
+      default: begin
+        start_chunk_beats = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size);
+      end
+    endcase
+  end
+
+  // Neumann lead only where the group can never fall back to Cholesky
+  assign start_neumann = !job_ctx_i.tmpl.fallback_enable &&
+                         ((job_ctx_i.tmpl.inverse_mode == INV_NEUMANN) ||
+                          (job_ctx_i.tmpl.inverse_mode == INV_MATCHED));
+
+  assign lead = neumann_lead_q ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
+  assign groups_held = {1'b0, group_q} - released_q;
+
+  assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], remain_q);
+  assign group_end = (ChunkBeatsWidth'(beats) == remain_q);
+
+  assign req_valid_o = active_q && slot_free_q && ({1'b0, first_beat_q} < beat_limit_q);
+  assign req_o.addr = burst_addr_q;
+  assign req_o.beats = beats;
+  assign req_o.kind = READ_DATA;
+  assign accept = req_valid_o && req_ready_i;
+
+  // ===========================================================================
+  // Pacing and H slots
+  // ===========================================================================
+
+  // The slot check is registered. A group issued this cycle is counted one
+  // cycle later, so the check also holds back while the group number moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_limit_q <= '0;
+      released_q   <= '0;
+      slot_free_q  <= 1'b0;
+    end else if (job_clear_i || job_start_i) begin
+      beat_limit_q <= '0;
+      released_q   <= '0;
+      slot_free_q  <= 1'b0;
+    end else begin
+      beat_limit_q <= (BeatIndexWidth + 1)'(pace_i.beat_position) + (BeatIndexWidth + 1)'(lead);
+      released_q   <= released_q + (SeqWidth + 1)'(hslot_release_i);
+      slot_free_q  <= (groups_held < (SeqWidth + 1)'(HSlots)) && !(accept && group_end);
+    end
+  end
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q       <= 1'b0;
+      neumann_lead_q <= 1'b0;
+      group_q        <= '0;
+      last_group_q   <= '0;
+      group_addr_q   <= '0;
+      burst_addr_q   <= '0;
+      stride_q       <= '0;
+      remain_q       <= '0;
+      rows_q         <= '0;
+      group_beats_q  <= '0;
+      first_beat_q   <= '0;
+    end else if (job_clear_i) begin
+      active_q       <= 1'b0;
+      neumann_lead_q <= 1'b0;
+      group_q        <= '0;
+      last_group_q   <= '0;
+      group_addr_q   <= '0;
+      burst_addr_q   <= '0;
+      stride_q       <= '0;
+      remain_q       <= '0;
+      rows_q         <= '0;
+      group_beats_q  <= '0;
+      first_beat_q   <= '0;
+    end else if (job_start_i) begin
+      active_q <= (job_ctx_i.group_count != '0);
+      neumann_lead_q <= start_neumann;
+      group_q <= '0;
+      last_group_q <= job_ctx_i.group_count - 1'b1;
+      group_addr_q <= job_ctx_i.desc.estimate_base;
+      burst_addr_q <= job_ctx_i.desc.estimate_base;
+      stride_q <= job_ctx_i.desc.group_stride;
+      remain_q <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      rows_q <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      group_beats_q  <= GroupBeatsWidth'(start_chunk_beats) * GroupBeatsWidth'(job_ctx_i.desc.symbol_count);
+      first_beat_q <= '0;
+    end else if (accept) begin
+      if (group_end) begin
+        group_q      <= group_q + 1'b1;
+        group_addr_q <= group_addr_q + stride_q;
+        burst_addr_q <= group_addr_q + stride_q;
+        remain_q     <= rows_q;
+        first_beat_q <= first_beat_q + BeatIndexWidth'(group_beats_q);
+        if (group_q == last_group_q) begin
+          active_q <= 1'b0;
+        end
+      end else begin
+        burst_addr_q <= burst_addr_q + (AxiAddrWidth'(beats) << BeatShift);
+        remain_q     <= remain_q - ChunkBeatsWidth'(beats);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MTN_ASSERT_HANDSHAKE(estimate_req, req_valid_o, req_ready_i, req_o)
+  `MTN_ASSERT_KNOWN(estimate_req_valid_known, req_valid_o)
+  `MTN_ASSERT(estimate_slot_limit, req_valid_o |-> (groups_held < (SeqWidth + 1)'(HSlots)))
+  `MTN_ASSERT(estimate_release_order, hslot_release_i |-> (released_q < {1'b0, group_q}))
+  `MTN_ASSERT(
+    estimate_burst_in_page,
+    req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
+  `MTN_COVER(estimate_slots_full, active_q && (groups_held == (SeqWidth + 1)'(HSlots)))
+
+endmodule

@@ -1,0 +1,351 @@
+// =============================================================================
+// mtn_read_engine.sv
+// AXI4 read engine with in-order reorder buffer
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_read_engine
+  import mtn_pkg::*;
+  import mtn_dma_pkg::*;
+#(
+  parameter int unsigned RobDepth = 256,
+  parameter int unsigned Bursts   = 64
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,
+
+  // Burst requests
+  input  logic      req_valid_i,
+  input  read_req_t req_i,
+  output logic      req_ready_o,
+
+  // AXI4 read channels
+  output axi_ax_t ar_o,
+  output logic    arvalid_o,
+  input  logic    arready_i,
+  input  axi_r_t  r_i,
+  input  logic    rvalid_i,
+  output logic    rready_o,
+
+  // Beats in issue order
+  output logic                          out_valid_o,
+  output logic       [AxiDataWidth-1:0] out_data_o,
+  output logic                          out_error_o,
+  output read_kind_e                    out_kind_o,
+  input  logic                          out_ready_i,
+
+  output logic idle_o,
+  output logic outstanding_o
+);
+
+  localparam int unsigned RobAddrWidth = $clog2(RobDepth);
+  localparam int unsigned SlotWidth = $clog2(Bursts);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned OutWidth = AxiDataWidth + 2;
+
+  // ===========================================================================
+  // Burst slots, one per AXI ID, allocated and retired in issue order
+  // ===========================================================================
+
+  logic       [      SlotWidth-1:0] issue_slot_q;
+  logic       [      SlotWidth-1:0] retire_slot_q;
+  logic       [        SlotWidth:0] slots_used_q;
+  logic       [   RobAddrWidth-1:0] rob_alloc_q;
+  logic       [     RobAddrWidth:0] rob_free_q;
+
+  logic       [   RobAddrWidth-1:0] slot_base_q    [Bursts];
+  logic       [BurstBeatsWidth-1:0] slot_beats_q   [Bursts];
+  logic       [BurstBeatsWidth-1:0] slot_recv_q    [Bursts];
+  read_kind_e                       slot_kind_q    [Bursts];
+
+  axi_ax_t                          ar_q;
+  logic                             arvalid_q;
+  logic                             rready_q;
+
+  logic                             accept;
+  logic                             ar_free;
+
+  // Release side
+  logic       [   RobAddrWidth-1:0] release_ptr_q;
+  logic       [BurstBeatsWidth-1:0] retire_count_q;
+  logic                             release_read;
+  logic                             retire_last;
+  logic                             read_pending_q;
+  logic                             read_error_q;
+  read_kind_e                       read_kind_q;
+  logic       [  OutCountWidth-1:0] out_count;
+  logic       [   AxiDataWidth-1:0] rob_read_data;
+
+  // Receive side
+  logic                             r_fire;
+  logic       [      SlotWidth-1:0] r_slot;
+  logic                             r_valid_q;
+  logic                             r_error_q;
+  logic       [   AxiDataWidth-1:0] r_data_q;
+  logic       [   RobAddrWidth-1:0] r_write_addr_q;
+
+  logic       [       RobDepth-1:0] beat_valid_q;
+  logic       [       RobDepth-1:0] beat_error_q;
+
+  // ===========================================================================
+  // Request admission
+  // ===========================================================================
+
+  // A burst is admitted only with a free ID and its beats reserved in the
+  // buffer, so R can always be taken. rready_q also keeps requests out until
+  // the first edge after reset.
+  assign ar_free = !arvalid_q || arready_i;
+  assign req_ready_o = rready_q && ar_free &&
+                       (slots_used_q != (SlotWidth + 1)'(Bursts)) &&
+                       (rob_free_q >= (RobAddrWidth + 1)'(req_i.beats));
+  assign accept = req_valid_i && req_ready_o;
+
+  assign ar_o = ar_q;
+  assign arvalid_o = arvalid_q;
+  assign rready_o = rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+      ar_q      <= '0;
+      rready_q  <= 1'b0;
+    end else if (clear_i) begin
+      arvalid_q <= 1'b0;
+      ar_q      <= '0;
+      rready_q  <= 1'b1;
+    end else begin
+      rready_q <= 1'b1;
+      if (accept) begin
+        arvalid_q  <= 1'b1;
+        ar_q.id    <= AxiIdWidth'(issue_slot_q);
+        ar_q.addr  <= req_i.addr;
+        ar_q.len   <= AxiLenWidth'(req_i.beats - 1'b1);
+        ar_q.size  <= AxiSize64;
+        ar_q.burst <= AxiBurstIncr;
+        ar_q.cache <= '0;
+        ar_q.prot  <= '0;
+      end else if (arready_i) begin
+        arvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slot bookkeeping
+  // ===========================================================================
+
+  assign retire_last = (retire_count_q + 1'b1) == slot_beats_q[retire_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_slot_q   <= '0;
+      retire_slot_q  <= '0;
+      slots_used_q   <= '0;
+      rob_alloc_q    <= '0;
+      rob_free_q     <= (RobAddrWidth + 1)'(RobDepth);
+      retire_count_q <= '0;
+      release_ptr_q  <= '0;
+    end else if (clear_i) begin
+      issue_slot_q   <= '0;
+      retire_slot_q  <= '0;
+      slots_used_q   <= '0;
+      rob_alloc_q    <= '0;
+      rob_free_q     <= (RobAddrWidth + 1)'(RobDepth);
+      retire_count_q <= '0;
+      release_ptr_q  <= '0;
+    end else begin
+      if (accept) begin
+        issue_slot_q <= issue_slot_q + 1'b1;
+        rob_alloc_q  <= rob_alloc_q + RobAddrWidth'(req_i.beats);
+      end
+
+      if (release_read) begin
+        release_ptr_q <= release_ptr_q + 1'b1;
+        if (retire_last) begin
+          retire_slot_q  <= retire_slot_q + 1'b1;
+          retire_count_q <= '0;
+        end else begin
+          retire_count_q <= retire_count_q + 1'b1;
+        end
+      end
+
+      slots_used_q <= slots_used_q + (SlotWidth + 1)'(accept)
+                    - (SlotWidth + 1)'(release_read && retire_last);
+      rob_free_q   <= rob_free_q + (RobAddrWidth + 1)'(release_read)
+                    - (accept ? (RobAddrWidth + 1)'(req_i.beats) : '0);
+    end
+  end
+
+  // Slot tables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < Bursts; slot++) begin
+        slot_base_q[slot]  <= '0;
+        slot_beats_q[slot] <= '0;
+        slot_recv_q[slot]  <= '0;
+        slot_kind_q[slot]  <= READ_DATA;
+      end
+    end else begin
+      if (r_fire) begin
+        slot_recv_q[r_slot] <= slot_recv_q[r_slot] + 1'b1;
+      end
+      if (accept) begin
+        slot_base_q[issue_slot_q]  <= rob_alloc_q;
+        slot_beats_q[issue_slot_q] <= req_i.beats;
+        slot_recv_q[issue_slot_q]  <= '0;
+        slot_kind_q[issue_slot_q]  <= req_i.kind;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Receive into the buffer
+  // ===========================================================================
+
+  // The buffer address is looked up as the beat arrives, so the RAM write
+  // starts from flops.
+  assign r_fire = rvalid_i && rready_q;
+  assign r_slot = r_i.id[SlotWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      r_data_q       <= r_i.data;
+      r_error_q      <= (r_i.resp != AxiRespOkay);
+      r_write_addr_q <= slot_base_q[r_slot] + RobAddrWidth'(slot_recv_q[r_slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= '0;
+      beat_error_q <= '0;
+    end else if (clear_i) begin
+      beat_valid_q <= '0;
+      beat_error_q <= '0;
+    end else begin
+      if (release_read) begin
+        beat_valid_q[release_ptr_q] <= 1'b0;
+      end
+      if (r_valid_q) begin
+        beat_valid_q[r_write_addr_q] <= 1'b1;
+        beat_error_q[r_write_addr_q] <= r_error_q;
+      end
+    end
+  end
+
+  mtn_ram_1r1w #(
+    .Width(AxiDataWidth),
+    .Depth(RobDepth)
+  ) u_rob_ram (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_en_i  (r_valid_q),
+    .write_addr_i(r_write_addr_q),
+    .write_data_i(r_data_q),
+    .read_en_i   (release_read),
+    .read_addr_i (release_ptr_q),
+    .read_data_o (rob_read_data)
+  );
+
+  // ===========================================================================
+  // Release in issue order
+  // ===========================================================================
+
+  // The output FIFO has room for every read in flight, so a one-cycle RAM
+  // latency never costs a beat per cycle.
+  assign release_read = beat_valid_q[release_ptr_q] &&
+                        ((out_count + OutCountWidth'(read_pending_q)) < OutCountWidth'(OutDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      read_error_q   <= 1'b0;
+      read_kind_q    <= READ_DATA;
+    end else if (clear_i) begin
+      read_pending_q <= 1'b0;
+      read_error_q   <= 1'b0;
+      read_kind_q    <= READ_DATA;
+    end else begin
+      read_pending_q <= release_read;
+      if (release_read) begin
+        read_error_q <= beat_error_q[release_ptr_q];
+        read_kind_q  <= slot_kind_q[retire_slot_q];
+      end
+    end
+  end
+
+  logic [OutWidth-1:0] out_word;
+  logic                out_fifo_ready;
+
+  mtn_fifo #(
+    .Width(OutWidth),
+    .Depth(OutDepth)
+  ) u_out_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (read_pending_q),
+    .in_ready_o (out_fifo_ready),
+    .in_data_i  ({read_kind_q, read_error_q, rob_read_data}),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_word),
+    .count_o    (out_count)
+  );
+
+  assign out_data_o    = out_word[AxiDataWidth-1:0];
+  assign out_error_o   = out_word[AxiDataWidth];
+  assign out_kind_o    = read_kind_e'(out_word[AxiDataWidth+1]);
+
+  assign outstanding_o = (slots_used_q != '0) || arvalid_q;
+  assign idle_o        = !outstanding_o && !out_valid_o && !read_pending_q && !r_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [SlotWidth-1:0] r_slot_age;
+  assign r_slot_age = r_i.id[SlotWidth-1:0] - retire_slot_q;
+`endif
+
+  `MTN_ASSERT_HANDSHAKE(read_ar, arvalid_o, arready_i, ar_o)
+  `MTN_ASSERT_HANDSHAKE(read_r, rvalid_i, rready_o, r_i)
+  `MTN_ASSERT_HANDSHAKE(read_out, out_valid_o, out_ready_i, {out_kind_o, out_error_o, out_data_o})
+  `MTN_ASSERT_KNOWN(read_arvalid_known, arvalid_o)
+  `MTN_ASSERT_KNOWN(read_out_valid_known, out_valid_o)
+  `MTN_ASSERT(read_ar_len, arvalid_o |-> (ar_o.len < AxiLenWidth'(AxiMaxBurst)))
+  `MTN_ASSERT(read_ar_aligned, arvalid_o |-> (ar_o.addr[BeatShift-1:0] == '0))
+  `MTN_ASSERT(
+    read_ar_page,
+    arvalid_o |-> ({1'b0, ar_o.addr[BeatShift+:PageBeatWidth]} + ar_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
+  `MTN_ASSERT(read_req_beats,
+              req_valid_i |-> (req_i.beats != '0) && (req_i.beats <= BurstBeatsWidth'(AxiMaxBurst)))
+  `MTN_ASSERT(read_r_id_range, rvalid_i |-> (32'(r_i.id) < Bursts))
+  `MTN_ASSERT(read_r_outstanding, rvalid_i |-> ((SlotWidth + 1)'(r_slot_age) < slots_used_q))
+  `MTN_ASSERT(read_r_last,
+              r_fire |-> (r_i.last == ((slot_recv_q[r_slot] + 1'b1) == slot_beats_q[r_slot])))
+  `MTN_ASSERT(read_r_overrun, r_fire |-> (slot_recv_q[r_slot] < slot_beats_q[r_slot]))
+  `MTN_ASSERT(read_rob_no_overwrite, r_valid_q |-> !beat_valid_q[r_write_addr_q])
+  `MTN_ASSERT(read_rob_release_valid, release_read |-> beat_valid_q[release_ptr_q])
+  `MTN_ASSERT(read_rob_free_range, rob_free_q <= (RobAddrWidth + 1)'(RobDepth))
+  `MTN_ASSERT(read_slots_range, slots_used_q <= (SlotWidth + 1)'(Bursts))
+  `MTN_ASSERT(read_out_no_overflow, read_pending_q |-> out_fifo_ready)
+  `MTN_ASSERT(read_release_in_window, release_read |-> (slots_used_q != '0))
+  `MTN_COVER(read_slots_full, slots_used_q == (SlotWidth + 1)'(Bursts))
+  `MTN_COVER(read_rob_full, rob_free_q == '0)
+
+endmodule

@@ -1,0 +1,425 @@
+// =============================================================================
+// mtn_write_engine.sv
+// AXI4 write engine with burst forming and staging
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_write_engine
+  import mtn_pkg::*;
+  import mtn_dma_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,
+
+  // LLR beats and group reports
+  input  logic     llr_valid_i,
+  input  wr_beat_t llr_i,
+  output logic     llr_ready_o,
+  input  logic     rep_valid_i,
+  input  wr_beat_t rep_i,
+  output logic     rep_ready_o,
+
+  // AXI4 write channels
+  output axi_ax_t aw_o,
+  output logic    awvalid_o,
+  input  logic    awready_i,
+  output axi_w_t  w_o,
+  output logic    wvalid_o,
+  input  logic    wready_i,
+  input  axi_b_t  b_i,
+  input  logic    bvalid_i,
+  output logic    bready_o,
+
+  output logic idle_o,
+  output logic outstanding_o,
+  output logic error_o
+);
+
+  localparam int unsigned BeatWidth = $bits(wr_beat_t);
+  localparam int unsigned StageWidth = AxiDataWidth + AxiStrbWidth;
+  localparam int unsigned StageAddrWidth = $clog2(StageDepth);
+  localparam int unsigned PendingWidth = $clog2(WriteBursts + 1);
+  localparam int unsigned BurstQueueDepth = 8;
+  localparam int unsigned QueueCountWidth = $clog2(BurstQueueDepth + 1);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned AgeWidth = 4;
+  localparam int unsigned ReportWait = 2;
+
+  // ===========================================================================
+  // Input skids and port choice
+  // ===========================================================================
+
+  // Both ports stay closed until the first edge after reset
+  logic live_q;
+  logic llr_in_ready;
+  logic rep_in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign llr_ready_o = live_q && llr_in_ready;
+  assign rep_ready_o = live_q && rep_in_ready;
+
+  logic     llr_valid;
+  wr_beat_t llr_beat;
+  logic     llr_ready;
+  logic     rep_valid;
+  wr_beat_t rep_beat;
+  logic     rep_ready;
+
+  mtn_skid #(
+    .Width(BeatWidth)
+  ) u_llr_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (llr_valid_i && live_q),
+    .in_ready_o (llr_in_ready),
+    .in_data_i  (llr_i),
+    .out_valid_o(llr_valid),
+    .out_ready_i(llr_ready),
+    .out_data_o (llr_beat)
+  );
+
+  mtn_skid #(
+    .Width(BeatWidth)
+  ) u_rep_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (rep_valid_i && live_q),
+    .in_ready_o (rep_in_ready),
+    .in_data_i  (rep_i),
+    .out_valid_o(rep_valid),
+    .out_ready_i(rep_ready),
+    .out_data_o (rep_beat)
+  );
+
+  // Open burst
+  logic                           open_valid_q;
+  logic                           open_sealed_q;
+  logic     [   AxiAddrWidth-1:0] open_addr_q;
+  logic     [  BeatAddrWidth-1:0] open_next_q;
+  logic     [BurstBeatsWidth-1:0] open_beats_q;
+  logic     [       AgeWidth-1:0] open_age_q;
+
+  logic                           take_rep;
+  logic                           beat_valid;
+  wr_beat_t                       beat;
+  logic                           joinable;
+  logic                           close_want;
+  logic                           close_ok;
+  logic                           accept;
+  logic                           beat_page_end;
+  logic                           seal;
+
+  // A report waits while an LLR burst is still growing, so LLR bursts stay
+  // long, but only for ReportWait cycles to keep its own hold time bounded.
+  logic     [       AgeWidth-1:0] rep_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_wait_q <= '0;
+    end else if (clear_i || !rep_valid || rep_ready) begin
+      rep_wait_q <= '0;
+    end else if (rep_wait_q != {AgeWidth{1'b1}}) begin
+      rep_wait_q <= rep_wait_q + 1'b1;
+    end
+  end
+
+  assign take_rep = rep_valid && (!llr_valid || !open_valid_q || open_sealed_q ||
+                                  (rep_wait_q >= AgeWidth'(ReportWait)));
+  assign beat_valid = take_rep || llr_valid;
+  assign beat = take_rep ? rep_beat : llr_beat;
+
+  // ===========================================================================
+  // Burst forming
+  // ===========================================================================
+
+  logic         [   StageAddrWidth:0] stage_count_q;
+  logic         [ StageAddrWidth-1:0] stage_write_ptr_q;
+  logic         [ StageAddrWidth-1:0] stage_read_ptr_q;
+  logic                               stage_room;
+  logic                               burst_ready;
+  logic                               burst_valid;
+  write_burst_t                       burst_head;
+  logic                               stage_read;
+  logic         [QueueCountWidth-1:0] burst_count;
+
+  assign stage_room = (stage_count_q != (StageAddrWidth + 1)'(StageDepth));
+  assign beat_page_end = (beat.addr[BeatShift+:PageBeatWidth] == {PageBeatWidth{1'b1}});
+  assign joinable      = open_valid_q && !open_sealed_q &&
+                         (open_age_q < AgeWidth'(CloseAge)) &&
+                         (beat.addr[AxiAddrWidth-1:BeatShift] == open_next_q);
+  assign close_want    = open_valid_q &&
+                         (open_sealed_q || (open_age_q >= AgeWidth'(CloseAge)) || (beat_valid && !joinable));
+  assign close_ok = close_want && burst_ready;
+  assign accept = beat_valid && stage_room && (joinable || !open_valid_q || close_ok);
+  assign llr_ready = accept && !take_rep;
+  assign rep_ready = accept && take_rep;
+
+  // Sealed bursts close next cycle, so at most one burst closes per cycle
+  assign seal = beat.flush || beat.last || beat_page_end ||
+                (joinable && (open_beats_q == BurstBeatsWidth'(AxiMaxBurst - 1)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q  <= 1'b0;
+      open_sealed_q <= 1'b0;
+      open_addr_q   <= '0;
+      open_next_q   <= '0;
+      open_beats_q  <= '0;
+      open_age_q    <= '0;
+    end else if (clear_i) begin
+      open_valid_q  <= 1'b0;
+      open_sealed_q <= 1'b0;
+      open_addr_q   <= '0;
+      open_next_q   <= '0;
+      open_beats_q  <= '0;
+      open_age_q    <= '0;
+    end else if (accept && joinable) begin
+      open_sealed_q <= seal;
+      open_next_q   <= open_next_q + 1'b1;
+      open_beats_q  <= open_beats_q + 1'b1;
+      open_age_q    <= open_age_q + 1'b1;
+    end else if (accept) begin
+      open_valid_q  <= 1'b1;
+      open_sealed_q <= seal;
+      open_addr_q   <= beat.addr;
+      open_next_q   <= beat.addr[AxiAddrWidth-1:BeatShift] + 1'b1;
+      open_beats_q  <= BurstBeatsWidth'(1);
+      open_age_q    <= '0;
+    end else if (close_ok) begin
+      open_valid_q  <= 1'b0;
+      open_sealed_q <= 1'b0;
+    end else if (open_valid_q && (open_age_q != {AgeWidth{1'b1}})) begin
+      open_age_q <= open_age_q + 1'b1;
+    end
+  end
+
+  mtn_fifo #(
+    .Width($bits(write_burst_t)),
+    .Depth(BurstQueueDepth)
+  ) u_burst_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (close_ok),
+    .in_ready_o (burst_ready),
+    .in_data_i  ({open_addr_q, open_beats_q}),
+    .out_valid_o(burst_valid),
+    .out_ready_i(awvalid_o && awready_i),
+    .out_data_o (burst_head),
+    .count_o    (burst_count)
+  );
+
+  // ===========================================================================
+  // Staging buffer
+  // ===========================================================================
+
+  logic [StageWidth-1:0] stage_read_data;
+
+  mtn_ram_1r1w #(
+    .Width(StageWidth),
+    .Depth(StageDepth)
+  ) u_stage_ram (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_en_i  (accept),
+    .write_addr_i(stage_write_ptr_q),
+    .write_data_i({beat.strb, beat.data}),
+    .read_en_i   (stage_read),
+    .read_addr_i (stage_read_ptr_q),
+    .read_data_o (stage_read_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_count_q     <= '0;
+      stage_write_ptr_q <= '0;
+      stage_read_ptr_q  <= '0;
+    end else if (clear_i) begin
+      stage_count_q     <= '0;
+      stage_write_ptr_q <= '0;
+      stage_read_ptr_q  <= '0;
+    end else begin
+      if (accept) begin
+        stage_write_ptr_q <= stage_write_ptr_q + 1'b1;
+      end
+      if (stage_read) begin
+        stage_read_ptr_q <= stage_read_ptr_q + 1'b1;
+      end
+      stage_count_q <= stage_count_q + (StageAddrWidth + 1)'(accept)
+                     - (StageAddrWidth + 1)'(stage_read);
+    end
+  end
+
+  // ===========================================================================
+  // Address channel
+  // ===========================================================================
+
+  logic [   PendingWidth-1:0] b_pending_q;
+  logic                       wq_ready;
+  logic                       wq_valid;
+  logic [BurstBeatsWidth-1:0] wq_beats;
+  logic                       aw_fire;
+  logic                       b_fire;
+  logic [QueueCountWidth-1:0] wq_count;
+  logic [BurstBeatsWidth-1:0] w_count_q;
+  logic                       w_last;
+
+  // Neither term can fall while AW waits, because both move only on an AW
+  // handshake in the direction that would block it.
+  assign awvalid_o  = burst_valid && wq_ready && (b_pending_q != PendingWidth'(WriteBursts));
+  assign aw_o.id    = '0;
+  assign aw_o.addr  = burst_head.addr;
+  assign aw_o.len   = AxiLenWidth'(burst_head.beats - 1'b1);
+  assign aw_o.size  = AxiSize64;
+  assign aw_o.burst = AxiBurstIncr;
+  assign aw_o.cache = '0;
+  assign aw_o.prot  = '0;
+  assign aw_fire    = awvalid_o && awready_i;
+  assign b_fire     = bvalid_i && bready_o;
+
+  mtn_fifo #(
+    .Width(BurstBeatsWidth),
+    .Depth(BurstQueueDepth)
+  ) u_wlen_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (aw_fire),
+    .in_ready_o (wq_ready),
+    .in_data_i  (burst_head.beats),
+    .out_valid_o(wq_valid),
+    .out_ready_i(stage_read && w_last),
+    .out_data_o (wq_beats),
+    .count_o    (wq_count)
+  );
+
+  // ===========================================================================
+  // Data channel
+  // ===========================================================================
+
+  logic                     read_pending_q;
+  logic                     read_last_q;
+  logic [OutCountWidth-1:0] w_out_count;
+  logic                     w_out_ready;
+  logic [     StageWidth:0] w_word;
+
+  assign w_last = (w_count_q + 1'b1) == wq_beats;
+  assign stage_read = wq_valid &&
+                      ((w_out_count + OutCountWidth'(read_pending_q)) < OutCountWidth'(OutDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_count_q      <= '0;
+      read_pending_q <= 1'b0;
+      read_last_q    <= 1'b0;
+    end else if (clear_i) begin
+      w_count_q      <= '0;
+      read_pending_q <= 1'b0;
+      read_last_q    <= 1'b0;
+    end else begin
+      read_pending_q <= stage_read;
+      if (stage_read) begin
+        read_last_q <= w_last;
+        w_count_q   <= w_last ? '0 : w_count_q + 1'b1;
+      end
+    end
+  end
+
+  mtn_fifo #(
+    .Width(StageWidth + 1),
+    .Depth(OutDepth)
+  ) u_w_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .in_valid_i (read_pending_q),
+    .in_ready_o (w_out_ready),
+    .in_data_i  ({read_last_q, stage_read_data}),
+    .out_valid_o(wvalid_o),
+    .out_ready_i(wready_i),
+    .out_data_o (w_word),
+    .count_o    (w_out_count)
+  );
+
+  assign w_o.data = w_word[AxiDataWidth-1:0];
+  assign w_o.strb = w_word[AxiDataWidth+:AxiStrbWidth];
+  assign w_o.last = w_word[StageWidth];
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  logic bready_q;
+  logic error_q;
+  logic idle_q;
+
+  assign bready_o = bready_q;
+  assign error_o  = error_q;
+  assign idle_o   = idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_pending_q <= '0;
+      bready_q    <= 1'b0;
+      error_q     <= 1'b0;
+      idle_q      <= 1'b0;
+    end else if (clear_i) begin
+      b_pending_q <= '0;
+      bready_q    <= 1'b1;
+      error_q     <= 1'b0;
+      idle_q      <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+      b_pending_q <= b_pending_q + PendingWidth'(aw_fire) - PendingWidth'(b_fire);
+      error_q <= b_fire && (b_i.resp != AxiRespOkay);
+      idle_q      <= !llr_valid_i && !rep_valid_i && !llr_valid && !rep_valid && !open_valid_q && (stage_count_q == '0) &&
+                     !burst_valid && !wq_valid && !read_pending_q && !wvalid_o &&
+                     (b_pending_q == '0) && !aw_fire;
+    end
+  end
+
+  assign outstanding_o = (b_pending_q != '0) || (stage_count_q != '0) || open_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MTN_ASSERT_HANDSHAKE(write_aw, awvalid_o, awready_i, aw_o)
+  `MTN_ASSERT_HANDSHAKE(write_w, wvalid_o, wready_i, w_o)
+  `MTN_ASSERT_HANDSHAKE(write_b, bvalid_i, bready_o, b_i)
+  `MTN_ASSERT_HANDSHAKE(write_llr_in, llr_valid_i, llr_ready_o, llr_i)
+  `MTN_ASSERT_HANDSHAKE(write_rep_in, rep_valid_i, rep_ready_o, rep_i)
+  `MTN_ASSERT_KNOWN(write_awvalid_known, awvalid_o)
+  `MTN_ASSERT_KNOWN(write_wvalid_known, wvalid_o)
+  `MTN_ASSERT(write_beat_aligned, beat_valid |-> (beat.addr[BeatShift-1:0] == '0))
+  `MTN_ASSERT(write_aw_len, awvalid_o |-> (aw_o.len < AxiLenWidth'(AxiMaxBurst)))
+  `MTN_ASSERT(
+    write_aw_page,
+    awvalid_o |-> ({1'b0, aw_o.addr[BeatShift+:PageBeatWidth]} + aw_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
+  `MTN_ASSERT(
+    write_open_len,
+    open_valid_q |-> (open_beats_q != '0) && (open_beats_q <= BurstBeatsWidth'(AxiMaxBurst)))
+  `MTN_ASSERT(write_stage_range, stage_count_q <= (StageAddrWidth + 1)'(StageDepth))
+  `MTN_ASSERT(write_b_expected, bvalid_i |-> (b_pending_q != '0) && (b_i.id == '0))
+  `MTN_ASSERT(write_queues_bound, (32'(burst_count) + 32'(wq_count)) <= 32'(StageDepth))
+  `MTN_ASSERT(write_out_no_overflow, read_pending_q |-> w_out_ready)
+  `MTN_ASSERT(
+    write_hold_bound,
+    open_valid_q && (open_age_q >= AgeWidth'(CloseAge)) && burst_ready |=> !open_valid_q || (open_age_q == '0))
+  `MTN_COVER(write_close_on_age, close_ok && !open_sealed_q && (open_age_q >= AgeWidth'(CloseAge)))
+  `MTN_COVER(write_full_burst, aw_fire && (aw_o.len == AxiLenWidth'(AxiMaxBurst - 1)))
+  `MTN_COVER(write_stage_full, stage_count_q == (StageAddrWidth + 1)'(StageDepth))
+
+endmodule
