@@ -1,0 +1,3 @@
+rtl/cholesky/mtn_chol_pkg.sv
+rtl/cholesky/mtn_chol_root.sv
+rtl/cholesky/mtn_cholesky.sv

@@ -1,0 +1,512 @@
+// =============================================================================
+// mtn_cholesky.sv
+// Left-looking Cholesky array with pivot retry
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_cholesky
+  import mtn_pkg::*;
+  import mtn_chol_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    // Only the load step of the context and the a field of a row are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_ctx_t  job_ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      job_clear_i,
+    input  logic      a_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gram_row_t a_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      a_ready_o,
+    output logic      l_valid_o,
+    output chol_row_t l_o,
+    input  logic      l_ready_i
+);
+
+  localparam int unsigned Contexts = 2;
+  localparam int unsigned LoadWidth = 24;
+  localparam int unsigned ScaledWidth = ProductWidth + 1;
+  localparam logic signed [MantWidth-1:0] MantMax = MantWidth'(131071);
+  localparam logic signed [MantWidth-1:0] MantMin = -MantWidth'(131072);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StInit,
+    StIssue,
+    StDrain,
+    StCheck,
+    StRoot,
+    StScale,
+    StWrite,
+    StDone
+  } state_e;
+
+  function automatic logic signed [MantWidth-1:0] sat_mant(logic signed [AccWidth-1:0] value);
+    if (value > AccWidth'(MantMax)) begin
+      return MantMax;
+    end else if (value < AccWidth'(MantMin)) begin
+      return MantMin;
+    end
+    return MantWidth'(value);
+  endfunction
+
+  // ===========================================================================
+  // Control state
+  // ===========================================================================
+
+  state_e                            state_q;
+  logic        [LayerIndexWidth-1:0] col_q;
+  logic        [LayerIndexWidth-1:0] term_q;
+  logic        [   AttemptWidth-1:0] attempt_q;
+  logic                              failed_q;
+  logic                              ctx_load_q;
+  logic                              ctx_comp_q;
+  logic        [       Contexts-1:0] full_q;
+  logic        [LayerIndexWidth-1:0] load_row_q;
+  logic        [LayerCountWidth-1:0] rows_q       [Contexts];
+  group_tag_t                        tag_q        [Contexts];
+  logic                              opnd_valid_q;
+  logic                              prod_valid_q;
+  logic                              pair_valid_q;
+  logic signed [       AccWidth-1:0] pivot_q;
+
+  logic                              load;
+  logic                              issue;
+  logic                              underflow;
+  logic                              root_start;
+  logic                              root_valid;
+  logic                              last_col;
+  logic                              out_take;
+  logic                              out_copy;
+  logic        [LayerCountWidth-1:0] comp_rows;
+  logic        [      LoadWidth-1:0] loading;
+
+  assign load = a_valid_i && a_ready_o;
+  assign a_ready_o = !full_q[ctx_load_q];
+  assign issue = (state_q == StIssue);
+  assign underflow = (pivot_q <= PivotLimit);
+  assign root_start = (state_q == StCheck) && !underflow;
+  assign comp_rows = rows_q[ctx_comp_q];
+  assign last_col = (LayerCountWidth'(col_q) == comp_rows - 1'b1);
+  assign out_copy = (state_q == StDone) && !l_valid_o;
+
+  // Retry r adds load_step * 16^r to the diagonal, the first attempt nothing
+  assign loading = (attempt_q == '0) ? '0 :
+                   LoadWidth'(job_ctx_i.tmpl.load_step) << {attempt_q, 2'b00};
+
+  // ===========================================================================
+  // Input contexts
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_load_q <= 1'b0;
+      load_row_q <= '0;
+      full_q     <= '0;
+      rows_q     <= '{default: '0};
+      tag_q      <= '{default: '0};
+    end else if (job_clear_i) begin
+      ctx_load_q <= 1'b0;
+      load_row_q <= '0;
+      full_q     <= '0;
+      rows_q     <= '{default: '0};
+      tag_q      <= '{default: '0};
+    end else begin
+      if (load) begin
+        load_row_q <= a_i.last ? '0 : load_row_q + 1'b1;
+        if (a_i.last) begin
+          full_q[ctx_load_q] <= 1'b1;
+          rows_q[ctx_load_q] <= LayerCountWidth'(a_i.row) + 1'b1;
+          tag_q[ctx_load_q]  <= a_i.tag;
+          ctx_load_q         <= !ctx_load_q;
+        end
+      end
+      if (out_copy) begin
+        full_q[ctx_comp_q] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Column sequencer
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= StIdle;
+      col_q      <= '0;
+      term_q     <= '0;
+      attempt_q  <= '0;
+      failed_q   <= 1'b0;
+      ctx_comp_q <= 1'b0;
+    end else if (job_clear_i) begin
+      state_q    <= StIdle;
+      col_q      <= '0;
+      term_q     <= '0;
+      attempt_q  <= '0;
+      failed_q   <= 1'b0;
+      ctx_comp_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (full_q[ctx_comp_q]) begin
+            state_q   <= StInit;
+            col_q     <= '0;
+            attempt_q <= '0;
+            failed_q  <= 1'b0;
+          end
+        end
+        StInit: begin
+          term_q  <= '0;
+          state_q <= (col_q == '0) ? StDrain : StIssue;
+        end
+        StIssue: begin
+          term_q <= term_q + 1'b1;
+          if (term_q == col_q - 1'b1) begin
+            state_q <= StDrain;
+          end
+        end
+        StDrain: begin
+          if (!opnd_valid_q && !prod_valid_q && !pair_valid_q) begin
+            state_q <= StCheck;
+          end
+        end
+        StCheck: begin
+          if (!underflow) begin
+            state_q <= StRoot;
+          end else if (attempt_q != AttemptWidth'(MaxAttempt)) begin
+            attempt_q <= attempt_q + 1'b1;
+            col_q     <= '0;
+            state_q   <= StInit;
+          end else begin
+            failed_q <= 1'b1;
+            state_q  <= StDone;
+          end
+        end
+        StRoot: begin
+          if (root_valid) begin
+            state_q <= StScale;
+          end
+        end
+        StScale: begin
+          state_q <= StWrite;
+        end
+        StWrite: begin
+          if (last_col) begin
+            state_q <= StDone;
+          end else begin
+            col_q   <= col_q + 1'b1;
+            state_q <= StInit;
+          end
+        end
+        StDone: begin
+          if (out_copy) begin
+            ctx_comp_q <= !ctx_comp_q;
+            state_q    <= StIdle;
+          end
+        end
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  // Product pipeline valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opnd_valid_q <= 1'b0;
+      prod_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+    end else if (job_clear_i) begin
+      opnd_valid_q <= 1'b0;
+      prod_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+    end else begin
+      opnd_valid_q <= issue;
+      prod_valid_q <= opnd_valid_q;
+      pair_valid_q <= prod_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Root units
+  // ===========================================================================
+
+  cplx_acc_t                        acc        [Lanes];
+  cplx18_t                          l_matrix   [Lanes] [Lanes];
+  logic        [RootShiftWidth-1:0] root_shift;
+  logic        [     MantWidth-1:0] root_sqrt;
+  logic        [     RinvWidth-1:0] root_rsqrt;
+  logic signed [    ShiftWidth-1:0] root_exp;
+  cplx18_t                          opnd_b_q;
+  logic        [     RinvWidth-1:0] rinv_mant_q[Lanes];
+  logic signed [    ShiftWidth-1:0] rinv_exp_q [Lanes];
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StDrain) begin
+      pivot_q <= acc[col_q].i;
+    end
+  end
+
+  mtn_chol_root u_root (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_clear_i),
+      .valid_i    (root_start),
+      .pivot_i    (pivot_q),
+      .shift_o    (root_shift),
+      .valid_o    (root_valid),
+      .sqrt_o     (root_sqrt),
+      .rsqrt_o    (root_rsqrt),
+      .rsqrt_exp_o(root_exp)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      opnd_b_q <= l_matrix[col_q][term_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StWrite) begin
+      rinv_mant_q[col_q] <= root_rsqrt;
+      rinv_exp_q[col_q]  <= root_exp;
+    end
+  end
+
+  // ===========================================================================
+  // Row lanes
+  // ===========================================================================
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+
+    cplx18_t                        a_row_q    [Contexts] [lane+1];
+    cplx18_t                        l_row_q    [  lane+1];
+    cplx18_t                        opnd_a_q;
+    logic signed [ProductWidth-1:0] prod_ii_q;
+    logic signed [ProductWidth-1:0] prod_qq_q;
+    logic signed [ProductWidth-1:0] prod_qi_q;
+    logic signed [ProductWidth-1:0] prod_iq_q;
+    cplx_pair_t                     pair_q;
+    cplx_acc_t                      acc_q;
+    cplx18_t                        a_entry;
+    cplx18_t                        l_entry;
+    cplx_acc_t                      shifted_q;
+    cplx18_t                        m_q;
+    logic signed [ ScaledWidth-1:0] scaled_i_q;
+    logic signed [ ScaledWidth-1:0] scaled_q_q;
+    cplx18_t                        l_new;
+
+    for (genvar c = 0; c < Lanes; c++) begin : g_view
+      if (c <= lane) begin : g_lower
+        assign l_matrix[lane][c] = l_row_q[c];
+      end else begin : g_upper
+        assign l_matrix[lane][c] = '0;
+      end
+    end
+
+    assign acc[lane] = acc_q;
+
+    // Input rows
+    always_ff @(posedge clk_i) begin
+      if (load && (a_i.row == LayerIndexWidth'(lane))) begin
+        for (int c = 0; c <= lane; c++) begin
+          a_row_q[ctx_load_q][c] <= a_i.a[c];
+        end
+      end
+    end
+
+    // Column entry and own operand
+    always_comb begin
+      a_entry = '0;
+      l_entry = '0;
+      for (int c = 0; c <= lane; c++) begin
+        if (col_q == LayerIndexWidth'(c)) begin
+          a_entry = a_row_q[ctx_comp_q][c];
+        end
+        if (term_q == LayerIndexWidth'(c)) begin
+          l_entry = l_row_q[c];
+        end
+      end
+    end
+
+    // Products
+    always_ff @(posedge clk_i) begin
+      if (issue) begin
+        opnd_a_q <= l_entry;
+      end
+      if (opnd_valid_q) begin
+        prod_ii_q <= opnd_a_q.i * opnd_b_q.i;
+        prod_qq_q <= opnd_a_q.q * opnd_b_q.q;
+        prod_qi_q <= opnd_a_q.q * opnd_b_q.i;
+        prod_iq_q <= opnd_a_q.i * opnd_b_q.q;
+      end
+      if (prod_valid_q) begin
+        pair_q.i <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);
+        pair_q.q <= PairWidth'(prod_qi_q) - PairWidth'(prod_iq_q);
+      end
+    end
+
+    // Column sums
+    always_ff @(posedge clk_i) begin
+      if (state_q == StInit) begin
+        if (col_q == LayerIndexWidth'(lane)) begin
+          acc_q.i <= (AccWidth'(a_entry.i) + AccWidth'(loading)) <<< 16;
+          acc_q.q <= '0;
+        end else begin
+          acc_q.i <= AccWidth'(a_entry.i) <<< 16;
+          acc_q.q <= AccWidth'(a_entry.q) <<< 16;
+        end
+      end else if (pair_valid_q) begin
+        acc_q.i <= acc_q.i - AccWidth'(pair_q.i);
+        acc_q.q <= acc_q.q - AccWidth'(pair_q.q);
+      end
+    end
+
+    // Column scaling, m = sat18(rnd(C, 9 + k)) then l = sat18(rnd(m * rinv, 16))
+    always_ff @(posedge clk_i) begin
+      if (state_q == StRoot) begin
+        shifted_q.i <= acc_q.i >>> ({1'b0, root_shift} + 5'd8);
+        shifted_q.q <= acc_q.q >>> ({1'b0, root_shift} + 5'd8);
+        m_q.i       <= sat_mant((shifted_q.i + AccWidth'(1)) >>> 1);
+        m_q.q       <= sat_mant((shifted_q.q + AccWidth'(1)) >>> 1);
+      end
+      if (state_q == StScale) begin
+        scaled_i_q <= m_q.i * $signed({1'b0, root_rsqrt});
+        scaled_q_q <= m_q.q * $signed({1'b0, root_rsqrt});
+      end
+    end
+
+    assign l_new.i = sat_mant(AccWidth'(scaled_i_q + ScaledWidth'(1 << 15)) >>> 16);
+    assign l_new.q = sat_mant(AccWidth'(scaled_q_q + ScaledWidth'(1 << 15)) >>> 16);
+
+    always_ff @(posedge clk_i) begin
+      if (state_q == StWrite) begin
+        for (int c = 0; c <= lane; c++) begin
+          if (col_q == LayerIndexWidth'(c)) begin
+            if (c == lane) begin
+              l_row_q[c].i <= root_sqrt;
+              l_row_q[c].q <= '0;
+            end else begin
+              l_row_q[c] <= l_new;
+            end
+          end
+        end
+      end
+    end
+
+  end
+
+  // ===========================================================================
+  // Output buffer
+  // ===========================================================================
+
+  logic                               out_valid_q;
+  logic         [LayerIndexWidth-1:0] out_row_q;
+  logic         [LayerCountWidth-1:0] out_rows_q;
+  group_tag_t                         out_tag_q;
+  group_flags_t                       out_flags_q;
+  cplx18_t                            out_matrix     [Lanes] [Lanes];
+  logic         [      RinvWidth-1:0] out_rinv_mant_q[Lanes];
+  logic signed  [     ShiftWidth-1:0] out_rinv_exp_q [Lanes];
+
+  assign out_take = l_valid_o && l_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_row_q   <= '0;
+      out_rows_q  <= '0;
+      out_tag_q   <= '0;
+      out_flags_q <= '0;
+    end else if (job_clear_i) begin
+      out_valid_q <= 1'b0;
+      out_row_q   <= '0;
+      out_rows_q  <= '0;
+      out_tag_q   <= '0;
+      out_flags_q <= '0;
+    end else if (out_copy) begin
+      out_valid_q         <= 1'b1;
+      out_row_q           <= '0;
+      out_rows_q          <= comp_rows;
+      out_tag_q           <= tag_q[ctx_comp_q];
+      out_flags_q         <= '0;
+      out_flags_q.retries <= attempt_q;
+      out_flags_q.failed  <= failed_q;
+      out_flags_q.mode    <= INV_CHOLESKY;
+    end else if (out_take) begin
+      out_row_q <= out_row_q + 1'b1;
+      if (l_o.last) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_copy) begin
+      for (int r = 0; r < Lanes; r++) begin
+        out_rinv_mant_q[r] <= failed_q ? '0 : rinv_mant_q[r];
+        out_rinv_exp_q[r]  <= failed_q ? '0 : rinv_exp_q[r];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_out
+    cplx18_t out_l_q[lane+1];
+
+    always_ff @(posedge clk_i) begin
+      if (out_copy) begin
+        for (int c = 0; c <= lane; c++) begin
+          out_l_q[c] <= failed_q ? '0 : l_matrix[lane][c];
+        end
+      end
+    end
+
+    for (genvar c = 0; c < Lanes; c++) begin : g_view
+      if (c <= lane) begin : g_lower
+        assign out_matrix[lane][c] = out_l_q[c];
+      end else begin : g_upper
+        assign out_matrix[lane][c] = '0;
+      end
+    end
+  end
+
+  assign l_valid_o = out_valid_q;
+
+  always_comb begin
+    l_o           = '0;
+    l_o.tag       = out_tag_q;
+    l_o.flags     = out_flags_q;
+    l_o.row       = out_row_q;
+    l_o.last      = (LayerCountWidth'(out_row_q) == out_rows_q - 1'b1);
+    l_o.rinv_mant = out_rinv_mant_q[out_row_q];
+    l_o.rinv_exp  = out_rinv_exp_q[out_row_q];
+    for (int c = 0; c < Lanes; c++) begin
+      l_o.l[c] = out_matrix[out_row_q][c];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MTN_ASSERT_KNOWN(chol_ready_known, a_ready_o)
+  `MTN_ASSERT_KNOWN(chol_valid_known, l_valid_o)
+  // A clear empties the port, so it counts as a take
+  `MTN_ASSERT_HANDSHAKE(chol_out, l_valid_o, l_ready_i || job_clear_i, l_o)
+  `MTN_ASSERT(chol_input_order, load |-> (a_i.row == load_row_q))
+  `MTN_ASSERT(chol_pivot_positive, root_start |-> (pivot_q > PivotLimit))
+  `MTN_ASSERT(
+      chol_pivot_or_flag,
+      (l_valid_o && !l_o.flags.failed) |-> ((l_o.l[l_o.row].i > 0) && (l_o.rinv_mant != '0)))
+  `MTN_ASSERT(chol_failed_zero,
+              (l_valid_o && l_o.flags.failed) |-> ((l_o.l == '0) && (l_o.rinv_mant == '0)))
+  `MTN_ASSERT(chol_rows_in_range, full_q[ctx_comp_q] |-> (comp_rows != '0))
+  `MTN_COVER(chol_retry, root_start && (attempt_q != '0))
+  `MTN_COVER(chol_failed, out_copy && failed_q)
+
+endmodule
