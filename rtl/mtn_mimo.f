@@ -1,0 +1,15 @@
++incdir+rtl/common
+rtl/pkg/mtn_pkg.sv
+rtl/pkg/mtn_lut_pkg.sv
+rtl/common/mtn_fifo.sv
+rtl/common/mtn_skid.sv
+rtl/common/mtn_ram_1r1w.sv
+-f rtl/registers/registers.f
+-f rtl/scheduler/scheduler.f
+-f rtl/dma/dma.f
+-f rtl/gram/gram.f
+-f rtl/cholesky/cholesky.f
+-f rtl/former/former.f
+-f rtl/apply/apply.f
+-f rtl/demapper/demapper.f
+rtl/top/mtn_mimo.sv
