@@ -1,0 +1,227 @@
+/* =============================================================================
+ * mtn_double.c
+ * Double-precision MMSE path
+ * ============================================================================= */
+
+#include <math.h>
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+
+/* ---------------------------------------------------------------------------
+ * Complex helpers
+ * ------------------------------------------------------------------------- */
+
+static mtn_cd_t complex_mul(mtn_cd_t x, mtn_cd_t y)
+{
+  mtn_cd_t r;
+
+  r.re = x.re * y.re - x.im * y.im;
+  r.im = x.re * y.im + x.im * y.re;
+  return r;
+}
+
+static mtn_cd_t complex_conj_mul(mtn_cd_t x, mtn_cd_t y)
+{
+  mtn_cd_t r;
+
+  r.re = x.re * y.re + x.im * y.im;
+  r.im = x.re * y.im - x.im * y.re;
+  return r;
+}
+
+static mtn_cd_t complex_mul_conj(mtn_cd_t x, mtn_cd_t y)
+{
+  mtn_cd_t r;
+
+  r.re = x.re * y.re + x.im * y.im;
+  r.im = x.im * y.re - x.re * y.im;
+  return r;
+}
+
+static double complex_abs2(mtn_cd_t x)
+{
+  return x.re * x.re + x.im * x.im;
+}
+
+static double constellation_distance(int bits)
+{
+  static const double energy[4] = { 2.0, 10.0, 42.0, 170.0 };
+
+  return 1.0 / sqrt(energy[(bits - 2) / 2]);
+}
+
+/* ---------------------------------------------------------------------------
+ * Group
+ * ------------------------------------------------------------------------- */
+
+int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group)
+{
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_cd_t hd[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_cd_t g[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t linv[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  double es = job->es / 32768.0;
+  double n0 = job->noise / 256.0;
+  int M = job->M, N = job->N;
+  int i, j, k, n;
+
+  memset(group, 0, sizeof(*group));
+  group->M = M;
+  group->N = N;
+  mtn_job_read_h(job, group_index, h);
+  for (n = 0; n < N; n++)
+    for (i = 0; i < M; i++) {
+      hd[n][i].re = h[n][i].re;
+      hd[n][i].im = h[n][i].im;
+    }
+
+  /* Gram and regularized matrix */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (n = 0; n < N; n++) {
+        mtn_cd_t p = complex_conj_mul(hd[n][i], hd[n][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      g[i][j] = sum;
+      group->a[i][j].re = es * sum.re + (i == j ? n0 : 0.0);
+      group->a[i][j].im = es * sum.im;
+    }
+
+  /* Cholesky */
+  for (j = 0; j < M; j++) {
+    double pivot = group->a[j][j].re;
+    for (k = 0; k < j; k++)
+      pivot -= complex_abs2(group->l[j][k]);
+    if (!(pivot > 0.0))
+      return 0;
+    group->l[j][j].re = sqrt(pivot);
+    for (i = j + 1; i < M; i++) {
+      mtn_cd_t sum = group->a[i][j];
+      for (k = 0; k < j; k++) {
+        mtn_cd_t p = complex_mul_conj(group->l[i][k], group->l[j][k]);
+        sum.re -= p.re;
+        sum.im -= p.im;
+      }
+      group->l[i][j].re = sum.re / group->l[j][j].re;
+      group->l[i][j].im = sum.im / group->l[j][j].re;
+    }
+  }
+
+  /* Inverse of L by forward substitution */
+  memset(linv, 0, sizeof(linv));
+  for (j = 0; j < M; j++) {
+    linv[j][j].re = 1.0 / group->l[j][j].re;
+    for (i = j + 1; i < M; i++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (k = j; k < i; k++) {
+        mtn_cd_t p = complex_mul(group->l[i][k], linv[k][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      linv[i][j].re = -sum.re / group->l[i][i].re;
+      linv[i][j].im = -sum.im / group->l[i][i].re;
+    }
+  }
+
+  /* A^-1 = L^-H L^-1 */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (k = (i > j ? i : j); k < M; k++) {
+        mtn_cd_t p = complex_conj_mul(linv[k][i], linv[k][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->inverse[i][j] = sum;
+    }
+
+  /* Filter and gain */
+  for (i = 0; i < M; i++) {
+    for (n = 0; n < N; n++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (k = 0; k < M; k++) {
+        mtn_cd_t p = complex_mul_conj(group->inverse[i][k], hd[n][k]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->w[i][n].re = es * sum.re;
+      group->w[i][n].im = es * sum.im;
+    }
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (k = 0; k < M; k++) {
+        mtn_cd_t p = complex_mul(group->inverse[i][k], g[k][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->k[i][j].re = es * sum.re;
+      group->k[i][j].im = es * sum.im;
+    }
+  }
+
+  /* SINR */
+  for (i = 0; i < M; i++) {
+    double interference = 0.0, noise = 0.0;
+    for (j = 0; j < M; j++)
+      if (j != i)
+        interference += complex_abs2(group->k[i][j]);
+    for (n = 0; n < N; n++)
+      noise += complex_abs2(group->w[i][n]);
+    group->sinr[i] = es * complex_abs2(group->k[i][i]) / (es * interference + n0 * noise);
+  }
+
+  group->ok = 1;
+  return 1;
+}
+
+/* ---------------------------------------------------------------------------
+ * LLRs
+ * ------------------------------------------------------------------------- */
+
+static void coordinate_llrs(double u, int levels, double scale, double *llrs)
+{
+  double lambda = u;
+  int bit;
+
+  for (bit = 0; bit < levels; bit++) {
+    if (bit > 0)
+      lambda = (double)(1 << (levels - bit)) - fabs(lambda);
+    llrs[2 * bit] = scale * lambda;
+  }
+}
+
+void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
+                     const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs)
+{
+  int i, n, bit, offset = 0;
+
+  for (i = 0; i < job->M; i++) {
+    int bits = job->bits[i];
+    double d = constellation_distance(bits);
+    double mu = group->ok ? group->k[i][i].re : 0.0;
+    double scale = 4.0 * d * d * group->sinr[i] * (job->llr_scale / 256.0);
+    mtn_cd_t x = { 0.0, 0.0 };
+
+    if (!group->ok || mu <= 0.0) {
+      for (bit = 0; bit < bits; bit++)
+        llrs[offset + bit] = 0.0;
+      offset += bits;
+      continue;
+    }
+    for (n = 0; n < job->N; n++) {
+      mtn_cd_t sample, p;
+      sample.re = y[n].re;
+      sample.im = y[n].im;
+      p = complex_mul(group->w[i][n], sample);
+      x.re += p.re;
+      x.im += p.im;
+    }
+    coordinate_llrs(x.re / mu / d, bits / 2, scale, llrs + offset);
+    coordinate_llrs(x.im / mu / d, bits / 2, scale, llrs + offset + 1);
+    offset += bits;
+  }
+}

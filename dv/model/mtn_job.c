@@ -1,0 +1,138 @@
+/* =============================================================================
+ * mtn_job.c
+ * Job decode, descriptor checks and memory geometry
+ * ============================================================================= */
+
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+
+/* ---------------------------------------------------------------------------
+ * Decode
+ * ------------------------------------------------------------------------- */
+
+static int aligned(uint32_t value)
+{
+  return (value & 63u) == 0;
+}
+
+void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_words[16],
+                    mtn_job_t *job)
+{
+  static const int antennas[4] = { 16, 32, 64, 0 };
+  int layer;
+
+  memset(job, 0, sizeof(*job));
+
+  job->direction       = (int)(template_words[0] & 1u);
+  job->antenna_code    = (int)((template_words[0] >> 1) & 3u);
+  job->layers          = (int)((template_words[0] >> 3) & 31u);
+  job->group_size      = (int)((template_words[0] >> 8) & 15u);
+  job->inverse_mode    = (int)((template_words[0] >> 12) & 7u);
+  job->fallback_enable = (int)((template_words[0] >> 17) & 1u);
+  job->modulation      = template_words[1];
+  job->es              = template_words[2] & 0xFFFFu;
+  job->noise           = template_words[3];
+  job->load_step       = template_words[4] & 0xFFFFu;
+  job->mu_min          = template_words[4] >> 16;
+  job->llr_scale       = template_words[6] & 0xFFFFu;
+
+  job->first_subcarrier = descriptor_words[0] & 0xFFFu;
+  job->subcarriers      = (descriptor_words[0] >> 16) & 0xFFFu;
+  job->symbols          = descriptor_words[1] & 0xFu;
+  job->sample_base      = descriptor_words[2];
+  job->sample_stride    = descriptor_words[3];
+  job->estimate_base    = descriptor_words[4];
+  job->group_stride     = descriptor_words[5];
+  job->output_base      = descriptor_words[6];
+  job->output_stride    = descriptor_words[7];
+  job->report_base      = descriptor_words[8];
+
+  job->N = antennas[job->antenna_code];
+  job->M = job->layers;
+  job->S = job->group_size;
+  job->K = (int)job->subcarriers;
+  job->T = (int)job->symbols;
+
+  /* Geometry the model can walk */
+  job->geometry_ok = job->N > 0 && job->M >= 1 && job->M <= MTN_MAX_LAYERS &&
+                     job->M <= job->N && job->S >= 2 && job->S <= 12 &&
+                     job->K >= 1 && job->first_subcarrier + job->subcarriers <= MTN_MAX_CARRIERS &&
+                     job->T >= 1 && job->T <= MTN_MAX_SYMBOLS;
+
+  if (job->geometry_ok) {
+    job->G = (job->K + job->S - 1) / job->S;
+    for (layer = 0; layer < job->M; layer++) {
+      job->bits[layer] = 2 + 2 * (int)((job->modulation >> (2 * layer)) & 3u);
+      job->R += job->bits[layer];
+    }
+  }
+
+  /* Scheduler checks */
+  if (!job->geometry_ok || job->inverse_mode > MTN_INV_AUTO ||
+      !aligned(job->sample_base) || !aligned(job->sample_stride) ||
+      !aligned(job->estimate_base) || !aligned(job->group_stride) ||
+      !aligned(job->output_base) || !aligned(job->output_stride) ||
+      !aligned(job->report_base))
+    job->status = MTN_STATUS_DESC_ERROR;
+  else if (job->direction != 0 || job->inverse_mode != MTN_INV_CHOLESKY)
+    job->status = MTN_STATUS_UNSUPPORTED;
+  else
+    job->status = MTN_STATUS_OK;
+}
+
+/* ---------------------------------------------------------------------------
+ * Geometry
+ * ------------------------------------------------------------------------- */
+
+int mtn_job_group_size(const mtn_job_t *job, int group)
+{
+  int remaining = job->K - group * job->S;
+
+  return remaining < job->S ? remaining : job->S;
+}
+
+static int16_t low_half(uint32_t word)
+{
+  return (int16_t)(uint16_t)(word & 0xFFFFu);
+}
+
+static int16_t high_half(uint32_t word)
+{
+  return (int16_t)(uint16_t)(word >> 16);
+}
+
+void mtn_job_read_h(const mtn_job_t *job, int group, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS])
+{
+  uint32_t base = job->estimate_base + (uint32_t)group * job->group_stride;
+  int n, m;
+
+  memset(h, 0, sizeof(mtn_c32_t) * MTN_MAX_ANTENNAS * MTN_MAX_LAYERS);
+  for (n = 0; n < job->N; n++)
+    for (m = 0; m < job->M; m++) {
+      uint32_t word = mtn_mem_read_word(base + 64u * (uint32_t)n + 4u * (uint32_t)m);
+      h[n][m].re = low_half(word);
+      h[n][m].im = high_half(word);
+    }
+}
+
+void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t y[MTN_MAX_ANTENNAS])
+{
+  uint32_t base = job->sample_base + (uint32_t)symbol * job->sample_stride +
+                  (uint32_t)subcarrier * 4u * (uint32_t)job->N;
+  int n;
+
+  memset(y, 0, sizeof(mtn_c32_t) * MTN_MAX_ANTENNAS);
+  for (n = 0; n < job->N; n++) {
+    uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)n);
+    y[n].re = low_half(word);
+    y[n].im = high_half(word);
+  }
+}
+
+uint32_t mtn_job_record_addr(const mtn_job_t *job, int symbol, int subcarrier)
+{
+  return job->output_base + (uint32_t)symbol * job->output_stride +
+         (uint32_t)subcarrier * (uint32_t)job->R;
+}

@@ -1,0 +1,73 @@
+/* =============================================================================
+ * mtn_model_ext.h
+ * Extra reference model exports
+ * ============================================================================= */
+
+#ifndef MTN_MODEL_EXT_H
+#define MTN_MODEL_EXT_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Scenarios at or above this SNR get no noise at all */
+#define MTN_SNR_NOISELESS 20000
+
+/* Returned by mtn_scenario_sinr_centi_db when there is no SINR to give */
+#define MTN_SINR_NONE (-1000000)
+
+/* Completion flags predicted by mtn_scenario_summary */
+#define MTN_FLAG_RETRY   0x1
+#define MTN_FLAG_FAILED  0x2
+#define MTN_FLAG_ERASED  0x4
+
+/* ---------------------------------------------------------------------------
+ * Memory bytes
+ * ------------------------------------------------------------------------- */
+
+uint8_t  mtn_mem_read_byte(uint32_t addr);
+void     mtn_mem_poke_byte(uint32_t addr, uint8_t value);
+uint32_t mtn_mem_read_word(uint32_t addr);
+void     mtn_mem_poke_word(uint32_t addr, uint32_t value);
+int      mtn_mem_write_count(uint32_t addr);
+
+/* ---------------------------------------------------------------------------
+ * Scenarios
+ * ------------------------------------------------------------------------- */
+
+/* Template noise field (Q24.8) of a Rayleigh scenario at this SNR. The SNR
+ * is taken per receive antenna and layer, E|H_nm|^2 / N0 with unit-energy
+ * symbols, where every channel part has a deviation of 512 sample units. */
+uint32_t mtn_noise_field_for_snr(int snr_centi_db);
+
+void mtn_scenario_release(int handle);
+
+/* Expected job status: 0 OK, 1 DESC_ERROR, 6 UNSUPPORTED */
+int mtn_scenario_expected_status(int handle);
+
+/* Completion record fields the model predicts for an OK job */
+int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures,
+                         int *flags);
+
+/* Writes the expected records and reports as aligned 64-byte beats */
+int mtn_scenario_write_expected(int handle);
+
+/* Double path of one group: A, its Cholesky factor and its inverse, each
+ * M x M complex, row major, real and imaginary parts interleaved.
+ * Returns M, or a negative value for a bad handle or group. */
+int mtn_scenario_double_group(int handle, int group, double *a, double *l,
+                              double *inverse);
+
+/* Sign errors of the double path's LLRs against the transmitted bits */
+int mtn_scenario_double_sign_errors(int handle);
+
+/* LLR signs where the bit-true and double paths disagree */
+int mtn_scenario_sign_mismatches(int handle);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,198 @@
+/* =============================================================================
+ * mtn_model_int.h
+ * Reference model internals shared between files
+ * ============================================================================= */
+
+#ifndef MTN_MODEL_INT_H
+#define MTN_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "mtn_model_ext.h"
+
+/* ---------------------------------------------------------------------------
+ * Sizes and codes
+ * ------------------------------------------------------------------------- */
+
+#define MTN_MAX_ANTENNAS   64
+#define MTN_MAX_LAYERS     16
+#define MTN_MAX_CARRIERS   3276
+#define MTN_MAX_SYMBOLS    14
+#define MTN_REPORT_BYTES   64
+
+#define MTN_INV_MATCHED    0
+#define MTN_INV_NEUMANN    1
+#define MTN_INV_CHOLESKY   2
+#define MTN_INV_AUTO       3
+
+#define MTN_STATUS_OK          0
+#define MTN_STATUS_DESC_ERROR  1
+#define MTN_STATUS_UNSUPPORTED 6
+
+typedef struct { int32_t re, im; } mtn_c32_t;
+typedef struct { int64_t re, im; } mtn_c64_t;
+typedef struct { double re, im; } mtn_cd_t;
+
+/* ---------------------------------------------------------------------------
+ * Job
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  /* template */
+  int      direction;
+  int      antenna_code;
+  int      layers;
+  int      group_size;
+  int      inverse_mode;
+  int      fallback_enable;
+  uint32_t modulation;
+  uint32_t es;
+  uint32_t noise;
+  uint32_t load_step;
+  uint32_t mu_min;
+  uint32_t llr_scale;
+
+  /* descriptor */
+  uint32_t first_subcarrier;
+  uint32_t subcarriers;
+  uint32_t symbols;
+  uint32_t sample_base;
+  uint32_t sample_stride;
+  uint32_t estimate_base;
+  uint32_t group_stride;
+  uint32_t output_base;
+  uint32_t output_stride;
+  uint32_t report_base;
+
+  /* geometry */
+  int N;
+  int M;
+  int S;
+  int K;
+  int T;
+  int G;
+  int R;
+  int bits[MTN_MAX_LAYERS];
+  int geometry_ok;
+  int status;
+} mtn_job_t;
+
+void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_words[16],
+                    mtn_job_t *job);
+int  mtn_job_group_size(const mtn_job_t *job, int group);
+void mtn_job_read_h(const mtn_job_t *job, int group, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS]);
+void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t y[MTN_MAX_ANTENNAS]);
+uint32_t mtn_job_record_addr(const mtn_job_t *job, int symbol, int subcarrier);
+
+/* ---------------------------------------------------------------------------
+ * Scenario
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  uint32_t  seed;
+  int       kind;
+  int       snr_centi_db;
+  uint32_t  template_words[8];
+  uint32_t  descriptor_addr;
+  uint8_t  *labels;            /* [t][k][m] transmitted label, b0 in the MSB */
+  int       label_symbols;
+  int       label_subcarriers;
+  int       label_layers;
+} mtn_scenario_t;
+
+mtn_scenario_t *mtn_scenario_get(int handle);
+int  mtn_scenario_job(int handle, mtn_job_t *job);
+int  mtn_scenario_has_labels(const mtn_scenario_t *scenario, const mtn_job_t *job);
+int  mtn_scenario_label(const mtn_scenario_t *scenario, const mtn_job_t *job,
+                        int symbol, int subcarrier, int layer);
+
+/* ---------------------------------------------------------------------------
+ * Bit-true path
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  int M;
+  int N;
+
+  /* Gram */
+  mtn_c32_t a[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_c32_t g[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  int       a_exp;
+  int       g_exp;
+
+  /* Cholesky */
+  mtn_c32_t l[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  uint32_t  rinv_mant[MTN_MAX_LAYERS];
+  int       rinv_exp[MTN_MAX_LAYERS];
+  int       retries;
+  int       failed;
+
+  /* former */
+  mtn_c32_t k[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_c32_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
+  int       w_exp[MTN_MAX_LAYERS];
+  int64_t   w_norm[MTN_MAX_LAYERS];
+
+  /* demapper */
+  int       erased[MTN_MAX_LAYERS];
+  uint32_t  scale_mant[MTN_MAX_LAYERS];
+  int       scale_shift[MTN_MAX_LAYERS];
+  uint32_t  llr_mant[MTN_MAX_LAYERS];
+  int       llr_shift[MTN_MAX_LAYERS];
+  int       sinr_state[MTN_MAX_LAYERS];  /* 0 zero, 1 finite, 2 infinite */
+  uint32_t  sinr_mant[MTN_MAX_LAYERS];
+  int       sinr_exp[MTN_MAX_LAYERS];
+  uint16_t  sinr_word[MTN_MAX_LAYERS];
+  uint8_t   report[MTN_REPORT_BYTES];
+} mtn_group_fixed_t;
+
+void mtn_fixed_gram(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                    mtn_group_fixed_t *group);
+void mtn_fixed_cholesky(const mtn_job_t *job, mtn_group_fixed_t *group);
+void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                      mtn_group_fixed_t *group);
+void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
+void mtn_fixed_apply(const mtn_job_t *job, const mtn_group_fixed_t *group,
+                     const mtn_c32_t y[MTN_MAX_ANTENNAS], mtn_c64_t z[MTN_MAX_LAYERS]);
+void mtn_fixed_demap_re(const mtn_job_t *job, const mtn_group_fixed_t *group,
+                        const mtn_c64_t z[MTN_MAX_LAYERS], int8_t *record);
+int  mtn_fixed_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
+
+/* ---------------------------------------------------------------------------
+ * Double path
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  int      M;
+  int      N;
+  int      ok;
+  mtn_cd_t a[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t l[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t inverse[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t k[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
+  double   sinr[MTN_MAX_LAYERS];
+} mtn_group_double_t;
+
+int  mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group);
+void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
+                     const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs);
+
+/* ---------------------------------------------------------------------------
+ * Integer helpers
+ * ------------------------------------------------------------------------- */
+
+int64_t mtn_asr(int64_t value, int shift);
+int64_t mtn_rnd(int64_t value, int shift);
+int64_t mtn_clamp(int64_t value, int64_t low, int64_t high);
+int64_t mtn_sat18(int64_t value);
+int     mtn_msb(uint64_t value);
+
+/* ---------------------------------------------------------------------------
+ * Memory internals
+ * ------------------------------------------------------------------------- */
+
+void mtn_mem_for_each_written(void (*visit)(uint32_t addr, int count, void *context),
+                              void *context);
+
+#endif

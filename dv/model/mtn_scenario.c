@@ -1,0 +1,316 @@
+/* =============================================================================
+ * mtn_scenario.c
+ * Seeded channels, symbols and noise written into the image
+ * ============================================================================= */
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+#include "mtn_constellation.h"
+
+/* ---------------------------------------------------------------------------
+ * Scales
+ * ------------------------------------------------------------------------- */
+
+/* Channel deviation per component, in sample units */
+#define CHANNEL_SIGMA       512.0
+#define SATURATE_SIGMA      8192.0
+
+#define MAX_SCENARIOS       256
+
+#define STREAM_CHANNEL      0x43484E4CULL
+#define STREAM_SYMBOL       0x53594D42ULL
+#define STREAM_NOISE        0x4E4F4953ULL
+
+/* ---------------------------------------------------------------------------
+ * Random streams (xoshiro256**, polar Box-Muller)
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  uint64_t state[4];
+  int      has_spare;
+  double   spare;
+} rng_t;
+
+static uint64_t splitmix64(uint64_t *x)
+{
+  uint64_t z = (*x += 0x9E3779B97F4A7C15ULL);
+
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+  return z ^ (z >> 31);
+}
+
+static uint64_t rotl(uint64_t x, int k)
+{
+  return (x << k) | (x >> (64 - k));
+}
+
+static void rng_seed(rng_t *rng, uint32_t seed, uint64_t stream)
+{
+  uint64_t x = ((uint64_t)seed << 32) ^ stream;
+  int word;
+
+  for (word = 0; word < 4; word++)
+    rng->state[word] = splitmix64(&x);
+  rng->has_spare = 0;
+}
+
+static uint64_t rng_next(rng_t *rng)
+{
+  uint64_t *s = rng->state;
+  uint64_t result = rotl(s[1] * 5, 7) * 9;
+  uint64_t t = s[1] << 17;
+
+  s[2] ^= s[0];
+  s[3] ^= s[1];
+  s[1] ^= s[2];
+  s[0] ^= s[3];
+  s[2] ^= t;
+  s[3] = rotl(s[3], 45);
+  return result;
+}
+
+static double rng_uniform(rng_t *rng)
+{
+  return (double)(rng_next(rng) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static double rng_gaussian(rng_t *rng)
+{
+  double u, v, radius;
+
+  if (rng->has_spare) {
+    rng->has_spare = 0;
+    return rng->spare;
+  }
+  do {
+    u = 2.0 * rng_uniform(rng) - 1.0;
+    v = 2.0 * rng_uniform(rng) - 1.0;
+    radius = u * u + v * v;
+  } while (radius >= 1.0 || radius == 0.0);
+  radius = sqrt(-2.0 * log(radius) / radius);
+  rng->spare = v * radius;
+  rng->has_spare = 1;
+  return u * radius;
+}
+
+/* ---------------------------------------------------------------------------
+ * Scenario table
+ * ------------------------------------------------------------------------- */
+
+static mtn_scenario_t *scenarios[MAX_SCENARIOS];
+
+mtn_scenario_t *mtn_scenario_get(int handle)
+{
+  if (handle < 0 || handle >= MAX_SCENARIOS)
+    return NULL;
+  return scenarios[handle];
+}
+
+void mtn_scenario_release(int handle)
+{
+  mtn_scenario_t *scenario = mtn_scenario_get(handle);
+
+  if (!scenario)
+    return;
+  free(scenario->labels);
+  free(scenario);
+  scenarios[handle] = NULL;
+}
+
+int mtn_scenario_job(int handle, mtn_job_t *job)
+{
+  mtn_scenario_t *scenario = mtn_scenario_get(handle);
+  uint32_t descriptor[16];
+  int word;
+
+  if (!scenario)
+    return -1;
+  for (word = 0; word < 16; word++)
+    descriptor[word] = mtn_mem_read_word(scenario->descriptor_addr + 4u * (uint32_t)word);
+  mtn_job_decode(scenario->template_words, descriptor, job);
+
+  /* No fetch from a misaligned descriptor address */
+  if (scenario->descriptor_addr & 63u)
+    job->status = MTN_STATUS_DESC_ERROR;
+  return 0;
+}
+
+int mtn_scenario_has_labels(const mtn_scenario_t *scenario, const mtn_job_t *job)
+{
+  return scenario && scenario->labels && job->geometry_ok &&
+         job->T == scenario->label_symbols && job->K == scenario->label_subcarriers &&
+         job->M == scenario->label_layers;
+}
+
+int mtn_scenario_label(const mtn_scenario_t *scenario, const mtn_job_t *job,
+                       int symbol, int subcarrier, int layer)
+{
+  return scenario->labels[((size_t)symbol * (size_t)job->K + (size_t)subcarrier) *
+                          MTN_MAX_LAYERS + (size_t)layer];
+}
+
+/* ---------------------------------------------------------------------------
+ * Sample helpers
+ * ------------------------------------------------------------------------- */
+
+static int32_t to_sample(double value)
+{
+  double rounded = floor(value + 0.5);
+
+  if (rounded > 32767.0)
+    return 32767;
+  if (rounded < -32768.0)
+    return -32768;
+  return (int32_t)rounded;
+}
+
+static uint32_t pack_sample(int32_t re, int32_t im)
+{
+  return ((uint32_t)(uint16_t)(int16_t)im << 16) | (uint32_t)(uint16_t)(int16_t)re;
+}
+
+uint32_t mtn_noise_field_for_snr(int snr_centi_db)
+{
+  double sigma_h2 = 2.0 * CHANNEL_SIGMA * CHANNEL_SIGMA;
+  double n0 = sigma_h2 / pow(10.0, snr_centi_db / 1000.0);
+  double field = floor(n0 * 256.0 + 0.5);
+
+  if (field > 4294967295.0)
+    return 0xFFFFFFFFu;
+  return (uint32_t)field;
+}
+
+/* ---------------------------------------------------------------------------
+ * Build
+ * ------------------------------------------------------------------------- */
+
+int mtn_scenario_build(uint32_t seed,
+                       const uint32_t template_words[8],
+                       const uint32_t descriptor_words[16],
+                       uint32_t descriptor_addr,
+                       int channel_kind,
+                       int snr_centi_db)
+{
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_scenario_t *scenario;
+  mtn_job_t job;
+  rng_t channel_rng, symbol_rng, noise_rng;
+  double sigma, noise_sigma;
+  int handle, word, group, n, m, t, k;
+
+  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_SATURATE)
+    return -1;
+  mtn_job_decode(template_words, descriptor_words, &job);
+  if ((channel_kind == MTN_CHANNEL_COLLINEAR || channel_kind == MTN_CHANNEL_ZERO_COL) &&
+      job.geometry_ok && job.M < 2)
+    return -1;
+
+  for (handle = 0; handle < MAX_SCENARIOS; handle++)
+    if (!scenarios[handle])
+      break;
+  if (handle == MAX_SCENARIOS)
+    return -1;
+
+  scenario = (mtn_scenario_t *)calloc(1, sizeof(*scenario));
+  if (!scenario)
+    return -1;
+  scenario->seed = seed;
+  scenario->kind = channel_kind;
+  scenario->snr_centi_db = snr_centi_db;
+  scenario->descriptor_addr = descriptor_addr;
+  memcpy(scenario->template_words, template_words, sizeof(scenario->template_words));
+
+  for (word = 0; word < 16; word++)
+    mtn_mem_poke_word(descriptor_addr + 4u * (uint32_t)word, descriptor_words[word]);
+
+  /* No data for a job that cannot be walked */
+  if (!job.geometry_ok) {
+    scenarios[handle] = scenario;
+    return handle;
+  }
+
+  scenario->labels = (uint8_t *)calloc((size_t)job.T * (size_t)job.K * MTN_MAX_LAYERS, 1);
+  if (!scenario->labels) {
+    free(scenario);
+    return -1;
+  }
+
+  scenario->label_symbols = job.T;
+  scenario->label_subcarriers = job.K;
+  scenario->label_layers = job.M;
+
+  sigma = channel_kind == MTN_CHANNEL_SATURATE ? SATURATE_SIGMA / sqrt((double)job.M)
+                                               : CHANNEL_SIGMA;
+  noise_sigma = 0.0;
+  if (channel_kind != MTN_CHANNEL_SATURATE && snr_centi_db < MTN_SNR_NOISELESS)
+    noise_sigma = sqrt(2.0 * CHANNEL_SIGMA * CHANNEL_SIGMA /
+                       pow(10.0, snr_centi_db / 1000.0) / 2.0);
+
+  rng_seed(&channel_rng, seed, STREAM_CHANNEL);
+  rng_seed(&symbol_rng, seed, STREAM_SYMBOL);
+  rng_seed(&noise_rng, seed, STREAM_NOISE);
+
+  /* Transmitted labels */
+  for (t = 0; t < job.T; t++)
+    for (k = 0; k < job.K; k++)
+      for (m = 0; m < job.M; m++)
+        scenario->labels[((size_t)t * (size_t)job.K + (size_t)k) * MTN_MAX_LAYERS + (size_t)m] =
+          (uint8_t)(rng_next(&symbol_rng) >> 56 & ((1u << job.bits[m]) - 1u));
+
+  for (group = 0; group < job.G; group++) {
+    uint32_t est = job.estimate_base + (uint32_t)group * job.group_stride;
+    int first = group * job.S;
+    int size = mtn_job_group_size(&job, group);
+
+    /* Channel, unused layers filled too */
+    for (n = 0; n < job.N; n++)
+      for (m = 0; m < MTN_MAX_LAYERS; m++) {
+        h[n][m].re = to_sample(sigma * rng_gaussian(&channel_rng));
+        h[n][m].im = to_sample(sigma * rng_gaussian(&channel_rng));
+      }
+    for (n = 0; n < job.N; n++) {
+      if (channel_kind == MTN_CHANNEL_COLLINEAR)
+        h[n][1] = h[n][0];
+      if (channel_kind == MTN_CHANNEL_ZERO_COL)
+        h[n][1].re = h[n][1].im = 0;
+      for (m = 0; m < MTN_MAX_LAYERS; m++)
+        mtn_mem_poke_word(est + 64u * (uint32_t)n + 4u * (uint32_t)m,
+                          pack_sample(h[n][m].re, h[n][m].im));
+    }
+
+    /* Samples of the group */
+    for (t = 0; t < job.T; t++)
+      for (k = first; k < first + size; k++) {
+        uint32_t base = job.sample_base + (uint32_t)t * job.sample_stride +
+                        (uint32_t)k * 4u * (uint32_t)job.N;
+        double x_re[MTN_MAX_LAYERS], x_im[MTN_MAX_LAYERS];
+
+        for (m = 0; m < job.M; m++) {
+          int label = mtn_scenario_label(scenario, &job, t, k, m);
+          int order = (job.bits[m] - 2) / 2;
+          x_re[m] = mtn_constellation[order][label][0];
+          x_im[m] = mtn_constellation[order][label][1];
+        }
+        for (n = 0; n < job.N; n++) {
+          double y_re = 0.0, y_im = 0.0;
+          for (m = 0; m < job.M; m++) {
+            y_re += h[n][m].re * x_re[m] - h[n][m].im * x_im[m];
+            y_im += h[n][m].re * x_im[m] + h[n][m].im * x_re[m];
+          }
+          if (noise_sigma > 0.0) {
+            y_re += noise_sigma * rng_gaussian(&noise_rng);
+            y_im += noise_sigma * rng_gaussian(&noise_rng);
+          }
+          mtn_mem_poke_word(base + 4u * (uint32_t)n, pack_sample(to_sample(y_re), to_sample(y_im)));
+        }
+      }
+  }
+
+  scenarios[handle] = scenario;
+  return handle;
+}

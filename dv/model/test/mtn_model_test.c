@@ -1,0 +1,497 @@
+/* =============================================================================
+ * mtn_model_test.c
+ * Reference model self-test
+ * ============================================================================= */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+#include "mtn_test_jobs.h"
+
+/* ---------------------------------------------------------------------------
+ * Memory image
+ * ------------------------------------------------------------------------- */
+
+static void test_memory(void)
+{
+  uint32_t data[16], back[16], strobe[2] = { 0x0000000Fu, 0x80000000u };
+  int word;
+
+  mtn_mem_reset();
+  for (word = 0; word < 16; word++)
+    data[word] = 0x01010101u * (uint32_t)(word + 1);
+  mtn_mem_write_beat(0x12340040u, data, strobe);
+  mtn_mem_read_beat(0x12340040u, back);
+  expect(back[0] == data[0] && back[1] == 0 && back[15] == (data[15] & 0xFF000000u),
+         "memory strobes select bytes");
+  expect(mtn_mem_write_count(0x12340040u) == 1 && mtn_mem_write_count(0x12340044u) == 0 &&
+         mtn_mem_write_count(0x1234007Fu) == 1, "memory counts written bytes");
+  mtn_mem_write_beat(0x12340040u, data, strobe);
+  expect(mtn_mem_write_count(0x12340041u) == 2, "memory counts a second write");
+  mtn_mem_poke_beat(0x00000000u, data);
+  expect(mtn_mem_read_word(0x3Cu) == data[15] && mtn_mem_write_count(0x3Cu) == 0,
+         "memory poke is not counted");
+  mtn_mem_clear_write_counts();
+  expect(mtn_mem_write_count(0x12340040u) == 0 && mtn_mem_read_byte(0x12340040u) == 0x01,
+         "memory clear keeps data");
+  mtn_mem_reset();
+  expect(mtn_mem_read_word(0x12340040u) == 0, "memory reset empties the image");
+}
+
+/* ---------------------------------------------------------------------------
+ * Noiseless job through both paths
+ * ------------------------------------------------------------------------- */
+
+static void test_noiseless(void)
+{
+  job_spec_t spec = default_spec();
+  int handle, errors, groups, retries, failures, flags;
+
+  mtn_mem_reset();
+  handle = build(&spec, 11, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  expect(handle >= 0 && mtn_scenario_expected_status(handle) == MTN_STATUS_OK,
+         "noiseless scenario builds");
+
+  errors = mtn_scenario_double_sign_errors(handle);
+  printf("  double path sign errors %d\n", errors);
+  expect(errors == 0, "double path signs match the transmitted bits");
+
+  errors = mtn_scenario_sign_mismatches(handle);
+  printf("  bit-true against double sign mismatches %d\n", errors);
+  expect(errors == 0, "bit-true signs agree with the double path");
+
+  mtn_mem_clear_write_counts();
+  expect(mtn_scenario_check(handle) > 0, "check fails on an empty image");
+  mtn_mem_clear_write_counts();
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0, "check passes on the expected image");
+  errors = mtn_scenario_sign_errors(handle);
+  printf("  bit-true sign errors %d\n", errors);
+  expect(errors == 0, "bit-true signs match the transmitted bits");
+
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(groups == 7 && retries == 0 && failures == 0 && flags == 0, "summary of a clean job");
+
+  mtn_mem_poke_byte(OUTPUT_BASE + 5, (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 5) ^ 0x40));
+  expect(mtn_scenario_check(handle) == 1, "check finds a wrong byte");
+  mtn_mem_poke_byte(OUTPUT_BASE + 5, (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 5) ^ 0x40));
+
+  {
+    uint32_t data[16] = { 0 }, strobe[2] = { 1u << 20, 0u };
+    uint32_t again = REPORT_BASE + 64u;
+
+    /* Byte 1044 lies in the gap after symbol 0 */
+    mtn_mem_write_beat(OUTPUT_BASE + 1024u, data, strobe);
+    strobe[0] = 1u;
+    expect(mtn_scenario_check(handle) == 1, "check finds a stray byte");
+    mtn_mem_read_beat(again, data);
+    mtn_mem_write_beat(again, data, strobe);
+    expect(mtn_scenario_check(handle) == 2, "check finds a byte written twice");
+  }
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Bit-true matrices against the double path
+ * ------------------------------------------------------------------------- */
+
+static double relative_error_k(const mtn_group_fixed_t *fixed, const mtn_group_double_t *ideal,
+                               int M)
+{
+  double error = 0.0, norm = 0.0;
+  int i, j;
+
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      double re = fixed->k[i][j].re / 65536.0 - ideal->k[i][j].re;
+      double im = fixed->k[i][j].im / 65536.0 - ideal->k[i][j].im;
+      error += re * re + im * im;
+      norm += ideal->k[i][j].re * ideal->k[i][j].re + ideal->k[i][j].im * ideal->k[i][j].im;
+    }
+  return sqrt(error / norm);
+}
+
+static double relative_error_w(const mtn_group_fixed_t *fixed, const mtn_group_double_t *ideal,
+                               int M, int N)
+{
+  double error = 0.0, norm = 0.0;
+  int i, n;
+
+  for (i = 0; i < M; i++)
+    for (n = 0; n < N; n++) {
+      double scale = ldexp(1.0, fixed->w_exp[i]);
+      double re = fixed->w[i][n].re * scale - ideal->w[i][n].re;
+      double im = fixed->w[i][n].im * scale - ideal->w[i][n].im;
+      error += re * re + im * im;
+      norm += ideal->w[i][n].re * ideal->w[i][n].re + ideal->w[i][n].im * ideal->w[i][n].im;
+    }
+  return sqrt(error / norm);
+}
+
+static void test_matrices(void)
+{
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  job_spec_t spec = default_spec();
+  mtn_job_t job;
+  double worst_k = 0.0, worst_w = 0.0;
+  int handle, g;
+
+  mtn_mem_reset();
+  handle = build(&spec, 5, MTN_CHANNEL_RAYLEIGH, 2000);
+  mtn_scenario_job(handle, &job);
+  for (g = 0; g < job.G; g++) {
+    double error;
+    mtn_fixed_group(&job, g, &fixed);
+    mtn_double_group(&job, g, &ideal);
+    error = relative_error_k(&fixed, &ideal, job.M);
+    worst_k = error > worst_k ? error : worst_k;
+    error = relative_error_w(&fixed, &ideal, job.M, job.N);
+    worst_w = error > worst_w ? error : worst_w;
+  }
+  printf("  worst relative error of K %.2e, of W %.2e\n", worst_k, worst_w);
+  expect(worst_k < 1e-3, "bit-true K follows the double path");
+  expect(worst_w < 1e-3, "bit-true W follows the double path");
+  mtn_scenario_release(handle);
+}
+
+static void test_cholesky(void)
+{
+  static mtn_group_fixed_t fixed;
+  job_spec_t spec = default_spec();
+  mtn_job_t job;
+  double worst_product = 0.0, worst_inverse = 0.0;
+  int handle, kind, g, i, j, k, retried = 0;
+
+  spec.layers = 16;
+  spec.load_step = 64;
+  for (kind = 0; kind < 2; kind++) {
+    /* Collinear layers without a noise term need loading */
+    if (kind == 1)
+      spec.noise = 0;
+    mtn_mem_reset();
+    handle = build(&spec, 31, kind ? MTN_CHANNEL_COLLINEAR : MTN_CHANNEL_RAYLEIGH, 1000);
+    mtn_scenario_job(handle, &job);
+    for (g = 0; g < job.G; g++) {
+      double load;
+      mtn_fixed_group(&job, g, &fixed);
+      load = fixed.retries ? ldexp(spec.load_step, 4 * fixed.retries - 16) : 0.0;
+      retried += fixed.retries > 0 && !fixed.failed;
+      for (i = 0; i < job.M; i++) {
+        double inverse = ldexp((double)fixed.rinv_mant[i], fixed.rinv_exp[i] - 17);
+        double error = fabs(inverse * fixed.l[i][i].re / 65536.0 - 1.0);
+        worst_inverse = error > worst_inverse ? error : worst_inverse;
+        for (j = 0; j <= i; j++) {
+          double re = 0.0, im = 0.0;
+          for (k = 0; k <= j; k++) {
+            re += (fixed.l[i][k].re * (double)fixed.l[j][k].re +
+                   fixed.l[i][k].im * (double)fixed.l[j][k].im) / 4294967296.0;
+            im += (fixed.l[i][k].im * (double)fixed.l[j][k].re -
+                   fixed.l[i][k].re * (double)fixed.l[j][k].im) / 4294967296.0;
+          }
+          re -= fixed.a[i][j].re / 65536.0 + (i == j ? load : 0.0);
+          im -= fixed.a[i][j].im / 65536.0;
+          error = sqrt(re * re + im * im);
+          worst_product = error > worst_product ? error : worst_product;
+        }
+      }
+    }
+    mtn_scenario_release(handle);
+  }
+  printf("  worst |L L^H - a_hat - delta| %.2e, worst |l_ii / l_ii - 1| %.2e, %d loaded groups\n",
+         worst_product, worst_inverse, retried);
+  expect(retried > 0 && worst_product < 1e-4, "bit-true L L^H matches the loaded matrix");
+  expect(worst_inverse < 1e-4, "bit-true reciprocal matches the diagonal");
+}
+
+static void test_llr_values(void)
+{
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  job_spec_t spec = default_spec();
+  mtn_job_t job;
+  mtn_c32_t y[MTN_MAX_ANTENNAS];
+  mtn_c64_t z[MTN_MAX_LAYERS];
+  int8_t record[128];
+  double llrs[128], worst = 0.0;
+  int handle, g, t, k, bit, compared = 0;
+
+  spec.llr_scale = 16;
+  spec.subcarriers = 60;
+  mtn_mem_reset();
+  handle = build(&spec, 41, MTN_CHANNEL_RAYLEIGH, 0);
+  mtn_scenario_job(handle, &job);
+  for (g = 0; g < job.G; g++) {
+    mtn_fixed_group(&job, g, &fixed);
+    mtn_double_group(&job, g, &ideal);
+    for (t = 0; t < job.T; t++)
+      for (k = g * job.S; k < g * job.S + mtn_job_group_size(&job, g); k++) {
+        mtn_job_read_y(&job, t, k, y);
+        mtn_fixed_apply(&job, &fixed, y, z);
+        mtn_fixed_demap_re(&job, &fixed, z, record);
+        mtn_double_llrs(&job, &ideal, y, llrs);
+        for (bit = 0; bit < job.R; bit++) {
+          double error = fabs(record[bit] - llrs[bit]) / (1.0 + 0.01 * fabs(llrs[bit]));
+          if (fabs(llrs[bit]) > 120.0)
+            continue;
+          compared++;
+          worst = error > worst ? error : worst;
+        }
+      }
+  }
+  printf("  %d LLRs compared, worst |bit-true - double| / (1 + |double| / 100) %.2f\n",
+         compared, worst);
+  expect(compared > 1000 && worst < 1.5, "bit-true LLR values follow the double path");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * SINR at 20 dB, N = 64, M = 8
+ * ------------------------------------------------------------------------- */
+
+static void test_sinr(void)
+{
+  job_spec_t spec = default_spec();
+  int handle, layer, worst = 0;
+
+  spec.subcarriers = 240;
+  spec.symbols = 1;
+  spec.group_size = 12;
+  mtn_mem_reset();
+  handle = build(&spec, 20, MTN_CHANNEL_RAYLEIGH, 2000);
+  for (layer = 0; layer < spec.layers; layer++) {
+    int ideal = mtn_scenario_sinr_centi_db(handle, layer, 0);
+    int fixed = mtn_scenario_sinr_centi_db(handle, layer, 1);
+    int difference = abs(fixed - ideal);
+    printf("  layer %d SINR double %.2f dB, bit-true %.2f dB\n", layer, ideal / 100.0,
+           fixed / 100.0);
+    worst = difference > worst ? difference : worst;
+  }
+  printf("  largest SINR difference %.2f dB\n", worst / 100.0);
+  expect(worst <= 20, "bit-true SINR within 0.2 dB of the double path at 20 dB");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Corner channels and refused jobs
+ * ------------------------------------------------------------------------- */
+
+static int same_columns(int first, int second, int zero)
+{
+  uint32_t base;
+  int n, group;
+
+  for (group = 0; group < 7; group++)
+    for (n = 0; n < 64; n++) {
+      base = ESTIMATE_BASE + 4096u * (uint32_t)group + 64u * (uint32_t)n;
+      if (zero && mtn_mem_read_word(base + 4u * (uint32_t)second) != 0)
+        return 0;
+      if (!zero && mtn_mem_read_word(base + 4u * (uint32_t)first) !=
+                   mtn_mem_read_word(base + 4u * (uint32_t)second))
+        return 0;
+      if (mtn_mem_read_word(base) == 0)
+        return 0;
+    }
+  return 1;
+}
+
+static void test_corners(void)
+{
+  job_spec_t spec = default_spec();
+  int handle, groups, retries, failures, flags;
+
+  /* Collinear layers, no noise term, loading needed */
+  spec.noise = 0;
+  spec.load_step = 1;
+  mtn_mem_reset();
+  handle = build(&spec, 3, MTN_CHANNEL_COLLINEAR, MTN_SNR_NOISELESS);
+  expect(same_columns(0, 1, 0), "collinear channel repeats column 0");
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  printf("  collinear: %d groups, %d retries, %d failures\n", groups, retries, failures);
+  expect(retries >= 1 && failures == 0 && (flags & MTN_FLAG_RETRY), "collinear layers retry with loading");
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0, "collinear job checks clean");
+  mtn_scenario_release(handle);
+
+  /* Zero column without loading fails every group */
+  spec.load_step = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 4, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+  expect(same_columns(1, 1, 1), "zero-column channel clears column 1");
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(failures == groups && flags == (MTN_FLAG_RETRY | MTN_FLAG_FAILED | MTN_FLAG_ERASED) &&
+         retries == 2 * groups && mtn_scenario_sign_errors(handle) == 0,
+         "zero column fails and erases");
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0 &&
+         mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6),
+         "failed group report");
+  mtn_scenario_release(handle);
+
+  /* Strong channel clips the LLRs */
+  spec = default_spec();
+  mtn_mem_reset();
+  handle = build(&spec, 6, MTN_CHANNEL_SATURATE, 0);
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0 && (int8_t)mtn_mem_read_byte(OUTPUT_BASE) != 0,
+         "saturating channel job");
+  mtn_scenario_release(handle);
+
+  /* Refused descriptors write nothing */
+  spec = default_spec();
+  spec.sample_base = SAMPLE_BASE + 4;
+  mtn_mem_reset();
+  handle = build(&spec, 7, MTN_CHANNEL_RAYLEIGH, 2000);
+  expect(mtn_scenario_expected_status(handle) == MTN_STATUS_DESC_ERROR &&
+         mtn_scenario_check(handle) == 0, "misaligned base gives DESC_ERROR");
+  mtn_scenario_release(handle);
+
+  spec = default_spec();
+  mtn_mem_reset();
+  {
+    uint32_t template_words[8], descriptor_words[16];
+    make_job(&spec, template_words, descriptor_words);
+    handle = mtn_scenario_build(9, template_words, descriptor_words, DESCRIPTOR_ADDR + 32u,
+                                MTN_CHANNEL_RAYLEIGH, 2000);
+  }
+  expect(handle >= 0 && mtn_scenario_expected_status(handle) == MTN_STATUS_DESC_ERROR &&
+         mtn_scenario_check(handle) == 0, "misaligned descriptor address gives DESC_ERROR");
+  mtn_scenario_release(handle);
+
+  spec = default_spec();
+  spec.inverse_mode = MTN_INV_NEUMANN;
+  mtn_mem_reset();
+  handle = build(&spec, 8, MTN_CHANNEL_RAYLEIGH, 2000);
+  expect(mtn_scenario_expected_status(handle) == MTN_STATUS_UNSUPPORTED, "Neumann is unsupported");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Es of one half and a full slot
+ * ------------------------------------------------------------------------- */
+
+static void test_es_half(void)
+{
+  job_spec_t spec = default_spec();
+  int handle;
+
+  spec.es = 16384;
+  spec.modulation = 0xAAAAu;
+  mtn_mem_reset();
+  handle = build(&spec, 12, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0 && mtn_scenario_sign_errors(handle) == 0,
+         "Es of one half keeps noiseless 64-QAM signs");
+  mtn_scenario_release(handle);
+}
+
+static void test_full_slot(void)
+{
+  job_spec_t spec = default_spec();
+  int handle, errors;
+
+  spec.layers = 16;
+  spec.group_size = 6;
+  spec.subcarriers = 3276;
+  spec.symbols = 14;
+  spec.modulation = 0xFFFFFFFFu;
+  mtn_mem_reset();
+  handle = build(&spec, 1, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  mtn_scenario_write_expected(handle);
+  errors = mtn_scenario_check(handle);
+  expect(errors == 0, "full slot checks clean");
+  errors = mtn_scenario_sign_errors(handle);
+  printf("  full slot sign errors %d\n", errors);
+  expect(errors == 0, "full slot noiseless 256-QAM signs");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Reproducibility
+ * ------------------------------------------------------------------------- */
+
+static void test_seed(void)
+{
+  job_spec_t spec = default_spec();
+  uint32_t first, second;
+  int handle;
+
+  mtn_mem_reset();
+  handle = build(&spec, 99, MTN_CHANNEL_RAYLEIGH, 1500);
+  first = mtn_mem_read_word(SAMPLE_BASE + 1000) ^ mtn_mem_read_word(ESTIMATE_BASE + 2000);
+  mtn_scenario_release(handle);
+  mtn_mem_reset();
+  handle = build(&spec, 99, MTN_CHANNEL_RAYLEIGH, 1500);
+  second = mtn_mem_read_word(SAMPLE_BASE + 1000) ^ mtn_mem_read_word(ESTIMATE_BASE + 2000);
+  mtn_scenario_release(handle);
+  expect(first == second && first != 0, "same seed gives the same scenario");
+  printf("  noise field at 15 dB: %u\n", (unsigned)mtn_noise_field_for_snr(1500));
+}
+
+/* ---------------------------------------------------------------------------
+ * Random templates
+ * ------------------------------------------------------------------------- */
+
+static void test_random_jobs(void)
+{
+  uint32_t state = 12345u;
+  int run, clean = 0, sign_clean = 0, sign_runs = 0, runs = 40;
+
+  for (run = 0; run < runs; run++) {
+    job_spec_t spec = default_spec();
+    int handle, noisy;
+
+    state = state * 1664525u + 1013904223u;
+    spec.antenna_code = (int)(state >> 8) % 3;
+    spec.layers = 1 + (int)(state >> 12) % 16;
+    spec.group_size = 2 + (int)(state >> 20) % 11;
+    state = state * 1664525u + 1013904223u;
+    spec.subcarriers = 1 + (int)(state >> 8) % 40;
+    spec.symbols = 1 + (int)(state >> 16) % 3;
+    spec.es = 8192u + (state >> 4) % 24576u;
+    state = state * 1664525u + 1013904223u;
+    spec.modulation = state;
+    spec.load_step = (state >> 3) % 256u;
+    spec.mu_min = (state >> 11) % 2048u;
+    spec.llr_scale = 1u + (state >> 19) % 1024u;
+    noisy = run % 2;
+    spec.noise = mtn_noise_field_for_snr(noisy ? 1500 : 3000);
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)run, MTN_CHANNEL_RAYLEIGH, noisy ? 1500 : MTN_SNR_NOISELESS);
+    mtn_scenario_write_expected(handle);
+    if (mtn_scenario_check(handle) == 0)
+      clean++;
+    if (!noisy && spec.layers * 2 <= (16 << spec.antenna_code)) {
+      sign_runs++;
+      if (mtn_scenario_sign_errors(handle) == 0)
+        sign_clean++;
+    }
+    mtn_scenario_release(handle);
+  }
+  printf("  random jobs: %d of %d check clean, %d of %d without sign errors\n", clean, runs,
+         sign_clean, sign_runs);
+  expect(clean == runs, "random jobs check clean against their expected image");
+  expect(sign_runs > 5 && sign_clean == sign_runs,
+         "random noiseless jobs with N >= 2M keep every sign");
+}
+
+int main(void)
+{
+  test_memory();
+  test_noiseless();
+  test_matrices();
+  test_cholesky();
+  test_llr_values();
+  test_sinr();
+  test_corners();
+  test_seed();
+  test_es_half();
+  test_random_jobs();
+  test_full_slot();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
