@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/pkg/mtn_pkg.sv
+rtl/common/mtn_fifo.sv
+-f rtl/apply/apply.f
+dv/unit/apply/tb_apply.sv

@@ -1,0 +1,311 @@
+// =============================================================================
+// mtn_apply.sv
+// Filter application unit top
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_apply
+  import mtn_pkg::*;
+  import mtn_apply_pkg::*;
+#(
+  parameter int unsigned MaxN     = MaxAntennas,
+  parameter int unsigned MaxM     = MaxLayers,
+  parameter int unsigned OutDepth = 10
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+
+  // Job control
+  input  job_ctx_t                job_ctx_i,
+  input  logic                    job_start_i,
+  input  logic                    job_clear_i,
+
+  // Sample beats
+  input  logic                    smp_valid_i,
+  input  logic [AxiDataWidth-1:0] smp_data_i,
+  output logic                    smp_ready_o,
+
+  // Filter banks
+  output logic                    free_bank_valid_o,
+  output logic [BankWidth-1:0]    free_bank_o,
+  input  logic                    bank_claim_i,
+  input  logic                    coef_write_valid_i,
+  input  coef_write_t             coef_write_i,
+  input  logic                    commit_valid_i,
+  input  commit_t                 commit_i,
+  output group_const_t            bank_const_o [FilterBanks],
+  input  logic                    bank_release_valid_i,
+  input  logic [BankWidth-1:0]    bank_release_i,
+
+  // RE stream
+  output logic                    re_valid_o,
+  output re_out_t                 re_o,
+  input  logic                    re_ready_i,
+
+  output pace_t                   pace_o
+);
+
+  // ===========================================================================
+  // Array shape
+  // ===========================================================================
+
+  localparam int unsigned LaneCount = (MaxN < Lanes) ? MaxN : Lanes;
+  localparam int unsigned MaxMode = $clog2(MaxN / LaneCount);
+  localparam int unsigned MacCount = MaxM * LaneCount;
+  localparam int unsigned Taps = MaxMode + 1;
+  localparam int unsigned MaxMLog = $clog2(MaxM);
+  localparam int unsigned CountWidth = $clog2(OutDepth + 1);
+
+  if ((1 << $clog2(MaxN)) != MaxN || (1 << MaxMLog) != MaxM) begin : g_power_check
+    $error("MaxN and MaxM must be powers of two");
+  end
+  if (MaxN > MaxAntennas || MaxM > MaxLayers || (MaxM >> MaxMode) == 0) begin : g_size_check
+    $error("unsupported MaxN and MaxM");
+  end
+
+  logic [LayerCountWidth-1:0] layers_q;
+  logic [ModeWidth-1:0]       mode;
+  logic                       head_valid;
+  logic [BankWidth-1:0]       head_bank;
+  logic                       issue;
+  logic                       issue_last_of_group;
+  logic                       credit;
+  logic [CountWidth-1:0]      outstanding_q;
+  logic [FilterBanks-1:0]     bank_in_use;
+  slice_meta_t                issue_meta;
+  slice_meta_t                tap_meta;
+  cplx16_t                    samples [MaxN];
+  cplx16_t                    coefs [MacCount];
+  cplx40_t                    taps [Taps][MaxM];
+  cplx40_t                    collect_q [MaxM];
+  cplx40_t                    collect_d [MaxM];
+  re_out_t                    push_data;
+  logic                       push;
+  logic                       push_ready;
+  logic                       pop;
+  logic [CountWidth-1:0]      fifo_count;
+  logic [$bits(re_out_t)-1:0] fifo_out;
+  logic [PositionWidth-1:0]   beat_position_q;
+  logic [SeqWidth:0]          committed_q;
+  logic [SeqWidth:0]          finished_q;
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  mtn_filter_banks #(
+    .MaxN      (MaxN),
+    .MaxM      (MaxM),
+    .LaneCount (LaneCount),
+    .MaxMode   (MaxMode)
+  ) u_filter_banks (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .clear_i               (job_clear_i),
+    .free_bank_valid_o     (free_bank_valid_o),
+    .free_bank_o           (free_bank_o),
+    .bank_claim_i          (bank_claim_i),
+    .coef_write_valid_i    (coef_write_valid_i),
+    .coef_write_i          (coef_write_i),
+    .commit_valid_i        (commit_valid_i),
+    .commit_i              (commit_i),
+    .bank_const_o          (bank_const_o),
+    .bank_release_valid_i  (bank_release_valid_i),
+    .bank_release_i        (bank_release_i),
+    .head_valid_o          (head_valid),
+    .head_bank_o           (head_bank),
+    .issue_i               (issue),
+    .issue_last_of_group_i (issue_last_of_group),
+    .mode_i                (mode),
+    .read_slice_i          (issue_meta.slice),
+    .read_bank_i           (issue_meta.tag.bank),
+    .coef_o                (coefs),
+    .bank_in_use_o         (bank_in_use)
+  );
+
+  // ===========================================================================
+  // RE assembly
+  // ===========================================================================
+
+  mtn_re_assembly #(
+    .MaxN      (MaxN),
+    .LaneCount (LaneCount),
+    .MaxMode   (MaxMode)
+  ) u_re_assembly (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .clear_i               (job_clear_i),
+    .start_i               (job_start_i),
+    .job_ctx_i             (job_ctx_i),
+    .smp_valid_i           (smp_valid_i),
+    .smp_data_i            (smp_data_i),
+    .smp_ready_o           (smp_ready_o),
+    .head_valid_i          (head_valid),
+    .head_bank_i           (head_bank),
+    .credit_i              (credit),
+    .issue_o               (issue),
+    .issue_last_of_group_o (issue_last_of_group),
+    .mode_o                (mode),
+    .meta_o                (issue_meta),
+    .samples_o             (samples)
+  );
+
+  // ===========================================================================
+  // MAC array
+  // ===========================================================================
+
+  mtn_mac_array #(
+    .MaxN      (MaxN),
+    .MaxM      (MaxM),
+    .LaneCount (LaneCount),
+    .MaxMode   (MaxMode)
+  ) u_mac_array (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clear_i   (job_clear_i),
+    .mode_i    (mode),
+    .meta_i    (issue_meta),
+    .samples_i (samples),
+    .coef_i    (coefs),
+    .meta_o    (tap_meta),
+    .tap_o     (taps)
+  );
+
+  // ===========================================================================
+  // Output credits
+  // ===========================================================================
+
+  // Admission waits for an output credit because the array has no stall.
+  assign credit = (outstanding_q < CountWidth'(OutDepth));
+  assign pop    = re_valid_o && re_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (job_clear_i) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + CountWidth'(issue) - CountWidth'(pop);
+    end
+  end
+
+  // ===========================================================================
+  // Layer collection
+  // ===========================================================================
+
+  always_comb begin
+    collect_d = collect_q;
+    for (int unsigned layer = 0; layer < MaxM; layer++) begin
+      for (int unsigned tap = 0; tap < Taps; tap++) begin
+        if (mode == ModeWidth'(tap) &&
+            tap_meta.slice == SliceWidth'(layer >> (MaxMLog - tap))) begin
+          collect_d[layer] = taps[tap][layer&((MaxM>>tap)-1)];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap_meta.valid) begin
+      collect_q <= collect_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layers_q <= '0;
+    end else if (job_start_i) begin
+      layers_q <= job_ctx_i.tmpl.layers;
+    end
+  end
+
+  always_comb begin
+    push_data.tag = tap_meta.tag;
+    push_data.z   = '0;
+    for (int unsigned layer = 0; layer < MaxM; layer++) begin
+      if (LayerCountWidth'(layer) < layers_q) begin
+        push_data.z[layer] = collect_d[layer];
+      end
+    end
+  end
+
+  assign push = tap_meta.valid && tap_meta.last_slice;
+
+  mtn_re_fifo #(
+    .Width ($bits(re_out_t)),
+    .Depth (OutDepth)
+  ) u_out_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (job_clear_i),
+    .in_valid_i  (push),
+    .in_ready_o  (push_ready),
+    .in_data_i   (push_data),
+    .out_valid_o (re_valid_o),
+    .out_ready_i (re_ready_i),
+    .out_data_o  (fifo_out),
+    .count_o     (fifo_count)
+  );
+
+  assign re_o = re_out_t'(fifo_out);
+
+  // ===========================================================================
+  // Pacing
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_position_q <= '0;
+      committed_q     <= '0;
+      finished_q      <= '0;
+    end else if (job_clear_i || job_start_i) begin
+      beat_position_q <= '0;
+      committed_q     <= '0;
+      finished_q      <= '0;
+    end else begin
+      if (smp_valid_i && smp_ready_o) begin
+        beat_position_q <= beat_position_q + 1'b1;
+      end
+      if (commit_valid_i) begin
+        committed_q <= committed_q + 1'b1;
+      end
+      if (pop && re_o.tag.last_of_group) begin
+        finished_q <= finished_q + 1'b1;
+      end
+    end
+  end
+
+  assign pace_o.beat_position    = beat_position_q;
+  assign pace_o.committed_groups = committed_q;
+  assign pace_o.finished_groups  = finished_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic                re_stalled;
+  logic [SeqWidth-1:0] committed_seq;
+  logic [SeqWidth-1:0] re_bank_seq;
+
+  assign re_stalled    = re_valid_o && !re_ready_i && !job_clear_i;
+  assign committed_seq = committed_q[SeqWidth-1:0];
+  assign re_bank_seq   = bank_const_o[re_o.tag.bank].seq;
+`endif
+
+  // The hold check excuses a clear, which may drop a pending RE
+  `MTN_ASSERT(re_hold, re_stalled |=> (re_valid_o && $stable(re_o)) || job_clear_i)
+  `MTN_ASSERT(out_fifo_no_overflow, push |-> push_ready)
+  `MTN_ASSERT(credits_cover_fifo, 32'(fifo_count) <= 32'(outstanding_q))
+  `MTN_ASSERT(commit_in_group_order, commit_valid_i |-> commit_i.consts.seq == committed_seq)
+  `MTN_ASSERT(re_bank_in_use, re_valid_o |-> bank_in_use[re_o.tag.bank])
+  `MTN_ASSERT(re_bank_matches_group, re_valid_o |-> re_bank_seq == re_o.tag.seq)
+  `MTN_ASSERT(issue_bank_in_use, issue_meta.valid |-> bank_in_use[issue_meta.tag.bank])
+  `MTN_ASSERT_KNOWN(re_valid_known, re_valid_o)
+  `MTN_ASSERT_KNOWN(pace_known, pace_o)
+
+  `MTN_COVER(cover_back_pressure, re_valid_o && !re_ready_i)
+  `MTN_COVER(cover_group_boundary, pop && re_o.tag.last_of_group && !re_o.tag.last_of_job)
+
+endmodule
