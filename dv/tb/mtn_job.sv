@@ -1,0 +1,212 @@
+// =============================================================================
+// mtn_job.sv
+// One job: template, descriptor, layout and scenario
+// =============================================================================
+
+class mtn_job;
+
+  // ===========================================================================
+  // Template fields
+  // ===========================================================================
+
+  bit              downlink               = 1'b0;
+  int unsigned     antenna_code           = 0;
+  int unsigned     layers                 = 2;
+  int unsigned     group_size             = 6;
+  int unsigned     modulation        [16] = '{default: 0};
+  int unsigned     inverse_mode           = 2;
+  int unsigned     neumann_terms          = 2;
+  bit              fallback_enable        = 1'b0;
+  bit              deadline_flag_only     = 1'b0;
+  int unsigned     es                     = 16'h8000;
+  int unsigned     noise                  = 0;
+  int unsigned     load_step              = 16'h0040;
+  int unsigned     mu_min                 = 16'h0080;
+  int unsigned     neumann_level          = 16'h0100;
+  int unsigned     neumann_tau            = 16'h1000;
+  int unsigned     llr_scale              = 16'h0100;
+  int unsigned     power_target           = 0;
+
+  // ===========================================================================
+  // Descriptor fields
+  // ===========================================================================
+
+  int unsigned     first_subcarrier       = 0;
+  int unsigned     subcarrier_count       = 24;
+  int unsigned     symbol_count           = 2;
+  int unsigned     sample_base;
+  int unsigned     sample_stride;
+  int unsigned     estimate_base;
+  int unsigned     group_stride;
+  int unsigned     output_base;
+  int unsigned     output_stride;
+  int unsigned     report_base;
+  int unsigned     descriptor_addr;
+  bit              reports_enabled        = 1'b1;
+
+  // ===========================================================================
+  // Scenario and push
+  // ===========================================================================
+
+  int unsigned     seed                   = 1;
+  int              channel_kind           = ChannelRayleigh;
+  int              snr_centi_db           = 2500;
+  int              handle                 = -1;
+  int              expected_status        = -1;
+  bit              writes_on_error        = 1'b0;
+  int unsigned     tag                    = 0;
+  int unsigned     template_index         = 0;
+  int unsigned     deadline               = 200_000;
+  longint unsigned push_cycle;
+  string           name                   = "job";
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+
+  function int unsigned antennas();
+    return 16 << antenna_code;
+  endfunction
+
+  function int unsigned record_bytes();
+    int unsigned total = 0;
+    for (int m = 0; m < int'(layers) && m < 16; m++) total += 2 + 2 * modulation[m];
+    return total;
+  endfunction
+
+  function int unsigned group_count();
+    return (subcarrier_count + group_size - 1) / group_size;
+  endfunction
+
+  function int unsigned resource_elements();
+    return subcarrier_count * symbol_count;
+  endfunction
+
+  function int unsigned output_bytes();
+    return resource_elements() * record_bytes() + (report_base != 0 ? 64 * group_count() : 0);
+  endfunction
+
+  function void set_modulation(int unsigned code);
+    foreach (modulation[m]) modulation[m] = code;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "%s tag %0d: N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
+        name,
+        tag,
+        antennas(),
+        layers,
+        group_size,
+        symbol_count,
+        subcarrier_count,
+        first_subcarrier,
+        record_bytes()
+    );
+  endfunction
+
+  // ===========================================================================
+  // Layout in memory
+  // ===========================================================================
+
+  // Lays the job out from the next free region. A nonzero skew moves every
+  // base by a multiple of 64 bytes so that chunks cross 4 KB boundaries.
+  function void place(int unsigned skew_beats = 0, int unsigned pad_beats = 0);
+    int unsigned bytes_n = 4 * antennas();
+    int unsigned groups = group_count();
+    int unsigned cursor = next_region;
+    int unsigned min_beat = 64;
+
+    descriptor_addr = cursor;
+    cursor += 4096;
+
+    estimate_base = cursor + 64 * skew_beats;
+    group_stride  = 64 * antennas() + 64 * pad_beats;
+    cursor        = align_up(estimate_base + groups * group_stride, 4096);
+
+    sample_base   = cursor + 64 * skew_beats;
+    sample_stride = align_up(subcarrier_count * bytes_n, min_beat) + 64 * pad_beats;
+    cursor        = align_up(sample_base + symbol_count * sample_stride, 4096);
+
+    output_base   = cursor + 64 * skew_beats;
+    output_stride = align_up(subcarrier_count * record_bytes(), min_beat) + 64 * pad_beats;
+    cursor        = align_up(output_base + symbol_count * output_stride, 4096);
+
+    report_base   = reports_enabled ? cursor + 64 * skew_beats : 0;
+    cursor        = align_up(cursor + 64 * skew_beats + 64 * groups, 4096) + 4096;
+
+    next_region   = cursor;
+  endfunction
+
+  // ===========================================================================
+  // Register and memory words
+  // ===========================================================================
+
+  function void template_words(output int unsigned words[8]);
+    words[0] = {
+      13'd0,
+      deadline_flag_only,
+      fallback_enable,
+      neumann_terms[1:0],
+      inverse_mode[2:0],
+      group_size[3:0],
+      layers[4:0],
+      antenna_code[1:0],
+      downlink
+    };
+    words[1] = 0;
+    for (int m = 0; m < 16; m++) words[1] |= (modulation[m] & 3) << (2 * m);
+    words[2] = es & 16'hFFFF;
+    words[3] = noise;
+    words[4] = (mu_min << 16) | (load_step & 16'hFFFF);
+    words[5] = (neumann_tau << 16) | (neumann_level & 16'hFFFF);
+    words[6] = llr_scale & 16'hFFFF;
+    words[7] = power_target;
+  endfunction
+
+  function void descriptor_words(output int unsigned words[16]);
+    words    = '{default: 0};
+    words[0] = ((subcarrier_count & 12'hFFF) << 16) | (first_subcarrier & 12'hFFF);
+    words[1] = symbol_count & 4'hF;
+    words[2] = sample_base;
+    words[3] = sample_stride;
+    words[4] = estimate_base;
+    words[5] = group_stride;
+    words[6] = output_base;
+    words[7] = output_stride;
+    words[8] = report_base;
+  endfunction
+
+  // Builds the scenario in the image. A refused scenario still gets its
+  // descriptor written, so a descriptor check can be exercised with it.
+  function int build();
+    int unsigned template_image  [ 8];
+    int unsigned descriptor_image[16];
+
+    template_words(template_image);
+    descriptor_words(descriptor_image);
+    handle = mtn_scenario_build(seed, template_image, descriptor_image, descriptor_addr,
+                                channel_kind, snr_centi_db);
+    if (handle < 0) mtn_mem_poke_beat(descriptor_addr, descriptor_image);
+    return handle;
+  endfunction
+
+  // ===========================================================================
+  // Addresses of one record
+  // ===========================================================================
+
+  function int unsigned record_addr(int unsigned symbol, int unsigned subcarrier);
+    return output_base + symbol * output_stride + subcarrier * record_bytes();
+  endfunction
+
+  function int unsigned sample_addr(int unsigned symbol, int unsigned subcarrier);
+    return sample_base + symbol * sample_stride + subcarrier * 4 * antennas();
+  endfunction
+
+  function int unsigned layer_offset(int unsigned layer);
+    int unsigned offset = 0;
+    for (int m = 0; m < int'(layer); m++) offset += 2 + 2 * modulation[m];
+    return offset;
+  endfunction
+
+endclass

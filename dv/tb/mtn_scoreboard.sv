@@ -1,0 +1,245 @@
+// =============================================================================
+// mtn_scoreboard.sv
+// Completion records and outputs against the model
+// =============================================================================
+
+class mtn_scoreboard;
+
+  mtn_job      queued[int unsigned];
+  mtn_job      finished             [$];
+  mtn_job      written              [$];
+  int          checked_jobs              = 0;
+  int unsigned last_status               = 0;
+  int unsigned last_flags                = 0;
+  int unsigned last_groups               = 0;
+  int unsigned last_retries              = 0;
+  int unsigned last_failures             = 0;
+
+  // ===========================================================================
+  // Push and completion
+  // ===========================================================================
+
+  function void pushed(mtn_job job);
+    if (queued.exists(job.tag)) tb_error($sformatf("tag %0d pushed twice", job.tag));
+    queued[job.tag] = job;
+  endfunction
+
+  function int outstanding();
+    return queued.num();
+  endfunction
+
+  // Drops every job and the write counts, after a reset of the block
+  function void forget_all();
+    queued.delete();
+    finished.delete();
+    clear_write_counts();
+  endfunction
+
+  function void clear_write_counts();
+    mtn_mem_clear_write_counts();
+    written.delete();
+  endfunction
+
+  function int expected_status(mtn_job job);
+    if (job.expected_status >= 0) return job.expected_status;
+    if (job.handle < 0) return int'(JOB_DESC_ERROR);
+    return mtn_scenario_expected_status(job.handle);
+  endfunction
+
+  // Checks one popped record. The record words are as read over APB.
+  function void completed(logic [31:0] word0, logic [31:0] word1, logic [31:0] word2,
+                          longint unsigned cycle);
+    int unsigned tag = word0[15:0];
+    int unsigned status = word0[19:16];
+    int unsigned flags = word0[31:20];
+    int unsigned groups = word1[12:0];
+    int unsigned retries = word2[15:0];
+    int unsigned failures = word2[31:16];
+    mtn_job      job;
+    int          expected;
+
+    if (!queued.exists(tag)) begin
+      tb_error($sformatf("completion record with unknown tag %0d", tag));
+      return;
+    end
+    job = queued[tag];
+    queued.delete(tag);
+
+    // Status and deadline
+    last_status   = status;
+    last_flags    = flags;
+    last_groups   = groups;
+    last_retries  = retries;
+    last_failures = failures;
+
+    expected      = expected_status(job);
+    if (status != expected)
+      tb_error($sformatf("%s: status %0d, expected %0d", job.describe(), status, expected));
+    if (cycle - job.push_cycle > job.deadline)
+      tb_error($sformatf(
+               "%s: completed %0d cycles after its push, deadline %0d",
+               job.describe(),
+               cycle - job.push_cycle,
+               job.deadline
+               ));
+    if (flags[FlagDeadlineLate]) tb_error($sformatf("%s: deadline flag set", job.describe()));
+
+    if (status == JOB_OK) begin
+      check_summary(job, flags, groups, retries, failures);
+      if (job.report_base != 0) check_reports(job, retries, failures);
+      finished.push_back(job);
+      written.push_back(job);
+    end else begin
+      if (!job.writes_on_error) check_untouched(job);
+    end
+
+    tb_info($sformatf(
+            "%s: status %0d groups %0d retries %0d failures %0d flags 0x%03x",
+            job.describe(),
+            status,
+            groups,
+            retries,
+            failures,
+            flags
+            ));
+  endfunction
+
+  // ===========================================================================
+  // Record fields against the model
+  // ===========================================================================
+
+  function void check_summary(mtn_job job, int unsigned flags, int unsigned groups,
+                              int unsigned retries, int unsigned failures);
+    int model_groups, model_retries, model_failures, model_flags;
+
+    if (job.handle < 0) begin
+      tb_error($sformatf("%s: completed OK without a model scenario", job.describe()));
+      return;
+    end
+    void'(mtn_scenario_summary(
+        job.handle, model_groups, model_retries, model_failures, model_flags
+    ));
+    if (groups != job.group_count() || groups != model_groups)
+      tb_error($sformatf("%s: %0d groups, expected %0d", job.describe(), groups, job.group_count()
+               ));
+    if (retries != model_retries || failures != model_failures)
+      tb_error($sformatf(
+               "%s: retries %0d failures %0d, model %0d and %0d",
+               job.describe(),
+               retries,
+               failures,
+               model_retries,
+               model_failures
+               ));
+    if ((flags & 3'b111) != (model_flags & 3'b111))
+      tb_error($sformatf("%s: flags 0x%03x, model 0x%x", job.describe(), flags, model_flags));
+    if (flags[FlagRetry] != (retries != 0) || flags[FlagFailed] != (failures != 0))
+      tb_error($sformatf("%s: flags 0x%03x disagree with the counts", job.describe(), flags));
+  endfunction
+
+  // ===========================================================================
+  // Pivots: every group factorized or flagged
+  // ===========================================================================
+
+  // A group that is not flagged failed must have had positive pivots, which
+  // the bit-true LLR comparison proves. A failed group must carry erasures
+  // only, so every LLR byte of it is read back here.
+  function void check_reports(mtn_job job, int unsigned retries, int unsigned failures);
+    int unsigned report_retries = 0;
+    int unsigned report_failed = 0;
+
+    for (int unsigned g = 0; g < job.group_count(); g++) begin
+      int unsigned  address = job.report_base + 64 * g;
+      int unsigned  index = mtn_mem_read_byte(address) | (mtn_mem_read_byte(address + 1) << 8);
+      byte unsigned flags = mtn_mem_read_byte(address + ReportFlagsByte);
+
+      if (index != g)
+        tb_error($sformatf("%s: report %0d holds group %0d", job.describe(), g, index));
+      report_retries += (flags >> ReportRetryLo) & 2'b11;
+      if (flags[ReportFailedBit]) begin
+        report_failed++;
+        check_erased_group(job, g);
+      end
+    end
+
+    if (report_retries != retries || report_failed != failures)
+      tb_error($sformatf(
+               "%s: reports give %0d retries and %0d failures, record %0d and %0d",
+               job.describe(),
+               report_retries,
+               report_failed,
+               retries,
+               failures
+               ));
+  endfunction
+
+  function void check_erased_group(mtn_job job, int unsigned group);
+    int unsigned first = group * job.group_size;
+    int unsigned last = first + job.group_size;
+    int          nonzero = 0;
+
+    if (last > job.subcarrier_count) last = job.subcarrier_count;
+    for (int unsigned t = 0; t < job.symbol_count; t++)
+    for (int unsigned k = first; k < last; k++)
+    for (int unsigned b = 0; b < job.record_bytes(); b++)
+    if (mtn_mem_read_byte(job.record_addr(t, k) + b) != 0) nonzero++;
+    if (nonzero != 0)
+      tb_error($sformatf("%s: failed group %0d has %0d nonzero LLRs", job.describe(), group, nonzero
+               ));
+  endfunction
+
+  // ===========================================================================
+  // Jobs that end without output
+  // ===========================================================================
+
+  function void check_untouched(mtn_job job);
+    int written = 0;
+
+    for (int unsigned t = 0; t < job.symbol_count && t < MaxSymbols; t++)
+    for (int unsigned k = 0; k < job.subcarrier_count && k < MaxSubcarriers; k++)
+    for (int unsigned b = 0; b < job.record_bytes(); b++)
+    if (mtn_mem_write_count(job.record_addr(t, k) + b) != 0) written++;
+    if (job.report_base != 0 && job.group_size != 0)
+      for (int unsigned g = 0; g < job.group_count() && g < MaxSubcarriers; g++)
+      for (int unsigned b = 0; b < 64; b++)
+      if (mtn_mem_write_count(job.report_base + 64 * g + b) != 0) written++;
+    if (written != 0)
+      tb_error($sformatf(
+               "%s: %0d output bytes written by a job that failed", job.describe(), written));
+  endfunction
+
+  // ===========================================================================
+  // Outputs against the bit-true model
+  // ===========================================================================
+
+  // Runs the model over every finished job since the last call, with no job
+  // running. The model also proves each requested byte written exactly
+  // once, and it counts the outputs of every other job written since the
+  // counts were cleared as stray writes, so that many are expected.
+  function void check_outputs();
+    while (finished.size() != 0) begin
+      mtn_job job = finished.pop_front();
+      int     mismatches = mtn_scenario_check(job.handle);
+      int     others = 0;
+
+      foreach (written[i]) if (written[i] != job) others += written[i].output_bytes();
+      checked_jobs++;
+      if (mismatches != others)
+        tb_error($sformatf(
+                 "%s: %0d mismatches against the model, %0d of them expected from other jobs",
+                 job.describe(),
+                 mismatches,
+                 others
+                 ));
+      else
+        tb_info($sformatf(
+                "%s: every LLR and report byte matches the model%s",
+                job.describe(),
+                others != 0 ? $sformatf(
+                    ", %0d bytes of other jobs seen as stray", others
+                ) : ""
+                ));
+    end
+  endfunction
+
+endclass

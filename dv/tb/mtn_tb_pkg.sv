@@ -1,0 +1,181 @@
+// =============================================================================
+// mtn_tb_pkg.sv
+// Testbench types, register map and model imports
+// =============================================================================
+
+package mtn_tb_pkg;
+
+  import mtn_pkg::*;
+
+  // ===========================================================================
+  // Reference model and memory image
+  // ===========================================================================
+
+  import "DPI-C" function void mtn_mem_reset();
+  import "DPI-C" function void mtn_mem_read_beat(
+    input  int unsigned addr,
+    output int unsigned data[16]
+  );
+  import "DPI-C" function void mtn_mem_write_beat(
+    input int unsigned addr,
+    input int unsigned data[16],
+    input int unsigned strb[ 2]
+  );
+  import "DPI-C" function void mtn_mem_poke_beat(
+    input int unsigned addr,
+    input int unsigned data[16]
+  );
+  import "DPI-C" function void mtn_mem_clear_write_counts();
+  import "DPI-C" function byte unsigned mtn_mem_read_byte(input int unsigned addr);
+  import "DPI-C" function int mtn_mem_write_count(input int unsigned addr);
+
+  import "DPI-C" function int mtn_scenario_build(
+    input int unsigned seed,
+    input int unsigned template_words  [ 8],
+    input int unsigned descriptor_words[16],
+    input int unsigned descriptor_addr,
+    input int          channel_kind,
+    input int          snr_centi_db
+  );
+  import "DPI-C" function int mtn_scenario_check(input int handle);
+  import "DPI-C" function int mtn_scenario_sign_errors(input int handle);
+  import "DPI-C" function int unsigned mtn_noise_field_for_snr(input int snr_centi_db);
+  import "DPI-C" function void mtn_scenario_release(input int handle);
+  import "DPI-C" function int mtn_scenario_expected_status(input int handle);
+  import "DPI-C" function int mtn_scenario_summary(
+    input  int handle,
+    output int groups,
+    output int retries,
+    output int failures,
+    output int flags
+  );
+
+  // Channel kinds of the model
+  localparam int ChannelRayleigh = 0;
+  localparam int ChannelCollinear = 1;
+  localparam int ChannelZeroCol = 2;
+  localparam int ChannelSaturate = 3;
+
+  // The model adds no noise at or above this SNR
+  localparam int SnrNoiseless = 20000;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegIrqStatus = 12'h014;
+  localparam logic [11:0] RegSampleLead = 12'h018;
+  localparam logic [11:0] RegEstimateLead = 12'h01C;
+  localparam logic [11:0] RegPushConfig = 12'h020;
+  localparam logic [11:0] RegPushDeadline = 12'h024;
+  localparam logic [11:0] RegPushDescriptor = 12'h028;
+  localparam logic [11:0] RegCompletionCount = 12'h030;
+  localparam logic [11:0] RegCompletionWord0 = 12'h034;
+  localparam logic [11:0] RegCompletionWord1 = 12'h038;
+  localparam logic [11:0] RegCompletionWord2 = 12'h03C;
+  localparam logic [11:0] RegCompletionPop = 12'h040;
+  localparam logic [11:0] RegJobCount = 12'h044;
+  localparam logic [11:0] RegErrorCount = 12'h048;
+  localparam logic [11:0] RegRetryCount = 12'h04C;
+  localparam logic [11:0] RegFailureCount = 12'h050;
+  localparam logic [11:0] RegTemplateBase = 12'h100;
+  localparam int unsigned TemplateBytes = 64;
+  localparam int unsigned TemplateCommitWord = 15;
+
+  localparam logic [31:0] IdValue = 32'h4D54_4E31;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // CTRL bits
+  localparam int unsigned CtrlDrain = 0;
+  localparam int unsigned CtrlQuiesce = 1;
+
+  // STATUS fields
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusDrained = 1;
+  localparam int unsigned StatusQuiesced = 2;
+  localparam int unsigned StatusQueuedLo = 8;
+  localparam int unsigned StatusReservLo = 16;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IrqJobDone = 0;
+  localparam int unsigned IrqJobError = 1;
+  localparam int unsigned IrqPushRefused = 2;
+  localparam int unsigned IrqDescError = 3;
+  localparam int unsigned IrqReadError = 4;
+  localparam int unsigned IrqWriteError = 5;
+  localparam int unsigned IrqDrained = 6;
+  localparam int unsigned IrqQuiesced = 7;
+
+  // Group report bytes
+  localparam int unsigned ReportFlagsByte = 2;
+  localparam int unsigned ReportMaskByte = 4;
+  localparam int unsigned ReportRetryLo = 4;
+  localparam int unsigned ReportFailedBit = 6;
+
+  // ===========================================================================
+  // Run state shared by the testbench modules
+  // ===========================================================================
+
+  longint unsigned cycle_count = 0;
+  int unsigned error_count = 0;
+
+  function automatic void tb_error(string message);
+    error_count++;
+    $display("ERROR: [%0d] %s", cycle_count, message);
+  endfunction
+
+  function automatic void tb_info(string message);
+    $display("INFO:  [%0d] %s", cycle_count, message);
+  endfunction
+
+  function automatic bit measure(string name, real value, real limit);
+    bit pass = value <= limit;
+    $display("MEASURE %s %0.1f %0.1f %s", name, value, limit, pass ? "PASS" : "FAIL");
+    if (!pass) error_count++;
+    return pass;
+  endfunction
+
+  // ===========================================================================
+  // Test stimulus random numbers
+  // ===========================================================================
+
+  // A small generator of our own keeps a seed's cases identical in every
+  // simulator, which $urandom does not promise.
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic void rng_seed(int unsigned seed);
+    rng_state = seed * 32'h9E37_79B9 + 32'h6D2B_79F5;
+    if (rng_state == 0) rng_state = 1;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rng_range(int unsigned low, int unsigned high);
+    return low + (rng_next() % (high - low + 1));
+  endfunction
+
+  // ===========================================================================
+  // Memory regions of jobs
+  // ===========================================================================
+
+  localparam int unsigned RegionStart = 32'h0010_0000;
+  int unsigned next_region = RegionStart;
+
+  function automatic int unsigned align_up(int unsigned value, int unsigned alignment);
+    return (value + alignment - 1) / alignment * alignment;
+  endfunction
+
+  `include "mtn_job.sv"
+  `include "mtn_scoreboard.sv"
+
+endpackage

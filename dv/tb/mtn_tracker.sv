@@ -1,0 +1,290 @@
+// =============================================================================
+// mtn_tracker.sv
+// Port traffic counts and latency measurements
+// =============================================================================
+
+module mtn_tracker
+  import mtn_pkg::*;
+  import mtn_tb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input axi_ax_t rd0_ar_i,
+  input logic    rd0_arvalid_i,
+  input logic    rd0_arready_i,
+  input axi_r_t  rd0_r_i,
+  input logic    rd0_rvalid_i,
+  input logic    rd0_rready_i,
+
+  input axi_ax_t rd1_ar_i,
+  input logic    rd1_arvalid_i,
+  input logic    rd1_arready_i,
+  input axi_r_t  rd1_r_i,
+  input logic    rd1_rvalid_i,
+  input logic    rd1_rready_i,
+
+  input axi_ax_t wr_aw_i,
+  input logic    wr_awvalid_i,
+  input logic    wr_awready_i,
+  input axi_w_t  wr_w_i,
+  input logic    wr_wvalid_i,
+  input logic    wr_wready_i,
+  input axi_b_t  wr_b_i,
+  input logic    wr_bvalid_i,
+  input logic    wr_bready_i,
+
+  input logic irq_i,
+  input logic commit_valid_i
+);
+
+  typedef struct {
+    int unsigned addr;
+    int unsigned len;
+    int unsigned beat;
+  } burst_t;
+
+  typedef struct {
+    longint unsigned         cycle;
+    logic [AxiStrbWidth-1:0] strb;
+  } write_beat_t;
+
+  // ===========================================================================
+  // Traffic counts
+  // ===========================================================================
+
+  int unsigned rd0_bursts = 0;
+  int unsigned rd1_bursts = 0;
+  int unsigned rd0_beats = 0;
+  int unsigned rd1_beats = 0;
+  int unsigned write_bursts = 0;
+  int unsigned write_beats = 0;
+  int unsigned write_answers = 0;
+  int unsigned commits = 0;
+
+  function automatic void clear_counts();
+    rd0_bursts    = 0;
+    rd1_bursts    = 0;
+    rd0_beats     = 0;
+    rd1_beats     = 0;
+    write_bursts  = 0;
+    write_beats   = 0;
+    write_answers = 0;
+    commits       = 0;
+  endfunction
+
+  // ===========================================================================
+  // Measurement maps
+  // ===========================================================================
+
+  mtn_job          job;
+  bit              armed = 1'b0;
+  bit              measure_res = 1'b0;
+  longint unsigned job_start = 0;
+  longint unsigned job_end = 0;
+  bit              job_started = 1'b0;
+  bit              job_ended = 1'b0;
+  int unsigned     sample_last        [int unsigned];
+  int unsigned     record_last        [int unsigned];
+  int unsigned     estimate_last      [int unsigned];
+  longint unsigned sample_cycle       [int unsigned];
+  longint unsigned record_cycle       [int unsigned];
+  longint unsigned estimate_cycle     [int unsigned];
+  longint unsigned commit_cycle       [$];
+
+  // Maps the last sample beat and the last LLR byte of every RE, and the
+  // last estimate beat of every group, back to the RE or group.
+  function automatic void arm(mtn_job armed_job, bit with_res);
+    int unsigned re_bytes = 4 * armed_job.antennas();
+    int unsigned rows = armed_job.antennas();
+
+    job         = armed_job;
+    armed       = 1'b1;
+    measure_res = with_res;
+    job_started = 1'b0;
+    job_ended   = 1'b0;
+    sample_last.delete();
+    record_last.delete();
+    estimate_last.delete();
+    sample_cycle.delete();
+    record_cycle.delete();
+    estimate_cycle.delete();
+    commit_cycle.delete();
+
+    for (int unsigned g = 0; g < job.group_count(); g++)
+    estimate_last[job.estimate_base+g*job.group_stride+AxiBeatBytes*(rows-1)] = g;
+    if (with_res)
+      for (int unsigned t = 0; t < job.symbol_count; t++)
+      for (int unsigned k = 0; k < job.subcarrier_count; k++) begin
+        int unsigned re = t * job.subcarrier_count + k;
+        sample_last[job.sample_addr(t, k)+re_bytes-AxiBeatBytes] = re;
+        record_last[job.record_addr(t, k)+job.record_bytes()-1]  = re;
+      end
+  endfunction
+
+  // ===========================================================================
+  // Read bursts by ID
+  // ===========================================================================
+
+  burst_t          rd0_open            [64] [$];
+  burst_t          rd1_open            [64] [$];
+  burst_t          write_open          [ $];
+  write_beat_t     write_data          [ $];
+  longint unsigned cycle = 0;
+  logic            irq_previous = 1'b0;
+  bit              reset_seen = 1'b0;
+
+  function automatic int unsigned next_read_addr(ref burst_t open[64][$], input int unsigned id,
+                                                 input string port);
+    int unsigned addr;
+    if (open[id].size() == 0) begin
+      tb_error($sformatf("%s R beat on ID %0d with no open burst", port, id));
+      return 0;
+    end
+    addr = open[id][0].addr + AxiBeatBytes * open[id][0].beat;
+    open[id][0].beat++;
+    if (open[id][0].beat > open[id][0].len) void'(open[id].pop_front());
+    return addr;
+  endfunction
+
+  function automatic void pair_writes();
+    while (write_open.size() != 0 && write_data.size() != 0) begin
+      write_beat_t beat = write_data.pop_front();
+      int unsigned addr = write_open[0].addr + AxiBeatBytes * write_open[0].beat;
+      write_open[0].beat++;
+      if (write_open[0].beat > write_open[0].len) void'(write_open.pop_front());
+      if (armed && measure_res)
+        for (int b = 0; b < AxiStrbWidth; b++)
+        if (beat.strb[b] && record_last.exists(addr + b)) begin
+          int unsigned re = record_last[addr+b];
+          if (!record_cycle.exists(re)) record_cycle[re] = beat.cycle;
+        end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Observation
+  // ===========================================================================
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (rst_ni !== 1'b1) begin
+      reset_seen = 1'b1;
+      foreach (rd0_open[i]) rd0_open[i].delete();
+      foreach (rd1_open[i]) rd1_open[i].delete();
+      write_open.delete();
+      write_data.delete();
+    end else if (reset_seen) begin
+      // Read master 0, samples
+      if (rd0_arvalid_i && rd0_arready_i) begin
+        rd0_bursts++;
+        rd0_open[rd0_ar_i.id].push_back('{addr: rd0_ar_i.addr, len: rd0_ar_i.len, beat: 0});
+      end
+      if (rd0_rvalid_i && rd0_rready_i) begin
+        automatic int unsigned addr = next_read_addr(rd0_open, rd0_r_i.id, "rd0");
+        rd0_beats++;
+        if (armed && measure_res && sample_last.exists(addr))
+          sample_cycle[sample_last[addr]] = cycle;
+      end
+
+      // Read master 1, descriptors and estimates
+      if (rd1_arvalid_i && rd1_arready_i) begin
+        rd1_bursts++;
+        rd1_open[rd1_ar_i.id].push_back('{addr: rd1_ar_i.addr, len: rd1_ar_i.len, beat: 0});
+        if (armed && !job_started && rd1_ar_i.addr == job.descriptor_addr) begin
+          job_started = 1'b1;
+          job_start   = cycle;
+        end
+      end
+      if (rd1_rvalid_i && rd1_rready_i) begin
+        automatic int unsigned addr = next_read_addr(rd1_open, rd1_r_i.id, "rd1");
+        rd1_beats++;
+        if (armed && estimate_last.exists(addr)) estimate_cycle[estimate_last[addr]] = cycle;
+      end
+
+      // Write master
+      if (wr_awvalid_i && wr_awready_i) begin
+        write_bursts++;
+        write_open.push_back('{addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0});
+      end
+      if (wr_wvalid_i && wr_wready_i) begin
+        write_beats++;
+        write_data.push_back('{cycle: cycle, strb: wr_w_i.strb});
+      end
+      pair_writes();
+      if (wr_bvalid_i && wr_bready_i) write_answers++;
+
+      // Filter commits, in group order
+      if (commit_valid_i) begin
+        commits++;
+        if (armed) commit_cycle.push_back(cycle);
+      end
+
+      // Completion interrupt
+      if (armed && job_started && !job_ended && irq_i && !irq_previous) begin
+        job_ended = 1'b1;
+        job_end   = cycle;
+      end
+    end
+    irq_previous = irq_i;
+  end
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+
+  function automatic void report_job_cycles(real limit);
+    if (!job_started || !job_ended) begin
+      tb_error("job cycles not measured: no descriptor fetch or no completion interrupt");
+      return;
+    end
+    void'(measure("job_cycles", real'(job_end - job_start), limit));
+  endfunction
+
+  function automatic void report_filter_ready(real limit);
+    longint unsigned worst = 0;
+    real             total = 0.0;
+    int unsigned     missing = 0;
+    int unsigned     groups = job.group_count();
+    int unsigned     worst_group = 0;
+
+    for (int unsigned g = 0; g < groups; g++) begin
+      bit measured = estimate_cycle.exists(g) && g < commit_cycle.size();
+      if (!measured || commit_cycle[g] < estimate_cycle[g]) begin
+        missing++;
+        continue;
+      end
+      total += real'(commit_cycle[g] - estimate_cycle[g]);
+      if (commit_cycle[g] - estimate_cycle[g] > worst) begin
+        worst       = commit_cycle[g] - estimate_cycle[g];
+        worst_group = g;
+      end
+    end
+    tb_info($sformatf("filter-ready latency worst at group %0d", worst_group));
+    if (missing != 0)
+      tb_error($sformatf("filter-ready latency missing for %0d of %0d groups", missing, groups));
+    void'(measure("filter_ready_max", real'(worst), limit));
+    void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
+  endfunction
+
+  function automatic void report_re_latency(real limit);
+    longint unsigned worst = 0;
+    real             total = 0.0;
+    int unsigned     missing = 0;
+    int unsigned     res = job.resource_elements();
+
+    for (int unsigned re = 0; re < res; re++) begin
+      bit measured = sample_cycle.exists(re) && record_cycle.exists(re);
+      if (!measured || record_cycle[re] < sample_cycle[re]) begin
+        missing++;
+        continue;
+      end
+      total += real'(record_cycle[re] - sample_cycle[re]);
+      if (record_cycle[re] - sample_cycle[re] > worst) worst = record_cycle[re] - sample_cycle[re];
+    end
+    if (missing != 0) tb_error($sformatf("RE latency missing for %0d of %0d REs", missing, res));
+    void'(measure("re_latency_max", real'(worst), limit));
+    void'(measure("re_latency_mean", res > missing ? total / (res - missing) : 0.0, limit));
+  endfunction
+
+endmodule
