@@ -1,0 +1,277 @@
+=======================================
+Filter Former Arithmetic (mtn_former)
+=======================================
+
+1. Design
+=========
+
+The filter former turns the Cholesky factor of one subcarrier group into
+the gain matrix K and the detection filter W of that group. It has two
+stages that work on successive groups. The triangular stage forms
+T = L^-1 by substitution with the reciprocals supplied by the Cholesky
+array, then X = T^H T, then Y = Es X and K. The product stage forms W from
+Y and the channel estimate H, which it reads back from the H buffer.
+
+T, X and Y carry one block exponent per group, derived from the Cholesky
+reciprocal exponents. W carries one exponent per layer. Every sum below is
+an exact integer sum, so the order of accumulation is free. Rounding and
+saturation happen only where this document names them.
+
+Only the first M layers (M = template layers) take part. Indices i, j, k
+and m below run over 0 to M - 1 unless stated otherwise, and n runs over
+the N antennas.
+
+2. Notation
+===========
+
+The operators used below are defined on unbounded two's-complement
+integers. Complex values are rounded and saturated part by part.
+
+.. table:: Operators
+
+   ============== ==============================================================
+   Operator       Definition
+   ============== ==============================================================
+   x >> s         arithmetic shift right (floor of x / 2^s)
+   rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
+   sat18(x)       x clamped to [-2^17 + 1, 2^17 - 1]
+   sat16(x)       x clamped to [-2^15 + 1, 2^15 - 1]
+   bitlen(x)      number of bits of x > 0 (bitlen(1) = 1), and 0 for x <= 0
+   conj(z)        complex conjugate
+   ============== ==============================================================
+
+Both saturations are symmetric, so a saturated value can be negated
+without overflow. Note that rnd(x, s) with s < 0 is a left shift whose
+result is saturated afterwards.
+
+3. Inputs
+=========
+
+The fields used from each input are listed below.
+
+.. table:: Inputs
+
+   ================== ============================================================
+   Input              Use
+   ================== ============================================================
+   l_ij               chol_row_t.l, signed 18-bit, L_ij = l_ij / 2^16
+   rinv_mant_i        chol_row_t.rinv_mant of row i, unsigned 18-bit
+   rinv_exp_i         chol_row_t.rinv_exp of row i, signed 7-bit
+   e_a                chol_row_t.tag.exponent (exponent of A)
+   g_mj               gram_row_t.g, signed 18-bit
+   e_g                gram_row_t.g_exponent, so that G ~= g * 2^e_g
+   es                 template es, unsigned Q1.15
+   h_nm               H buffer, complex 16-bit sample units
+   ================== ============================================================
+
+The loaded matrix that was factorized is A_used = L L^H * 2^(16 + e_a), and
+1/L_ii ~= rinv_mant_i * 2^(rinv_exp_i - 17). The Gram array's field a is
+not used.
+
+4. Triangular Stage
+===================
+
+4.1 Group Exponent
+------------------
+
+The group exponent is the largest reciprocal exponent that lies within 4
+of the smallest one:
+
+.. code-block:: none
+
+   e_min = min over i < M of rinv_exp_i
+   E     = max over i < M with rinv_exp_i <= e_min + 4 of rinv_exp_i
+
+T is held as t with T = t * 2^(E - 13). A layer whose reciprocal exponent
+lies above the window has its t_ii saturated by the left shift of
+section 4.2, so that it does not take the precision of every other layer.
+A layer with an all-zero channel column is the usual case. It is coupled to
+no other layer, so the saturation changes none of the other layers'
+outputs, and its own K and W are zero in any case.
+
+4.2 Inverse of L
+----------------
+
+Rows of t are formed in order i = 0, 1, ..., M - 1. Entries above the
+diagonal are zero. The diagonal and the entries below it are
+
+.. code-block:: none
+
+   t_ii = rnd(rinv_mant_i, E + 4 - rinv_exp_i)                (real)
+   S_ij = sum over k = j .. i-1 of l_ik * t_kj                (j < i)
+   u_ij = sat18( rnd(-S_ij, 17 - rinv_exp_i) )
+   t_ij = sat18( rnd(rinv_mant_i * u_ij, 16) )
+
+The shift of t_ii is at least 4. With the Cholesky reciprocals in
+(2^16, 2^17] the largest diagonal entry of t is at most 2^13, which leaves
+a factor of 16 for entries below the diagonal before saturation.
+
+4.3 Inverse of A and Y
+----------------------
+
+Each row of X is normalized on its own, with the shift xs_i:
+
+.. code-block:: none
+
+   Xs_ij = sum over k of conj(t_ki) * t_kj          (all i, j < M)
+   mag(v) = v for v >= 0, and -v - 1 for v < 0
+   xs_i  = bitlen( max over j < M of mag(Re Xs_ij), mag(Im Xs_ij) ) - 16
+   x_ij  = sat18( rnd(Xs_ij, xs_i) )
+   y_ij  = sat18( rnd(es * x_ij, 15) )
+
+Every entry is computed from its own sum, so y need not be exactly
+Hermitian. Row i of the scaled inverse is
+
+.. code-block:: none
+
+   Es * A_used^-1 ~= y * 2^c_i,     c_i = 2E - 42 - e_a + xs_i
+
+4.4 Gain Matrix
+---------------
+
+.. code-block:: none
+
+   P_ij = sum over m of y_im * g_mj                 (all i, j < M)
+   k_ij = sat18( rnd(P_ij, 26 + e_a - e_g - 2E - xs_i) )
+
+k_ij is K_ij = Es (A_used^-1 G)_ij with 16 fraction bits. Gain row i
+carries k_ij for j < M and zero for j >= M. Exactly M rows are emitted.
+
+4.5 Layer Shift
+---------------
+
+The product stage needs the shift of each layer before the layer's first
+coefficient, so the shift is taken from the row energy of W, which is
+known from K and y (W W^H = K (Es A_used^-1)^H):
+
+.. code-block:: none
+
+   R_i   = sum over j of ( Re k_ij * Re y_ij + Im k_ij * Im y_ij )
+   v_i   = bitlen(R_i) - 16 - c_i
+   s_i   = ((v_i + 1) >> 1) - 14
+   w_i   = clamp(s_i + c_i, -64, 63)
+   s_i'  = w_i - c_i
+
+R_i * 2^(-16 - c_i) estimates the energy of row i of Q (section 5), so
+the largest magnitude in that row, scaled by 2^-s_i, stays below about 2^14.
+One bit is left for the estimate's own error. The layer exponent is
+w_exp_i = w_i.
+
+5. Product Stage
+================
+
+For every layer i < M and antenna n < N
+
+.. code-block:: none
+
+   Q_in   = sum over m of y_im * conj(h_nm)
+   Wm_in  = sat16( rnd(Q_in, s_i') )
+   w_norm_i = sum over n < N of ( Re(Wm_in)^2 + Im(Wm_in)^2 )
+
+so that W_true,in ~= Wm_in * 2^(w_exp_i). Written in parts,
+Re Q_in = sum (Re y_im Re h_nm + Im y_im Im h_nm) and
+Im Q_in = sum (Im y_im Re h_nm - Re y_im Im h_nm).
+
+Coefficient c = 64 i + n goes to bank address c / 8, lane c mod 8. Layers
+are written in blocks of eight (0 to 7, then 8 to 15), and a block is
+written only if it holds a layer below M. Only antennas n < N are written.
+Written coefficients of layers i >= M are zero. For i >= M, w_exp_i = 0
+and w_norm_i = 0.
+
+6. Special Cases
+================
+
+A failed group (flags.failed = 1) has every k_ij, Wm_in, w_exp_i and
+w_norm_i equal to zero. It still claims a bank, writes its coefficients,
+emits its M gain rows and its filter information, and releases its H slot.
+
+A layer with R_i <= 0 (for example an all-zero channel column) gets
+bitlen = 0 in section 4.5. Its coefficients follow from the same rules.
+
+7. Word Lengths
+===============
+
+The sums are held at the widths below, which cannot overflow for the
+input ranges of section 3.
+
+.. table:: Accumulators
+
+   ============== ======= ===================================================
+   Sum            Bits    Bound
+   ============== ======= ===================================================
+   S, Xs, P       44      16 terms of two 18 x 18 products
+   Q              40      16 terms of two 18 x 16 products
+   R              40      16 terms of two 18 x 18 products
+   w_norm         40      64 terms of two 16 x 16 products
+   ============== ======= ===================================================
+
+The variable shifts are exact when their amount is clamped to [-20, 60].
+Below -20 every nonzero value saturates, and above 60 every value rounds
+to zero.
+
+8. Accuracy
+===========
+
+X and Y keep 16 bits in every row. T is the limit, because it has one
+exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
+bits in its t_ii, so a group whose layers differ strongly in strength
+loses accuracy in its strong layers. A weak layer above the window of
+section 4.1 is saturated, which is exact for an all-zero column and
+approximate for a column that is weak but not zero.
+
+The unit testbench compares the outputs with double precision, taking
+A_used = L L^H * 2^(16 + e_a) from the quantized L. The limits below apply
+to groups with N >= 2M that are not failed. Other groups are checked bit
+for bit only.
+
+.. table:: Accuracy limits
+
+   ================================================ ========
+   Quantity                                         Limit
+   ================================================ ========
+   Row error of W, relative to the row norm of W    2^-8
+   Entry error of K, absolute                       2^-8
+   Either error, group with an all-zero column      2^-5
+   ================================================ ========
+
+9. Structure and Timing
+=======================
+
+The triangular stage has one array of 64 complex multipliers. Each cycle it
+forms, for 16 output lanes, a four-term sum of a scalar times a row, and
+accumulates such sums over cycles. Substitution, X and K all use it, one
+row at a time. Rows of X leave the array through a branch of their own,
+which finds the row's largest magnitude before it rounds the row. A row
+of t is forwarded to the array in the cycle it is
+written, and the chunks of row i that do not read row i - 1 are issued
+while row i - 1 is still in the pipeline. G rows wait in a 64-row store
+(four groups of 16), so the Gram array can run up to three groups ahead.
+Y, the layer shifts and the layer exponents pass to the product stage
+through a buffer of two groups.
+
+The Cholesky rows of the next group are accepted while K is formed,
+because K reads neither L nor T, and the next group's G rows are loaded
+during its own substitution. The next group therefore starts its
+substitution as soon as the last K row of the current group is issued.
+
+The product stage reads one H row per cycle and forms eight layers of that
+antenna with 128 complex multipliers and a 16-input adder tree per layer,
+in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
+turns the results into bank writes of eight antennas of one layer.
+
+Every multiplier is at most 18 x 18 bits and has its own register stage,
+and every adder-tree level is registered. The cycle counts measured in the
+unit testbench at N = 64 and M = 16 are listed below.
+
+.. table:: Measured timing, N = 64, M = 16
+
+   =================================================== ========
+   Interval                                            Cycles
+   =================================================== ========
+   Last Cholesky row accepted to bank claim            272
+   Bank claim to filter information valid              148
+   Interval between groups with inputs always ready    255
+   =================================================== ========
+
+The group interval is set by the triangular stage (substitution, X and K
+of one group). The product stage is free again after about 150 cycles.

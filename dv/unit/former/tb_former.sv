@@ -1,0 +1,660 @@
+// =============================================================================
+// tb_former.sv
+// Filter former unit testbench
+// =============================================================================
+
+module tb_former;
+
+  import mtn_pkg::*;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  import "DPI-C" function int former_make_group(
+    input int slot,
+    input int seed,
+    input int n,
+    input int m,
+    input int es,
+    input int kind
+  );
+  import "DPI-C" function int former_h(
+    input int slot,
+    input int n,
+    input int m,
+    input int part
+  );
+  import "DPI-C" function int former_g(
+    input int slot,
+    input int i,
+    input int j,
+    input int part
+  );
+  import "DPI-C" function int former_g_exp(input int slot);
+  import "DPI-C" function int former_l(
+    input int slot,
+    input int i,
+    input int j,
+    input int part
+  );
+  import "DPI-C" function int former_rinv_mant(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function int former_rinv_exp(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function int former_retries(input int slot);
+  import "DPI-C" function int former_failed(input int slot);
+  import "DPI-C" function int former_k(
+    input int slot,
+    input int i,
+    input int j,
+    input int part
+  );
+  import "DPI-C" function int former_wm(
+    input int slot,
+    input int i,
+    input int n,
+    input int part
+  );
+  import "DPI-C" function int former_w_exp(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function longint former_w_norm(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function void former_double_check(input int slot);
+  import "DPI-C" function real former_w_error();
+  import "DPI-C" function real former_k_error();
+
+  localparam int MaxGroups = 8;
+  localparam int Timeout = 40000;
+  localparam int KindNormal = 0;
+  localparam int KindFailed = 1;
+  localparam int KindRetry = 2;
+  localparam int KindZero = 3;
+
+  // Double-precision tolerances, applied where N >= 2M
+  localparam real Tolerance = 1.0 / 256.0;
+  localparam real ZeroTolerance = 1.0 / 32.0;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = !clk_i;
+
+  job_ctx_t                             job_ctx;
+  logic                                 job_clear;
+  logic                                 l_valid;
+  chol_row_t                            l_row;
+  logic                                 l_ready;
+  logic                                 g_valid;
+  gram_row_t                            g_row;
+  logic                                 g_ready;
+  logic                                 hbuf_read_en;
+  logic         [       HSlotWidth-1:0] hbuf_read_slot;
+  logic         [AntennaIndexWidth-1:0] hbuf_read_row;
+  beat16_t                              hbuf_read_data;
+  logic                                 hslot_release;
+  logic                                 free_bank_valid;
+  logic         [        BankWidth-1:0] free_bank;
+  logic                                 bank_claim;
+  logic                                 coef_write_valid;
+  coef_write_t                          coef_write;
+  logic                                 gain_valid;
+  gain_row_t                            gain;
+  logic                                 gain_ready;
+  logic                                 info_valid;
+  filter_info_t                         info;
+  logic                                 info_ready;
+
+  mtn_former dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_ctx_i         (job_ctx),
+      .job_clear_i       (job_clear),
+      .l_valid_i         (l_valid),
+      .l_i               (l_row),
+      .l_ready_o         (l_ready),
+      .g_valid_i         (g_valid),
+      .g_i               (g_row),
+      .g_ready_o         (g_ready),
+      .hbuf_read_en_o    (hbuf_read_en),
+      .hbuf_read_slot_o  (hbuf_read_slot),
+      .hbuf_read_row_o   (hbuf_read_row),
+      .hbuf_read_data_i  (hbuf_read_data),
+      .hslot_release_o   (hslot_release),
+      .free_bank_valid_i (free_bank_valid),
+      .free_bank_i       (free_bank),
+      .bank_claim_o      (bank_claim),
+      .coef_write_valid_o(coef_write_valid),
+      .coef_write_o      (coef_write),
+      .gain_valid_o      (gain_valid),
+      .gain_o            (gain),
+      .gain_ready_i      (gain_ready),
+      .info_valid_o      (info_valid),
+      .info_o            (info),
+      .info_ready_i      (info_ready)
+  );
+
+  // ===========================================================================
+  // Job state
+  // ===========================================================================
+
+  int  errors;
+  int  cycle = 0;
+  int  job_n;
+  int  job_m;
+  int  job_groups;
+  int  job_base;
+  int  job_kind [MaxGroups];
+  int  group_exponent [MaxGroups];
+  bit  backpressure;
+  int  gains_seen;
+  int  infos_seen;
+  int  released;
+  int  claims;
+  int  h_written;
+  int  l_last_cycle [MaxGroups];
+  int  claim_cycle  [MaxGroups];
+  int  info_cycle   [MaxGroups];
+  int  checked_double;
+  real worst_w_error;
+  real worst_k_error;
+  real worst_zero_error;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  function automatic int slot_of(int group);
+    return job_base + group;
+  endfunction
+
+  // ===========================================================================
+  // H buffer model
+  // ===========================================================================
+
+  beat16_t hmem[HSlots][MaxAntennas];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && hbuf_read_en) begin
+      hbuf_read_data <= hmem[hbuf_read_slot][hbuf_read_row];
+      if (int'(hbuf_read_slot) != (released % HSlots)) begin
+        $error("H read from slot %0d, expected %0d", hbuf_read_slot, released % HSlots);
+        errors++;
+      end
+      if (int'(hbuf_read_row) >= job_n) begin
+        $error("H read of row %0d beyond N = %0d", hbuf_read_row, job_n);
+        errors++;
+      end
+    end
+    if (job_clear) begin
+      released <= 0;
+    end else if (rst_ni && hslot_release) begin
+      released <= released + 1;
+    end
+  end
+
+  task automatic write_h(int group);
+    while (released < group - (int'(HSlots) - 1)) begin
+      l_valid <= 1'b0;
+      @(posedge clk_i);
+    end
+    for (int n = 0; n < MaxAntennas; n++) begin
+      for (int m = 0; m < Lanes; m++) begin
+        hmem[group%HSlots][n][m].i = SampleWidth'(former_h(slot_of(group), n, m, 0));
+        hmem[group%HSlots][n][m].q = SampleWidth'(former_h(slot_of(group), n, m, 1));
+      end
+    end
+    h_written = group + 1;
+  endtask
+
+  // ===========================================================================
+  // Filter bank model
+  // ===========================================================================
+
+  logic    [FilterBanks-1:0] bank_free;
+  int                        bank_of_group[  MaxGroups];
+  int                        release_at   [FilterBanks];
+  cplx16_t                   bank_mem     [FilterBanks] [BankCoefs];
+  bit                        bank_written [FilterBanks] [BankCoefs];
+  bit                        hold_bank;
+
+  always_comb begin
+    free_bank_valid = 1'b0;
+    free_bank       = '0;
+    for (int bank = FilterBanks - 1; bank >= 0; bank--) begin
+      if (bank_free[bank] && !hold_bank) begin
+        free_bank_valid = 1'b1;
+        free_bank       = BankWidth'(bank);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    hold_bank <= backpressure && ($urandom_range(0, 3) == 0);
+    if (job_clear) begin
+      claims    <= 0;
+      bank_free <= '1;
+      for (int bank = 0; bank < FilterBanks; bank++) begin
+        release_at[bank] <= -1;
+      end
+    end
+    for (int bank = 0; bank < FilterBanks; bank++) begin
+      if (release_at[bank] >= 0 && cycle >= release_at[bank]) begin
+        bank_free[bank]  <= 1'b1;
+        release_at[bank] <= -1;
+      end
+    end
+    if (rst_ni && bank_claim) begin
+      if (!free_bank_valid) begin
+        $error("bank claimed while none is published");
+        errors++;
+      end
+      bank_free[free_bank] <= 1'b0;
+      bank_of_group[claims] = int'(free_bank);
+      claim_cycle[claims]   = cycle;
+      for (int c = 0; c < BankCoefs; c++) begin
+        bank_written[free_bank][c] = 1'b0;
+      end
+      claims <= claims + 1;
+    end
+    if (rst_ni && coef_write_valid) begin
+      if (bank_free[coef_write.bank] || claims == 0 ||
+          int'(coef_write.bank) != bank_of_group[claims-1]) begin
+        $error("coefficient write to bank %0d, which is not claimed by the current group",
+               coef_write.bank);
+        errors++;
+      end
+      for (int j = 0; j < CoefPerWrite; j++) begin
+        int c;
+        c = int'(coef_write.addr) * CoefPerWrite + j;
+        if (bank_written[coef_write.bank][c]) begin
+          $error("coefficient %0d written twice", c);
+          errors++;
+        end
+        bank_written[coef_write.bank][c] = 1'b1;
+        bank_mem[coef_write.bank][c]     = coef_write.data[j];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output checks
+  // ===========================================================================
+
+  always @(posedge clk_i) begin
+    gain_ready <= !backpressure || ($urandom_range(0, 2) != 0);
+    info_ready <= !backpressure || ($urandom_range(0, 4) == 0);
+  end
+
+  // Gain rows
+  always @(posedge clk_i) begin
+    if (rst_ni && gain_valid && gain_ready) begin
+      int group;
+      int row;
+      group = gains_seen / job_m;
+      row   = gains_seen % job_m;
+      if (int'(gain.row) != row || gain.last != (row == job_m - 1) ||
+          int'(gain.tag.seq) != group || gain.flags.failed != (former_failed(
+              slot_of(group)
+          ) != 0)) begin
+        $error("gain row header: group %0d row %0d got row %0d last %0d seq %0d", group, row,
+               gain.row, gain.last, gain.tag.seq);
+        errors++;
+      end
+      for (int j = 0; j < Lanes; j++) begin
+        int exp_i;
+        int exp_q;
+        exp_i = (j < job_m) ? former_k(slot_of(group), row, j, 0) : 0;
+        exp_q = (j < job_m) ? former_k(slot_of(group), row, j, 1) : 0;
+        if (int'(gain.k[j].i) != exp_i || int'(gain.k[j].q) != exp_q) begin
+          $error("K[%0d][%0d] group %0d: got %0d %0d expected %0d %0d", row, j, group, gain.k[j].i,
+                 gain.k[j].q, exp_i, exp_q);
+          errors++;
+        end
+      end
+      gains_seen <= gains_seen + 1;
+    end
+    if (job_clear) begin
+      gains_seen <= 0;
+    end
+  end
+
+  // Filter information and coefficients
+  always @(posedge clk_i) begin
+    if (rst_ni && info_valid && info_ready) begin
+      int group;
+      int slot;
+      int bank;
+      int mismatches;
+      group             = infos_seen;
+      slot              = slot_of(group);
+      bank              = bank_of_group[group];
+      mismatches        = 0;
+      info_cycle[group] = cycle;
+      if (int'(info.bank) != bank || int'(info.tag.seq) != group ||
+          info.flags.failed != (former_failed(
+              slot
+          ) != 0) || int'(info.flags.retries) != former_retries(
+              slot
+          )) begin
+        $error("info header of group %0d: bank %0d seq %0d", group, info.bank, info.tag.seq);
+        errors++;
+      end
+      for (int i = 0; i < MaxLayers; i++) begin
+        int     exp_w;
+        longint exp_norm;
+        exp_w    = (i < job_m) ? former_w_exp(slot, i) : 0;
+        exp_norm = (i < job_m) ? former_w_norm(slot, i) : 0;
+        if (int'($signed(info.w_exp[i])) != exp_w || longint'(info.w_norm[i]) != exp_norm) begin
+          $error("layer %0d of group %0d: w_exp %0d norm %0d, expected %0d %0d", i, group,
+                 $signed(info.w_exp[i]), info.w_norm[i], exp_w, exp_norm);
+          errors++;
+        end
+      end
+      for (int i = 0; i < MaxLayers; i++) begin
+        for (int n = 0; n < MaxAntennas; n++) begin
+          int c;
+          bit want;
+          c    = i * MaxAntennas + n;
+          want = (n < job_n) && (i < ((job_m + 7) / 8) * 8);
+          if (bank_written[bank][c] != want) begin
+            mismatches++;
+          end else if (want) begin
+            int exp_i;
+            int exp_q;
+            exp_i = (i < job_m) ? former_wm(slot, i, n, 0) : 0;
+            exp_q = (i < job_m) ? former_wm(slot, i, n, 1) : 0;
+            if (int'(bank_mem[bank][c].i) != exp_i || int'(bank_mem[bank][c].q) != exp_q) begin
+              if (mismatches < 4) begin
+                $error("W[%0d][%0d] group %0d: got %0d %0d expected %0d %0d", i, n, group,
+                       bank_mem[bank][c].i, bank_mem[bank][c].q, exp_i, exp_q);
+              end
+              mismatches++;
+            end
+          end
+        end
+      end
+      if (mismatches != 0) begin
+        $error("group %0d: %0d coefficient mismatches or missing writes", group, mismatches);
+        errors++;
+      end
+
+      // Accuracy against double precision
+      former_double_check(slot);
+      if (former_failed(slot) == 0) begin
+        real limit;
+        limit = (job_kind[group] == KindZero) ? ZeroTolerance : Tolerance;
+        if (job_n >= 2 * job_m) begin
+          checked_double++;
+          if (job_kind[group] == KindZero) begin
+            if (former_w_error() > worst_zero_error) worst_zero_error = former_w_error();
+            if (former_k_error() > worst_zero_error) worst_zero_error = former_k_error();
+          end else begin
+            if (former_w_error() > worst_w_error) worst_w_error = former_w_error();
+            if (former_k_error() > worst_k_error) worst_k_error = former_k_error();
+          end
+          if (former_w_error() > limit || former_k_error() > limit) begin
+            $error("group %0d (kind %0d) N %0d M %0d: W error %g K error %g beyond tolerance",
+                   group, job_kind[group], job_n, job_m, former_w_error(), former_k_error());
+            errors++;
+          end
+        end else begin
+          $display("  info: N %0d M %0d group %0d W error %g K error %g (not checked, N < 2M)",
+                   job_n, job_m, group, former_w_error(), former_k_error());
+        end
+      end
+
+      release_at[bank] <= cycle + (backpressure ? $urandom_range(1, 60) : 1);
+      infos_seen <= infos_seen + 1;
+    end
+    if (job_clear) begin
+      infos_seen <= 0;
+    end
+  end
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  task automatic drive_g();
+    for (int group = 0; group < job_groups; group++) begin
+      for (int row = 0; row < job_m; row++) begin
+        gram_row_t beat;
+        beat              = '0;
+        beat.tag.seq      = SeqWidth'(group);
+        beat.tag.exponent = ExponentWidth'(former_make_group_exponent(group));
+        beat.g_exponent   = ExponentWidth'(former_g_exp(slot_of(group)));
+        beat.row          = LayerIndexWidth'(row);
+        beat.last         = (row == job_m - 1);
+        for (int j = 0; j < Lanes; j++) begin
+          beat.a[j].i = MantWidth'($urandom);
+          beat.a[j].q = MantWidth'($urandom);
+          if (j < job_m) begin
+            beat.g[j].i = MantWidth'(former_g(slot_of(group), row, j, 0));
+            beat.g[j].q = MantWidth'(former_g(slot_of(group), row, j, 1));
+          end
+        end
+        while (backpressure && $urandom_range(
+            0, 3
+        ) == 0) begin
+          g_valid <= 1'b0;
+          @(posedge clk_i);
+        end
+        g_valid <= 1'b1;
+        g_row   <= beat;
+        @(posedge clk_i);
+        while (!g_ready) @(posedge clk_i);
+      end
+    end
+    g_valid <= 1'b0;
+  endtask
+
+  function automatic int former_make_group_exponent(int group);
+    return group_exponent[group];
+  endfunction
+
+  task automatic drive_l();
+    for (int group = 0; group < job_groups; group++) begin
+      write_h(group);
+      for (int row = 0; row < job_m; row++) begin
+        chol_row_t beat;
+        beat                = '0;
+        beat.tag.seq        = SeqWidth'(group);
+        beat.tag.exponent   = ExponentWidth'(group_exponent[group]);
+        beat.tag.last_group = (group == job_groups - 1);
+        beat.flags.mode     = INV_CHOLESKY;
+        beat.flags.failed   = (former_failed(slot_of(group)) != 0);
+        beat.flags.retries  = 2'(former_retries(slot_of(group)));
+        beat.row            = LayerIndexWidth'(row);
+        beat.last           = (row == job_m - 1);
+        beat.rinv_mant      = RinvWidth'(former_rinv_mant(slot_of(group), row));
+        beat.rinv_exp       = ShiftWidth'(former_rinv_exp(slot_of(group), row));
+        for (int j = 0; j <= row; j++) begin
+          beat.l[j].i = MantWidth'(former_l(slot_of(group), row, j, 0));
+          beat.l[j].q = MantWidth'(former_l(slot_of(group), row, j, 1));
+        end
+        while (backpressure && $urandom_range(
+            0, 2
+        ) == 0) begin
+          l_valid <= 1'b0;
+          @(posedge clk_i);
+        end
+        l_valid <= 1'b1;
+        l_row   <= beat;
+        @(posedge clk_i);
+        while (!l_ready) @(posedge clk_i);
+        if (row == job_m - 1) begin
+          l_last_cycle[group] = cycle;
+        end
+      end
+    end
+    l_valid <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  task automatic clear_job();
+    @(posedge clk_i);
+    job_clear <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  task automatic prepare_job(int n, int m, int groups, int es, int seed, bit pressure,
+                             int forced_kind);
+    job_n                     = n;
+    job_m                     = m;
+    job_groups                = groups;
+    backpressure              = pressure;
+    job_base                  = (job_base + MaxGroups) % 16;
+    job_ctx                   = '0;
+    job_ctx.antenna_count     = (AntennaIndexWidth + 1)'(n);
+    job_ctx.tmpl.layers       = LayerCountWidth'(m);
+    job_ctx.tmpl.es           = 16'(es);
+    job_ctx.tmpl.inverse_mode = INV_CHOLESKY;
+    job_ctx.group_count       = SeqWidth'(groups);
+    for (int group = 0; group < groups; group++) begin
+      int kind;
+      int roll;
+      roll = $urandom_range(0, 9);
+      kind = (roll == 0) ? KindFailed : (roll == 1) ? KindRetry : (roll == 2) ? KindZero :
+             KindNormal;
+      if (forced_kind >= 0) kind = forced_kind;
+      job_kind[group]       = kind;
+      group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind);
+    end
+  endtask
+
+  task automatic run_job(int n, int m, int groups, int es, int seed, bit pressure, int forced_kind);
+    int start;
+    prepare_job(n, m, groups, es, seed, pressure, forced_kind);
+    start = cycle;
+    fork
+      drive_g();
+      drive_l();
+    join_none
+    while ((infos_seen < groups || gains_seen < groups * m) && cycle - start < Timeout) begin
+      @(posedge clk_i);
+    end
+    if (infos_seen < groups || gains_seen < groups * m) begin
+      $error("job N %0d M %0d timed out: %0d of %0d infos, %0d gain rows", n, m, infos_seen,
+             groups, gains_seen);
+      errors++;
+      disable fork;
+    end
+    wait fork;
+    clear_job();
+  endtask
+
+  // Reset in mid-traffic, then a clean job must still pass
+  task automatic reset_job(int seed);
+    prepare_job(32, 16, 4, 32768, seed, 1'b1, KindNormal);
+    fork
+      drive_g();
+      drive_l();
+    join_none
+    repeat (200 + $urandom_range(0, 400)) @(posedge clk_i);
+    disable fork;
+    rst_ni  <= 1'b0;
+    g_valid <= 1'b0;
+    l_valid <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    clear_job();
+  endtask
+
+  // Clear in mid-traffic, then a clean job must still pass
+  task automatic abort_job(int seed);
+    prepare_job(64, 12, 4, 32768, seed, 1'b1, KindNormal);
+    fork
+      drive_g();
+      drive_l();
+    join_none
+    repeat (300 + $urandom_range(0, 200)) @(posedge clk_i);
+    disable fork;
+    job_clear <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    g_valid   <= 1'b0;
+    l_valid   <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  initial begin
+    int seed;
+    int tri_cycles;
+    int product_cycles;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    errors           = 0;
+    job_base         = 0;
+    checked_double   = 0;
+    worst_w_error    = 0.0;
+    worst_k_error    = 0.0;
+    worst_zero_error = 0.0;
+    job_clear        = 1'b0;
+    l_valid          = 1'b0;
+    g_valid          = 1'b0;
+    backpressure     = 1'b0;
+    job_ctx          = '0;
+    repeat (4) @(posedge clk_i);
+    rst_ni = 1'b1;
+    clear_job();
+
+    // Latency at N = 64, M = 16 on one group without back-pressure
+    run_job(64, 16, 1, 32768, seed, 1'b0, KindNormal);
+    tri_cycles     = claim_cycle[0] - l_last_cycle[0];
+    product_cycles = info_cycle[0] - claim_cycle[0];
+    $display(
+        "latency N 64 M 16: triangular %0d cycles (last L row to bank claim), product %0d cycles (claim to filter information)",
+        tri_cycles, product_cycles);
+
+    // Group interval at N = 64, M = 16 with inputs always ready
+    run_job(64, 16, 6, 32768, seed + 1, 1'b0, KindNormal);
+    $display("group interval N 64 M 16: %0d cycles between bank claims",
+             (claim_cycle[5] - claim_cycle[1]) / 4);
+
+    // Sweep of N and M with back-pressure
+    for (int n = 16; n <= 64; n *= 2) begin
+      for (int m = 1; m <= 16; m++) begin
+        run_job(n, m, (m % 3 == 0) ? 8 : 3, 16384 + $urandom_range(0, 32768), seed * 1000 + n + m,
+                1'b1, -1);
+      end
+    end
+
+    // Special groups
+    run_job(32, 8, 4, 32768, seed + 7, 1'b1, KindFailed);
+    run_job(64, 16, 4, 32768, seed + 8, 1'b1, KindRetry);
+    run_job(64, 4, 4, 32768, seed + 9, 1'b1, KindZero);
+
+    // Clear under traffic, then a clean job
+    abort_job(seed + 10);
+    run_job(32, 16, 3, 24576, seed + 11, 1'b1, -1);
+    reset_job(seed + 12);
+    run_job(16, 5, 4, 40000, seed + 13, 1'b1, -1);
+
+    $display(
+        "double-precision check on %0d groups: worst W row error %g, worst K error %g (limit %g), worst error with a zero column %g (limit %g)",
+        checked_double, worst_w_error, worst_k_error, Tolerance, worst_zero_error, ZeroTolerance);
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

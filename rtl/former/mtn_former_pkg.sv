@@ -1,0 +1,187 @@
+// =============================================================================
+// mtn_former_pkg.sv
+// Filter former widths, types and rounding helpers
+// =============================================================================
+
+package mtn_former_pkg;
+
+  import mtn_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned Terms = 4;
+  localparam int unsigned TermIndexWidth = $clog2(Terms);
+  localparam int unsigned ChunkWidth = $clog2(MaxLayers / Terms);
+  localparam int unsigned BlockLayers = 8;
+  localparam int unsigned BlockIndexWidth = $clog2(BlockLayers);
+  localparam int unsigned Passes = MaxLayers / BlockLayers;
+  localparam int unsigned YSlots = 2;
+  localparam int unsigned GStoreDepth = 64;
+  localparam int unsigned GStoreCountWidth = $clog2(GStoreDepth + 1);
+  localparam int unsigned GainDepth = MaxLayers;
+
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  localparam int unsigned ProductWidth = 2 * MantWidth;
+  localparam int unsigned PairWidth = ProductWidth + 1;
+  localparam int unsigned AccWidth = 44;
+  localparam int unsigned QWidth = 40;
+  localparam int unsigned RWidth = 40;
+  localparam int unsigned WideWidth = 64;
+  localparam int unsigned AmountWidth = 8;
+  localparam int unsigned ExpSumWidth = 12;
+  localparam int unsigned BitlenWidth = $clog2(RWidth + 1);
+  localparam int unsigned MagnitudeWidth = $clog2(AccWidth + 1);
+  localparam int unsigned HProductWidth = MantWidth + SampleWidth;
+  localparam int unsigned SquareWidth = 2 * SampleWidth;
+
+  // Shift amounts are clamped to this range, which keeps every result exact
+  localparam int signed AmountMin = -20;
+  localparam int signed AmountMax = 60;
+
+  // Fixed shifts of the arithmetic description
+  localparam int signed XShift = 12;
+  localparam int signed YShift = 15;
+  localparam int signed TShift = 16;
+  localparam int signed UBias = 17;
+  localparam int signed DiagBias = 4;
+  localparam int signed ExpWindow = 4;
+  localparam int signed XTarget = 16;
+  localparam int signed KBias = 14;
+  localparam int signed CBias = 30;
+  localparam int signed SHeadroom = 14;
+  localparam int signed WExpMin = -64;
+  localparam int signed WExpMax = 63;
+
+  localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
+  localparam logic signed [SampleWidth-1:0] Sat16Max = SampleWidth'((1 << (SampleWidth - 1)) - 1);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef struct packed {
+    logic signed [AccWidth-1:0] q;
+    logic signed [AccWidth-1:0] i;
+  } cplx_acc_t;
+
+  typedef cplx_acc_t [Lanes-1:0] acc_row_t;
+
+  typedef struct packed {
+    logic signed [WideWidth-1:0] q;
+    logic signed [WideWidth-1:0] i;
+  } cplx_wide_t;
+
+  typedef struct packed {
+    logic signed [PairWidth-1:0] q;
+    logic signed [PairWidth-1:0] i;
+  } cplx_scaled_t;
+
+  typedef enum logic [1:0] {
+    PhaseSub = 2'd0,
+    PhaseX   = 2'd1,
+    PhaseK   = 2'd2
+  } phase_e;
+
+  typedef struct packed {
+    phase_e                     phase;
+    logic [LayerIndexWidth-1:0] row;
+  } engine_tag_t;
+
+  // Per-group results that travel with Y to the product stage
+  typedef struct packed {
+    group_tag_t                            tag;
+    group_flags_t                          flags;
+    logic [MaxLayers-1:0][ShiftWidth-1:0]  w_exp;
+    logic [MaxLayers-1:0][AmountWidth-1:0] shift;
+  } slot_meta_t;
+
+  typedef row18_t [MaxLayers-1:0] matrix18_t;
+
+  // ===========================================================================
+  // Rounding helpers
+  // ===========================================================================
+
+  function automatic logic signed [AmountWidth-1:0] clamp_amount(
+      logic signed [ExpSumWidth-1:0] amount);
+    if (amount < ExpSumWidth'(AmountMin)) begin
+      return AmountWidth'(AmountMin);
+    end else if (amount > ExpSumWidth'(AmountMax)) begin
+      return AmountWidth'(AmountMax);
+    end
+    return AmountWidth'(amount);
+  endfunction
+
+  // First half of rnd(x, s): shift by s - 1, or shift left for s <= 0
+  function automatic logic signed [WideWidth-1:0] align(logic signed [WideWidth-1:0] value,
+                                                        logic signed [AmountWidth-1:0] amount);
+    logic [AmountWidth-1:0] magnitude;
+    if (amount >= AmountWidth'(1)) begin
+      magnitude = amount - AmountWidth'(1);
+      return value >>> magnitude;
+    end
+    magnitude = -amount;
+    return value <<< magnitude;
+  endfunction
+
+  // Second half of rnd(x, s)
+  function automatic logic signed [WideWidth-1:0] round_half(logic signed [WideWidth-1:0] value,
+                                                             logic enable);
+    return enable ? ((value + WideWidth'(1)) >>> 1) : value;
+  endfunction
+
+  // rnd(x, s) for a constant s >= 1
+  function automatic logic signed [WideWidth-1:0] round_fixed(logic signed [WideWidth-1:0] value,
+                                                              int unsigned shift);
+    logic signed [WideWidth-1:0] half;
+    half = WideWidth'(1) <<< (shift - 1);
+    return (value + half) >>> shift;
+  endfunction
+
+  function automatic logic signed [MantWidth-1:0] sat18(logic signed [WideWidth-1:0] value);
+    if (value > WideWidth'(Sat18Max)) begin
+      return Sat18Max;
+    end else if (value < -WideWidth'(Sat18Max)) begin
+      return -Sat18Max;
+    end
+    return MantWidth'(value);
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] sat16(logic signed [WideWidth-1:0] value);
+    if (value > WideWidth'(Sat16Max)) begin
+      return Sat16Max;
+    end else if (value < -WideWidth'(Sat16Max)) begin
+      return -Sat16Max;
+    end
+    return SampleWidth'(value);
+  endfunction
+
+  function automatic logic [MagnitudeWidth-1:0] magnitude_length(logic [AccWidth-1:0] value);
+    logic [MagnitudeWidth-1:0] length;
+    length = '0;
+    for (int bit_index = 0; bit_index < AccWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        length = MagnitudeWidth'(bit_index + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);
+    logic [BitlenWidth-1:0] length;
+    length = '0;
+    if (value > 0) begin
+      for (int bit_index = 0; bit_index < RWidth; bit_index++) begin
+        if (value[bit_index]) begin
+          length = BitlenWidth'(bit_index + 1);
+        end
+      end
+    end
+    return length;
+  endfunction
+
+endpackage

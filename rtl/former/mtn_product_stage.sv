@@ -1,0 +1,459 @@
+// =============================================================================
+// mtn_product_stage.sv
+// Product stage forming W from Y and H
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_product_stage
+  import mtn_pkg::*;
+  import mtn_former_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 clear_i,
+    input  logic         [  AntennaIndexWidth:0] antennas_i,
+    input  logic         [  LayerCountWidth-1:0] layers_i,
+    // Y slots
+    input  logic                                 slot_valid_i,
+    input  matrix18_t                            slot_matrix_i,
+    input  slot_meta_t                           slot_meta_i,
+    output logic                                 slot_release_o,
+    // H buffer
+    output logic                                 hbuf_read_en_o,
+    output logic         [       HSlotWidth-1:0] hbuf_read_slot_o,
+    output logic         [AntennaIndexWidth-1:0] hbuf_read_row_o,
+    input  beat16_t                              hbuf_read_data_i,
+    output logic                                 hslot_release_o,
+    // Filter banks
+    input  logic                                 free_bank_valid_i,
+    input  logic         [        BankWidth-1:0] free_bank_i,
+    output logic                                 bank_claim_o,
+    output logic                                 coef_write_valid_o,
+    output coef_write_t                          coef_write_o,
+    // Filter information
+    output logic                                 info_valid_o,
+    output filter_info_t                         info_o,
+    input  logic                                 info_ready_i
+);
+
+  typedef enum logic [1:0] {
+    StIdle  = 2'd0,
+    StRun   = 2'd1,
+    StDrain = 2'd2,
+    StInfo  = 2'd3
+  } state_e;
+
+  localparam int unsigned PipeStages = 10;
+  localparam int unsigned TreeLevels = $clog2(MaxLayers);
+  localparam int unsigned PassWidth = $clog2(Passes);
+  localparam int unsigned BlockWidth = AntennaIndexWidth - BlockIndexWidth;
+
+  typedef struct packed {
+    logic                         last;
+    logic [PassWidth-1:0]         pass;
+    logic [AntennaIndexWidth-1:0] antenna;
+  } pipe_tag_t;
+
+  typedef struct packed {
+    logic signed [HProductWidth-1:0] rr;
+    logic signed [HProductWidth-1:0] qq;
+    logic signed [HProductWidth-1:0] rq;
+    logic signed [HProductWidth-1:0] qr;
+  } partial_t;
+
+  typedef struct packed {
+    logic signed [QWidth-1:0] q;
+    logic signed [QWidth-1:0] i;
+  } cplx_q_t;
+
+  // ===========================================================================
+  // Group control
+  // ===========================================================================
+
+  state_e                             state_q;
+  logic       [        PassWidth-1:0] pass_q;
+  logic       [AntennaIndexWidth-1:0] antenna_q;
+  logic       [       HSlotWidth-1:0] hslot_q;
+  logic       [        BankWidth-1:0] bank_q;
+  slot_meta_t                         meta_q;
+
+  logic       [        PassWidth-1:0] last_pass;
+  logic       [AntennaIndexWidth-1:0] last_antenna;
+  logic                               issue;
+  logic                               issue_last;
+  logic                               start;
+  logic                               pipe_busy;
+
+  assign last_pass    = PassWidth'(layers_i > LayerCountWidth'(BlockLayers));
+  assign last_antenna = AntennaIndexWidth'(antennas_i - 1'b1);
+  assign start        = (state_q == StIdle) && slot_valid_i && free_bank_valid_i;
+  assign issue        = (state_q == StRun);
+  assign issue_last   = issue && (pass_q == last_pass) && (antenna_q == last_antenna);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= StIdle;
+      pass_q    <= '0;
+      antenna_q <= '0;
+      hslot_q   <= '0;
+      bank_q    <= '0;
+      meta_q    <= '0;
+    end else if (clear_i) begin
+      state_q   <= StIdle;
+      pass_q    <= '0;
+      antenna_q <= '0;
+      hslot_q   <= '0;
+      bank_q    <= '0;
+      meta_q    <= '0;
+    end else begin
+      if (hslot_release_o) begin
+        hslot_q <= (hslot_q == HSlotWidth'(HSlots - 1)) ? '0 : hslot_q + 1'b1;
+      end
+      unique case (state_q)
+        StIdle: begin
+          if (start) begin
+            state_q   <= StRun;
+            bank_q    <= free_bank_i;
+            meta_q    <= slot_meta_i;
+            pass_q    <= '0;
+            antenna_q <= '0;
+          end
+        end
+        StRun: begin
+          if (antenna_q == last_antenna) begin
+            antenna_q <= '0;
+            if (pass_q == last_pass) begin
+              state_q <= StDrain;
+            end else begin
+              pass_q <= pass_q + 1'b1;
+            end
+          end else begin
+            antenna_q <= antenna_q + 1'b1;
+          end
+        end
+        StDrain: begin
+          if (!pipe_busy) begin
+            state_q <= StInfo;
+          end
+        end
+        StInfo: begin
+          if (info_ready_i) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // The bank is claimed in the cycle it is sampled, so a release that
+  // changes the published free bank cannot slip in between.
+  assign bank_claim_o     = start;
+  assign hbuf_read_en_o   = issue;
+  assign hbuf_read_slot_o = hslot_q;
+  assign hbuf_read_row_o  = antenna_q;
+
+  // ===========================================================================
+  // Pipeline tags
+  // ===========================================================================
+
+  logic      [PipeStages-1:0] pipe_valid_q;
+  pipe_tag_t [PipeStages-1:0] pipe_tag_q;
+  pipe_tag_t                  issue_tag;
+
+  assign issue_tag = '{last: issue_last, pass: pass_q, antenna: antenna_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+      pipe_tag_q   <= '0;
+    end else if (clear_i) begin
+      pipe_valid_q <= '0;
+      pipe_tag_q   <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PipeStages-2:0], issue};
+      pipe_tag_q   <= {pipe_tag_q[PipeStages-2:0], issue_tag};
+    end
+  end
+
+  // The H slot and the Y entry are free once the last H row and the last Y
+  // operands have been captured.
+  assign hslot_release_o = pipe_valid_q[1] && pipe_tag_q[1].last;
+  assign slot_release_o  = hslot_release_o;
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  beat16_t                                   h_q;
+  cplx18_t  [BlockLayers-1:0][MaxLayers-1:0] y_q;
+  partial_t [BlockLayers-1:0][MaxLayers-1:0] partial_q;
+  cplx_q_t  [BlockLayers-1:0][MaxLayers-1:0] pair_q;
+  cplx_q_t                                   tree_q    [TreeLevels][BlockLayers][MaxLayers/2];
+
+  // Operand capture, in the cycle the H row is on the read port
+  cplx18_t  [BlockLayers-1:0][MaxLayers-1:0] y_select;
+
+  always_comb begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        logic [LayerIndexWidth:0] row;
+        row = {1'b0, pipe_tag_q[0].pass, BlockIndexWidth'(layer)};
+        if ((row < (LayerIndexWidth + 1)'(layers_i)) && (term < int'(layers_i))) begin
+          y_select[layer][term] = slot_matrix_i[row[LayerIndexWidth-1:0]][term];
+        end else begin
+          y_select[layer][term] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_valid_q[0]) begin
+      h_q <= hbuf_read_data_i;
+      y_q <= y_select;
+    end
+  end
+
+  // Products against conj(h)
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        partial_q[layer][term].rr <= y_q[layer][term].i * h_q[term].i;
+        partial_q[layer][term].qq <= y_q[layer][term].q * h_q[term].q;
+        partial_q[layer][term].rq <= y_q[layer][term].i * h_q[term].q;
+        partial_q[layer][term].qr <= y_q[layer][term].q * h_q[term].i;
+      end
+    end
+  end
+
+  // Complex combine
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        pair_q[layer][term].i <= QWidth'(partial_q[layer][term].rr) +
+                                 QWidth'(partial_q[layer][term].qq);
+        pair_q[layer][term].q <= QWidth'(partial_q[layer][term].qr) -
+                                 QWidth'(partial_q[layer][term].rq);
+      end
+    end
+  end
+
+  // Adder tree, one register per level
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      for (int node = 0; node < MaxLayers / 2; node++) begin
+        tree_q[0][layer][node].i <= pair_q[layer][2*node].i + pair_q[layer][2*node+1].i;
+        tree_q[0][layer][node].q <= pair_q[layer][2*node].q + pair_q[layer][2*node+1].q;
+      end
+      for (int level = 1; level < TreeLevels; level++) begin
+        for (int node = 0; node < (MaxLayers >> (level + 1)); node++) begin
+          tree_q[level][layer][node].i <= tree_q[level-1][layer][2*node].i +
+                                          tree_q[level-1][layer][2*node+1].i;
+          tree_q[level][layer][node].q <= tree_q[level-1][layer][2*node].q +
+                                          tree_q[level-1][layer][2*node+1].q;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Layer shift
+  // ===========================================================================
+
+  cplx_wide_t  [BlockLayers-1:0] aligned_q;
+  logic        [BlockLayers-1:0] aligned_round_q;
+  cplx16_t     [BlockLayers-1:0] coef_q;
+
+  logic signed [AmountWidth-1:0] layer_amount    [BlockLayers];
+
+  always_comb begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      layer_amount[layer] = meta_q.shift[{pipe_tag_q[7].pass, BlockIndexWidth'(layer)}];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      aligned_q[layer].i <= align(
+          WideWidth'(tree_q[TreeLevels-1][layer][0].i), layer_amount[layer]
+      );
+      aligned_q[layer].q <= align(
+          WideWidth'(tree_q[TreeLevels-1][layer][0].q), layer_amount[layer]
+      );
+      aligned_round_q[layer] <= (layer_amount[layer] >= AmountWidth'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      coef_q[layer].i <= sat16(round_half(aligned_q[layer].i, aligned_round_q[layer]));
+      coef_q[layer].q <= sat16(round_half(aligned_q[layer].q, aligned_round_q[layer]));
+    end
+  end
+
+  // ===========================================================================
+  // Transpose to bank order
+  // ===========================================================================
+
+  logic                            coef_valid;
+  pipe_tag_t                       coef_tag;
+  cplx16_t                         block_q       [2][BlockLayers][BlockLayers];
+  logic                            fill_sel_q;
+  logic                            drain_valid_q;
+  logic                            drain_sel_q;
+  logic      [BlockIndexWidth-1:0] drain_layer_q;
+  logic      [      PassWidth-1:0] drain_pass_q;
+  logic      [     BlockWidth-1:0] drain_block_q;
+  logic                            block_done;
+
+  assign coef_valid = pipe_valid_q[PipeStages-1];
+  assign coef_tag   = pipe_tag_q[PipeStages-1];
+  assign block_done = coef_valid && (coef_tag.antenna[BlockIndexWidth-1:0] == '1);
+
+  always_ff @(posedge clk_i) begin
+    if (coef_valid) begin
+      for (int layer = 0; layer < BlockLayers; layer++) begin
+        block_q[fill_sel_q][coef_tag.antenna[BlockIndexWidth-1:0]][layer] <= coef_q[layer];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_sel_q    <= 1'b0;
+      drain_valid_q <= 1'b0;
+      drain_sel_q   <= 1'b0;
+      drain_layer_q <= '0;
+      drain_pass_q  <= '0;
+      drain_block_q <= '0;
+    end else if (clear_i) begin
+      fill_sel_q    <= 1'b0;
+      drain_valid_q <= 1'b0;
+      drain_sel_q   <= 1'b0;
+      drain_layer_q <= '0;
+      drain_pass_q  <= '0;
+      drain_block_q <= '0;
+    end else begin
+      if (drain_valid_q) begin
+        drain_layer_q <= drain_layer_q + 1'b1;
+        if (drain_layer_q == '1) begin
+          drain_valid_q <= 1'b0;
+        end
+      end
+      if (block_done) begin
+        fill_sel_q    <= !fill_sel_q;
+        drain_valid_q <= 1'b1;
+        drain_sel_q   <= fill_sel_q;
+        drain_layer_q <= '0;
+        drain_pass_q  <= coef_tag.pass;
+        drain_block_q <= coef_tag.antenna[AntennaIndexWidth-1:BlockIndexWidth];
+      end
+    end
+  end
+
+  always_comb begin
+    coef_write_o.bank = bank_q;
+    coef_write_o.addr = {drain_pass_q, drain_layer_q, drain_block_q};
+    for (int antenna = 0; antenna < CoefPerWrite; antenna++) begin
+      coef_write_o.data[antenna] = block_q[drain_sel_q][antenna][drain_layer_q];
+    end
+  end
+
+  assign coef_write_valid_o = drain_valid_q;
+
+  // ===========================================================================
+  // Row energy
+  // ===========================================================================
+
+  logic                       square_valid_q;
+  logic                       sum_valid_q;
+  logic [LayerIndexWidth-1:0] square_base_q;
+  logic [LayerIndexWidth-1:0] sum_base_q;
+  logic [    SquareWidth-1:0] square_q       [BlockLayers] [2];
+  logic [      SquareWidth:0] sum_q          [BlockLayers];
+  logic [     WnormWidth-1:0] norm_q         [  MaxLayers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_valid_q <= 1'b0;
+      sum_valid_q    <= 1'b0;
+    end else if (clear_i) begin
+      square_valid_q <= 1'b0;
+      sum_valid_q    <= 1'b0;
+    end else begin
+      square_valid_q <= coef_valid;
+      sum_valid_q    <= square_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    square_base_q <= {coef_tag.pass, BlockIndexWidth'(0)};
+    sum_base_q    <= square_base_q;
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      square_q[layer][0] <= SquareWidth'(coef_q[layer].i * coef_q[layer].i);
+      square_q[layer][1] <= SquareWidth'(coef_q[layer].q * coef_q[layer].q);
+      sum_q[layer]       <= (SquareWidth + 1)'(square_q[layer][0]) +
+                            (SquareWidth + 1)'(square_q[layer][1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int layer = 0; layer < MaxLayers; layer++) begin
+        norm_q[layer] <= '0;
+      end
+    end else if (clear_i || start) begin
+      for (int layer = 0; layer < MaxLayers; layer++) begin
+        norm_q[layer] <= '0;
+      end
+    end else if (sum_valid_q) begin
+      for (int layer = 0; layer < BlockLayers; layer++) begin
+        norm_q[sum_base_q + LayerIndexWidth'(layer)] <=
+            norm_q[sum_base_q + LayerIndexWidth'(layer)] + WnormWidth'(sum_q[layer]);
+      end
+    end
+  end
+
+  assign pipe_busy = (|pipe_valid_q) || drain_valid_q || square_valid_q || sum_valid_q;
+
+  // ===========================================================================
+  // Filter information
+  // ===========================================================================
+
+  assign info_valid_o = (state_q == StInfo);
+
+  always_comb begin
+    info_o.tag   = meta_q.tag;
+    info_o.flags = meta_q.flags;
+    info_o.bank  = bank_q;
+    info_o.w_exp = meta_q.w_exp;
+    for (int layer = 0; layer < MaxLayers; layer++) begin
+      info_o.w_norm[layer] = norm_q[layer];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic info_stall;
+  logic antennas_legal;
+
+  assign info_stall = info_valid_o && !info_ready_i && !clear_i;
+  assign antennas_legal = (antennas_i == (AntennaIndexWidth + 1)'(16)) ||
+      (antennas_i == (AntennaIndexWidth + 1)'(32)) || (antennas_i == (AntennaIndexWidth + 1)'(64));
+`endif
+
+  `MTN_ASSERT(product_info_hold, info_stall |=> info_valid_o && $stable(info_o))
+  `MTN_ASSERT(product_claim_free, bank_claim_o |-> free_bank_valid_i)
+  `MTN_ASSERT(product_write_owned, coef_write_valid_o |-> (state_q inside {StRun, StDrain}))
+  `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q || (drain_layer_q == '1))
+  `MTN_ASSERT(product_antennas, (state_q != StIdle) |-> antennas_legal)
+  `MTN_ASSERT(product_release_owned, slot_release_o |-> slot_valid_i)
+  `MTN_COVER(product_two_passes, issue_last && (pass_q != '0))
+  `MTN_COVER(product_info_stall, info_valid_o && !info_ready_i)
+
+endmodule
