@@ -39,3 +39,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_sinr.sv" -match "*gain_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_report.sv" -match "*push_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_llr.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_recip.sv" -match "*rst_ni*"
+
+// The report carries erased layers as a mask, so the flag bit is not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_report.sv" -match "*flags_i*"

@@ -286,7 +286,10 @@ module mtn_sinr
   assign commit_valid_o      = commit_valid_q;
   assign commit_o            = commit_q;
   assign group_event_valid_o = commit_valid_q;
-  assign group_event_flags_o = info_q.flags;
+  always_comb begin
+    group_event_flags_o        = info_q.flags;
+    group_event_flags_o.erased = |erase_mask;
+  end
   assign last_commit_o       = last_commit_q;
 
   // ===========================================================================

@@ -306,10 +306,11 @@ package mtn_pkg;
   } group_tag_t;
 
   typedef struct packed {
-    logic [1:0] retries;
-    logic       failed;
-    logic       divergent;
-    logic       fallback;
+    logic [1:0]    retries;
+    logic          failed;
+    logic          erased;
+    logic          divergent;
+    logic          fallback;
     inverse_mode_e mode;
   } group_flags_t;
 

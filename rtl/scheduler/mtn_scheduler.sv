@@ -288,6 +288,7 @@ module mtn_scheduler
   logic [      15:0] failures_q;
   logic              flag_retry_q;
   logic              flag_failed_q;
+  logic              flag_erased_q;
   logic              flag_divergent_q;
   logic              flag_fallback_q;
 
@@ -298,6 +299,7 @@ module mtn_scheduler
       failures_q       <= '0;
       flag_retry_q     <= 1'b0;
       flag_failed_q    <= 1'b0;
+      flag_erased_q    <= 1'b0;
       flag_divergent_q <= 1'b0;
       flag_fallback_q  <= 1'b0;
     end else if (queue_pop) begin
@@ -306,6 +308,7 @@ module mtn_scheduler
       failures_q       <= '0;
       flag_retry_q     <= 1'b0;
       flag_failed_q    <= 1'b0;
+      flag_erased_q    <= 1'b0;
       flag_divergent_q <= 1'b0;
       flag_fallback_q  <= 1'b0;
     end else if (group_event_valid_i && job_running) begin
@@ -314,6 +317,7 @@ module mtn_scheduler
       failures_q       <= failures_q + 16'(group_event_flags_i.failed);
       flag_retry_q     <= flag_retry_q || (group_event_flags_i.retries != '0);
       flag_failed_q    <= flag_failed_q || group_event_flags_i.failed;
+      flag_erased_q    <= flag_erased_q || group_event_flags_i.erased || group_event_flags_i.failed;
       flag_divergent_q <= flag_divergent_q || group_event_flags_i.divergent;
       flag_fallback_q  <= flag_fallback_q || group_event_flags_i.fallback;
     end
@@ -323,15 +327,13 @@ module mtn_scheduler
   // Completion, events and status
   // ===========================================================================
 
-  // A failed group erases every layer. Low-mu erasures are not reported on
-  // the group event port, so only failed groups raise the erased-layer flag.
   always_comb begin
     completion_o                       = '0;
     completion_o.tag                   = job_q.tag;
     completion_o.status                = status_q;
     completion_o.flags[FlagRetry]      = flag_retry_q;
     completion_o.flags[FlagFailed]     = flag_failed_q;
-    completion_o.flags[FlagLowMu]      = flag_failed_q;
+    completion_o.flags[FlagLowMu]      = flag_erased_q;
     completion_o.flags[FlagDivergence] = flag_divergent_q;
     completion_o.flags[FlagFallback]   = flag_fallback_q;
     completion_o.groups                = groups_q;
