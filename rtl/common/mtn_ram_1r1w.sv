@@ -42,8 +42,10 @@ module mtn_ram_1r1w #(
       if (write_en_i) begin
         storage_q[write_addr_i] <= write_data_i;
       end
+      // Depths that are not a power of two leave addresses past the end,
+      // which read as zero rather than as an undefined value
       if (read_en_i) begin
-        read_data_o <= storage_q[read_addr_i];
+        read_data_o <= (32'(read_addr_i) < Depth) ? storage_q[read_addr_i] : '0;
       end
     end
 
@@ -101,7 +103,7 @@ module mtn_ram_1r1w #(
       end
     end
 
-    assign read_data_o = read_wide[read_row_q][Width-1:0];
+    assign read_data_o = (32'(read_row_q) < TileRows) ? read_wide[read_row_q][Width-1:0] : '0;
 
   end
 
