@@ -14,16 +14,32 @@ define sim_run
 $(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) $(5)
 endef
 
+# Simulator: one top-level test, stopping at the first error, and from a
+# random two-state start of the block for the random_init test
+# $(1) file list, $(2) C sources, $(3) seed, $(4) plusargs, $(5) test name
+define sim_top_run
+$(POPPY) sim -f $(1) --timescale 1ns/1ps $(2) --top tb_top --seed $(3) --stop-after-errors 1 \
+  $$( [ "$(5)" = random_init ] && echo --two-state=random:$(3) --two-state-module mtn_mimo ) $(4)
+endef
+
+# Simulator: compile only
+define sim_lint
+$(POPPY) sim --lint-only -f $(1) $(3) --top $(2)
+endef
+
 # Simulator from a random two-state start of the DUT
 define sim_run_random_init
 $(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) --two-state=random:$(4) --two-state-module mtn_mimo $(5)
 endef
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
-ELAB_CMD = $(GATESYN) lint --top mtn_mimo --rules chip --no-latches --ours dv/macros/fakeregfile_128x64.sv --ours dv/macros/fakeregfile_64x64.sv -DSYNTHESIS -f rtl/mtn_mimo.f
+ELAB_FLAGS = --top mtn_mimo --rules chip --no-latches -DSYNTHESIS
+ELAB_CMD   = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/mtn_mimo.f && \
+             $(GATESYN) lint $(ELAB_FLAGS) -DMTN_RAM_MACROS --ours dv/macros/fakeregfile_128x64.sv \
+               --ours dv/macros/fakeregfile_64x64.sv -f rtl/mtn_mimo.f
 
 # Full-size synthesis at the slow corner
-SYNTH_CMD = $(GATESYN) tools/synth.tcl
+SYNTH_CMD = $(GATESYN) tools/synth.tcl mtn_mimo $(BUILD)/syn 2>&1 | tee $(BUILD)/syn/mtn_mimo.log
 
 # Every tool the checks use must be present, a missing one fails
 .PHONY: tools-check
