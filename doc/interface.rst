@@ -153,6 +153,8 @@ Jobs run one at a time in push order. The scheduler fetches the descriptor
 on read master 1 and checks it before any data moves. A job whose check
 fails ends at once with status DESC_ERROR. The checks are:
 
+* the descriptor address is a multiple of 64 (a job whose address is not
+  ends without a descriptor fetch);
 * first_subcarrier + K is at most 3,276 and K is at least 1;
 * T is 1 to 14;
 * every base and stride is a multiple of 64 (report_base may be zero);
@@ -420,3 +422,24 @@ next job's descriptor is fetched. Within a job, LLR records and reports are
 written in group order, but the order of bursts in flight is free. Software
 must not let the records or reports of one job overlap; if they do, which
 byte is written last is not defined.
+
+10. Abort, Flush and Deadlines
+==============================
+
+The rules below are fixed for the next release. In this release the ABORT
+and FLUSH registers are not mapped, and deadlines are stored with each job
+but not enforced.
+
+* ABORT (0x02C, write only) carries the tag of the job to end in bits 15:0.
+  The abort takes effect only if the running job has that tag. Otherwise it
+  is ignored and IRQ_STATUS.ABORT_IGNORED is set, so an abort that meets the
+  completion of its job never ends the next job.
+* FLUSH (CTRL bit 2, self-clearing) aborts the running job and retires every
+  queued job with status FLUSHED. Every retired job gets a completion record
+  with its pushed tag, into its reserved FIFO entry.
+* The deadline of a job counts down from its push. On expiry a queued job is
+  retired with DEADLINE_MISS, and a running job is aborted with that status,
+  unless the template's deadline_flag_only bit asks only for the flag.
+* An abort issues no new AR or AW, absorbs outstanding read data, finishes
+  open write bursts with WSTRB = 0, collects every B response and clears
+  every pipeline and filter bank before the next job starts.
