@@ -226,16 +226,21 @@ typedef struct {
 static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *group, void *context)
 {
   summary_t *summary = (summary_t *)context;
+  int i;
 
-  (void)job;
   (void)g;
   summary->retries += group->retries;
   if (group->retries)
     summary->flags |= MTN_FLAG_RETRY;
   if (group->failed) {
     summary->failures++;
-    summary->flags |= MTN_FLAG_FAILED | MTN_FLAG_ERASED;
+    summary->flags |= MTN_FLAG_FAILED;
   }
+
+  /* Low mu or a failed group */
+  for (i = 0; i < job->M; i++)
+    if (group->erased[i])
+      summary->flags |= MTN_FLAG_ERASED;
 }
 
 int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures, int *flags)

@@ -231,13 +231,20 @@ void mtn_fixed_cholesky(const mtn_job_t *job, mtn_group_fixed_t *group)
  * Former
  * ========================================================================= */
 
+static int64_t magnitude(int64_t value)
+{
+  return value >= 0 ? value : -value - 1;
+}
+
 void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
                       mtn_group_fixed_t *group)
 {
   mtn_c64_t t[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_c64_t sums[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_c64_t y[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  int xs[MTN_MAX_LAYERS], c[MTN_MAX_LAYERS];
   int M = job->M;
-  int E, smallest, c, i, j, k, m, n;
+  int E, smallest, i, j, k, m, n;
 
   memset(group->k, 0, sizeof(group->k));
   memset(group->w, 0, sizeof(group->w));
@@ -246,17 +253,15 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
   if (group->failed)
     return;
 
-  /* Group exponent, window of five above the smallest */
-  E = group->rinv_exp[0];
+  /* Group exponent, largest within four of the smallest */
   smallest = group->rinv_exp[0];
-  for (i = 1; i < M; i++) {
-    if (group->rinv_exp[i] > E)
-      E = group->rinv_exp[i];
+  for (i = 1; i < M; i++)
     if (group->rinv_exp[i] < smallest)
       smallest = group->rinv_exp[i];
-  }
-  if (E > smallest + 5)
-    E = smallest + 5;
+  E = smallest;
+  for (i = 0; i < M; i++)
+    if (group->rinv_exp[i] <= smallest + 4 && group->rinv_exp[i] > E)
+      E = group->rinv_exp[i];
 
   /* Inverse of L */
   memset(t, 0, sizeof(t));
@@ -278,26 +283,40 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
     }
   }
 
-  /* X = T^H T and Y = Es X */
-  for (i = 0; i < M; i++)
+  /* X = T^H T, each row with its own shift */
+  for (i = 0; i < M; i++) {
+    int64_t largest = 0;
+
     for (j = 0; j < M; j++) {
-      int64_t s_re = 0, s_im = 0, x_re, x_im;
+      int64_t s_re = 0, s_im = 0;
       for (k = 0; k < M; k++) {
         s_re += t[k][i].re * t[k][j].re + t[k][i].im * t[k][j].im;
         s_im += t[k][i].re * t[k][j].im - t[k][i].im * t[k][j].re;
       }
-      x_re = sat18_sym(mtn_rnd(s_re, 12));
-      x_im = sat18_sym(mtn_rnd(s_im, 12));
+      sums[i][j].re = s_re;
+      sums[i][j].im = s_im;
+      if (magnitude(s_re) > largest)
+        largest = magnitude(s_re);
+      if (magnitude(s_im) > largest)
+        largest = magnitude(s_im);
+    }
+    xs[i] = bitlen(largest) - 16;
+    c[i] = 2 * E - 42 - group->a_exp + xs[i];
+
+    /* Y = Es X */
+    for (j = 0; j < M; j++) {
+      int64_t x_re = rnd_clamp(sums[i][j].re, xs[i], -LIMIT17 + 1, LIMIT17 - 1);
+      int64_t x_im = rnd_clamp(sums[i][j].im, xs[i], -LIMIT17 + 1, LIMIT17 - 1);
       y[i][j].re = sat18_sym(mtn_rnd((int64_t)job->es * x_re, 15));
       y[i][j].im = sat18_sym(mtn_rnd((int64_t)job->es * x_im, 15));
     }
-  c = 2 * E - 30 - group->a_exp;
+  }
 
   /* Gain */
   for (i = 0; i < M; i++)
     for (j = 0; j < M; j++) {
       int64_t p_re = 0, p_im = 0;
-      int shift = 14 + group->a_exp - group->g_exp - 2 * E;
+      int shift = 26 + group->a_exp - group->g_exp - 2 * E - xs[i];
       for (m = 0; m < M; m++) {
         p_re += y[i][m].re * group->g[m][j].re - y[i][m].im * group->g[m][j].im;
         p_im += y[i][m].re * group->g[m][j].im + y[i][m].im * group->g[m][j].re;
@@ -309,14 +328,14 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
   /* Layer shift and coefficients */
   for (i = 0; i < M; i++) {
     int64_t energy = 0, norm = 0;
-    int v, s, w, shift;
+    int v, w, layer_shift, shift;
 
     for (j = 0; j < M; j++)
       energy += (int64_t)group->k[i][j].re * y[i][j].re + (int64_t)group->k[i][j].im * y[i][j].im;
-    v = bitlen(energy) + 14 + group->a_exp - 2 * E;
-    s = (int)mtn_asr(v + 1, 1) - 14;
-    w = (int)mtn_clamp(s + c, -64, 63);
-    shift = w - c;
+    v = bitlen(energy) - 16 - c[i];
+    layer_shift = (int)mtn_asr(v + 1, 1) - 14;
+    w = (int)mtn_clamp(layer_shift + c[i], -64, 63);
+    shift = w - c[i];
     group->w_exp[i] = w;
 
     for (n = 0; n < job->N; n++) {

@@ -250,6 +250,148 @@ static void test_llr_values(void)
 }
 
 /* ---------------------------------------------------------------------------
+ * Former against A_used = L L^H, in double precision
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  double worst_w;
+  double worst_k;
+  int    groups;
+} former_error_t;
+
+/* Row error of W relative to its row norm and entry error of K, with
+ * A_used = L L^H 2^(16 + e_a) from the bit-true factor. Rows whose true W
+ * is zero are measured against the largest row norm of the group. */
+static void former_errors(const mtn_job_t *job, int group_index, const mtn_group_fixed_t *fixed,
+                          former_error_t *result)
+{
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_cd_t linv[MTN_MAX_LAYERS][MTN_MAX_LAYERS], inverse[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t g[MTN_MAX_LAYERS][MTN_MAX_LAYERS], w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
+  double es = job->es / 32768.0, scale = ldexp(1.0, -(16 + fixed->a_exp));
+  double row_norm[MTN_MAX_LAYERS], largest_norm = 0.0;
+  int M = job->M, N = job->N;
+  int i, j, k, n;
+
+  mtn_job_read_h(job, group_index, h);
+
+  /* L^-1 in units of a_hat */
+  memset(linv, 0, sizeof(linv));
+  for (j = 0; j < M; j++) {
+    linv[j][j].re = 65536.0 / fixed->l[j][j].re;
+    for (i = j + 1; i < M; i++) {
+      double re = 0.0, im = 0.0;
+      for (k = j; k < i; k++) {
+        re += fixed->l[i][k].re / 65536.0 * linv[k][j].re - fixed->l[i][k].im / 65536.0 * linv[k][j].im;
+        im += fixed->l[i][k].re / 65536.0 * linv[k][j].im + fixed->l[i][k].im / 65536.0 * linv[k][j].re;
+      }
+      linv[i][j].re = -re * 65536.0 / fixed->l[i][i].re;
+      linv[i][j].im = -im * 65536.0 / fixed->l[i][i].re;
+    }
+  }
+
+  /* A_used^-1 and G */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      double re = 0.0, im = 0.0;
+      for (k = 0; k < M; k++) {
+        re += linv[k][i].re * linv[k][j].re + linv[k][i].im * linv[k][j].im;
+        im += linv[k][i].re * linv[k][j].im - linv[k][i].im * linv[k][j].re;
+      }
+      inverse[i][j].re = re * scale;
+      inverse[i][j].im = im * scale;
+      re = im = 0.0;
+      for (n = 0; n < N; n++) {
+        re += (double)h[n][i].re * h[n][j].re + (double)h[n][i].im * h[n][j].im;
+        im += (double)h[n][i].re * h[n][j].im - (double)h[n][i].im * h[n][j].re;
+      }
+      g[i][j].re = re;
+      g[i][j].im = im;
+    }
+
+  /* K entries */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      double re = 0.0, im = 0.0, error;
+      for (k = 0; k < M; k++) {
+        re += inverse[i][k].re * g[k][j].re - inverse[i][k].im * g[k][j].im;
+        im += inverse[i][k].re * g[k][j].im + inverse[i][k].im * g[k][j].re;
+      }
+      error = hypot(fixed->k[i][j].re / 65536.0 - es * re, fixed->k[i][j].im / 65536.0 - es * im);
+      result->worst_k = error > result->worst_k ? error : result->worst_k;
+    }
+
+  /* W rows */
+  for (i = 0; i < M; i++) {
+    row_norm[i] = 0.0;
+    for (n = 0; n < N; n++) {
+      double re = 0.0, im = 0.0;
+      for (k = 0; k < M; k++) {
+        re += inverse[i][k].re * h[n][k].re + inverse[i][k].im * h[n][k].im;
+        im += inverse[i][k].im * h[n][k].re - inverse[i][k].re * h[n][k].im;
+      }
+      w[i][n].re = es * re;
+      w[i][n].im = es * im;
+      row_norm[i] += w[i][n].re * w[i][n].re + w[i][n].im * w[i][n].im;
+    }
+    row_norm[i] = sqrt(row_norm[i]);
+    largest_norm = row_norm[i] > largest_norm ? row_norm[i] : largest_norm;
+  }
+  for (i = 0; i < M; i++) {
+    double error = 0.0, scale_w = ldexp(1.0, fixed->w_exp[i]);
+    for (n = 0; n < N; n++) {
+      double re = fixed->w[i][n].re * scale_w - w[i][n].re;
+      double im = fixed->w[i][n].im * scale_w - w[i][n].im;
+      error += re * re + im * im;
+    }
+    error = sqrt(error) / (row_norm[i] > 0.0 ? row_norm[i] : largest_norm);
+    result->worst_w = error > result->worst_w ? error : result->worst_w;
+  }
+  result->groups++;
+}
+
+static void test_former_accuracy(void)
+{
+  static const int codes[4] = { 2, 2, 1, 0 };
+  static const int layer_counts[4] = { 16, 8, 16, 8 };
+  static mtn_group_fixed_t fixed;
+  former_error_t plain = { 0.0, 0.0, 0 }, zero = { 0.0, 0.0, 0 };
+  mtn_job_t job;
+  int run, g;
+
+  for (run = 0; run < 8; run++) {
+    job_spec_t spec = default_spec();
+    int kind = run < 4 ? MTN_CHANNEL_RAYLEIGH : MTN_CHANNEL_ZERO_COL;
+    int handle;
+
+    spec.antenna_code = codes[run % 4];
+    spec.layers = layer_counts[run % 4];
+    spec.subcarriers = 48;
+    spec.symbols = 1;
+    spec.group_size = 4;
+    spec.es = run % 2 ? 16384u : 32768u;
+    spec.noise = mtn_noise_field_for_snr(run % 4 < 2 && run < 4 ? 3500 : 1000);
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(200 + run), kind, MTN_SNR_NOISELESS);
+    mtn_scenario_job(handle, &job);
+    for (g = 0; g < job.G; g++) {
+      mtn_fixed_group(&job, g, &fixed);
+      if (!fixed.failed)
+        former_errors(&job, g, &fixed, kind == MTN_CHANNEL_RAYLEIGH ? &plain : &zero);
+    }
+    mtn_scenario_release(handle);
+  }
+  printf("  former, %d groups: worst W row error %.2e, K entry error %.2e\n", plain.groups,
+         plain.worst_w, plain.worst_k);
+  printf("  former, %d zero-column groups: worst W row error %.2e, K entry error %.2e\n",
+         zero.groups, zero.worst_w, zero.worst_k);
+  expect(plain.groups > 40 && plain.worst_w < ldexp(1.0, -8) && plain.worst_k < ldexp(1.0, -8),
+         "former within 2^-8 of A_used");
+  expect(zero.groups > 40 && zero.worst_w < ldexp(1.0, -5) && zero.worst_k < ldexp(1.0, -5),
+         "former with a zero column within 2^-5 of A_used");
+}
+
+/* ---------------------------------------------------------------------------
  * SINR at 20 dB, N = 64, M = 8
  * ------------------------------------------------------------------------- */
 
@@ -330,6 +472,39 @@ static void test_corners(void)
   expect(mtn_scenario_check(handle) == 0 &&
          mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6),
          "failed group report");
+  mtn_scenario_release(handle);
+
+  /* Erased layers without a failed group */
+  spec = default_spec();
+  spec.noise = mtn_noise_field_for_snr(1000);
+  mtn_mem_reset();
+  handle = build(&spec, 4, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(failures == 0 && flags == MTN_FLAG_ERASED, "zero column with noise flags an erased layer");
+  mtn_scenario_release(handle);
+
+  spec = default_spec();
+  spec.mu_min = 65535;
+  mtn_mem_reset();
+  handle = build(&spec, 5, MTN_CHANNEL_RAYLEIGH, 2000);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(failures == 0 && flags == MTN_FLAG_ERASED, "low mu flags an erased layer");
+  mtn_scenario_release(handle);
+
+  /* Es and N0 both zero leave A empty, with exponent 0 */
+  spec = default_spec();
+  spec.es = 0;
+  spec.noise = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 6, MTN_CHANNEL_RAYLEIGH, 2000);
+  {
+    static mtn_group_fixed_t fixed;
+    mtn_job_t job;
+    mtn_scenario_job(handle, &job);
+    mtn_fixed_group(&job, 0, &fixed);
+    expect(fixed.a_exp == 0 && fixed.a[0][0].re == 0 && fixed.g_exp > 0 && fixed.failed &&
+           fixed.report[3] == 0, "empty A has exponent 0 and fails");
+  }
   mtn_scenario_release(handle);
 
   /* Strong channel clips the LLRs */
@@ -486,6 +661,7 @@ int main(void)
   test_matrices();
   test_cholesky();
   test_llr_values();
+  test_former_accuracy();
   test_sinr();
   test_corners();
   test_seed();
