@@ -159,19 +159,34 @@ the largest diagonal of a_hat is below 2, a load step of at most 512
 9. Timing
 =========
 
-The array factorizes one matrix at a time. Column j takes j cycles of
-products plus a fixed pipeline latency, and the finished matrix is copied
-to an output buffer, so the next matrix starts while the rows of the
-previous one leave. The latencies measured in the testbench are given
-below.
+The array holds up to two matrices, one in each input context, and each
+context has its own column sequencer. The product pipeline, the column sums
+and the root units are shared. A sequencer holds the product pipeline from
+the start of a column to its pivot check, and releases it while the roots
+of that column are formed. The other matrix then forms its next column
+sums, so the root latency of one matrix is filled with work of the other.
+When both sequencers wait for the pipeline, the older matrix is served
+first. Matrices are copied to the output buffer in arrival order, and a
+younger matrix that finishes first is held in its context until the older
+one has left.
 
-.. table:: Cholesky latency
+Column j of one attempt takes j cycles of products plus a fixed latency of
+17 cycles, most of it in the root units, and can be delayed by a column of
+the other matrix. The latencies and intervals measured in the testbench at
+M = 16 without retries are given below.
 
-   ==================================================== ============
-   Event                                                Cycles
-   ==================================================== ============
-   Last input row to first output row, M = 16, no retry 392
-   Column j of one attempt                              j + 17
-   ==================================================== ============
+.. table:: Cholesky latency and interval, M = 16
 
-A retry adds one attempt of the same length.
+   ========================================================== ==========
+   Event                                                      Cycles
+   ========================================================== ==========
+   Last input row to first output row, idle array             392
+   Column j of one attempt, other context idle                j + 17
+   Interval between matrices, back-to-back input              230
+   Last input row to first output row, back-to-back input     485 max
+   Last input row to first output row, one matrix per 256     480 max
+   ========================================================== ==========
+
+The testbench requires an interval of at most 256 cycles and a latency of
+at most 500 cycles under both loads. A retry adds one attempt of the same
+length to its own matrix only, and the other matrix continues.

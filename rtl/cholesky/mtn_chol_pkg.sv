@@ -15,6 +15,7 @@ package mtn_chol_pkg;
   localparam int unsigned RootShiftWidth = 4;
   localparam int unsigned AttemptWidth = 2;
   localparam int unsigned MaxAttempt = 2;
+  localparam int unsigned RootStages = 9;
 
   // Pivots at or below 2^-12 of a_hat underflow
   localparam logic signed [AccWidth-1:0] PivotLimit = AccWidth'(1) << 20;

@@ -22,7 +22,7 @@ module mtn_chol_root
     output logic signed [    ShiftWidth-1:0] rsqrt_exp_o
 );
 
-  localparam int unsigned Stages = 9;
+  localparam int unsigned Stages = RootStages;
   localparam int unsigned SquareWidth = 2 * MantWidth;
   localparam int unsigned IndexWidth = $clog2(RootEntries);
   localparam int unsigned WideWidth = 40;

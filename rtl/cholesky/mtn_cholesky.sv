@@ -1,6 +1,6 @@
 // =============================================================================
 // mtn_cholesky.sv
-// Left-looking Cholesky array with pivot retry
+// Left-looking Cholesky array, two interleaved matrices
 // =============================================================================
 
 `include "mtn_assert.svh"
@@ -34,6 +34,7 @@ module mtn_cholesky
 
   typedef enum logic [3:0] {
     StIdle,
+    StWait,
     StInit,
     StIssue,
     StDrain,
@@ -57,13 +58,14 @@ module mtn_cholesky
   // Control state
   // ===========================================================================
 
-  state_e                            state_q;
-  logic        [LayerIndexWidth-1:0] col_q;
+  state_e                            state_q      [Contexts];
+  logic        [LayerIndexWidth-1:0] col_q        [Contexts];
+  logic        [   AttemptWidth-1:0] attempt_q    [Contexts];
+  logic        [       Contexts-1:0] failed_q;
+  logic                              owner_q;
   logic        [LayerIndexWidth-1:0] term_q;
-  logic        [   AttemptWidth-1:0] attempt_q;
-  logic                              failed_q;
   logic                              ctx_load_q;
-  logic                              ctx_comp_q;
+  logic                              ctx_out_q;
   logic        [       Contexts-1:0] full_q;
   logic        [LayerIndexWidth-1:0] load_row_q;
   logic        [LayerCountWidth-1:0] rows_q       [Contexts];
@@ -71,31 +73,67 @@ module mtn_cholesky
   logic                              opnd_valid_q;
   logic                              prod_valid_q;
   logic                              pair_valid_q;
+  logic        [     RootStages-1:0] root_live_q;
+  logic        [     RootStages-1:0] root_ctx_q;
   logic signed [       AccWidth-1:0] pivot_q;
 
+  state_e                            own_state;
+  logic        [LayerIndexWidth-1:0] own_col;
   logic                              load;
+  logic                              busy;
   logic                              issue;
   logic                              underflow;
   logic                              root_start;
   logic                              root_valid;
-  logic                              last_col;
+  logic                              root_ctx;
   logic                              out_take;
   logic                              out_copy;
-  logic        [LayerCountWidth-1:0] comp_rows;
+  logic                              scale_q;
+  logic                              scale_ctx_q;
+  logic        [       Contexts-1:0] last_col;
+  logic        [       Contexts-1:0] request;
+  logic        [       Contexts-1:0] grant;
+  logic        [       Contexts-1:0] working;
+  logic        [       Contexts-1:0] scaling;
+  logic        [       Contexts-1:0] writing;
   logic        [      LoadWidth-1:0] loading;
 
+  assign own_state = state_q[owner_q];
+  assign own_col = col_q[owner_q];
   assign load = a_valid_i && a_ready_o;
   assign a_ready_o = !full_q[ctx_load_q];
-  assign issue = (state_q == StIssue);
+  assign issue = (own_state == StIssue);
   assign underflow = (pivot_q <= PivotLimit);
-  assign root_start = (state_q == StCheck) && !underflow;
-  assign comp_rows = rows_q[ctx_comp_q];
-  assign last_col = (LayerCountWidth'(col_q) == comp_rows - 1'b1);
-  assign out_copy = (state_q == StDone) && !l_valid_o;
+  assign root_start = (own_state == StCheck) && !underflow;
+  assign root_ctx = root_ctx_q[RootStages-1];
+  assign out_copy = (state_q[ctx_out_q] == StDone) && !l_valid_o;
 
   // Retry r adds load_step * 16^r to the diagonal, the first attempt nothing
-  assign loading = (attempt_q == '0) ? '0 :
-                   LoadWidth'(job_ctx_i.tmpl.load_step) << {attempt_q, 2'b00};
+  assign loading = (attempt_q[owner_q] == '0) ? '0 :
+                   LoadWidth'(job_ctx_i.tmpl.load_step) << {attempt_q[owner_q], 2'b00};
+
+  // ===========================================================================
+  // Column arbiter
+  // ===========================================================================
+
+  // One matrix at a time holds the product pipeline and the column sums, from
+  // its Init to its Check. The other matrix takes them while the first waits
+  // for its roots. The older matrix wins a tie.
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      last_col[c] = (LayerCountWidth'(col_q[c]) == rows_q[c] - 1'b1);
+      working[c] = (state_q[c] == StInit) || (state_q[c] == StIssue) ||
+                   (state_q[c] == StDrain) || (state_q[c] == StCheck);
+      scaling[c] = (state_q[c] == StScale);
+      writing[c] = (state_q[c] == StWrite);
+      request[c] = (state_q[c] == StWait) || ((state_q[c] == StIdle) && full_q[c]) ||
+                   ((state_q[c] == StWrite) && !last_col[c]);
+    end
+    busy = |working;
+    for (int c = 0; c < Contexts; c++) begin
+      grant[c] = request[c] && !busy && (!request[1-c] || (ctx_out_q == 1'(c)));
+    end
+  end
 
   // ===========================================================================
   // Input contexts
@@ -125,110 +163,149 @@ module mtn_cholesky
         end
       end
       if (out_copy) begin
-        full_q[ctx_comp_q] <= 1'b0;
+        full_q[ctx_out_q] <= 1'b0;
       end
     end
   end
 
   // ===========================================================================
-  // Column sequencer
+  // Column sequencers
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
-      col_q      <= '0;
-      term_q     <= '0;
-      attempt_q  <= '0;
-      failed_q   <= 1'b0;
-      ctx_comp_q <= 1'b0;
+      state_q   <= '{default: StIdle};
+      col_q     <= '{default: '0};
+      attempt_q <= '{default: '0};
+      failed_q  <= '0;
+      ctx_out_q <= 1'b0;
     end else if (job_clear_i) begin
-      state_q    <= StIdle;
-      col_q      <= '0;
-      term_q     <= '0;
-      attempt_q  <= '0;
-      failed_q   <= 1'b0;
-      ctx_comp_q <= 1'b0;
+      state_q   <= '{default: StIdle};
+      col_q     <= '{default: '0};
+      attempt_q <= '{default: '0};
+      failed_q  <= '0;
+      ctx_out_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        StIdle: begin
-          if (full_q[ctx_comp_q]) begin
-            state_q   <= StInit;
-            col_q     <= '0;
-            attempt_q <= '0;
-            failed_q  <= 1'b0;
+      for (int c = 0; c < Contexts; c++) begin
+        unique case (state_q[c])
+          StIdle: begin
+            if (full_q[c]) begin
+              state_q[c]   <= grant[c] ? StInit : StWait;
+              col_q[c]     <= '0;
+              attempt_q[c] <= '0;
+              failed_q[c]  <= 1'b0;
+            end
           end
-        end
-        StInit: begin
-          term_q  <= '0;
-          state_q <= (col_q == '0) ? StDrain : StIssue;
-        end
-        StIssue: begin
-          term_q <= term_q + 1'b1;
-          if (term_q == col_q - 1'b1) begin
-            state_q <= StDrain;
+          StWait: begin
+            if (grant[c]) begin
+              state_q[c] <= StInit;
+            end
           end
-        end
-        StDrain: begin
-          if (!opnd_valid_q && !prod_valid_q && !pair_valid_q) begin
-            state_q <= StCheck;
+          StInit: begin
+            state_q[c] <= (col_q[c] == '0) ? StDrain : StIssue;
           end
-        end
-        StCheck: begin
-          if (!underflow) begin
-            state_q <= StRoot;
-          end else if (attempt_q != AttemptWidth'(MaxAttempt)) begin
-            attempt_q <= attempt_q + 1'b1;
-            col_q     <= '0;
-            state_q   <= StInit;
-          end else begin
-            failed_q <= 1'b1;
-            state_q  <= StDone;
+          StIssue: begin
+            if (term_q == col_q[c] - 1'b1) begin
+              state_q[c] <= StDrain;
+            end
           end
-        end
-        StRoot: begin
-          if (root_valid) begin
-            state_q <= StScale;
+          StDrain: begin
+            if (!opnd_valid_q && !prod_valid_q && !pair_valid_q) begin
+              state_q[c] <= StCheck;
+            end
           end
-        end
-        StScale: begin
-          state_q <= StWrite;
-        end
-        StWrite: begin
-          if (last_col) begin
-            state_q <= StDone;
-          end else begin
-            col_q   <= col_q + 1'b1;
-            state_q <= StInit;
+          StCheck: begin
+            if (!underflow) begin
+              state_q[c] <= StRoot;
+            end else if (attempt_q[c] != AttemptWidth'(MaxAttempt)) begin
+              attempt_q[c] <= attempt_q[c] + 1'b1;
+              col_q[c]     <= '0;
+              state_q[c]   <= StInit;
+            end else begin
+              failed_q[c] <= 1'b1;
+              state_q[c]  <= StDone;
+            end
           end
-        end
-        StDone: begin
-          if (out_copy) begin
-            ctx_comp_q <= !ctx_comp_q;
-            state_q    <= StIdle;
+          StRoot: begin
+            if (root_valid && (root_ctx == 1'(c))) begin
+              state_q[c] <= StScale;
+            end
           end
-        end
-        default: begin
-          state_q <= StIdle;
-        end
-      endcase
+          StScale: begin
+            state_q[c] <= StWrite;
+          end
+          StWrite: begin
+            if (last_col[c]) begin
+              state_q[c] <= StDone;
+            end else begin
+              col_q[c]   <= col_q[c] + 1'b1;
+              state_q[c] <= grant[c] ? StInit : StWait;
+            end
+          end
+          StDone: begin
+            if (out_copy && (ctx_out_q == 1'(c))) begin
+              state_q[c] <= StIdle;
+            end
+          end
+          default: begin
+            state_q[c] <= StIdle;
+          end
+        endcase
+      end
+      if (out_copy) begin
+        ctx_out_q <= !ctx_out_q;
+      end
     end
   end
 
-  // Product pipeline valids
+  // Pipeline owner and term counter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= 1'b0;
+      term_q  <= '0;
+    end else if (job_clear_i) begin
+      owner_q <= 1'b0;
+      term_q  <= '0;
+    end else begin
+      if (grant[1]) begin
+        owner_q <= 1'b1;
+      end else if (grant[0]) begin
+        owner_q <= 1'b0;
+      end
+      if (own_state == StInit) begin
+        term_q <= '0;
+      end else if (issue) begin
+        term_q <= term_q + 1'b1;
+      end
+    end
+  end
+
+  // Product, root and scale valids
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       opnd_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
       pair_valid_q <= 1'b0;
+      root_live_q  <= '0;
+      root_ctx_q   <= '0;
+      scale_q      <= 1'b0;
+      scale_ctx_q  <= 1'b0;
     end else if (job_clear_i) begin
       opnd_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
       pair_valid_q <= 1'b0;
+      root_live_q  <= '0;
+      root_ctx_q   <= '0;
+      scale_q      <= 1'b0;
+      scale_ctx_q  <= 1'b0;
     end else begin
       opnd_valid_q <= issue;
       prod_valid_q <= opnd_valid_q;
       pair_valid_q <= prod_valid_q;
+      root_live_q  <= {root_live_q[RootStages-2:0], root_start};
+      root_ctx_q   <= {root_ctx_q[RootStages-2:0], owner_q};
+      scale_q      <= root_valid;
+      scale_ctx_q  <= root_ctx;
     end
   end
 
@@ -236,19 +313,19 @@ module mtn_cholesky
   // Root units
   // ===========================================================================
 
-  cplx_acc_t                        acc        [Lanes];
-  cplx18_t                          l_matrix   [Lanes] [Lanes];
+  cplx_acc_t                        acc        [   Lanes];
+  cplx18_t                          l_matrix   [Contexts] [Lanes] [Lanes];
   logic        [RootShiftWidth-1:0] root_shift;
   logic        [     MantWidth-1:0] root_sqrt;
   logic        [     RinvWidth-1:0] root_rsqrt;
   logic signed [    ShiftWidth-1:0] root_exp;
   cplx18_t                          opnd_b_q;
-  logic        [     RinvWidth-1:0] rinv_mant_q[Lanes];
-  logic signed [    ShiftWidth-1:0] rinv_exp_q [Lanes];
+  logic        [     RinvWidth-1:0] rinv_mant_q[Contexts] [Lanes];
+  logic signed [    ShiftWidth-1:0] rinv_exp_q [Contexts] [Lanes];
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StDrain) begin
-      pivot_q <= acc[col_q].i;
+    if (own_state == StDrain) begin
+      pivot_q <= acc[own_col].i;
     end
   end
 
@@ -267,14 +344,16 @@ module mtn_cholesky
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      opnd_b_q <= l_matrix[col_q][term_q];
+      opnd_b_q <= l_matrix[owner_q][own_col][term_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StWrite) begin
-      rinv_mant_q[col_q] <= root_rsqrt;
-      rinv_exp_q[col_q]  <= root_exp;
+    for (int c = 0; c < Contexts; c++) begin
+      if (writing[c]) begin
+        rinv_mant_q[c][col_q[c]] <= root_rsqrt;
+        rinv_exp_q[c][col_q[c]]  <= root_exp;
+      end
     end
   end
 
@@ -285,7 +364,7 @@ module mtn_cholesky
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
 
     cplx18_t                        a_row_q    [Contexts] [lane+1];
-    cplx18_t                        l_row_q    [  lane+1];
+    cplx18_t                        l_row_q    [Contexts] [lane+1];
     cplx18_t                        opnd_a_q;
     logic signed [ProductWidth-1:0] prod_ii_q;
     logic signed [ProductWidth-1:0] prod_qq_q;
@@ -296,16 +375,18 @@ module mtn_cholesky
     cplx18_t                        a_entry;
     cplx18_t                        l_entry;
     cplx_acc_t                      shifted_q;
-    cplx18_t                        m_q;
+    cplx18_t                        m_q        [Contexts];
     logic signed [ ScaledWidth-1:0] scaled_i_q;
     logic signed [ ScaledWidth-1:0] scaled_q_q;
     cplx18_t                        l_new;
 
-    for (genvar c = 0; c < Lanes; c++) begin : g_view
-      if (c <= lane) begin : g_lower
-        assign l_matrix[lane][c] = l_row_q[c];
-      end else begin : g_upper
-        assign l_matrix[lane][c] = '0;
+    for (genvar ctx = 0; ctx < Contexts; ctx++) begin : g_ctx
+      for (genvar c = 0; c < Lanes; c++) begin : g_view
+        if (c <= lane) begin : g_lower
+          assign l_matrix[ctx][lane][c] = l_row_q[ctx][c];
+        end else begin : g_upper
+          assign l_matrix[ctx][lane][c] = '0;
+        end
       end
     end
 
@@ -325,11 +406,11 @@ module mtn_cholesky
       a_entry = '0;
       l_entry = '0;
       for (int c = 0; c <= lane; c++) begin
-        if (col_q == LayerIndexWidth'(c)) begin
-          a_entry = a_row_q[ctx_comp_q][c];
+        if (own_col == LayerIndexWidth'(c)) begin
+          a_entry = a_row_q[owner_q][c];
         end
         if (term_q == LayerIndexWidth'(c)) begin
-          l_entry = l_row_q[c];
+          l_entry = l_row_q[owner_q][c];
         end
       end
     end
@@ -353,8 +434,8 @@ module mtn_cholesky
 
     // Column sums
     always_ff @(posedge clk_i) begin
-      if (state_q == StInit) begin
-        if (col_q == LayerIndexWidth'(lane)) begin
+      if (own_state == StInit) begin
+        if (own_col == LayerIndexWidth'(lane)) begin
           acc_q.i <= (AccWidth'(a_entry.i) + AccWidth'(loading)) <<< 16;
           acc_q.q <= '0;
         end else begin
@@ -368,16 +449,20 @@ module mtn_cholesky
     end
 
     // Column scaling, m = sat18(rnd(C, 9 + k)) then l = sat18(rnd(m * rinv, 16))
+    // The sums are shifted two cycles after the root start, when the root
+    // shift is out and before the other matrix's Init overwrites them.
     always_ff @(posedge clk_i) begin
-      if (state_q == StRoot) begin
+      if (root_live_q[1]) begin
         shifted_q.i <= acc_q.i >>> ({1'b0, root_shift} + 5'd8);
         shifted_q.q <= acc_q.q >>> ({1'b0, root_shift} + 5'd8);
-        m_q.i       <= sat_mant((shifted_q.i + AccWidth'(1)) >>> 1);
-        m_q.q       <= sat_mant((shifted_q.q + AccWidth'(1)) >>> 1);
       end
-      if (state_q == StScale) begin
-        scaled_i_q <= m_q.i * $signed({1'b0, root_rsqrt});
-        scaled_q_q <= m_q.q * $signed({1'b0, root_rsqrt});
+      if (root_live_q[2]) begin
+        m_q[root_ctx_q[2]].i <= sat_mant((shifted_q.i + AccWidth'(1)) >>> 1);
+        m_q[root_ctx_q[2]].q <= sat_mant((shifted_q.q + AccWidth'(1)) >>> 1);
+      end
+      if (scale_q) begin
+        scaled_i_q <= m_q[scale_ctx_q].i * $signed({1'b0, root_rsqrt});
+        scaled_q_q <= m_q[scale_ctx_q].q * $signed({1'b0, root_rsqrt});
       end
     end
 
@@ -385,14 +470,16 @@ module mtn_cholesky
     assign l_new.q = sat_mant(AccWidth'(scaled_q_q + ScaledWidth'(1 << 15)) >>> 16);
 
     always_ff @(posedge clk_i) begin
-      if (state_q == StWrite) begin
-        for (int c = 0; c <= lane; c++) begin
-          if (col_q == LayerIndexWidth'(c)) begin
-            if (c == lane) begin
-              l_row_q[c].i <= root_sqrt;
-              l_row_q[c].q <= '0;
-            end else begin
-              l_row_q[c] <= l_new;
+      for (int ctx = 0; ctx < Contexts; ctx++) begin
+        if (writing[ctx]) begin
+          for (int c = 0; c <= lane; c++) begin
+            if (col_q[ctx] == LayerIndexWidth'(c)) begin
+              if (c == lane) begin
+                l_row_q[ctx][c].i <= root_sqrt;
+                l_row_q[ctx][c].q <= '0;
+              end else begin
+                l_row_q[ctx][c] <= l_new;
+              end
             end
           end
         end
@@ -432,11 +519,11 @@ module mtn_cholesky
     end else if (out_copy) begin
       out_valid_q         <= 1'b1;
       out_row_q           <= '0;
-      out_rows_q          <= comp_rows;
-      out_tag_q           <= tag_q[ctx_comp_q];
+      out_rows_q          <= rows_q[ctx_out_q];
+      out_tag_q           <= tag_q[ctx_out_q];
       out_flags_q         <= '0;
-      out_flags_q.retries <= attempt_q;
-      out_flags_q.failed  <= failed_q;
+      out_flags_q.retries <= attempt_q[ctx_out_q];
+      out_flags_q.failed  <= failed_q[ctx_out_q];
       out_flags_q.mode    <= INV_CHOLESKY;
     end else if (out_take) begin
       out_row_q <= out_row_q + 1'b1;
@@ -449,8 +536,8 @@ module mtn_cholesky
   always_ff @(posedge clk_i) begin
     if (out_copy) begin
       for (int r = 0; r < Lanes; r++) begin
-        out_rinv_mant_q[r] <= failed_q ? '0 : rinv_mant_q[r];
-        out_rinv_exp_q[r]  <= failed_q ? '0 : rinv_exp_q[r];
+        out_rinv_mant_q[r] <= failed_q[ctx_out_q] ? '0 : rinv_mant_q[ctx_out_q][r];
+        out_rinv_exp_q[r]  <= failed_q[ctx_out_q] ? '0 : rinv_exp_q[ctx_out_q][r];
       end
     end
   end
@@ -461,7 +548,7 @@ module mtn_cholesky
     always_ff @(posedge clk_i) begin
       if (out_copy) begin
         for (int c = 0; c <= lane; c++) begin
-          out_l_q[c] <= failed_q ? '0 : l_matrix[lane][c];
+          out_l_q[c] <= failed_q[ctx_out_q] ? '0 : l_matrix[ctx_out_q][lane][c];
         end
       end
     end
@@ -505,8 +592,20 @@ module mtn_cholesky
       (l_valid_o && !l_o.flags.failed) |-> ((l_o.l[l_o.row].i > 0) && (l_o.rinv_mant != '0)))
   `MTN_ASSERT(chol_failed_zero,
               (l_valid_o && l_o.flags.failed) |-> ((l_o.l == '0) && (l_o.rinv_mant == '0)))
-  `MTN_ASSERT(chol_rows_in_range, full_q[ctx_comp_q] |-> (comp_rows != '0))
-  `MTN_COVER(chol_retry, root_start && (attempt_q != '0))
-  `MTN_COVER(chol_failed, out_copy && failed_q)
+  `MTN_ASSERT(chol_rows_in_range,
+              (!full_q[0] || (rows_q[0] != '0)) && (!full_q[1] || (rows_q[1] != '0)))
+  // The younger matrix is loaded only after the older one, and leaves after it
+  `MTN_ASSERT(chol_output_order, full_q[!ctx_out_q] |-> full_q[ctx_out_q])
+  `MTN_ASSERT(chol_one_owner, $onehot0(working) && (!busy || working[owner_q]))
+  `MTN_ASSERT(chol_root_match, root_live_q[RootStages-1] == root_valid)
+  `MTN_ASSERT(chol_scale_match, (scale_q == |scaling) && (!scale_q || scaling[scale_ctx_q]))
+  // Root results and the scale stage are shared, so root starts must be apart
+  `MTN_ASSERT(chol_root_spacing, root_start |-> (root_live_q[1:0] == '0))
+  `MTN_ASSERT(chol_one_writer, $onehot0(writing) && $onehot0(scaling))
+  `MTN_COVER(chol_retry, root_start && (attempt_q[owner_q] != '0))
+  `MTN_COVER(chol_failed, out_copy && failed_q[ctx_out_q])
+  `MTN_COVER(chol_interleave, (state_q[0] == StRoot) && (state_q[1] == StRoot))
+  `MTN_COVER(chol_retry_beside,
+             (own_state == StCheck) && underflow && (state_q[!owner_q] == StRoot))
 
 endmodule

@@ -11,6 +11,10 @@ module tb_cholesky;
   localparam int MaxCases = 48;
   localparam int Timeout = 200000;
 
+  // Matrix interval and busy latency at M = 16, in cycles
+  localparam int IntervalLimit = 256;
+  localparam int LatencyLimit = 500;
+
   // Double-precision tolerances in units of a_hat
   localparam real BackwardLimit = 1.0 / 1024.0;
   localparam real ForwardLimit = 1.0 / 512.0;
@@ -101,6 +105,9 @@ module tb_cholesky;
   int     load_step;
   int     ready_percent;
   int     gap_percent;
+  int     pace_cycles;
+  longint job_start;
+  int     retry_beside;
   int     errors;
   int     rows_checked;
   int     cases_done;
@@ -139,6 +146,12 @@ module tb_cholesky;
   task automatic drive_cases();
     gram_row_t next;
     for (int c = 0; c < case_count; c++) begin
+      if (pace_cycles > 0) begin
+        a_valid <= 1'b0;
+        while (cycle < job_start + longint'(c) * pace_cycles) begin
+          @(posedge clk);
+        end
+      end
       for (int r = 0; r < case_m[c]; r++) begin
         if (chol_rand(100) < gap_percent) begin
           a_valid <= 1'b0;
@@ -293,11 +306,43 @@ module tb_cholesky;
     l_ready <= 1'b0;
   endtask
 
+  // A column written in one context while the other retries
+  always @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (u_dut.attempt_q[c] != '0 && u_dut.working[c] && u_dut.writing[1-c]) begin
+        retry_beside <= retry_beside + 1;
+      end
+    end
+  end
+
+  // Interval from the third matrix on, so the empty start is not counted
+  task automatic check_timing(string name);
+    longint worst;
+    longint interval;
+    worst = 0;
+    for (int c = 0; c < case_count; c++) begin
+      if (first_out_cycle[c] - last_in_cycle[c] > worst) begin
+        worst = first_out_cycle[c] - last_in_cycle[c];
+      end
+    end
+    interval = (first_out_cycle[case_count-1] - first_out_cycle[2]) / (case_count - 3);
+    $display("%s M=16: interval %0d cycles, worst last input row to first output row %0d cycles",
+             name, interval, worst);
+    if (interval > IntervalLimit) begin
+      $display("ERROR: %s: interval %0d above %0d", name, interval, IntervalLimit);
+      errors++;
+    end
+    if (worst > LatencyLimit) begin
+      $display("ERROR: %s: latency %0d above %0d", name, worst, LatencyLimit);
+      errors++;
+    end
+  endtask
+
   // ===========================================================================
   // Jobs
   // ===========================================================================
 
-  task automatic run_job(string name);
+  task automatic run_job(string name, bit timed = 1'b0);
     longint start;
     for (int c = 0; c < case_count; c++) begin
       first_out_cycle[c] = -1;
@@ -305,6 +350,7 @@ module tb_cholesky;
     job_ctx.tmpl.load_step = 16'(load_step);
     job_ctx.job_id         = job_ctx.job_id + 8'd1;
     start                  = cycle;
+    job_start              = cycle;
     fork
       drive_cases();
       collect_cases();
@@ -321,6 +367,9 @@ module tb_cholesky;
     join
     $display("job %-12s cases %2d load_step %0d done in %0d cycles", name, case_count, load_step,
              cycle - start);
+    if (timed) begin
+      check_timing(name);
+    end
     @(posedge clk);
     job_clear <= 1'b1;
     @(posedge clk);
@@ -363,6 +412,8 @@ module tb_cholesky;
     chol_seed(seed);
     chol_clear_cases();
     errors         = 0;
+    pace_cycles    = 0;
+    retry_beside   = 0;
     rows_checked   = 0;
     cases_done     = 0;
     retried_cases  = 0;
@@ -389,6 +440,38 @@ module tb_cholesky;
     run_job("latency");
     $display("latency M=16: last input row to first output row %0d cycles",
              first_out_cycle[0] - last_in_cycle[0]);
+
+    // Back-to-back matrices keep both contexts busy
+    for (int t = 0; t < 12; t++) begin
+      add_random(16, 64, 0.01, 1);
+    end
+    run_job("stream", 1'b1);
+
+    // One matrix every IntervalLimit cycles must not queue up
+    pace_cycles = IntervalLimit;
+    for (int t = 0; t < 12; t++) begin
+      add_random(16, 16 + chol_rand(49), 0.01, 1);
+    end
+    run_job("paced", 1'b1);
+    pace_cycles = 0;
+
+    // A retry in one context while the other factorizes
+    load_step = 16;
+    retry_beside = 0;
+    for (int t = 0; t < 8; t++) begin
+      if (t % 3 == 1) begin
+        add_case(chol_add_random(16, 64, 1.0e-6, 1, -1, load_step), 16, 1, 0);
+      end else begin
+        add_random(16, 64, 0.01, 1);
+      end
+    end
+    run_job("retry-beside");
+    $display("retry-beside: %0d columns written beside a retry", retry_beside);
+    if (retry_beside == 0) begin
+      $display("ERROR: no column finished beside a retry");
+      errors++;
+    end
+    load_step   = 1;
 
     // Clears in the middle of input, factorization and output
     gap_percent = 0;
