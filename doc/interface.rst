@@ -290,7 +290,10 @@ A lead is counted in sample beats of the filter application, one beat per
 cycle at full rate. The sample walker issues a burst only when the burst's
 group has a committed filter and its first beat lies less than SAMPLE_LEAD
 beats ahead of the application. The estimate walker issues a group only
-when the group's first sample beat lies less than the estimate lead ahead.
+when the group's first sample beat lies less than the estimate lead ahead,
+and no sooner than 16M cycles after the previous group started, which is the
+matrix stream's initiation interval. Groups that the lead releases together
+at job start would otherwise queue in front of the Cholesky array.
 
 .. table:: PUSH_CONFIG (0x020)
 

@@ -134,8 +134,13 @@ issued only when fewer than six groups hold an H slot (g minus the number of
 hslot_release_i pulses) and first_beat(g) < beat_position + lead. The lead is
 estimate_lead_neumann when the template's inverse mode is INV_NEUMANN or
 INV_MATCHED with fallback disabled, and estimate_lead_cholesky otherwise.
-first_beat(g) is summed by adding T x S x N/16 per group. Estimate beats are
-tagged on the way out with seq = g, row = n and last on row N-1.
+first_beat(g) is summed by adding T x S x N/16 per group. The first burst of
+a group also waits until 16M cycles have passed since the previous group's
+first burst. Without this spacing the lead releases about five groups at
+once at job start, and the last of them waits behind the others in the
+Cholesky array long enough to miss the filter-ready bound (1,555 cycles
+measured in use_case_1). Estimate beats are tagged on the way out with
+seq = g, row = n and last on row N-1.
 
 Both walkers register pace_i and ctrl_i before the comparison. The position
 is one cycle old, which only delays an issue, because every pacing count

@@ -32,6 +32,11 @@ package mtn_dma_pkg;
   // Oldest open beat age at which the write engine closes its burst
   localparam int unsigned CloseAge = 4;
 
+  // Cycles per layer between the starts of two estimate groups, the
+  // initiation interval of the matrix stream at 16 layers
+  localparam int unsigned SpacingPerLayerShift = 4;
+  localparam int unsigned SpacingWidth = LayerCountWidth + SpacingPerLayerShift;
+
   // ===========================================================================
   // Read request from a walker or the descriptor port
   // ===========================================================================

@@ -44,11 +44,15 @@ module mtn_estimate_walker
   logic [ BeatIndexWidth-1:0] first_beat_q;
   logic [   BeatIndexWidth:0] beat_limit_q;
   logic                       slot_free_q;
+  logic [   SpacingWidth-1:0] spacing_q;
+  logic [   SpacingWidth-1:0] spacing_reload_q;
 
   logic [ChunkBeatsWidth-1:0] start_chunk_beats;
   logic                       start_neumann;
   logic [BurstBeatsWidth-1:0] beats;
   logic                       group_end;
+  logic                       group_start;
+  logic                       spaced;
   logic                       accept;
   logic [      LeadWidth-1:0] lead;
   logic [         SeqWidth:0] groups_held;
@@ -78,7 +82,11 @@ module mtn_estimate_walker
   assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], remain_q);
   assign group_end = (ChunkBeatsWidth'(beats) == remain_q);
 
-  assign req_valid_o = active_q && slot_free_q && ({1'b0, first_beat_q} < beat_limit_q);
+  assign group_start = (remain_q == rows_q);
+  assign spaced = !group_start || (spacing_q == '0);
+
+  assign req_valid_o = active_q && slot_free_q && spaced &&
+                       ({1'b0, first_beat_q} < beat_limit_q);
   assign req_o.addr = burst_addr_q;
   assign req_o.beats = beats;
   assign req_o.kind = READ_DATA;
@@ -103,6 +111,26 @@ module mtn_estimate_walker
       beat_limit_q <= (BeatIndexWidth + 1)'(pace_i.beat_position) + (BeatIndexWidth + 1)'(lead);
       released_q   <= released_q + (SeqWidth + 1)'(hslot_release_i);
       slot_free_q  <= (groups_held < (SeqWidth + 1)'(HSlots)) && !(accept && group_end);
+    end
+  end
+
+  // Groups that the lead releases together at job start would otherwise
+  // queue in front of the Cholesky array and count against the filter-ready
+  // bound, so group starts are spaced by the matrix stream's interval.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q        <= '0;
+      spacing_reload_q <= '0;
+    end else if (job_clear_i) begin
+      spacing_q        <= '0;
+      spacing_reload_q <= '0;
+    end else if (job_start_i) begin
+      spacing_q        <= '0;
+      spacing_reload_q <= SpacingWidth'(job_ctx_i.tmpl.layers) << SpacingPerLayerShift;
+    end else if (accept && group_start) begin
+      spacing_q <= spacing_reload_q;
+    end else if (spacing_q != '0) begin
+      spacing_q <= spacing_q - 1'b1;
     end
   end
 
