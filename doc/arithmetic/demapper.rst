@@ -328,7 +328,7 @@ ports always ready.
 .. code-block:: none
 
    Path                                              Cycles
-   filter information taken to commit_valid          15
+   filter information taken to commit_valid          18
    RE taken to the LLR stage output                  12
    RE taken to its last byte at the write port       15 (full beats)
    RE taken to its last byte, M = 1 QPSK records     21 (flushed beats)

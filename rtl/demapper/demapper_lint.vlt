@@ -40,5 +40,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_report.sv" -match "*push_re
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_llr.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_recip.sv" -match "*rst_ni*"
 
+// The stage valids and the reciprocal's valid feed only the checks, which
+// read just the stages they cover
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_llr.sv" -match "*stage_valid_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_recip.sv" -match "*valid_i*"
+
 // The report carries erased layers as a mask, so the flag bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_report.sv" -match "*flags_i*"

@@ -41,12 +41,14 @@ package mtn_demap_pkg;
   } set_state_e;
 
   // Cycles from the filter information to valid lane outputs
-  localparam int unsigned LaneLatency = 13;
+  localparam int unsigned LaneLatency = 16;
+  localparam int unsigned LaneAgeWidth = $clog2(LaneLatency + 1);
 
   // ===========================================================================
   // RE datapath
   // ===========================================================================
 
+  localparam int unsigned ReStages = 12;
   localparam int unsigned ZsWidth = 18;
   localparam int unsigned UWidth = 18;
   localparam int unsigned LlrMantWidth = 16;

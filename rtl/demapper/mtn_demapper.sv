@@ -47,7 +47,6 @@ module mtn_demapper
   output group_flags_t group_event_flags_o
 );
 
-  localparam int unsigned Stages = 12;
   localparam int unsigned ChunkWidth = 16;
 
   typedef struct packed {
@@ -193,8 +192,8 @@ module mtn_demapper
   // RE pipeline
   // ===========================================================================
 
-  logic       [   Stages-1:0] valid_q;
-  stage_tag_t [   Stages-1:0] tag_q;
+  logic       [ ReStages-1:0] valid_q;
+  stage_tag_t [ ReStages-1:0] tag_q;
   cplx40_t    [MaxLayers-1:0] z_q;
   layer_llr_t [MaxLayers-1:0] llr;
 
@@ -204,7 +203,7 @@ module mtn_demapper
     end else if (clear) begin
       valid_q <= '0;
     end else if (advance) begin
-      valid_q <= {valid_q[Stages-2:0], re_take};
+      valid_q <= {valid_q[ReStages-2:0], re_take};
     end
   end
 
@@ -219,7 +218,7 @@ module mtn_demapper
   always_ff @(posedge clk_i) begin
     if (advance) begin
       z_q   <= re_i.z;
-      tag_q <= {tag_q[Stages-2:0], entry};
+      tag_q <= {tag_q[ReStages-2:0], entry};
     end
   end
 
@@ -244,6 +243,7 @@ module mtn_demapper
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (advance),
+      .stage_valid_i(valid_q),
       .modulation_i (modulation_q[i]),
       .z_i          (z_q[i]),
       .scale_shift_i(stage_const[0].layer[i].scale_shift),
@@ -288,11 +288,11 @@ module mtn_demapper
     .layers_i      (layers_q),
     .modulation_i  (modulation_q),
     .record_bytes_i(record_bytes_q),
-    .in_valid_i    (valid_q[Stages-1]),
+    .in_valid_i    (valid_q[ReStages-1]),
     .in_llr_i      (llr),
-    .in_addr_i     (tag_q[Stages-1].addr),
-    .in_chunk_end_i(tag_q[Stages-1].last_of_chunk),
-    .in_job_end_i  (tag_q[Stages-1].last_of_job),
+    .in_addr_i     (tag_q[ReStages-1].addr),
+    .in_chunk_end_i(tag_q[ReStages-1].last_of_chunk),
+    .in_job_end_i  (tag_q[ReStages-1].last_of_job),
     .advance_o     (advance),
     .wr_llr_valid_o(wr_llr_valid_o),
     .wr_llr_o      (wr_llr_o),

@@ -11,10 +11,11 @@ module mtn_llr
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic        clk_i,
-  input logic        rst_ni,
-  input logic        enable_i,
-  input modulation_e modulation_i,
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic                       enable_i,
+  input logic        [ReStages-1:0] stage_valid_i,
+  input modulation_e                modulation_i,
 
   input cplx40_t                        z_i,
   input logic signed [  ShiftWidth-1:0] scale_shift_i,
@@ -92,6 +93,10 @@ module mtn_llr
         u_q[p] <= scaled_round[UWidth-1:0];
       end
     end
+
+    `MTN_ASSERT(llr_u_in_range,
+                stage_valid_i[3] |-> (scaled_round <= MulWidth'(131071))
+                && (scaled_round >= -MulWidth'(131071)))
 
     // u times the LLR mantissa in two partial products
     always_ff @(posedge clk_i) begin
@@ -173,9 +178,8 @@ module mtn_llr
     end
   end
 
-  `MTN_ASSERT(llr_scale_mant_width, $isunknown(scale_mant_i) || !scale_mant_i[MantWidth-1])
-  `MTN_ASSERT(
-    llr_u_in_range, $isunknown(scaled_high_q[0])
-    || ((g_part[0].scaled_round <= MulWidth'(131071)) && (g_part[0].scaled_round >= -MulWidth'(131071))))
+  // Bank constants are checked only under a valid RE, because a bank that was
+  // never committed holds whatever it powered up with
+  `MTN_ASSERT(llr_scale_mant_width, stage_valid_i[1] |-> !scale_mant_i[MantWidth-1])
 
 endmodule

@@ -45,7 +45,8 @@ module mtn_sinr
 );
 
   localparam int unsigned Sets = 2;
-  localparam int unsigned CountWidth = $clog2(LaneLatency + 1);
+  localparam int unsigned Half = FloatMant / 2;
+  localparam int unsigned PartWidth = FloatMant + Half;
 
   // ===========================================================================
   // Job constants
@@ -54,10 +55,14 @@ module mtn_sinr
   float_t                        es_norm_q;
   float_t                        noise_norm_q;
   float_t                        llr_scale_norm_q;
+  logic   [3:0][  PartWidth-1:0] factor_high_q;
+  logic   [3:0][  PartWidth-1:0] factor_low_q;
   logic   [3:0][2*FloatMant-1:0] factor_prod_q;
   float_t [3:0]                  llr_factor_q;
   float_t                        factor_norm      [4];
 
+  // Job constants settle a few cycles after the job starts, long before its
+  // first gain row reaches the stage that reads the LLR factors
   always_ff @(posedge clk_i) begin
     es_norm_q        <= nrm(NrmWidth'(es_i));
     noise_norm_q     <= nrm(NrmWidth'(noise_i));
@@ -68,7 +73,10 @@ module mtn_sinr
     assign factor_norm[m] = nrm(NrmWidth'(factor_prod_q[m]));
 
     always_ff @(posedge clk_i) begin
-      factor_prod_q[m] <= d4_mant(modulation_e'(m)) * llr_scale_norm_q.mant;
+      factor_high_q[m] <= d4_mant(modulation_e'(m)) * llr_scale_norm_q.mant[FloatMant-1:Half];
+      factor_low_q[m] <= d4_mant(modulation_e'(m)) * llr_scale_norm_q.mant[Half-1:0];
+      factor_prod_q[m] <= ((2 * FloatMant)'(factor_high_q[m]) << Half)
+                          + (2 * FloatMant)'(factor_low_q[m]);
       llr_factor_q[m].zero <= llr_scale_norm_q.zero;
       llr_factor_q[m].exp <= factor_norm[m].exp + d4_exp(
         modulation_e'(m)
@@ -172,21 +180,21 @@ module mtn_sinr
   // Filter information and lanes
   // ===========================================================================
 
-  logic                                            busy_q;
-  logic         [CountWidth-1:0]                   count_q;
-  filter_info_t                                    info_q;
-  layer_pre_t                                      held_q           [MaxLayers];
-  logic                                            report_space;
-  logic         [ MaxLayers-1:0][   MantWidth-1:0] lane_scale_mant;
-  logic         [ MaxLayers-1:0][  ShiftWidth-1:0] lane_scale_shift;
-  logic         [ MaxLayers-1:0][LlrMantWidth-1:0] lane_llr_mant;
-  logic         [ MaxLayers-1:0][  ShiftWidth-1:0] lane_llr_shift;
-  logic         [ MaxLayers-1:0][    SinrCode-1:0] lane_sinr;
-  logic                                            lanes_done;
+  logic                                              busy_q;
+  logic         [LaneAgeWidth-1:0]                   count_q;
+  filter_info_t                                      info_q;
+  layer_pre_t                                        held_q           [MaxLayers];
+  logic                                              report_space;
+  logic         [   MaxLayers-1:0][   MantWidth-1:0] lane_scale_mant;
+  logic         [   MaxLayers-1:0][  ShiftWidth-1:0] lane_scale_shift;
+  logic         [   MaxLayers-1:0][LlrMantWidth-1:0] lane_llr_mant;
+  logic         [   MaxLayers-1:0][  ShiftWidth-1:0] lane_llr_shift;
+  logic         [   MaxLayers-1:0][    SinrCode-1:0] lane_sinr;
+  logic                                              lanes_done;
 
   assign info_ready_o = !busy_q && (set_state_q[read_set_q] == SET_FULL) && report_space;
   assign info_take    = info_valid_i && info_ready_o;
-  assign lanes_done   = busy_q && (count_q == CountWidth'(LaneLatency));
+  assign lanes_done   = busy_q && (count_q == LaneAgeWidth'(LaneLatency));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,6 +226,8 @@ module mtn_sinr
     mtn_sinr_lane u_lane (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .hold_valid_i (busy_q),
+      .hold_age_i   (count_q),
       .pre_i        (held_q[i]),
       .noise_i      (noise_norm_q),
       .w_norm_i     (info_q.w_norm[i]),
@@ -290,7 +300,7 @@ module mtn_sinr
     group_event_flags_o        = info_q.flags;
     group_event_flags_o.erased = |erase_mask;
   end
-  assign last_commit_o       = last_commit_q;
+  assign last_commit_o = last_commit_q;
 
   // ===========================================================================
   // Report

@@ -6,13 +6,18 @@
 `include "mtn_assert.svh"
 
 // The inputs are held by the parent from the filter information until the
-// commit, so later stages read them directly instead of through delay lines.
+// commit, so later stages read them, and exponents of earlier stages, directly
+// instead of through delay lines. The hold valid and age (cycles since the
+// inputs were taken) serve only the checks.
 module mtn_sinr_lane
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
+
+  input logic                    hold_valid_i,
+  input logic [LaneAgeWidth-1:0] hold_age_i,
 
   input layer_pre_t                   pre_i,
   input float_t                       noise_i,
@@ -27,7 +32,10 @@ module mtn_sinr_lane
 );
 
   localparam int unsigned Prod = 2 * FloatMant;
+  localparam int unsigned Half = FloatMant / 2;
+  localparam int unsigned PartWidth = FloatMant + Half;
   localparam int unsigned Frac = 17;
+  localparam int unsigned DenStage = 6;
 
   // ===========================================================================
   // Grid shift
@@ -55,13 +63,15 @@ module mtn_sinr_lane
   // Noise term
   // ===========================================================================
 
-  float_t                     w_norm_q;
-  float_t                     noise_q;
-  logic        [    Prod-1:0] noise_prod_q;
-  logic signed [FloatExp-1:0] noise_exp_q;
-  logic                       noise_zero_q;
-  float_t                     noise_prod_norm;
-  float_t                     noise_term_q;
+  float_t                      w_norm_q;
+  float_t                      noise_q;
+  logic        [PartWidth-1:0] noise_high_q;
+  logic        [PartWidth-1:0] noise_low_q;
+  logic        [     Prod-1:0] noise_prod_q;
+  logic signed [ FloatExp-1:0] noise_exp_q;
+  logic                        noise_zero_q;
+  float_t                      noise_prod_norm;
+  float_t                      noise_term_q;
 
   // A local copy of the job noise keeps the multiplier input off the
   // shared net that fans out to all 16 lanes
@@ -71,9 +81,14 @@ module mtn_sinr_lane
   end
 
   always_ff @(posedge clk_i) begin
-    noise_prod_q <= noise_q.mant * w_norm_q.mant;
+    noise_high_q <= noise_q.mant * w_norm_q.mant[FloatMant-1:Half];
+    noise_low_q <= noise_q.mant * w_norm_q.mant[Half-1:0];
     noise_exp_q <= noise_q.exp + w_norm_q.exp + (FloatExp'(w_exp_i) <<< 1) + FloatExp'(signed'(39));
     noise_zero_q <= noise_q.zero || w_norm_q.zero;
+  end
+
+  always_ff @(posedge clk_i) begin
+    noise_prod_q <= (Prod'(noise_high_q) << Half) + Prod'(noise_low_q);
   end
 
   assign noise_prod_norm = nrm(NrmWidth'(noise_prod_q));
@@ -143,7 +158,12 @@ module mtn_sinr_lane
   // Reciprocal and ratios
   // ===========================================================================
 
+  logic                        den_valid;
   logic        [MantWidth-1:0] den_recip;
+  logic        [PartWidth-1:0] sinr_high_q;
+  logic        [PartWidth-1:0] sinr_low_q;
+  logic        [PartWidth-1:0] llr_high_q;
+  logic        [PartWidth-1:0] llr_low_q;
   logic        [     Prod-1:0] sinr_prod_q;
   logic        [     Prod-1:0] llr_prod_q;
   logic signed [ FloatExp-1:0] sinr_exp_q;
@@ -154,18 +174,28 @@ module mtn_sinr_lane
   float_t                      llr_q;
   logic                        infinite;
 
+  assign den_valid = hold_valid_i && (hold_age_i >= LaneAgeWidth'(DenStage));
+
   mtn_recip u_den_recip (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .x_i   (den_q.mant),
-    .y_o   (den_recip)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(den_valid),
+    .x_i    (den_q.mant),
+    .y_o    (den_recip)
   );
 
   always_ff @(posedge clk_i) begin
-    sinr_prod_q <= pre_i.num.mant * den_recip;
-    llr_prod_q  <= pre_i.llr_num.mant * den_recip;
+    sinr_high_q <= pre_i.num.mant * den_recip[MantWidth-1:Half];
+    sinr_low_q  <= pre_i.num.mant * den_recip[Half-1:0];
+    llr_high_q  <= pre_i.llr_num.mant * den_recip[MantWidth-1:Half];
+    llr_low_q   <= pre_i.llr_num.mant * den_recip[Half-1:0];
     sinr_exp_q  <= pre_i.num.exp - den_q.exp - FloatExp'(signed'(34));
     llr_exp_q   <= pre_i.llr_num.exp - den_q.exp - FloatExp'(signed'(34));
+  end
+
+  always_ff @(posedge clk_i) begin
+    sinr_prod_q <= (Prod'(sinr_high_q) << Half) + Prod'(sinr_low_q);
+    llr_prod_q  <= (Prod'(llr_high_q) << Half) + Prod'(llr_low_q);
   end
 
   assign sinr_norm = nrm(NrmWidth'(sinr_prod_q));
@@ -230,9 +260,11 @@ module mtn_sinr_lane
     end
   end
 
-  `MTN_ASSERT(sinr_lane_llr_shift_range, $isunknown(llr_shift_o)
-              || ((llr_shift_o >= LlrShiftMin) && (llr_shift_o <= LlrShiftMax)))
-  `MTN_ASSERT(sinr_lane_scale_shift_range, $isunknown(scale_shift_o)
-              || ((scale_shift_o >= ScaleShiftMin) && (scale_shift_o <= ScaleShiftMax)))
+  `MTN_ASSERT(
+    sinr_lane_llr_shift_range,
+    hold_valid_i && (hold_age_i >= LaneAgeWidth'(LaneLatency)) |-> (llr_shift_o >= LlrShiftMin) && (llr_shift_o <= LlrShiftMax))
+  `MTN_ASSERT(
+    sinr_lane_scale_shift_range,
+    hold_valid_i && (hold_age_i != '0) |-> (scale_shift_o >= ScaleShiftMin) && (scale_shift_o <= ScaleShiftMax))
 
 endmodule

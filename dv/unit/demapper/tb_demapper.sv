@@ -322,6 +322,8 @@ module tb_demapper;
     info.tag.last_group <= (g == group_count - 1);
     info.tag.exponent   <= groups[g].exponent;
     info.flags          <= groups[g].flags;
+    // The demapper derives the erased flag itself, so it is sent inverted
+    info.flags.erased   <= !groups[g].flags.erased;
     info.bank           <= BankWidth'(bank);
     for (int i = 0; i < Layers; i++) begin
       info.w_exp[i]  <= ShiftWidth'(groups[g].w_exp[i]);
@@ -459,7 +461,7 @@ module tb_demapper;
     group_const_t junk;
     junk = '0;
     for (int i = 0; i < Layers; i++) begin
-      junk.layer[i].scale_mant  = MantWidth'($urandom) & 18'h1ffff;
+      junk.layer[i].scale_mant  = MantWidth'($urandom);
       junk.layer[i].scale_shift = ShiftWidth'($urandom_range(0, 30));
       junk.layer[i].llr_mant    = 16'($urandom);
       junk.layer[i].llr_shift   = ShiftWidth'($urandom_range(0, 30));
@@ -748,6 +750,11 @@ module tb_demapper;
                cfg.mu_min, cfg.modulation, groups[g].w_exp, groups[g].w_norm,
                int'(groups[g].failed), groups[g].scale_mant, groups[g].scale_shift,
                groups[g].llr_mant, groups[g].llr_shift, groups[g].erase, groups[g].sinr_code);
+      for (int i = 0; i < cfg.layers; i++) begin
+        if (groups[g].erase[i] != 0) begin
+          groups[g].flags.erased = 1'b1;
+        end
+      end
       if (cfg.report_base != '0) begin
         expected_report[g] = make_report(g);
       end
