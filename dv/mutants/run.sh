@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh
+# Runs each mutant of the table against its test
+# =============================================================================
+#
+# Each row is applied to its own copy of the tree under build/mutants and
+# its test is run there with the simulator. A mutant is killed when the
+# test fails. A copy that does not build is reported and counts as no kill.
+set -uo pipefail
+
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/mutants.tsv
+waived=dv/mutants/waived.tsv
+out=build/mutants
+mkdir -p "$out"
+: > "$out/results.tsv"
+
+killed=0
+survived=0
+broken=0
+
+while IFS=$'\t' read -r id unit class file line old new test; do
+  [[ "$id" =~ ^[0-9]+$ ]] || continue
+  copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv tools Makefile "$copy"/
+
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
+  if [ "$current" != "$old" ]; then
+    echo "mutant $id: line $file:$line no longer matches, row must leave the table"
+    printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
+    broken=$((broken + 1))
+    continue
+  fi
+  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_LINE="$indent$new" LINE_NO="$line" perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
+
+  if ! make -C "$copy" --no-print-directory "mutant-build-$test" > "$copy/build.log" 2>&1; then
+    echo "mutant $id: does not build"
+    printf '%s\tno-build\n' "$id" >> "$out/results.tsv"
+    broken=$((broken + 1))
+    continue
+  fi
+  if make -C "$copy" --no-print-directory "mutant-run-$test" > "$copy/run.log" 2>&1; then
+    if grep -qP "^$id\t" "$waived" 2>/dev/null; then
+      echo "mutant $id: survived, waived"
+      printf '%s\twaived\n' "$id" >> "$out/results.tsv"
+    else
+      echo "mutant $id: SURVIVED ($unit $file:$line)"
+      printf '%s\tsurvived\n' "$id" >> "$out/results.tsv"
+      survived=$((survived + 1))
+    fi
+  else
+    echo "mutant $id: killed by $test"
+    printf '%s\tkilled\n' "$id" >> "$out/results.tsv"
+    killed=$((killed + 1))
+  fi
+  rm -rf "$copy/rtl" "$copy/dv"
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $broken not run"
+[ "$survived" -eq 0 ]
