@@ -13,6 +13,7 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+proved=dv/mutants/proved.tsv
 out=build/mutants
 mkdir -p "$out"
 : > "$out/results.tsv"
@@ -28,12 +29,17 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
 
+  # A line that moved is found again by its text, if it is still unique
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
   if [ "$current" != "$old" ]; then
-    echo "mutant $id: line $file:$line no longer matches, row must leave the table"
-    printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
-    broken=$((broken + 1))
-    continue
+    matches=$(sed -E 's/^\s+//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1 || true)
+    if [ "$(wc -w <<< "$matches")" -ne 1 ]; then
+      echo "mutant $id: line $file:$line is gone, the row must leave the table"
+      printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE_NO="$line" perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
@@ -45,7 +51,10 @@ while IFS=$'\t' read -r id unit class file line old new test; do
     continue
   fi
   if make -C "$copy" --no-print-directory "mutant-run-$test" > "$copy/run.log" 2>&1; then
-    if grep -qP "^$id\t" "$waived" 2>/dev/null; then
+    if grep -qP "^$id\t" "$proved" 2>/dev/null; then
+      echo "mutant $id: survived, proved equivalent"
+      printf '%s\tequivalent\n' "$id" >> "$out/results.tsv"
+    elif grep -qP "^$id\t" "$waived" 2>/dev/null; then
       echo "mutant $id: survived, waived"
       printf '%s\twaived\n' "$id" >> "$out/results.tsv"
     else
@@ -62,4 +71,11 @@ while IFS=$'\t' read -r id unit class file line old new test; do
 done < "$table"
 
 echo "mutants: $killed killed, $survived survived, $broken not run"
-[ "$survived" -eq 0 ]
+
+# At most two survivors may be waived
+waived_count=$(grep -cP '^\d+\t' "$waived" 2>/dev/null || true)
+if [ "${waived_count:-0}" -gt 2 ]; then
+  echo "mutants: $waived_count waived, at most two are allowed"
+  exit 1
+fi
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
