@@ -13,14 +13,23 @@ module mtn_adder_tree
   parameter int unsigned Levels   = 6,
   parameter int unsigned TapFirst = 4,
   parameter int unsigned Taps     = 3,
-  parameter int unsigned TapRows  = 16
+  parameter int unsigned TapRows  = 16,
+  parameter int unsigned LowWidth = ProductWidth / 2
 ) (
   input  logic    clk_i,
   input  logic    rst_ni,
   input  logic    valid_i,
-  input  term_t   term_i [Inputs],
-  output cplx40_t tap_o  [Taps][TapRows]
+  input  term_t   term_low_i  [Inputs],
+  input  term_t   term_high_i [Inputs],
+  output cplx40_t tap_o       [Taps][TapRows]
 );
+
+  // Each term arrives as high * 2^LowWidth + low, with low unsigned. The two
+  // halves are summed in trees of their own to halve the carry of each level,
+  // and are joined in one register behind each tap.
+  localparam int unsigned LowLeafWidth = LowWidth + 1;
+  localparam int unsigned HighLeafWidth = TermWidth - LowWidth;
+  localparam int unsigned UpperWidth = ZWidth - LowWidth;
 
   // ===========================================================================
   // Levels
@@ -28,23 +37,32 @@ module mtn_adder_tree
 
   for (genvar level = 0; level <= Levels; level++) begin : g_level
     localparam int unsigned Count = Inputs >> level;
-    localparam int unsigned Width = TermWidth + level;
+    localparam int unsigned LowSize = LowLeafWidth + level;
+    localparam int unsigned HighSize = HighLeafWidth + level;
 
-    logic signed [Width-1:0] sum_i [Count];
-    logic signed [Width-1:0] sum_q [Count];
+    logic        [LowSize-1:0]  low_real  [Count];
+    logic        [LowSize-1:0]  low_imag  [Count];
+    logic signed [HighSize-1:0] high_real [Count];
+    logic signed [HighSize-1:0] high_imag [Count];
 
     if (level == 0) begin : g_leaf
       for (genvar index = 0; index < Count; index++) begin : g_term
-        assign sum_i[index] = term_i[index].i;
-        assign sum_q[index] = term_i[index].q;
+        assign low_real[index]  = term_low_i[index].i[LowSize-1:0];
+        assign low_imag[index]  = term_low_i[index].q[LowSize-1:0];
+        assign high_real[index] = term_high_i[index].i[HighSize-1:0];
+        assign high_imag[index] = term_high_i[index].q[HighSize-1:0];
       end
     end else begin : g_add
       for (genvar index = 0; index < Count; index++) begin : g_node
         always_ff @(posedge clk_i) begin
-          sum_i[index] <= Width'(g_level[level-1].sum_i[2*index]) +
-                          Width'(g_level[level-1].sum_i[2*index+1]);
-          sum_q[index] <= Width'(g_level[level-1].sum_q[2*index]) +
-                          Width'(g_level[level-1].sum_q[2*index+1]);
+          low_real[index]  <= LowSize'(g_level[level-1].low_real[2*index]) +
+                              LowSize'(g_level[level-1].low_real[2*index+1]);
+          low_imag[index]  <= LowSize'(g_level[level-1].low_imag[2*index]) +
+                              LowSize'(g_level[level-1].low_imag[2*index+1]);
+          high_real[index] <= HighSize'(g_level[level-1].high_real[2*index]) +
+                              HighSize'(g_level[level-1].high_real[2*index+1]);
+          high_imag[index] <= HighSize'(g_level[level-1].high_imag[2*index]) +
+                              HighSize'(g_level[level-1].high_imag[2*index+1]);
         end
       end
     end
@@ -57,11 +75,26 @@ module mtn_adder_tree
   for (genvar tap = 0; tap < Taps; tap++) begin : g_tap
     localparam int unsigned TapLevel = TapFirst + tap;
     localparam int unsigned TapCount = Inputs >> TapLevel;
+    localparam int unsigned TapLow = LowLeafWidth + TapLevel;
 
     for (genvar row = 0; row < TapRows; row++) begin : g_row
       if (row < TapCount) begin : g_used
-        assign tap_o[tap][row].i = ZWidth'(g_level[TapLevel].sum_i[row]);
-        assign tap_o[tap][row].q = ZWidth'(g_level[TapLevel].sum_q[row]);
+        logic signed [UpperWidth-1:0] upper_real;
+        logic signed [UpperWidth-1:0] upper_imag;
+        cplx40_t                      tap_q;
+
+        // Join the halves
+        assign upper_real = UpperWidth'(g_level[TapLevel].high_real[row]) +
+                            UpperWidth'(g_level[TapLevel].low_real[row][TapLow-1:LowWidth]);
+        assign upper_imag = UpperWidth'(g_level[TapLevel].high_imag[row]) +
+                            UpperWidth'(g_level[TapLevel].low_imag[row][TapLow-1:LowWidth]);
+
+        always_ff @(posedge clk_i) begin
+          tap_q.i <= {upper_real, g_level[TapLevel].low_real[row][LowWidth-1:0]};
+          tap_q.q <= {upper_imag, g_level[TapLevel].low_imag[row][LowWidth-1:0]};
+        end
+
+        assign tap_o[tap][row] = tap_q;
       end else begin : g_unused
         assign tap_o[tap][row] = '0;
       end

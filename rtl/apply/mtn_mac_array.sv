@@ -36,9 +36,10 @@ module mtn_mac_array
   localparam int unsigned LaneLog = $clog2(LaneCount);
   localparam int unsigned Levels = $clog2(MaxN);
 
-  // Operands, products, complex terms, then one stage per tree level
-  localparam int unsigned TermStage = 3;
-  localparam int unsigned Stages = TermStage + Levels;
+  // Operands, products, one stage per tree level, then the tap
+  localparam int unsigned ProductStage = 2;
+  localparam int unsigned Stages = ProductStage + Levels + 1;
+  localparam int unsigned LowWidth = ProductWidth / 2;
 
   slice_meta_t                    meta_q      [1:Stages];
   cplx16_t                        sample_q    [MacCount];
@@ -46,7 +47,8 @@ module mtn_mac_array
   logic signed [ProductWidth-1:0] imag_imag_q [MacCount];
   logic signed [ProductWidth-1:0] real_imag_q [MacCount];
   logic signed [ProductWidth-1:0] imag_real_q [MacCount];
-  term_t                          term_q      [MacCount];
+  term_t                          term_low    [MacCount];
+  term_t                          term_high   [MacCount];
 
   // ===========================================================================
   // Slice metadata
@@ -73,7 +75,7 @@ module mtn_mac_array
     meta_o = '0;
     for (int unsigned mode = 0; mode <= MaxMode; mode++) begin
       if (mode_i == ModeWidth'(mode)) begin
-        meta_o = meta_q[TermStage+LaneLog+mode];
+        meta_o = meta_q[ProductStage+LaneLog+mode+1];
       end
     end
   end
@@ -106,10 +108,24 @@ module mtn_mac_array
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // ===========================================================================
+  // Complex terms
+  // ===========================================================================
+
+  // Each term is split as high * 2^LowWidth + low, so that no adder up to the
+  // taps carries across a whole product. The terms are not registered but
+  // summed in pairs by the first tree level, because the output credits of the
+  // filter application cover no further stage at one slice per RE.
+  always_comb begin
     for (int unsigned mac = 0; mac < MacCount; mac++) begin
-      term_q[mac].i <= TermWidth'(real_real_q[mac]) - TermWidth'(imag_imag_q[mac]);
-      term_q[mac].q <= TermWidth'(real_imag_q[mac]) + TermWidth'(imag_real_q[mac]);
+      term_low[mac].i  = TermWidth'({1'b0, real_real_q[mac][LowWidth-1:0]}) +
+                         TermWidth'({1'b0, ~imag_imag_q[mac][LowWidth-1:0]}) + TermWidth'(1);
+      term_low[mac].q  = TermWidth'({1'b0, real_imag_q[mac][LowWidth-1:0]}) +
+                         TermWidth'({1'b0, imag_real_q[mac][LowWidth-1:0]});
+      term_high[mac].i = TermWidth'(signed'(real_real_q[mac][ProductWidth-1:LowWidth])) +
+                         TermWidth'(signed'(~imag_imag_q[mac][ProductWidth-1:LowWidth]));
+      term_high[mac].q = TermWidth'(signed'(real_imag_q[mac][ProductWidth-1:LowWidth])) +
+                         TermWidth'(signed'(imag_real_q[mac][ProductWidth-1:LowWidth]));
     end
   end
 
@@ -122,13 +138,15 @@ module mtn_mac_array
     .Levels   (Levels),
     .TapFirst (LaneLog),
     .Taps     (Taps),
-    .TapRows  (MaxM)
+    .TapRows  (MaxM),
+    .LowWidth (LowWidth)
   ) u_adder_tree (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (meta_q[TermStage].valid),
-    .term_i  (term_q),
-    .tap_o   (tap_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .valid_i     (meta_q[ProductStage].valid),
+    .term_low_i  (term_low),
+    .term_high_i (term_high),
+    .tap_o       (tap_o)
   );
 
   // ===========================================================================
