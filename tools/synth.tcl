@@ -1,0 +1,97 @@
+# =============================================================================
+# synth.tcl
+# Slow-corner synthesis of mtn_mimo or one unit
+# =============================================================================
+
+# Usage: gatesyn tools/synth.tcl [top [output folder]]
+set top    [expr {[llength $argv] > 0 ? [lindex $argv 0] : "mtn_mimo"}]
+set outdir [expr {[llength $argv] > 1 ? [lindex $argv 1] : "build/syn"}]
+if {$top ne "mtn_mimo"} {
+  set outdir [file join $outdir $top]
+}
+file mkdir $outdir
+
+# =============================================================================
+# Libraries
+# =============================================================================
+
+set platform [file join $env(FLOW_HOME) platforms asap7]
+set nldm     [file join $platform lib NLDM]
+
+set cell_libs {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+}
+set macro_libs {
+  fakeregfile_128x64.lib
+  fakeregfile_64x64.lib
+}
+
+# The first file sets the time unit, so the macros come last
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty [file join $nldm $lib]
+}
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+# Expand a file list: nested -f, +incdir+ and plain files
+proc read_file_list {list_file} {
+  set handle [open $list_file r]
+  set words  [regsub -all {//[^\n]*} [read $handle] ""]
+  close $handle
+
+  set pending ""
+  foreach word $words {
+    if {$pending eq "-f"} {
+      read_file_list $word
+      set pending ""
+    } elseif {$word eq "-f"} {
+      set pending "-f"
+    } elseif {[string match "+incdir+*" $word]} {
+      foreach dir [split [string range $word 8 end] "+"] {
+        if {$dir ne ""} {
+          read_rtl -include $dir
+        }
+      }
+    } else {
+      read_rtl $word
+    }
+  }
+}
+
+read_rtl -define MTN_RAM_MACROS -define SYNTHESIS -top $top
+read_file_list rtl/mtn_mimo.f
+
+set_design_rules -same_polarity
+
+# Arrays past the layout flow's 4,096 bits are built from registers here so
+# that the whole design is timed; report_memories lists them.
+set_memory_limit 1048576
+set_reset_inputs rst_ni
+set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 8}]
+
+# =============================================================================
+# Constraints and build
+# =============================================================================
+
+link_design $top
+read_sdc syn/mtn_mimo.sdc
+
+synthesize
+
+# =============================================================================
+# Outputs
+# =============================================================================
+
+write_netlist [file join $outdir $top.v]
+
+report_results
+report_design_area
+report_checks -path_count 10
+report_estimate -path_count 4
+report_memories
