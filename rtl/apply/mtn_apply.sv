@@ -308,4 +308,78 @@ module mtn_apply
   `MTN_COVER(cover_back_pressure, re_valid_o && !re_ready_i)
   `MTN_COVER(cover_group_boundary, pop && re_o.tag.last_of_group && !re_o.tag.last_of_job)
 
+  // ===========================================================================
+  // Group order seen at the ports
+  // ===========================================================================
+
+  // The formal proof asserts these flags as they are, so each check stays a
+  // single expression without sequence operators.
+`ifndef SYNTHESIS
+  logic [FilterBanks-1:0] port_held_q;
+  logic [FilterBanks-1:0] port_done_q;
+  logic [SeqWidth-1:0]    port_seq_q [FilterBanks];
+  logic [BankWidth-1:0]   slice_bank;
+  logic                   slice_in_own_bank;
+  logic                   re_in_own_bank;
+  logic                   held_constants_kept;
+
+  // A bank is held from its commit to its release, and done once the last
+  // RE of its group has been taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_held_q <= '0;
+      port_done_q <= '0;
+    end else if (job_clear_i) begin
+      port_held_q <= '0;
+      port_done_q <= '0;
+    end else begin
+      if (commit_valid_i) begin
+        port_held_q[commit_i.bank] <= 1'b1;
+        port_done_q[commit_i.bank] <= 1'b0;
+      end
+      if (pop && re_o.tag.last_of_group) begin
+        port_done_q[re_o.tag.bank] <= 1'b1;
+      end
+      if (bank_release_valid_i) begin
+        port_held_q[bank_release_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      port_seq_q[commit_i.bank] <= commit_i.consts.seq;
+    end
+  end
+
+  assign slice_bank = issue_meta.tag.bank;
+
+  assign slice_in_own_bank = !issue_meta.valid ||
+                             (32'(slice_bank) < FilterBanks && port_held_q[slice_bank] &&
+                              !port_done_q[slice_bank] &&
+                              port_seq_q[slice_bank] == issue_meta.tag.seq);
+
+  assign re_in_own_bank = !re_valid_o ||
+                          (32'(re_o.tag.bank) < FilterBanks && port_held_q[re_o.tag.bank] &&
+                           !port_done_q[re_o.tag.bank] &&
+                           port_seq_q[re_o.tag.bank] == re_o.tag.seq &&
+                           bank_const_o[re_o.tag.bank].seq == re_o.tag.seq);
+
+  always_comb begin
+    held_constants_kept = 1'b1;
+    for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+      if (port_held_q[bank] && bank_const_o[bank].seq != port_seq_q[bank]) begin
+        held_constants_kept = 1'b0;
+      end
+    end
+  end
+`endif
+
+  // Every slice reads the bank committed for its group, before the release
+  `MTN_ASSERT(slice_reads_own_bank, slice_in_own_bank)
+  `MTN_ASSERT(re_leaves_with_own_bank, re_in_own_bank)
+
+  // Constants of a held bank are those of its commit
+  `MTN_ASSERT(held_bank_constants_kept, held_constants_kept)
+
 endmodule

@@ -283,4 +283,78 @@ module mtn_filter_banks
   `MTN_COVER(cover_all_claimed, !free_bank_valid_o)
   `MTN_COVER(cover_commit_while_active, commit_valid_i && |bank_in_use_o)
 
+  // ===========================================================================
+  // Ownership seen at the ports
+  // ===========================================================================
+
+  // The formal proof asserts these flags as they are, so each check stays a
+  // single expression without sequence operators.
+`ifndef SYNTHESIS
+  logic [FilterBanks-1:0] port_claimed_q;
+  logic [FilterBanks-1:0] port_held_q;
+  logic [FilterBanks-1:0] port_free;
+  int unsigned            pool_count;
+  logic                   states_match_ports;
+  logic                   published_bank_free;
+  logic                   free_bank_published;
+  logic                   write_into_claimed;
+  logic                   pool_conserved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_claimed_q <= '0;
+      port_held_q    <= '0;
+    end else if (clear_i) begin
+      port_claimed_q <= '0;
+      port_held_q    <= '0;
+    end else begin
+      if (bank_claim_i && free_bank_valid_o) begin
+        port_claimed_q[free_bank_o] <= 1'b1;
+      end
+      if (commit_valid_i) begin
+        port_claimed_q[commit_i.bank] <= 1'b0;
+        port_held_q[commit_i.bank]    <= 1'b1;
+      end
+      if (bank_release_valid_i) begin
+        port_held_q[bank_release_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    pool_count         = 32'(queue_count);
+    states_match_ports = 1'b1;
+    for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+      port_free[bank] = !port_claimed_q[bank] && !port_held_q[bank];
+      if (state_q[bank] inside {BANK_FREE, BANK_CLAIMED, BANK_DRAINING}) begin
+        pool_count++;
+      end
+      if ((state_q[bank] == BANK_FREE) != port_free[bank] ||
+          (state_q[bank] == BANK_CLAIMED) != port_claimed_q[bank] ||
+          (state_q[bank] inside {BANK_COMMITTED, BANK_ACTIVE, BANK_DRAINING}) !=
+          port_held_q[bank]) begin
+        states_match_ports = 1'b0;
+      end
+    end
+  end
+
+  assign published_bank_free = !free_bank_valid_o ||
+                               (32'(free_bank_o) < FilterBanks && port_free[free_bank_o]);
+  assign free_bank_published = free_bank_valid_o || !(|port_free);
+  assign write_into_claimed  = !write_valid_q ||
+                               (32'(write_q.bank) < FilterBanks && port_claimed_q[write_q.bank]);
+  assign pool_conserved      = (pool_count == FilterBanks);
+`endif
+
+  // Free, claimed, queued and draining banks add up to all banks
+  `MTN_ASSERT(bank_pool_conserved, pool_conserved)
+  `MTN_ASSERT(bank_states_match_ports, states_match_ports)
+
+  // Only a free bank is published, and a free bank is always published
+  `MTN_ASSERT(bank_published_free, published_bank_free)
+  `MTN_ASSERT(bank_free_published, free_bank_published)
+
+  // Coefficients land only in a bank that the former holds
+  `MTN_ASSERT(bank_write_into_claimed, write_into_claimed)
+
 endmodule
