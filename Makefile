@@ -28,10 +28,10 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
-.PHONY: ci lint test elab synth pnr coverage mutants mutants-draw clean
+.PHONY: ci lint test elab synth coverage formal formal-prove mutants mutants-draw clean
 .PHONY: lint-verilator lint-slang test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 
-ci: tools-check lint test elab
+ci: tools-check lint test elab coverage formal mutants
 
 # =============================================================================
 # Lint
@@ -178,6 +178,30 @@ use-case-1:
 	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
 
 test: test-model test-units test-units-sim test-top test-top-verilator
+
+# =============================================================================
+# Formal proof and coverage
+# =============================================================================
+
+SBY                ?= sby
+FORMAL_TASKS       ?= prove_write prove_constants bmc cover
+FORMAL_OPEN        ?= prove_published prove_free prove_slice prove_re prove_pool prove_states
+COVERAGE_TOP_TESTS ?= smoke:1 random:1
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_TASKS)
+	formal/faults.sh $(BUILD)/formal/faults
+
+# Unbounded proofs that time out today, listed in the README's known issues
+formal-prove:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_OPEN)
+
+coverage:
+	UNIT_SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(BUILD)/cov \
+	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
+	  $(addprefix top:,$(COVERAGE_TOP_TESTS))
 
 # =============================================================================
 # Mutants
