@@ -44,7 +44,7 @@ SYNTH_CMD = $(GATESYN) tools/synth.tcl mtn_mimo $(BUILD)/syn 2>&1 | tee $(BUILD)
 # Every tool the checks use must be present, a missing one fails
 .PHONY: tools-check
 tools-check:
-	@for tool in $(POPPY) $(GATESYN) verilator slang gcc python3; do \
+	@for tool in $(POPPY) $(GATESYN) verilator verilator_coverage slang sby yosys gcc python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@$(POPPY) --version
