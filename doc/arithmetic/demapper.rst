@@ -329,6 +329,6 @@ ports always ready.
 
    Path                                              Cycles
    filter information taken to commit_valid          18
-   RE taken to the LLR stage output                  12
-   RE taken to its last byte at the write port       15 (full beats)
-   RE taken to its last byte, M = 1 QPSK records     21 (flushed beats)
+   RE taken to the LLR stage output                  13
+   RE taken to its last byte at the write port       16 (full beats)
+   RE taken to its last byte, M = 1 QPSK records     22 (flushed beats)

@@ -29,6 +29,7 @@ module mtn_cholesky
   localparam int unsigned Contexts = 2;
   localparam int unsigned LoadWidth = 24;
   localparam int unsigned ScaledWidth = ProductWidth + 1;
+  localparam int unsigned Products = 4;
   localparam logic signed [MantWidth-1:0] MantMax = MantWidth'(131071);
   localparam logic signed [MantWidth-1:0] MantMin = -MantWidth'(131072);
 
@@ -319,7 +320,7 @@ module mtn_cholesky
   logic        [     MantWidth-1:0] root_sqrt;
   logic        [     RinvWidth-1:0] root_rsqrt;
   logic signed [    ShiftWidth-1:0] root_exp;
-  cplx18_t                          opnd_b_q;
+  cplx18_t                          opnd_b;
   logic        [     RinvWidth-1:0] rinv_mant_q[Contexts] [Lanes];
   logic signed [    ShiftWidth-1:0] rinv_exp_q [Contexts] [Lanes];
 
@@ -342,11 +343,7 @@ module mtn_cholesky
       .rsqrt_exp_o(root_exp)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      opnd_b_q <= l_matrix[owner_q][own_col][term_q];
-    end
-  end
+  assign opnd_b = l_matrix[owner_q][own_col][term_q];
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Contexts; c++) begin
@@ -365,7 +362,8 @@ module mtn_cholesky
 
     cplx18_t                        a_row_q    [Contexts] [lane+1];
     cplx18_t                        l_row_q    [Contexts] [lane+1];
-    cplx18_t                        opnd_a_q;
+    logic signed [   MantWidth-1:0] opnd_a_q   [Products];
+    logic signed [   MantWidth-1:0] opnd_b_q   [Products];
     logic signed [ProductWidth-1:0] prod_ii_q;
     logic signed [ProductWidth-1:0] prod_qq_q;
     logic signed [ProductWidth-1:0] prod_qi_q;
@@ -416,15 +414,37 @@ module mtn_cholesky
     end
 
     // Products
+    // Every multiplier has its own operand registers, loaded under enables that
+    // differ per lane and per product pair, because synthesis joins equal
+    // registers and the shared load missed the clock. Lanes above the column
+    // keep stale operands, and their sums are reloaded at the next Init.
+    localparam logic [Lanes-1:0] RowMask = Lanes'((2 ** (lane + 1)) - 1);
+    localparam logic [Lanes-1:0] TermMask = Lanes'((2 ** lane) - 1);
+
+    logic row_load;
+    logic term_load;
+
+    assign row_load  = issue && RowMask[own_col];
+    assign term_load = issue && TermMask[term_q];
+
     always_ff @(posedge clk_i) begin
-      if (issue) begin
-        opnd_a_q <= l_entry;
+      if (row_load) begin
+        opnd_a_q[0] <= l_entry.i;
+        opnd_b_q[0] <= opnd_b.i;
+        opnd_a_q[1] <= l_entry.q;
+        opnd_b_q[1] <= opnd_b.q;
+      end
+      if (term_load) begin
+        opnd_a_q[2] <= l_entry.q;
+        opnd_b_q[2] <= opnd_b.i;
+        opnd_a_q[3] <= l_entry.i;
+        opnd_b_q[3] <= opnd_b.q;
       end
       if (opnd_valid_q) begin
-        prod_ii_q <= opnd_a_q.i * opnd_b_q.i;
-        prod_qq_q <= opnd_a_q.q * opnd_b_q.q;
-        prod_qi_q <= opnd_a_q.q * opnd_b_q.i;
-        prod_iq_q <= opnd_a_q.i * opnd_b_q.q;
+        prod_ii_q <= opnd_a_q[0] * opnd_b_q[0];
+        prod_qq_q <= opnd_a_q[1] * opnd_b_q[1];
+        prod_qi_q <= opnd_a_q[2] * opnd_b_q[2];
+        prod_iq_q <= opnd_a_q[3] * opnd_b_q[3];
       end
       if (prod_valid_q) begin
         pair_q.i <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);

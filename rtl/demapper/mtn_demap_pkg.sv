@@ -48,7 +48,7 @@ package mtn_demap_pkg;
   // RE datapath
   // ===========================================================================
 
-  localparam int unsigned ReStages = 12;
+  localparam int unsigned ReStages = 13;
   localparam int unsigned ZsWidth = 18;
   localparam int unsigned UWidth = 18;
   localparam int unsigned LlrMantWidth = 16;

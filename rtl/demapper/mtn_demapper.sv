@@ -224,7 +224,7 @@ module mtn_demapper
 
   // Bank constants of the stages that read them
   localparam int unsigned Readers = 5;
-  localparam int ReaderStage[Readers] = '{0, 1, 3, 9, 10};
+  localparam int ReaderStage[Readers] = '{0, 1, 3, 10, 11};
 
   group_const_t stage_const[Readers];
 
@@ -269,8 +269,8 @@ module mtn_demapper
     end else if (clear) begin
       release_valid_q <= 1'b0;
     end else begin
-      release_valid_q <= advance && valid_q[10] && tag_q[10].last_of_group;
-      release_bank_q  <= tag_q[10].bank;
+      release_valid_q <= advance && valid_q[11] && tag_q[11].last_of_group;
+      release_bank_q  <= tag_q[11].bank;
     end
   end
 

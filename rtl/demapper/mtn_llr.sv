@@ -31,6 +31,7 @@ module mtn_llr
   localparam int unsigned Parts = 2;
   localparam int unsigned UFrac = 12;
   localparam int unsigned MulWidth = ZsWidth + MantWidth;
+  localparam int unsigned Prior = Levels - 1;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
 
@@ -41,6 +42,10 @@ module mtn_llr
   logic signed [      UWidth-1:0] u_q           [ Parts];
   prod_t                          level_q       [Levels] [ Parts] [Levels];
   logic        [LlrMantWidth-1:0] mant_q        [Levels];
+  logic        [LlrMantWidth-1:0] last_mant_q;
+  prod_t                          flipped_q     [ Parts];
+  logic                           carry_q       [ Parts];
+  prod_t                          held_q        [ Parts] [ Prior];
   prod_t                          partial_high_q[ Parts];
   prod_t                          partial_low_q [ Parts];
   logic        [LlrMantWidth-1:0] llr_mant_q    [ Parts];
@@ -113,7 +118,7 @@ module mtn_llr
       end
     end
 
-    for (genvar k = 1; k < Levels; k++) begin : g_level
+    for (genvar k = 1; k < Prior; k++) begin : g_level
       prod_t previous;
       prod_t offset;
 
@@ -126,6 +131,34 @@ module mtn_llr
           for (int j = 0; j < k; j++) begin
             level_q[k][p][j] <= level_q[k-1][p][j];
           end
+        end
+      end
+    end
+
+    // Last level over two stages
+    // The sign of level 2 is applied as an inversion and a carry in the first
+    // stage, because its fan-out ahead of the carry chain missed the clock.
+    prod_t last_previous;
+    prod_t last_offset;
+
+    assign last_previous = level_q[Prior-1][p][Prior-1];
+    assign last_offset   = prod_t'({1'b0, last_mant_q}) <<< (5'(order) - 5'(Prior) + 5'(UFrac));
+
+    always_ff @(posedge clk_i) begin
+      if (enable_i) begin
+        flipped_q[p] <= last_previous[ProdWidth-1] ? last_previous : ~last_previous;
+        carry_q[p]   <= !last_previous[ProdWidth-1];
+        for (int j = 0; j < Prior; j++) begin
+          held_q[p][j] <= level_q[Prior-1][p][j];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (enable_i) begin
+        level_q[Levels-1][p][Levels-1] <= last_offset + flipped_q[p] + prod_t'(carry_q[p]);
+        for (int j = 0; j < Prior; j++) begin
+          level_q[Levels-1][p][j] <= held_q[p][j];
         end
       end
     end
@@ -175,6 +208,7 @@ module mtn_llr
       for (int k = 1; k < Levels; k++) begin
         mant_q[k] <= mant_q[k-1];
       end
+      last_mant_q <= mant_q[Levels-1];
     end
   end
 
