@@ -135,6 +135,6 @@ are in use. The latencies measured in the testbench are given below.
    ====================================================== ==========
    Event                                                  Cycles
    ====================================================== ==========
-   Last H beat accepted to first row valid on a_o and g_o 21
+   Last H beat accepted to first row valid on a_o and g_o 22
    Row rate on each port without back-pressure            1 per cycle
    ====================================================== ==========

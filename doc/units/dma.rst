@@ -91,9 +91,9 @@ buffer, so read data is always accepted (RREADY is high outside reset). The
 admitted burst is registered onto AR with its slot number as ARID. Slots are allocated and retired in issue order, so up to 64 bursts
 are in flight with IDs 0 to 63.
 
-Read data may return in any ID order and interleaved. The beat's buffer
-address is looked up from its slot (base plus beats received) as it arrives,
-and the beat is written one cycle later. Beats leave strictly in issue order
+Read data may return in any ID order and interleaved. Each beat is
+registered as it arrives. Its buffer address is then looked up from its slot
+(base plus beats received), and the beat is written in that cycle. Beats leave strictly in issue order
 from a release pointer that waits for the valid bit of its entry. The buffer
 RAM has one cycle of read latency, so a four-entry output FIFO takes every
 read in flight and the engine sustains one beat per cycle.
@@ -165,9 +165,14 @@ AW in any of these cases:
 * the next beat is not contiguous,
 * its first beat has been open for four cycles.
 
-A closed burst is issued on AW when fewer than 64 bursts await B and the
-W queue (eight bursts) has room. The W data
-follows from the staging RAM in burst order, with WLAST on the last beat.
+AW and W are driven from registers. A closed burst is loaded into the AW
+register when fewer than 64 bursts await B and the W queue (eight bursts)
+will still have room when the burst leaves. A burst counts as awaiting B
+from the time it is loaded. When no closed burst is queued, a closing burst
+is loaded straight into the AW register, so the register adds no hold time.
+The W queue is filled by the AW handshake, so W data never leads its
+address. The W data follows from the staging RAM in burst order through a
+four-entry FIFO and the W register, with WLAST on the last beat.
 All writes use AWID 0, so B responses return in order. With AW and W ready,
 a beat is seen on AW no more than 8 cycles after its handshake at
 wr_llr or wr_rep.

@@ -85,7 +85,9 @@ module mtn_read_engine
   logic                             r_valid_q;
   logic                             r_error_q;
   logic       [   AxiDataWidth-1:0] r_data_q;
-  logic       [   RobAddrWidth-1:0] r_write_addr_q;
+  logic       [      SlotWidth-1:0] r_slot_q;
+  logic                             r_last_q;
+  logic       [   RobAddrWidth-1:0] r_write_addr;
 
   logic       [       RobDepth-1:0] beat_valid_q;
   logic       [       RobDepth-1:0] beat_error_q;
@@ -189,8 +191,8 @@ module mtn_read_engine
         slot_kind_q[slot]  <= READ_DATA;
       end
     end else begin
-      if (r_fire) begin
-        slot_recv_q[r_slot] <= slot_recv_q[r_slot] + 1'b1;
+      if (r_valid_q) begin
+        slot_recv_q[r_slot_q] <= slot_recv_q[r_slot_q] + 1'b1;
       end
       if (accept) begin
         slot_base_q[issue_slot_q]  <= rob_alloc_q;
@@ -205,8 +207,8 @@ module mtn_read_engine
   // Receive into the buffer
   // ===========================================================================
 
-  // The buffer address is looked up as the beat arrives, so the RAM write
-  // starts from flops.
+  // The beat is registered before its buffer address is looked up, because
+  // the R inputs arrive late in the cycle.
   assign r_fire = rvalid_i && rready_q;
   assign r_slot = r_i.id[SlotWidth-1:0];
 
@@ -224,9 +226,12 @@ module mtn_read_engine
     if (r_fire) begin
       r_data_q       <= r_i.data;
       r_error_q      <= (r_i.resp != AxiRespOkay);
-      r_write_addr_q <= slot_base_q[r_slot] + RobAddrWidth'(slot_recv_q[r_slot]);
+      r_slot_q       <= r_slot;
+      r_last_q       <= r_i.last;
     end
   end
+
+  assign r_write_addr = slot_base_q[r_slot_q] + RobAddrWidth'(slot_recv_q[r_slot_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,8 +245,8 @@ module mtn_read_engine
         beat_valid_q[release_ptr_q] <= 1'b0;
       end
       if (r_valid_q) begin
-        beat_valid_q[r_write_addr_q] <= 1'b1;
-        beat_error_q[r_write_addr_q] <= r_error_q;
+        beat_valid_q[r_write_addr] <= 1'b1;
+        beat_error_q[r_write_addr] <= r_error_q;
       end
     end
   end
@@ -253,7 +258,7 @@ module mtn_read_engine
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .write_en_i  (r_valid_q),
-    .write_addr_i(r_write_addr_q),
+    .write_addr_i(r_write_addr),
     .write_data_i(r_data_q),
     .read_en_i   (release_read),
     .read_addr_i (release_ptr_q),
@@ -337,9 +342,9 @@ module mtn_read_engine
   `MTN_ASSERT(read_r_id_range, rvalid_i |-> (32'(r_i.id) < Bursts))
   `MTN_ASSERT(read_r_outstanding, rvalid_i |-> ((SlotWidth + 1)'(r_slot_age) < slots_used_q))
   `MTN_ASSERT(read_r_last,
-              r_fire |-> (r_i.last == ((slot_recv_q[r_slot] + 1'b1) == slot_beats_q[r_slot])))
-  `MTN_ASSERT(read_r_overrun, r_fire |-> (slot_recv_q[r_slot] < slot_beats_q[r_slot]))
-  `MTN_ASSERT(read_rob_no_overwrite, r_valid_q |-> !beat_valid_q[r_write_addr_q])
+              r_valid_q |-> (r_last_q == ((slot_recv_q[r_slot_q] + 1'b1) == slot_beats_q[r_slot_q])))
+  `MTN_ASSERT(read_r_overrun, r_valid_q |-> (slot_recv_q[r_slot_q] < slot_beats_q[r_slot_q]))
+  `MTN_ASSERT(read_rob_no_overwrite, r_valid_q |-> !beat_valid_q[r_write_addr])
   `MTN_ASSERT(read_rob_release_valid, release_read |-> beat_valid_q[release_ptr_q])
   `MTN_ASSERT(read_rob_free_range, rob_free_q <= (RobAddrWidth + 1)'(RobDepth))
   `MTN_ASSERT(read_slots_range, slots_used_q <= (SlotWidth + 1)'(Bursts))

@@ -153,6 +153,9 @@ module mtn_write_engine
   write_burst_t                       burst_head;
   logic                               stage_read;
   logic         [QueueCountWidth-1:0] burst_count;
+  logic                               aw_free;
+  logic                               aw_bypass;
+  logic                               aw_load;
 
   assign stage_room = (stage_count_q != (StageAddrWidth + 1)'(StageDepth));
   assign beat_page_end = (beat.addr[BeatShift+:PageBeatWidth] == {PageBeatWidth{1'b1}});
@@ -212,11 +215,11 @@ module mtn_write_engine
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (clear_i),
-    .in_valid_i (close_ok),
+    .in_valid_i (close_ok && !aw_bypass),
     .in_ready_o (burst_ready),
     .in_data_i  ({open_addr_q, open_beats_q}),
     .out_valid_o(burst_valid),
-    .out_ready_i(awvalid_o && awready_i),
+    .out_ready_i(aw_load && burst_valid),
     .out_data_o (burst_head),
     .count_o    (burst_count)
   );
@@ -272,21 +275,49 @@ module mtn_write_engine
   logic [BurstBeatsWidth-1:0] wq_beats;
   logic                       aw_fire;
   logic                       b_fire;
+  logic                       awvalid_q;
+  logic [   AxiAddrWidth-1:0] aw_addr_q;
+  logic [BurstBeatsWidth-1:0] aw_beats_q;
   logic [QueueCountWidth-1:0] wq_count;
   logic [BurstBeatsWidth-1:0] w_count_q;
   logic                       w_last;
 
-  // Neither term can fall while AW waits, because both move only on an AW
-  // handshake in the direction that would block it.
-  assign awvalid_o  = burst_valid && wq_ready && (b_pending_q != PendingWidth'(WriteBursts));
+  // A burst enters the AW register only if the W length queue will still
+  // have room when it leaves, because the queue is pushed on the bus handshake.
+  assign aw_free = (!awvalid_q || awready_i) &&
+                   (wq_count < QueueCountWidth'(BurstQueueDepth - 1)) &&
+                   (b_pending_q != PendingWidth'(WriteBursts));
+
+  // A closing burst skips the empty queue to keep the beat hold time
+  assign aw_bypass = close_ok && !burst_valid && aw_free;
+  assign aw_load   = aw_free && (burst_valid || close_ok);
+  assign aw_fire = awvalid_q && awready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_q <= 1'b0;
+    end else if (clear_i) begin
+      awvalid_q <= 1'b0;
+    end else if (!awvalid_q || awready_i) begin
+      awvalid_q <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_addr_q  <= burst_valid ? burst_head.addr : open_addr_q;
+      aw_beats_q <= burst_valid ? burst_head.beats : open_beats_q;
+    end
+  end
+
+  assign awvalid_o  = awvalid_q;
   assign aw_o.id    = '0;
-  assign aw_o.addr  = burst_head.addr;
-  assign aw_o.len   = AxiLenWidth'(burst_head.beats - 1'b1);
+  assign aw_o.addr  = aw_addr_q;
+  assign aw_o.len   = AxiLenWidth'(aw_beats_q - 1'b1);
   assign aw_o.size  = AxiSize64;
   assign aw_o.burst = AxiBurstIncr;
   assign aw_o.cache = '0;
   assign aw_o.prot  = '0;
-  assign aw_fire    = awvalid_o && awready_i;
   assign b_fire     = bvalid_i && bready_o;
 
   mtn_fifo #(
@@ -298,7 +329,7 @@ module mtn_write_engine
     .clear_i    (clear_i),
     .in_valid_i (aw_fire),
     .in_ready_o (wq_ready),
-    .in_data_i  (burst_head.beats),
+    .in_data_i  (aw_beats_q),
     .out_valid_o(wq_valid),
     .out_ready_i(stage_read && w_last),
     .out_data_o (wq_beats),
@@ -314,6 +345,10 @@ module mtn_write_engine
   logic [OutCountWidth-1:0] w_out_count;
   logic                     w_out_ready;
   logic [     StageWidth:0] w_word;
+  logic                     w_fifo_valid;
+  logic                     w_load;
+  logic                     wvalid_q;
+  logic [     StageWidth:0] w_word_q;
 
   assign w_last = (w_count_q + 1'b1) == wq_beats;
   assign stage_read = wq_valid &&
@@ -347,15 +382,35 @@ module mtn_write_engine
     .in_valid_i (read_pending_q),
     .in_ready_o (w_out_ready),
     .in_data_i  ({read_last_q, stage_read_data}),
-    .out_valid_o(wvalid_o),
-    .out_ready_i(wready_i),
+    .out_valid_o(w_fifo_valid),
+    .out_ready_i(w_load),
     .out_data_o (w_word),
     .count_o    (w_out_count)
   );
 
-  assign w_o.data = w_word[AxiDataWidth-1:0];
-  assign w_o.strb = w_word[AxiDataWidth+:AxiStrbWidth];
-  assign w_o.last = w_word[StageWidth];
+  // W output register
+  assign w_load = w_fifo_valid && (!wvalid_q || wready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wvalid_q <= 1'b0;
+    end else if (clear_i) begin
+      wvalid_q <= 1'b0;
+    end else if (!wvalid_q || wready_i) begin
+      wvalid_q <= w_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_word_q <= w_word;
+    end
+  end
+
+  assign wvalid_o = wvalid_q;
+  assign w_o.data = w_word_q[AxiDataWidth-1:0];
+  assign w_o.strb = w_word_q[AxiDataWidth+:AxiStrbWidth];
+  assign w_o.last = w_word_q[StageWidth];
 
   // ===========================================================================
   // Responses
@@ -382,11 +437,11 @@ module mtn_write_engine
       idle_q      <= 1'b0;
     end else begin
       bready_q <= 1'b1;
-      b_pending_q <= b_pending_q + PendingWidth'(aw_fire) - PendingWidth'(b_fire);
+      b_pending_q <= b_pending_q + PendingWidth'(aw_load) - PendingWidth'(b_fire);
       error_q <= b_fire && (b_i.resp != AxiRespOkay);
       idle_q      <= !llr_valid_i && !rep_valid_i && !llr_valid && !rep_valid && !open_valid_q && (stage_count_q == '0) &&
-                     !burst_valid && !wq_valid && !read_pending_q && !wvalid_o &&
-                     (b_pending_q == '0) && !aw_fire;
+                     !burst_valid && !awvalid_q && !wq_valid && !read_pending_q &&
+                     !w_fifo_valid && !wvalid_q && (b_pending_q == '0) && !aw_load;
     end
   end
 
@@ -415,6 +470,7 @@ module mtn_write_engine
   `MTN_ASSERT(write_b_expected, bvalid_i |-> (b_pending_q != '0) && (b_i.id == '0))
   `MTN_ASSERT(write_queues_bound, (32'(burst_count) + 32'(wq_count)) <= 32'(StageDepth))
   `MTN_ASSERT(write_out_no_overflow, read_pending_q |-> w_out_ready)
+  `MTN_ASSERT(write_wlen_room, aw_fire |-> wq_ready)
   `MTN_ASSERT(
     write_hold_bound,
     open_valid_q && (open_age_q >= AgeWidth'(CloseAge)) && burst_ready |=> !open_valid_q || (open_age_q == '0))

@@ -34,6 +34,7 @@ module mtn_gram
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned RowWidth = $bits(gram_row_t);
+  localparam int unsigned OperandCopies = 4;
 
   logic [LayerCountWidth-1:0] layers;
   logic [        EsWidth-1:0] es;
@@ -115,7 +116,9 @@ module mtn_gram
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
-  beat16_t beat_q;
+  // The operands are held in four equal copies spread over the PEs, to cut
+  // the fan-out into the multipliers. Keep stops synthesis merging them.
+  (* keep *) beat16_t beat_q[OperandCopies];
   logic    prod_valid_q;
   logic    prod_bank_q;
   logic    prod_first_q;
@@ -124,6 +127,10 @@ module mtn_gram
   logic    pair_bank_q;
   logic    pair_first_q;
   logic    pair_last_q;
+  logic    high_valid_q;
+  logic    high_bank_q;
+  logic    high_first_q;
+  logic    high_last_q;
   logic    done_q;
   logic    done_bank_q;
 
@@ -132,17 +139,20 @@ module mtn_gram
       beat_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
       pair_valid_q <= 1'b0;
+      high_valid_q <= 1'b0;
       done_q       <= 1'b0;
     end else if (job_clear_i) begin
       beat_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
       pair_valid_q <= 1'b0;
+      high_valid_q <= 1'b0;
       done_q       <= 1'b0;
     end else begin
       beat_valid_q <= take;
       prod_valid_q <= beat_valid_q;
       pair_valid_q <= prod_valid_q;
-      done_q       <= pair_valid_q && pair_last_q;
+      high_valid_q <= pair_valid_q;
+      done_q       <= high_valid_q && high_last_q;
     end
   end
 
@@ -151,8 +161,10 @@ module mtn_gram
       beat_bank_q  <= write_bank_q;
       beat_first_q <= first_q;
       beat_last_q  <= est_i.last;
-      for (int m = 0; m < Lanes; m++) begin
-        beat_q[m] <= (LayerCountWidth'(m) < layers) ? est_i.data[m] : '0;
+      for (int k = 0; k < OperandCopies; k++) begin
+        for (int m = 0; m < Lanes; m++) begin
+          beat_q[k][m] <= (LayerCountWidth'(m) < layers) ? est_i.data[m] : '0;
+        end
       end
     end
     if (beat_valid_q) begin
@@ -165,8 +177,13 @@ module mtn_gram
       pair_first_q <= prod_first_q;
       pair_last_q  <= prod_last_q;
     end
-    if (pair_valid_q && pair_last_q) begin
-      done_bank_q <= pair_bank_q;
+    if (pair_valid_q) begin
+      high_bank_q  <= pair_bank_q;
+      high_first_q <= pair_first_q;
+      high_last_q  <= pair_last_q;
+    end
+    if (high_valid_q && high_last_q) begin
+      done_bank_q <= high_bank_q;
     end
   end
 
@@ -179,17 +196,19 @@ module mtn_gram
   for (genvar r = 0; r < Lanes; r++) begin : g_row
     for (genvar c = 0; c < Lanes; c++) begin : g_col
       if (c >= r) begin : g_pe
+        localparam int unsigned Copy = (r + c) % OperandCopies;
+
         logic signed [ProductWidth-1:0] prod_ii_q;
         logic signed [ProductWidth-1:0] prod_qq_q;
         logic signed [   PairWidth-1:0] pair_i_q;
         logic signed [   PairWidth-1:0] pair_q_q;
-        cplx_gram_t                     acc_q     [Banks];
+        cplx_gram_t                     acc       [Banks];
 
         // conj(h_r) h_c
         always_ff @(posedge clk_i) begin
           if (beat_valid_q) begin
-            prod_ii_q <= beat_q[r].i * beat_q[c].i;
-            prod_qq_q <= beat_q[r].q * beat_q[c].q;
+            prod_ii_q <= beat_q[Copy][r].i * beat_q[Copy][c].i;
+            prod_qq_q <= beat_q[Copy][r].q * beat_q[Copy][c].q;
           end
           if (prod_valid_q) begin
             pair_i_q <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);
@@ -202,8 +221,8 @@ module mtn_gram
 
           always_ff @(posedge clk_i) begin
             if (beat_valid_q) begin
-              prod_iq_q <= beat_q[r].i * beat_q[c].q;
-              prod_qi_q <= beat_q[r].q * beat_q[c].i;
+              prod_iq_q <= beat_q[Copy][r].i * beat_q[Copy][c].q;
+              prod_qi_q <= beat_q[Copy][r].q * beat_q[Copy][c].i;
             end
             if (prod_valid_q) begin
               pair_q_q <= PairWidth'(prod_iq_q) - PairWidth'(prod_qi_q);
@@ -213,20 +232,49 @@ module mtn_gram
           assign pair_q_q = '0;
         end
 
+        // The accumulator is split at bit AccLowWidth. The low half adds in the
+        // pair stage and passes its carry to the high half one cycle later,
+        // because a 40-bit add behind the bank select misses the clock.
+        logic        [ AccLowWidth-1:0] low_i_q       [Banks];
+        logic        [ AccLowWidth-1:0] low_q_q       [Banks];
+        logic signed [AccHighWidth-1:0] high_i_q      [Banks];
+        logic signed [AccHighWidth-1:0] high_q_q      [Banks];
+        logic        [   AccLowWidth:0] low_i_sum;
+        logic        [   AccLowWidth:0] low_q_sum;
+        logic                           carry_i_q;
+        logic                           carry_q_q;
+        logic signed [AccHighWidth-1:0] pair_high_i_q;
+        logic signed [AccHighWidth-1:0] pair_high_q_q;
+
+        assign low_i_sum = (pair_first_q ? '0 : {1'b0, low_i_q[pair_bank_q]}) +
+                           {1'b0, pair_i_q[AccLowWidth-1:0]};
+        assign low_q_sum = (pair_first_q ? '0 : {1'b0, low_q_q[pair_bank_q]}) +
+                           {1'b0, pair_q_q[AccLowWidth-1:0]};
+
         always_ff @(posedge clk_i) begin
           if (pair_valid_q) begin
-            if (pair_first_q) begin
-              acc_q[pair_bank_q].i <= GramWidth'(pair_i_q);
-              acc_q[pair_bank_q].q <= GramWidth'(pair_q_q);
-            end else begin
-              acc_q[pair_bank_q].i <= acc_q[pair_bank_q].i + GramWidth'(pair_i_q);
-              acc_q[pair_bank_q].q <= acc_q[pair_bank_q].q + GramWidth'(pair_q_q);
-            end
+            low_i_q[pair_bank_q] <= low_i_sum[AccLowWidth-1:0];
+            low_q_q[pair_bank_q] <= low_q_sum[AccLowWidth-1:0];
+            carry_i_q            <= low_i_sum[AccLowWidth];
+            carry_q_q            <= low_q_sum[AccLowWidth];
+            pair_high_i_q        <= AccHighWidth'(pair_i_q >>> AccLowWidth);
+            pair_high_q_q        <= AccHighWidth'(pair_q_q >>> AccLowWidth);
+          end
+          if (high_valid_q) begin
+            high_i_q[high_bank_q] <= (high_first_q ? '0 : high_i_q[high_bank_q]) +
+                                     pair_high_i_q + AccHighWidth'(carry_i_q);
+            high_q_q[high_bank_q] <= (high_first_q ? '0 : high_q_q[high_bank_q]) +
+                                     pair_high_q_q + AccHighWidth'(carry_q_q);
           end
         end
 
+        for (genvar b = 0; b < Banks; b++) begin : g_join
+          assign acc[b].i = {high_i_q[b], low_i_q[b]};
+          assign acc[b].q = {high_q_q[b], low_q_q[b]};
+        end
+
         for (genvar b = 0; b < Banks; b++) begin : g_view
-          assign gram[b][r][c] = acc_q[b];
+          assign gram[b][r][c] = acc[b];
         end
       end else begin : g_lower
         for (genvar b = 0; b < Banks; b++) begin : g_view

@@ -9,6 +9,8 @@ package mtn_gram_pkg;
 
   localparam int unsigned GramWidth = 40;
   localparam int unsigned PairWidth = 2 * SampleWidth + 1;
+  localparam int unsigned AccLowWidth = 20;
+  localparam int unsigned AccHighWidth = GramWidth - AccLowWidth;
   localparam int unsigned EsWidth = 16;
   localparam int unsigned NoiseWidth = 32;
   localparam int unsigned ScaledWidth = 56;
