@@ -260,7 +260,14 @@ in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
 turns the results into bank writes of eight antennas of one layer.
 
 Every multiplier is at most 18 x 18 bits and has its own register stage,
-and every adder-tree level is registered. The cycle counts measured in the
+and every adder-tree level is registered. The complex combines, the adder
+trees, the engine accumulator and the energy tree split their adds at bit
+20, and the upper part is formed for a carry of 0 and of 1 and chosen by
+the carry out of the lower part, because one carry chain of 37 bits or more
+misses the clock at the slow corner. The Y row scaled in K is taken from
+the Y buffer one stage ahead of its multiply. L, T and G rows are held in
+four banks of four rows, one bank per engine term, so each bank stays below
+the size at which layout requires a RAM. The cycle counts measured in the
 unit testbench at N = 64 and M = 16 are listed below.
 
 .. table:: Measured timing, N = 64, M = 16

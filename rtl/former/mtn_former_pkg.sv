@@ -171,6 +171,24 @@ package mtn_former_pkg;
     return length;
   endfunction
 
+  // Wide adds are split at SelectSplit and the upper part is formed for both
+  // carries, because a single carry chain of 37 bits or more misses the clock.
+  // Callers sign-extend to SelectWidth and keep the bits they need.
+  localparam int unsigned SelectWidth = 48;
+  localparam int unsigned SelectSplit = 20;
+
+  function automatic logic [SelectWidth-1:0] select_add(logic [SelectWidth-1:0] a,
+                                                        logic [SelectWidth-1:0] b, logic carry_in);
+    logic [SelectSplit:0] low;
+    logic [SelectWidth-SelectSplit-1:0] high_clear;
+    logic [SelectWidth-SelectSplit-1:0] high_set;
+    low = {1'b0, a[SelectSplit-1:0]} + {1'b0, b[SelectSplit-1:0]} + (SelectSplit + 1)'(carry_in);
+    high_clear = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit];
+    high_set = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit] +
+        (SelectWidth - SelectSplit)'(1);
+    return {low[SelectSplit] ? high_set : high_clear, low[SelectSplit-1:0]};
+  endfunction
+
   function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);
     logic [BitlenWidth-1:0] length;
     length = '0;

@@ -232,10 +232,12 @@ module mtn_product_stage
   always_ff @(posedge clk_i) begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
       for (int term = 0; term < MaxLayers; term++) begin
-        pair_q[layer][term].i <= QWidth'(partial_q[layer][term].rr) +
-                                 QWidth'(partial_q[layer][term].qq);
-        pair_q[layer][term].q <= QWidth'(partial_q[layer][term].qr) -
-                                 QWidth'(partial_q[layer][term].rq);
+        pair_q[layer][term].i <= QWidth'(select_add(
+            SelectWidth'(partial_q[layer][term].rr), SelectWidth'(partial_q[layer][term].qq), 1'b0
+        ));
+        pair_q[layer][term].q <= QWidth'(select_add(
+            SelectWidth'(partial_q[layer][term].qr), ~SelectWidth'(partial_q[layer][term].rq), 1'b1
+        ));
       end
     end
   end
@@ -244,15 +246,25 @@ module mtn_product_stage
   always_ff @(posedge clk_i) begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
       for (int node = 0; node < MaxLayers / 2; node++) begin
-        tree_q[0][layer][node].i <= pair_q[layer][2*node].i + pair_q[layer][2*node+1].i;
-        tree_q[0][layer][node].q <= pair_q[layer][2*node].q + pair_q[layer][2*node+1].q;
+        tree_q[0][layer][node].i <= QWidth'(select_add(
+            SelectWidth'(pair_q[layer][2*node].i), SelectWidth'(pair_q[layer][2*node+1].i), 1'b0
+        ));
+        tree_q[0][layer][node].q <= QWidth'(select_add(
+            SelectWidth'(pair_q[layer][2*node].q), SelectWidth'(pair_q[layer][2*node+1].q), 1'b0
+        ));
       end
       for (int level = 1; level < TreeLevels; level++) begin
         for (int node = 0; node < (MaxLayers >> (level + 1)); node++) begin
-          tree_q[level][layer][node].i <= tree_q[level-1][layer][2*node].i +
-                                          tree_q[level-1][layer][2*node+1].i;
-          tree_q[level][layer][node].q <= tree_q[level-1][layer][2*node].q +
-                                          tree_q[level-1][layer][2*node+1].q;
+          tree_q[level][layer][node].i <= QWidth'(select_add(
+              SelectWidth'(tree_q[level-1][layer][2*node].i),
+              SelectWidth'(tree_q[level-1][layer][2*node+1].i),
+              1'b0
+          ));
+          tree_q[level][layer][node].q <= QWidth'(select_add(
+              SelectWidth'(tree_q[level-1][layer][2*node].q),
+              SelectWidth'(tree_q[level-1][layer][2*node+1].q),
+              1'b0
+          ));
         end
       end
     end

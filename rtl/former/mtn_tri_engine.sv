@@ -119,10 +119,12 @@ module mtn_tri_engine
   always_ff @(posedge clk_i) begin
     for (int term = 0; term < Terms; term++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        pair_q[term][lane].i <= PairWidth'(partial_q[term][lane].rr) -
-                                PairWidth'(partial_q[term][lane].qq);
-        pair_q[term][lane].q <= PairWidth'(partial_q[term][lane].rq) +
-                                PairWidth'(partial_q[term][lane].qr);
+        pair_q[term][lane].i <= PairWidth'(select_add(
+            SelectWidth'(partial_q[term][lane].rr), ~SelectWidth'(partial_q[term][lane].qq), 1'b1
+        ));
+        pair_q[term][lane].q <= PairWidth'(select_add(
+            SelectWidth'(partial_q[term][lane].rq), SelectWidth'(partial_q[term][lane].qr), 1'b0
+        ));
       end
     end
   end
@@ -131,20 +133,24 @@ module mtn_tri_engine
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < Terms / 2; pair++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        level1_q[pair][lane].i <= (PairWidth + 1)'(pair_q[2*pair][lane].i) +
-                                  (PairWidth + 1)'(pair_q[2*pair+1][lane].i);
-        level1_q[pair][lane].q <= (PairWidth + 1)'(pair_q[2*pair][lane].q) +
-                                  (PairWidth + 1)'(pair_q[2*pair+1][lane].q);
+        level1_q[pair][lane].i <= (PairWidth + 1)'(select_add(
+            SelectWidth'(pair_q[2*pair][lane].i), SelectWidth'(pair_q[2*pair+1][lane].i), 1'b0
+        ));
+        level1_q[pair][lane].q <= (PairWidth + 1)'(select_add(
+            SelectWidth'(pair_q[2*pair][lane].q), SelectWidth'(pair_q[2*pair+1][lane].q), 1'b0
+        ));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      level2_q[lane].i <= (PairWidth + 2)'(level1_q[0][lane].i) +
-                          (PairWidth + 2)'(level1_q[1][lane].i);
-      level2_q[lane].q <= (PairWidth + 2)'(level1_q[0][lane].q) +
-                          (PairWidth + 2)'(level1_q[1][lane].q);
+      level2_q[lane].i <= (PairWidth + 2)'(select_add(
+          SelectWidth'(level1_q[0][lane].i), SelectWidth'(level1_q[1][lane].i), 1'b0
+      ));
+      level2_q[lane].q <= (PairWidth + 2)'(select_add(
+          SelectWidth'(level1_q[0][lane].q), SelectWidth'(level1_q[1][lane].q), 1'b0
+      ));
     end
   end
 
@@ -156,8 +162,12 @@ module mtn_tri_engine
           acc_q[lane].i <= AccWidth'(level2_q[lane].i);
           acc_q[lane].q <= AccWidth'(level2_q[lane].q);
         end else begin
-          acc_q[lane].i <= acc_q[lane].i + AccWidth'(level2_q[lane].i);
-          acc_q[lane].q <= acc_q[lane].q + AccWidth'(level2_q[lane].q);
+          acc_q[lane].i <= AccWidth'(select_add(
+              SelectWidth'(acc_q[lane].i), SelectWidth'(level2_q[lane].i), 1'b0
+          ));
+          acc_q[lane].q <= AccWidth'(select_add(
+              SelectWidth'(acc_q[lane].q), SelectWidth'(level2_q[lane].q), 1'b0
+          ));
         end
       end
     end

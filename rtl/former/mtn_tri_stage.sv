@@ -87,8 +87,10 @@ module mtn_tri_stage
   logic signed  [    AmountWidth-1:0] xs_q           [MaxLayers];
   logic                               k_commit;
 
-  row18_t                             lt_q           [MaxLayers];
-  row18_t                             g_q            [MaxLayers];
+  row18_t       [          Terms-1:0] lt_read;
+  row18_t       [          Terms-1:0] lt_pivot_part;
+  row18_t                             lt_pivot;
+  row18_t       [          Terms-1:0] g_read;
   logic         [      RinvWidth-1:0] rinv_q         [MaxLayers];
   logic signed  [     ShiftWidth-1:0] rinv_exp_q     [MaxLayers];
   logic signed  [    AmountWidth-1:0] sub_amount_q   [MaxLayers];
@@ -181,9 +183,9 @@ module mtn_tri_stage
           logic [LayerIndexWidth:0] index;
           index = {1'b0, chunk_q, TermIndexWidth'(term)};
           if (index < {1'b0, row_q}) begin
-            issue_coef[term] = lt_q[row_q][index[LayerIndexWidth-1:0]];
+            issue_coef[term] = lt_pivot[index[LayerIndexWidth-1:0]];
             issue_rows[term] = (t_write && (t_write_row == index[LayerIndexWidth-1:0])) ?
-                t_write_data : lt_q[index[LayerIndexWidth-1:0]];
+                t_write_data : lt_read[term];
           end
         end
       end
@@ -196,9 +198,9 @@ module mtn_tri_stage
           logic [LayerIndexWidth:0] index;
           index = {1'b0, chunk_q, TermIndexWidth'(term)};
           if (index < (LayerIndexWidth + 1)'(layers_i)) begin
-            issue_coef[term].i = lt_q[index[LayerIndexWidth-1:0]][row_q].i;
-            issue_coef[term].q = -lt_q[index[LayerIndexWidth-1:0]][row_q].q;
-            issue_rows[term]   = lt_q[index[LayerIndexWidth-1:0]];
+            issue_coef[term].i = lt_read[term][row_q].i;
+            issue_coef[term].q = -lt_read[term][row_q].q;
+            issue_rows[term]   = lt_read[term];
           end
         end
       end
@@ -212,7 +214,7 @@ module mtn_tri_stage
           index = {1'b0, chunk_q, TermIndexWidth'(term)};
           if (index < (LayerIndexWidth + 1)'(layers_i)) begin
             issue_coef[term] = slot_matrix_i[row_q][index[LayerIndexWidth-1:0]];
-            issue_rows[term] = g_q[index[LayerIndexWidth-1:0]];
+            issue_rows[term] = g_read[term];
           end
         end
       end
@@ -414,16 +416,9 @@ module mtn_tri_stage
 
   always_ff @(posedge clk_i) begin
     if (l_accept) begin
-      lt_q[l_i.row]         <= l_i.l;
       rinv_q[l_i.row]       <= l_i.rinv_mant;
       rinv_exp_q[l_i.row]   <= l_i.rinv_exp;
       sub_amount_q[l_i.row] <= clamp_amount(ExpSumWidth'(UBias) - ExpSumWidth'(l_i.rinv_exp));
-    end
-    if (t_write) begin
-      lt_q[t_write_row] <= t_write_data;
-    end
-    if (g_pop_valid_i) begin
-      g_q[g_loaded_q[LayerIndexWidth-1:0]] <= g_pop_row_i;
     end
     if (state_q == StPrep) begin
       for (int layer = 0; layer < MaxLayers; layer++) begin
@@ -431,6 +426,41 @@ module mtn_tri_stage
             clamp_amount(block_exp_q + ExpSumWidth'(DiagBias) - ExpSumWidth'(rinv_exp_q[layer]));
       end
     end
+  end
+
+  // L and T rows are banked by term, which keeps each bank under the size
+  // that layout takes as registers and gives every engine term its own read
+  // port. The row being solved is read from all banks and picked by its low
+  // bits.
+  for (genvar term = 0; term < Terms; term++) begin : lt_bank
+    row18_t bank_q[MaxLayers/Terms];
+
+    always_ff @(posedge clk_i) begin
+      if (l_accept && (l_i.row[TermIndexWidth-1:0] == TermIndexWidth'(term))) begin
+        bank_q[l_i.row[LayerIndexWidth-1:TermIndexWidth]] <= l_i.l;
+      end
+      if (t_write && (t_write_row[TermIndexWidth-1:0] == TermIndexWidth'(term))) begin
+        bank_q[t_write_row[LayerIndexWidth-1:TermIndexWidth]] <= t_write_data;
+      end
+    end
+
+    assign lt_read[term]       = bank_q[chunk_q];
+    assign lt_pivot_part[term] = bank_q[row_q[LayerIndexWidth-1:TermIndexWidth]];
+  end
+
+  assign lt_pivot = lt_pivot_part[row_q[TermIndexWidth-1:0]];
+
+  // G rows are banked the same way
+  for (genvar term = 0; term < Terms; term++) begin : g_bank
+    row18_t bank_q[MaxLayers/Terms];
+
+    always_ff @(posedge clk_i) begin
+      if (g_pop_valid_i && (g_loaded_q[TermIndexWidth-1:0] == TermIndexWidth'(term))) begin
+        bank_q[g_loaded_q[LayerIndexWidth-1:TermIndexWidth]] <= g_pop_row_i;
+      end
+    end
+
+    assign g_read[term] = bank_q[chunk_q];
   end
 
   // ===========================================================================
@@ -470,6 +500,7 @@ module mtn_tri_stage
   logic signed  [ WideWidth-1:0] diag_aligned_q;
   logic                          diag_round_q;
   cplx18_t      [     Lanes-1:0] rounded_q;
+  row18_t                        k_y_row_q;
   logic signed  [ MantWidth-1:0] diag_q          [2];
 
   cplx_scaled_t [     Lanes-1:0] scaled_q;
@@ -522,6 +553,12 @@ module mtn_tri_stage
     diag_q[1] <= diag_q[0];
   end
 
+  // The Y row for the K scaling is selected a stage early to keep the slot
+  // multiplexer off the multiply. The slot cannot change while K runs.
+  always_ff @(posedge clk_i) begin
+    k_y_row_q <= slot_matrix_i[post_tag_q[0].row];
+  end
+
   // Gain row
   logic   [LayerIndexWidth-1:0] k_row;
   row18_t                       k_masked;
@@ -552,8 +589,8 @@ module mtn_tri_stage
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       if (post_tag_q[1].phase == PhaseK) begin
-        scaled_q[lane].i <= k_masked[lane].i * slot_matrix_i[k_row][lane].i;
-        scaled_q[lane].q <= k_masked[lane].q * slot_matrix_i[k_row][lane].q;
+        scaled_q[lane].i <= k_masked[lane].i * k_y_row_q[lane].i;
+        scaled_q[lane].q <= k_masked[lane].q * k_y_row_q[lane].q;
       end else begin
         scaled_q[lane].i <= rounded_q[lane].i * factor;
         scaled_q[lane].q <= rounded_q[lane].q * factor;
@@ -578,7 +615,8 @@ module mtn_tri_stage
       end else if (lane == int'(out_row)) begin
         t_write_data[lane].i = diag_q[1];
       end
-      energy_terms[lane] = RWidth'(scaled_q[lane].i) + RWidth'(scaled_q[lane].q);
+      energy_terms[lane] =
+          RWidth'(select_add(SelectWidth'(scaled_q[lane].i), SelectWidth'(scaled_q[lane].q), 1'b0));
     end
   end
 
@@ -652,8 +690,11 @@ module mtn_tri_stage
     for (int level = 1; level <= TreeLevels; level++) begin
       energy_row_q[level] <= energy_row_q[level-1];
       for (int lane = 0; lane < (Lanes >> level); lane++) begin
-        energy_tree_q[level][lane] <= energy_tree_q[level-1][2*lane] +
-                                      energy_tree_q[level-1][2*lane+1];
+        energy_tree_q[level][lane] <= RWidth'(select_add(
+            SelectWidth'(energy_tree_q[level-1][2*lane]),
+            SelectWidth'(energy_tree_q[level-1][2*lane+1]),
+            1'b0
+        ));
       end
     end
     energy_length_q <= bitlen(energy_tree_q[TreeLevels][0]);
