@@ -151,7 +151,7 @@ A failed group has every l, rinv_mant and rinv_exp equal to zero.
 8. Limits
 =========
 
-L is held with 16 fraction bits, so |l_ij| < 2. The loaded diagonal
+L is held with 16 fraction bits, so the magnitude of l_ij stays below 2. The loaded diagonal
 a_hat_jj + delta_r must stay below 4 to avoid saturation of l_jj. Because
 the largest diagonal of a_hat is below 2, a load step of at most 512
 (delta_0 <= 2^-7) keeps every attempt inside this range.

@@ -190,8 +190,9 @@ inside the bank module in the same cycle as the sample select.
    0       slice in the issue register
    1       coefficient and sample operands
    2       four 16 x 16 products
-   3       complex terms ac - bd and ad + bc
-   4 to 9  adder levels 1 to 6 (taps after levels 4, 5 and 6)
+   3       products split into high and low halves, adder level 1
+   4 to 8  adder levels 2 to 6 (taps after levels 4, 5 and 6), halves
+           joined behind each tap
    ======= =================================================================
 
 The layer collector writes each slice's rows into a holding register and
@@ -296,15 +297,15 @@ synthesis estimates, before placement.
    4      balanced  270,302    56,531     8 ps    slice counter to smp_ready_o
    ====== ========= ========== ========== ======= ===============================
 
-With the default balance of area and speed the full-size estimate misses the
-clock by 0.3% on an adder tree level. Synthesized for speed, the unit reaches
-a 1,753 ps period at 11% more cells. The synthesis script for the full design
-should therefore use the speed goal for this unit.
+These figures were taken before the adder trees were split into high and
+low halves. With the split the unit meets 2,083 ps with 12 ps to spare in
+the default mode (Matane-MIMO Synthesis Results, section 3).
 
 12. Limitations
 ===============
 
 The downlink is not built. The trees already provide the 16-input tap that
-it will use for antenna outputs. The formal proof of the bank invariant at
-MaxN = 4 and MaxM = 2 is not written yet, and the unit has not been simulated
-at that size, only elaborated.
+it will use for antenna outputs. The bank invariant is checked formally at
+MaxN = 4 and MaxM = 2 (Formal Proof of the Filter Banks). Two of its
+properties are proved without bound and six only to a depth of 20 cycles.
+The unit has not been simulated at that size.
