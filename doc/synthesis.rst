@@ -115,15 +115,15 @@ built from registers in this run.
 
 .. table:: Arrays over 4,096 bits
 
-   ============= ============================= ============= ==========
-   Unit          Array                         Words x bits  Bits
-   ============= ============================= ============= ==========
-   mtn_former    u_gain_fifo.storage_q         16 x 619      9,904
-   mtn_former    u_tri_stage.lt_q              16 x 576      9,216
-   mtn_former    u_tri_stage.g_q               16 x 576      9,216
-   mtn_gram      u_g_fifo.storage_q            8 x 1,194     9,552
-   mtn_gram      u_a_fifo.storage_q            8 x 1,194     9,552
-   ============= ============================= ============= ==========
+   ============= =============================== ============= ==========
+   Unit          Array                           Words x bits  Bits
+   ============= =============================== ============= ==========
+   mtn_former    u_gain_fifo.storage_q           16 x 619      9,904
+   mtn_former    u_tri_stage.lt_q, since banked  16 x 576      9,216
+   mtn_former    u_tri_stage.g_q, since banked   16 x 576      9,216
+   mtn_gram      u_g_fifo.storage_q              8 x 1,194     9,552
+   mtn_gram      u_a_fifo.storage_q              8 x 1,194     9,552
+   ============= =============================== ============= ==========
 
 6. Missed Figures
 =================
@@ -146,3 +146,31 @@ its best value from these runs.
    ================================ =========== ================================
 
 Every one of these must be mended in the RTL. The clock is not relaxed.
+
+7. Second Attempt
+=================
+
+After the whole-block run each failing path above was changed in the RTL
+and the unit was synthesized alone again with the same script. The
+whole block was not synthesized again, so its figure in section 2 predates
+these changes. The results of the unit runs are below, as register to
+register slack.
+
+.. table:: Unit runs after the second attempt
+
+   ============= ============================================== ========= ===========================================
+   Unit          Change                                         Reg-reg   Worst register path now
+   ============= ============================================== ========= ===========================================
+   mtn_dma       every AXI output and the read data registered  38 ps     none failing, W data path gone
+   mtn_former    wide adds split at bit 20, K row registered,   -138 ps   u_engine.rows_q to partial_q (multiply)
+                 L and G stores banked
+   mtn_demapper  last LLR tree level in two stages              -59 ps    u_llr.u_q to partial_low_q (multiply)
+   mtn_cholesky  own operand registers for every multiplier     -49 ps    prod_qi_q to pair_q
+   mtn_gram      accumulator split at bit 20                    -210 ps   prod_ii_q to pair_i_q (pair add)
+   ============= ============================================== ========= ===========================================
+
+The Gram array is worse than before its change. In the unit runs the paths
+from and to the unit's ports miss by far, so synthesis relaxes the whole
+clock and builds the remaining adders as ripple chains. The register figures
+of the unit runs are therefore pessimistic, but none of the five units is
+shown to meet the clock, and the block misses 2,083 ps after two attempts.
