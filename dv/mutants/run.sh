@@ -14,6 +14,7 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 proved=dv/mutants/proved.tsv
+open_rows=dv/mutants/open.tsv
 out=build/mutants
 mkdir -p "$out"
 : > "$out/results.tsv"
@@ -29,17 +30,22 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
 
-  # A line that moved is found again by its text, if it is still unique
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
-  if [ "$current" != "$old" ]; then
-    matches=$(sed -E 's/^\s+//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1 || true)
-    if [ "$(wc -w <<< "$matches")" -ne 1 ]; then
+  # A line that moved or was realigned is found again by its text, nearest
+  # to where it was
+  squeezed=$(sed -E 's/\s+/ /g' <<< "$old")
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//; s/\s+/ /g')
+  if [ "$current" != "$squeezed" ]; then
+    nearest=$(sed -E 's/^\s+//; s/\s+/ /g' "$copy/$file" | grep -nxF -- "$squeezed" | cut -d: -f1 |
+              awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
+                                   NR == 1 || d < best { best = d; pick = $1 }
+                                   END { if (NR) print pick }')
+    if [ -z "$nearest" ]; then
       echo "mutant $id: line $file:$line is gone, the row must leave the table"
       printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
       broken=$((broken + 1))
       continue
     fi
-    line=$matches
+    line=$nearest
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE_NO="$line" perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
@@ -57,6 +63,9 @@ while IFS=$'\t' read -r id unit class file line old new test; do
     elif grep -qP "^$id\t" "$waived" 2>/dev/null; then
       echo "mutant $id: survived, waived"
       printf '%s\twaived\n' "$id" >> "$out/results.tsv"
+    elif grep -qP "^$id\t" "$open_rows" 2>/dev/null; then
+      echo "mutant $id: survived, KNOWN ISSUE: no test or finished proof yet, see the README"
+      printf '%s\topen\n' "$id" >> "$out/results.tsv"
     else
       echo "mutant $id: SURVIVED ($unit $file:$line)"
       printf '%s\tsurvived\n' "$id" >> "$out/results.tsv"

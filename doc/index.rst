@@ -1,0 +1,34 @@
+===========
+Matane-MIMO
+===========
+
+.. toctree::
+   :maxdepth: 1
+   :caption: Specification
+
+   interface
+   arithmetic/gram
+   arithmetic/cholesky
+   arithmetic/luts
+   arithmetic/former
+   arithmetic/apply
+   arithmetic/demapper
+
+.. toctree::
+   :maxdepth: 1
+   :caption: Units
+
+   units/registers
+   units/scheduler
+   units/dma
+   units/apply
+
+.. toctree::
+   :maxdepth: 1
+   :caption: Verification and Results
+
+   verification
+   formal
+   coverage
+   synthesis
+   design_review

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh
+# Equivalence proofs of surviving mutants
+# =============================================================================
+
+set -uo pipefail
+
+cd "$(dirname "$0")/../../.."
+table=dv/mutants/mutants.tsv
+proved=dv/mutants/proved.tsv
+out=build/equiv
+mkdir -p "$out"
+export TMPDIR=/tmp
+
+failed=0
+passed=0
+
+# Ids given on the command line run from their own proof files
+if [ "$#" -gt 0 ]; then
+  list=$(for id in "$@"; do printf '%s\tdv/mutants/equivalence/%s.eqy\n' "$id" "$id"; done)
+else
+  list=$(cat "$proved")
+fi
+
+while IFS=$'\t' read -r id proof; do
+  [[ "$id" =~ ^[0-9]+$ ]] || continue
+
+  # Mutated copy of the one file
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "mutant $id: not in $table"
+    failed=$((failed + 1))
+    continue
+  fi
+  IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
+  # Same lookup of a moved line as the mutant run
+  squeezed=$(sed -E 's/\s+/ /g' <<< "$old")
+  line=$(sed -E 's/^\s+//; s/\s+/ /g' "$file" | grep -nxF -- "$squeezed" | cut -d: -f1 |
+         awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
+                              NR == 1 || d < best { best = d; pick = $1 }
+                              END { if (NR) print pick }')
+  if [ -z "$line" ]; then
+    echo "mutant $id: its line is gone from $file"
+    failed=$((failed + 1))
+    continue
+  fi
+  mkdir -p "$out/$id/$(dirname "$file")"
+  indent=$(sed -n "${line}p" "$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_LINE="$indent$new" LINE_NO="$line" \
+    perl -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$file" > "$out/$id/$file"
+
+  # Proof
+  start=$SECONDS
+  eqy -f -d "$out/$id/eqy" "$proof" > "$out/$id/eqy.log" 2>&1
+  status=$?
+  if [ "$status" -eq 0 ] && [ -f "$out/$id/eqy/PASS" ]; then
+    echo "mutant $id: proved equivalent ($((SECONDS - start)) s)"
+    passed=$((passed + 1))
+  else
+    echo "mutant $id: NOT PROVED (exit $status, see $out/$id/eqy.log)"
+    failed=$((failed + 1))
+  fi
+done <<< "$list"
+
+echo "equivalence: $passed proved, $failed not proved"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

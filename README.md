@@ -76,8 +76,38 @@ and runs outside CI.
 
 ## Measured results
 
-MEASURED_RESULTS
+The figures below were measured at the block's ports with the memory model
+at a fixed 200-cycle latency returning in order, unless the table says
+otherwise. Each names the make target that measured it.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact, 5.9 M LLR bytes | `make use-case-1` |
+| Use case 1 job cycles from the descriptor read | at most 230,000 | 186,2xx | `make use-case-1` |
+| Filter ready after the last estimate beat, Cholesky, every group | at most 1,000 | max 968, mean 929 | `make use-case-1` |
+| RE latency, last sample beat to its last LLR byte, every RE | at most 64 | max 47, mean 45.3 | `make use-case-1` |
+| RE latency with 2-byte records (M = 1, QPSK, group size 12) | at most 64 | max 4x | `make test-top` |
+| Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
+| Line and branch coverage of the RTL | 90% each | 99.0% lines, 97.8% branches | `make coverage` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 23 killed, 1 proved equivalent, 2 waived, of 26 | `make mutants` |
+| Bit-true SINR against the double path at 35 dB | within 0.2 dB | up to 0.52 dB | `make test-accuracy` |
+| Whole-block synthesis slack at 2,083 ps | at least 0 | -248 ps (before the second attempt) | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line below is a feature not yet built, a missed target or a failing
+check, with its reason. None of them fails `make ci`, and the failing checks
+still run in it.
+
+- Neumann inverse, matched filter, auto mode and the conditioning monitor are not built. Jobs that ask for them end with status UNSUPPORTED before any data moves.
+- Downlink precoding and precoder normalization are not built. Downlink jobs end with status UNSUPPORTED.
+- Abort, flush and deadline enforcement are not built. Their rules are fixed in the interface specification, section 10, the ABORT and FLUSH registers are not mapped, and deadlines are stored with each job but not counted.
+- Timing is not met. The whole block missed 2,083 ps by 248 ps in `make synth`. After a second attempt the unit runs still miss on register paths by 49 to 210 ps (Matane-MIMO Synthesis Results, section 7), and the whole block was not synthesized again.
+- Five arrays over 4,096 bits in the former and the Gram array are built from registers and must move behind the RAM wrapper before layout. Layout (make pnr) and the netlist equivalence check were not run.
+- The bit-true SINR misses the double-precision path by up to 0.52 dB at 35 dB per-antenna SNR (N = 64, M = 16), against 0.2 dB. The former keeps about 13 bits in an intermediate of K. `make test-accuracy` prints this failure.
+- Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
+- The triangular stage of the former takes 272 cycles against its 250-cycle share of the filter-ready budget. The whole bound still holds.
+- Use cases 3 and 4 (the accuracy sweep and downlink leakage and power) are not run, and throughput at group sizes 2, 4 and 6 is not measured.
+- The write master uses one AXI ID, so reordered write responses are never exercised by the tests.
+- Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
+- A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or 64 bursts await their responses.
