@@ -83,14 +83,14 @@ otherwise. Each names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact, 5.9 M LLR bytes | `make use-case-1` |
-| Use case 1 job cycles from the descriptor read | at most 230,000 | 186,2xx | `make use-case-1` |
-| Filter ready after the last estimate beat, Cholesky, every group | at most 1,000 | max 968, mean 929 | `make use-case-1` |
+| Use case 1 job cycles from the descriptor read | at most 230,000 | 186,227 | `make use-case-1` |
+| Filter ready after the last estimate beat, Cholesky, every group | at most 1,000 | max 968, mean 930 | `make use-case-1` |
 | RE latency, last sample beat to its last LLR byte, every RE | at most 64 | max 47, mean 45.3 | `make use-case-1` |
-| RE latency with 2-byte records (M = 1, QPSK, group size 12) | at most 64 | max 4x | `make test-top` |
+| RE latency with 2-byte records (M = 1, QPSK, group size 12) | at most 64 | max 47, mean 44.6 | `make test-top` |
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Line and branch coverage of the RTL | 90% each | 99.0% lines, 97.8% branches | `make coverage` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 23 killed, 1 proved equivalent, 2 waived, of 26 | `make mutants` |
-| Bit-true SINR against the double path at 35 dB | within 0.2 dB | up to 0.52 dB | `make test-accuracy` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 27 killed, 2 waived, 1 open, of 30 | `make mutants` |
+| Bit-true SINR against the double path at 35 dB per-antenna SNR | within 0.2 dB | 0.24 to 0.52 dB | `make test-accuracy` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -248 ps (before the second attempt) | `make synth` |
 
 ## Known issues
@@ -111,3 +111,4 @@ still run in it.
 - The write master uses one AXI ID, so reordered write responses are never exercised by the tests.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or 64 bursts await their responses.
+- Mutant 16 survives without a test or a finished proof. It changes the reset value of a register that is read only after it has been loaded, so it is believed equivalent, but its equivalence proof did not finish in 20 minutes. `make mutants` prints it as a known issue.
