@@ -70,9 +70,13 @@ make ci
 It runs `lint` (Verilator and slang over the shipped builds), `test` (the
 reference model's self-tests, every unit testbench in Verilator and the
 simulator, the top-level regression in the simulator and a subset in
-Verilator) and `elab` (the synthesis tool's check for latches, loops and
-undriven or multiply driven nets). `make synth` synthesizes the full design
-and runs outside CI.
+Verilator), `elab` (the synthesis tool's check for latches, loops and
+undriven or multiply driven nets), `coverage` (line and branch coverage in
+Verilator), `formal` (the filter-bank proof at four antennas and two layers,
+with a planted fault for each property) and `mutants` (the table of
+deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
+`make synth` synthesizes the full design and runs outside CI. Layout is not
+set up yet.
 
 ## Measured results
 
