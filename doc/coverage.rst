@@ -73,6 +73,10 @@ removed 72 lines and 35 branches, all of them in checks.
    Total        3019/3048  99.0%  1221/1249  97.8%  yes
    ============ ================= ================= ===========
 
+The table was taken before the second timing attempt changed five units.
+The run of ``make coverage`` after that change measured 3,087 of 3,116 lines
+(99.1%) and 1,248 of 1,275 branches (97.9%) in total.
+
 Every folder meets the target. Two files are below 90%: mtn_chol_root (85%
 of lines, 82% of branches) and mtn_ram_1r1w (83% of branches). The largest
 uncovered areas are listed below.

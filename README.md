@@ -92,7 +92,7 @@ otherwise. Each names the make target that measured it.
 | RE latency, last sample beat to its last LLR byte, every RE | at most 64 | max 47, mean 45.3 | `make use-case-1` |
 | RE latency with 2-byte records (M = 1, QPSK, group size 12) | at most 64 | max 47, mean 44.6 | `make test-top` |
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
-| Line and branch coverage of the RTL | 90% each | 99.0% lines, 97.8% branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 99.1% lines, 97.9% branches | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 27 killed, 2 waived, 1 open, of 30 | `make mutants` |
 | Bit-true SINR against the double path at 35 dB per-antenna SNR | within 0.2 dB | 0.24 to 0.52 dB | `make test-accuracy` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -248 ps (before the second attempt) | `make synth` |
