@@ -10,7 +10,7 @@
 set -uo pipefail
 
 cd "$(dirname "$0")/../.."
-root=$PWD
+source dv/mutants/locate.sh
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 proved=dv/mutants/proved.tsv
@@ -30,22 +30,12 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
 
-  # A line that moved or was realigned is found again by its text, nearest
-  # to where it was
-  squeezed=$(sed -E 's/\s+/ /g' <<< "$old")
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//; s/\s+/ /g')
-  if [ "$current" != "$squeezed" ]; then
-    nearest=$(sed -E 's/^\s+//; s/\s+/ /g' "$copy/$file" | grep -nxF -- "$squeezed" | cut -d: -f1 |
-              awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
-                                   NR == 1 || d < best { best = d; pick = $1 }
-                                   END { if (NR) print pick }')
-    if [ -z "$nearest" ]; then
-      echo "mutant $id: line $file:$line is gone, the row must leave the table"
-      printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
-      broken=$((broken + 1))
-      continue
-    fi
-    line=$nearest
+  line=$(mutant_line "$copy/$file" "$line" "$old")
+  if [ -z "$line" ]; then
+    echo "mutant $id: its line is gone from $file, the row must leave the table"
+    printf '%s\tline-gone\n' "$id" >> "$out/results.tsv"
+    broken=$((broken + 1))
+    continue
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE_NO="$line" perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"

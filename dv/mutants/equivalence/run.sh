@@ -7,6 +7,7 @@
 set -uo pipefail
 
 cd "$(dirname "$0")/../../.."
+source dv/mutants/locate.sh
 table=dv/mutants/mutants.tsv
 proved=dv/mutants/proved.tsv
 out=build/equiv
@@ -34,12 +35,7 @@ while IFS=$'\t' read -r id proof; do
     continue
   fi
   IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
-  # Same lookup of a moved line as the mutant run
-  squeezed=$(sed -E 's/\s+/ /g' <<< "$old")
-  line=$(sed -E 's/^\s+//; s/\s+/ /g' "$file" | grep -nxF -- "$squeezed" | cut -d: -f1 |
-         awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
-                              NR == 1 || d < best { best = d; pick = $1 }
-                              END { if (NR) print pick }')
+  line=$(mutant_line "$file" "$line" "$old")
   if [ -z "$line" ]; then
     echo "mutant $id: its line is gone from $file"
     failed=$((failed + 1))
