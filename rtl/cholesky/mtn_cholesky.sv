@@ -544,7 +544,9 @@ module mtn_cholesky
       out_flags_q         <= '0;
       out_flags_q.retries <= attempt_q[ctx_out_q];
       out_flags_q.failed  <= failed_q[ctx_out_q];
-      out_flags_q.mode    <= INV_CHOLESKY;
+      out_flags_q.mode      <= INV_CHOLESKY;
+      out_flags_q.divergent <= tag_q[ctx_out_q].divergent;
+      out_flags_q.fallback  <= tag_q[ctx_out_q].fallback;
     end else if (out_take) begin
       out_row_q <= out_row_q + 1'b1;
       if (l_o.last) begin

@@ -38,6 +38,8 @@ package mtn_pkg;
   localparam int unsigned ExponentWidth        = 8;
   localparam int unsigned DeadlineWidth        = 32;
   localparam int unsigned LeadWidth            = 16;
+  localparam int unsigned PhiWidth             = 16;
+  localparam int unsigned LayerShiftWidth      = 8;
 
   // ===========================================================================
   // Bus widths
@@ -298,11 +300,15 @@ package mtn_pkg;
   // Matrix stream, row-serial with valid and ready
   // ===========================================================================
 
+  // divergent, fallback and phi are set by the conditioning monitor, zero before it
   typedef struct packed {
     logic [SeqWidth-1:0]             seq;
     logic                            last_group;
     logic [JobIdWidth-1:0]           job_id;
     logic signed [ExponentWidth-1:0] exponent;
+    logic                            divergent;
+    logic                            fallback;
+    logic [PhiWidth-1:0]             phi;
   } group_tag_t;
 
   typedef struct packed {
@@ -341,6 +347,20 @@ package mtn_pkg;
     logic                       last;
     row18_t                     k;
   } gain_row_t;
+
+  // Inverse result of one layer, handed to the product stage of the former.
+  // Row i carries row i of Y = Es X and of K with the layer's exponent and
+  // shift, in the formats of the filter former arithmetic, section 4.
+  typedef struct packed {
+    group_tag_t                  tag;
+    group_flags_t                flags;
+    logic [LayerIndexWidth-1:0]  row;
+    logic                        last;
+    row18_t                      y;
+    row18_t                      k;
+    logic [ShiftWidth-1:0]       w_exp;
+    logic [LayerShiftWidth-1:0]  shift;
+  } inv_row_t;
 
   // Product stage result for the per-group SINR
   typedef struct packed {
