@@ -53,7 +53,9 @@ class mtn_job;
   int              snr_centi_db           = 2500;
   int              handle                 = -1;
   int              expected_status        = -1;
+  int unsigned     allowed_statuses       = 0;
   bit              writes_on_error        = 1'b0;
+  bit              late_flag_allowed      = 1'b0;
   int unsigned     tag                    = 0;
   int unsigned     template_index         = 0;
   int unsigned     deadline               = 200_000;
@@ -201,6 +203,59 @@ class mtn_job;
 
   function int unsigned sample_addr(int unsigned symbol, int unsigned subcarrier);
     return sample_base + symbol * sample_stride + subcarrier * 4 * antennas();
+  endfunction
+
+  // ===========================================================================
+  // Output regions
+  // ===========================================================================
+
+  // Region of a byte among the requested records and reports: the symbol
+  // row of a record byte, ReportRegion for a report byte, or NoRegion
+  localparam int NoRegion = -1;
+  localparam int ReportRegion = -2;
+
+  function int output_region(int unsigned addr);
+    longint offset;
+    longint row;
+
+    if (report_base != 0) begin
+      offset = longint'(addr) - longint'(report_base);
+      if (offset >= 0 && offset < 64 * longint'(group_count())) return ReportRegion;
+    end
+    offset = longint'(addr) - longint'(output_base);
+    if (offset < 0 || output_stride == 0) return NoRegion;
+    row = offset / output_stride;
+    if (row < symbol_count && offset % output_stride < subcarrier_count * record_bytes())
+      return int'(row);
+    return NoRegion;
+  endfunction
+
+  function bit owns_output(int unsigned addr);
+    return output_region(addr) != NoRegion;
+  endfunction
+
+  // Regions are contiguous, so both ends in one region cover the span
+  function bit owns_span(int unsigned first, int unsigned last);
+    int region = output_region(first);
+    return region != NoRegion && region == output_region(last);
+  endfunction
+
+  // Bytes of the records and reports written at least once
+  function int unsigned written_output_bytes();
+    int unsigned total = 0;
+    int unsigned bytes = subcarrier_count * record_bytes();
+
+    for (int unsigned t = 0; t < symbol_count && t < MaxSymbols; t++)
+    for (int unsigned b = 0; b < bytes && b < MaxSubcarriers * 128; b++)
+    if (mtn_mem_write_count(output_base + t * output_stride + b) != 0) total++;
+    if (report_base != 0 && group_size != 0)
+      for (int unsigned b = 0; b < 64 * group_count() && b < 64 * MaxSubcarriers; b++)
+      if (mtn_mem_write_count(report_base + b) != 0) total++;
+    return total;
+  endfunction
+
+  function void allow_status(int unsigned status);
+    allowed_statuses |= 1 << status;
   endfunction
 
   function int unsigned layer_offset(int unsigned layer);

@@ -14,6 +14,14 @@ class mtn_scoreboard;
   int unsigned last_groups               = 0;
   int unsigned last_retries              = 0;
   int unsigned last_failures             = 0;
+  mtn_job      last_job;
+  int unsigned completion_tags      [$];
+  int unsigned completion_statuses  [$];
+  int unsigned partial_bytes             = 0;
+
+  // A push is stamped when its APB write returns, a few cycles after the
+  // block took it, so late statuses are judged with this much margin.
+  localparam int unsigned PushSlack = 4;
 
   // ===========================================================================
   // Push and completion
@@ -32,12 +40,14 @@ class mtn_scoreboard;
   function void forget_all();
     queued.delete();
     finished.delete();
+    jobs_by_descriptor.delete();
     clear_write_counts();
   endfunction
 
   function void clear_write_counts();
     mtn_mem_clear_write_counts();
     written.delete();
+    partial_bytes = 0;
   endfunction
 
   function int expected_status(mtn_job job);
@@ -49,14 +59,14 @@ class mtn_scoreboard;
   // Checks one popped record. The record words are as read over APB.
   function void completed(logic [31:0] word0, logic [31:0] word1, logic [31:0] word2,
                           longint unsigned cycle);
-    int unsigned tag = word0[15:0];
-    int unsigned status = word0[19:16];
-    int unsigned flags = word0[31:20];
-    int unsigned groups = word1[12:0];
-    int unsigned retries = word2[15:0];
-    int unsigned failures = word2[31:16];
-    mtn_job      job;
-    int          expected;
+    int unsigned     tag = word0[15:0];
+    int unsigned     status = word0[19:16];
+    int unsigned     flags = word0[31:20];
+    int unsigned     groups = word1[12:0];
+    int unsigned     retries = word2[15:0];
+    int unsigned     failures = word2[31:16];
+    longint unsigned elapsed;
+    mtn_job          job;
 
     if (!queued.exists(tag)) begin
       tb_error($sformatf("completion record with unknown tag %0d", tag));
@@ -64,49 +74,93 @@ class mtn_scoreboard;
     end
     job = queued[tag];
     queued.delete(tag);
+    elapsed       = cycle - job.push_cycle;
 
-    // Status and deadline
     last_status   = status;
     last_flags    = flags;
     last_groups   = groups;
     last_retries  = retries;
     last_failures = failures;
+    last_job      = job;
+    completion_tags.push_back(tag);
+    completion_statuses.push_back(status);
 
-    expected      = expected_status(job);
-    if (status != expected)
-      tb_error($sformatf("%s: status %0d, expected %0d", job.describe(), status, expected));
-    if (cycle - job.push_cycle > job.deadline)
+    // Status
+    if (job.allowed_statuses != 0) begin
+      if (!job.allowed_statuses[status])
+        tb_error($sformatf(
+                 "%s: status %0d, expected one of 0x%02x", job.describe(), status,
+                 job.allowed_statuses
+                 ));
+    end else if (status != expected_status(job)) begin
+      tb_error($sformatf(
+               "%s: status %0d, expected %0d", job.describe(), status, expected_status(job)));
+    end
+
+    // Deadline
+    if (flags[FlagDeadlineLate]) begin
+      if (!job.late_flag_allowed || !job.deadline_flag_only)
+        tb_error($sformatf("%s: deadline flag set", job.describe()));
+      else if (elapsed + PushSlack < job.deadline)
+        tb_error($sformatf(
+                 "%s: deadline flag set %0d cycles after the push, deadline %0d",
+                 job.describe(),
+                 elapsed,
+                 job.deadline
+                 ));
+    end else if (status == JOB_DEADLINE_MISS) begin
+      if (elapsed + PushSlack < job.deadline)
+        tb_error($sformatf(
+                 "%s: DEADLINE_MISS %0d cycles after the push, deadline %0d",
+                 job.describe(),
+                 elapsed,
+                 job.deadline
+                 ));
+    end else if (elapsed > job.deadline) begin
       tb_error($sformatf(
                "%s: completed %0d cycles after its push, deadline %0d",
                job.describe(),
-               cycle - job.push_cycle,
+               elapsed,
                job.deadline
                ));
-    if (flags[FlagDeadlineLate]) tb_error($sformatf("%s: deadline flag set", job.describe()));
+    end
 
+    // Outputs
     if (status == JOB_OK) begin
       check_summary(job, flags, groups, retries, failures);
       if (job.report_base != 0) check_reports(job, retries, failures);
       finished.push_back(job);
       written.push_back(job);
+    end else if (status == JOB_ABORTED || status == JOB_DEADLINE_MISS || job.writes_on_error) begin
+      partial_bytes += job.written_output_bytes();
     end else begin
-      if (!job.writes_on_error) check_untouched(job);
+      check_untouched(job);
     end
 
     tb_info($sformatf(
-            "%s: status %0d groups %0d retries %0d failures %0d flags 0x%03x",
+            "%s: status %0d groups %0d retries %0d failures %0d flags 0x%03x after %0d cycles",
             job.describe(),
             status,
             groups,
             retries,
             failures,
-            flags
+            flags,
+            elapsed
             ));
+  endfunction
+
+  // Status of the record of one tag, or -1 when it was not popped
+  function int status_of(int unsigned tag);
+    foreach (completion_tags[i]) if (completion_tags[i] == tag) return completion_statuses[i];
+    return -1;
   endfunction
 
   // ===========================================================================
   // Record fields against the model
   // ===========================================================================
+
+  // Retry, failed group, erased layer, divergence and fallback
+  localparam int unsigned ModelFlags = 5'h1F;
 
   function void check_summary(mtn_job job, int unsigned flags, int unsigned groups,
                               int unsigned retries, int unsigned failures);
@@ -131,7 +185,7 @@ class mtn_scoreboard;
                model_retries,
                model_failures
                ));
-    if ((flags & 3'b111) != (model_flags & 3'b111))
+    if ((flags & ModelFlags) != (model_flags & ModelFlags))
       tb_error($sformatf("%s: flags 0x%03x, model 0x%x", job.describe(), flags, model_flags));
     if (flags[FlagRetry] != (retries != 0) || flags[FlagFailed] != (failures != 0))
       tb_error($sformatf("%s: flags 0x%03x disagree with the counts", job.describe(), flags));
@@ -223,6 +277,7 @@ class mtn_scoreboard;
       int     others = 0;
 
       foreach (written[i]) if (written[i] != job) others += written[i].output_bytes();
+      others += partial_bytes;
       checked_jobs++;
       if (mismatches != others)
         tb_error($sformatf(

@@ -74,6 +74,7 @@ package mtn_tb_pkg;
   localparam logic [11:0] RegPushConfig = 12'h020;
   localparam logic [11:0] RegPushDeadline = 12'h024;
   localparam logic [11:0] RegPushDescriptor = 12'h028;
+  localparam logic [11:0] RegAbort = 12'h02C;
   localparam logic [11:0] RegCompletionCount = 12'h030;
   localparam logic [11:0] RegCompletionWord0 = 12'h034;
   localparam logic [11:0] RegCompletionWord1 = 12'h038;
@@ -93,6 +94,7 @@ package mtn_tb_pkg;
   // CTRL bits
   localparam int unsigned CtrlDrain = 0;
   localparam int unsigned CtrlQuiesce = 1;
+  localparam int unsigned CtrlFlush = 2;
 
   // STATUS fields
   localparam int unsigned StatusBusy = 0;
@@ -110,6 +112,8 @@ package mtn_tb_pkg;
   localparam int unsigned IrqWriteError = 5;
   localparam int unsigned IrqDrained = 6;
   localparam int unsigned IrqQuiesced = 7;
+  localparam int unsigned IrqAbortIgnored = 8;
+  localparam int unsigned IrqDeadlineMiss = 9;
 
   // Group report bytes
   localparam int unsigned ReportFlagsByte = 2;
@@ -176,6 +180,11 @@ package mtn_tb_pkg;
   endfunction
 
   `include "mtn_job.sv"
+
+  // Jobs by descriptor address, so the tracker can tell which job a
+  // descriptor fetch starts
+  mtn_job jobs_by_descriptor[int unsigned];
+
   `include "mtn_scoreboard.sv"
 
 endpackage

@@ -153,6 +153,7 @@ module mtn_tracker
       int unsigned addr = write_open[0].addr + AxiBeatBytes * write_open[0].beat;
       write_open[0].beat++;
       if (write_open[0].beat > write_open[0].len) void'(write_open.pop_front());
+      check_owner(addr, beat.strb);
       if (armed && measure_res)
         for (int b = 0; b < AxiStrbWidth; b++)
         if (beat.strb[b] && record_last.exists(addr + b)) begin
@@ -160,6 +161,104 @@ module mtn_tracker
           if (!record_cycle.exists(re)) record_cycle[re] = beat.cycle;
         end
     end
+  endfunction
+
+  // ===========================================================================
+  // Running job, outstanding bursts and the abort watch
+  // ===========================================================================
+
+  mtn_job          running_job;
+  int unsigned     descriptor_fetches = 0;
+  int unsigned     empty_write_beats = 0;
+  int unsigned     foreign_bytes = 0;
+  int unsigned     write_outstanding = 0;
+  bit              abort_watch = 1'b0;
+  longint unsigned abort_cycle = 0;
+  int unsigned     requests_after_abort = 0;
+  bit              rd0_ar_waiting = 1'b0;
+  bit              rd1_ar_waiting = 1'b0;
+  bit              wr_aw_waiting = 1'b0;
+
+  // The block is given this many cycles after the abort write returns to
+  // stop issuing requests, for the register write to reach the engines.
+  localparam int unsigned AbortSettleCycles = 4;
+
+  function automatic int unsigned read_outstanding(ref burst_t open[64][$]);
+    int unsigned total = 0;
+    foreach (open[i]) total += open[i].size();
+    return total;
+  endfunction
+
+  function automatic int unsigned rd0_outstanding();
+    return read_outstanding(rd0_open);
+  endfunction
+
+  function automatic int unsigned rd1_outstanding();
+    return read_outstanding(rd1_open);
+  endfunction
+
+  // Watches for new AR or AW requests from a few cycles after an abort
+  // until the next descriptor fetch
+  function automatic void watch_abort();
+    abort_watch          = 1'b1;
+    abort_cycle          = cycle;
+    requests_after_abort = 0;
+  endfunction
+
+  function automatic void end_abort_watch();
+    abort_watch = 1'b0;
+  endfunction
+
+  function automatic void new_request(string port, int unsigned addr);
+    if (!abort_watch || cycle < abort_cycle + AbortSettleCycles) return;
+    requests_after_abort++;
+    tb_error($sformatf(
+             "%s request at 0x%08x %0d cycles after the abort", port, addr, cycle - abort_cycle));
+  endfunction
+
+  // Every byte a job writes must lie in its own records or reports
+  function automatic void check_owner(int unsigned addr, logic [AxiStrbWidth-1:0] strb);
+    int first = -1;
+    int last = -1;
+
+    if (strb == '0) begin
+      empty_write_beats++;
+      return;
+    end
+    for (int b = 0; b < AxiStrbWidth; b++)
+    if (strb[b]) begin
+      if (first < 0) first = b;
+      last = b;
+    end
+    if (running_job != null && running_job.owns_span(addr + first, addr + last)) return;
+    for (int b = first; b <= last; b++)
+    if (strb[b] && (running_job == null || !running_job.owns_output(addr + b))) begin
+      foreign_bytes++;
+      if (foreign_bytes <= 8)
+        tb_error($sformatf(
+                 "byte 0x%08x written outside the records and reports of %s",
+                 addr + b,
+                 running_job == null ? "any fetched job" : running_job.describe()
+                 ));
+    end
+  endfunction
+
+  // Descriptor fetch: the previous job must have no burst left open
+  function automatic void descriptor_fetch(int unsigned addr);
+    int unsigned rd0 = rd0_outstanding();
+    int unsigned rd1 = rd1_outstanding();
+
+    descriptor_fetches++;
+    running_job = jobs_by_descriptor[addr];
+    abort_watch = 1'b0;
+    if (rd0 != 0 || rd1 != 0 || write_outstanding != 0 || write_data.size() != 0)
+      tb_error($sformatf(
+               "descriptor of %s fetched with %0d sample, %0d estimate and %0d write bursts open",
+               running_job.describe(),
+               rd0,
+               rd1,
+               write_outstanding
+               ));
   endfunction
 
   // ===========================================================================
@@ -174,7 +273,22 @@ module mtn_tracker
       foreach (rd1_open[i]) rd1_open[i].delete();
       write_open.delete();
       write_data.delete();
+      running_job       = null;
+      write_outstanding = 0;
+      abort_watch       = 1'b0;
+      rd0_ar_waiting    = 1'b0;
+      rd1_ar_waiting    = 1'b0;
+      wr_aw_waiting     = 1'b0;
     end else if (reset_seen) begin
+      // New requests, a valid that was not waiting in the cycle before
+      if (rd0_arvalid_i && !rd0_ar_waiting) new_request("rd0 AR", rd0_ar_i.addr);
+      if (rd1_arvalid_i && !rd1_ar_waiting && !jobs_by_descriptor.exists(rd1_ar_i.addr))
+        new_request("rd1 AR", rd1_ar_i.addr);
+      if (wr_awvalid_i && !wr_aw_waiting) new_request("AW", wr_aw_i.addr);
+      rd0_ar_waiting = rd0_arvalid_i && !rd0_arready_i;
+      rd1_ar_waiting = rd1_arvalid_i && !rd1_arready_i;
+      wr_aw_waiting  = wr_awvalid_i && !wr_awready_i;
+
       // Read master 0, samples
       if (rd0_arvalid_i && rd0_arready_i) begin
         rd0_bursts++;
@@ -189,6 +303,7 @@ module mtn_tracker
 
       // Read master 1, descriptors and estimates
       if (rd1_arvalid_i && rd1_arready_i) begin
+        if (jobs_by_descriptor.exists(rd1_ar_i.addr)) descriptor_fetch(rd1_ar_i.addr);
         rd1_bursts++;
         rd1_open[rd1_ar_i.id].push_back('{addr: rd1_ar_i.addr, len: rd1_ar_i.len, beat: 0});
         if (armed && !job_started && rd1_ar_i.addr == job.descriptor_addr) begin
@@ -204,6 +319,7 @@ module mtn_tracker
 
       // Write master
       if (wr_awvalid_i && wr_awready_i) begin
+        write_outstanding++;
         write_bursts++;
         write_open.push_back('{addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0});
       end
@@ -212,7 +328,11 @@ module mtn_tracker
         write_data.push_back('{cycle: cycle, strb: wr_w_i.strb});
       end
       pair_writes();
-      if (wr_bvalid_i && wr_bready_i) write_answers++;
+      if (wr_bvalid_i && wr_bready_i) begin
+        write_answers++;
+        if (write_outstanding == 0) tb_error("B response with no write burst outstanding");
+        else write_outstanding--;
+      end
 
       // Filter commits, in group order
       if (commit_valid_i) begin

@@ -83,12 +83,18 @@ task automatic load_template(mtn_job job);
 endtask
 
 // Three writes, the last one performs the push
+// The job is known to the tracker before the write, because its descriptor
+// may be fetched in the cycle after the push.
 task automatic push(mtn_job job, output bit refused);
+  bit known = jobs_by_descriptor.exists(job.descriptor_addr);
+
   u_apb.write(RegPushConfig, (job.tag << 16) | job.template_index);
   u_apb.write(RegPushDeadline, job.deadline);
+  if (!known) jobs_by_descriptor[job.descriptor_addr] = job;
   u_apb.write_status(RegPushDescriptor, job.descriptor_addr, refused);
   job.push_cycle = cycle_count;
   if (!refused) scoreboard.pushed(job);
+  else if (!known) jobs_by_descriptor.delete(job.descriptor_addr);
 endtask
 
 task automatic push_accepted(mtn_job job);
@@ -162,6 +168,66 @@ task automatic run_single(mtn_job job, bit measure_res = 1'b0);
   push_accepted(job);
   collect(1);
   scoreboard.check_outputs();
+endtask
+
+// ===========================================================================
+// Abort, flush and port activity
+// ===========================================================================
+
+task automatic abort_tag(int unsigned tag);
+  u_apb.write(RegAbort, tag);
+  u_tracker.watch_abort();
+endtask
+
+task automatic flush_queue();
+  logic [31:0] ctrl;
+
+  u_apb.write(RegCtrl, 32'h1 << CtrlFlush);
+  u_tracker.watch_abort();
+  u_apb.read(RegCtrl, ctrl);
+  if (ctrl[CtrlFlush]) tb_error("CTRL.FLUSH did not clear itself");
+endtask
+
+// Waits until a burst is open on every port at once
+task automatic wait_all_ports_busy(int unsigned limit = 200_000);
+  int unsigned waited = 0;
+
+  step("waiting for bursts open on all three ports");
+  while (!(u_tracker.rd0_outstanding() != 0 && u_tracker.rd1_outstanding() != 0 &&
+           u_tracker.write_outstanding != 0)) begin
+    wait_cycles(1);
+    if (++waited > limit) begin
+      tb_error("the three ports never had bursts open at once");
+      return;
+    end
+  end
+endtask
+
+// Nothing may be open at the ports once an ended job has its record
+task automatic expect_ports_idle(string when);
+  if (u_mem.open_bursts() != 0 || u_tracker.write_outstanding != 0 ||
+      u_tracker.rd0_outstanding() != 0 || u_tracker.rd1_outstanding() != 0)
+    tb_error($sformatf(
+             "%s: %0d bursts open in the memory, %0d, %0d and %0d at the tracker",
+             when,
+             u_mem.open_bursts(),
+             u_tracker.rd0_outstanding(),
+             u_tracker.rd1_outstanding(),
+             u_tracker.write_outstanding
+             ));
+endtask
+
+task automatic expect_irq(int unsigned bit_index, logic value, string when);
+  logic [31:0] irq_status;
+
+  u_apb.read(RegIrqStatus, irq_status);
+  if (irq_status[bit_index] !== value)
+    tb_error($sformatf(
+             "%s: IRQ_STATUS 0x%08x, bit %0d expected %0d", when, irq_status, bit_index, value));
+endtask
+
+task automatic wait_cycle(longint unsigned target);
+  while (cycle_count < target) @(posedge clk);
 endtask
 
 // ===========================================================================
