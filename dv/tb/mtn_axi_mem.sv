@@ -107,6 +107,7 @@ module mtn_axi_mem
   int unsigned     error_low = 1;
   int unsigned     error_high = 0;
   int unsigned     random_state = 1;
+  bit              ready_in_reset = 1'b0;
 
   // Fixed latency, in order, never back-pressured
   function automatic void configure_fixed(int unsigned latency = 200);
@@ -129,6 +130,13 @@ module mtn_axi_mem
     latency_max   = latency_high;
     ready_percent = ready;
     random_state  = seed * 7 + 3 | 1;
+  endfunction
+
+  // Readies high through reset and into the first cycle after it
+  function automatic void hold_ready(bit held);
+    u_rd0.ready_in_reset = held;
+    u_rd1.ready_in_reset = held;
+    ready_in_reset       = held;
   endfunction
 
   function automatic void inject_read_error(int unsigned low, int unsigned high);
@@ -270,8 +278,8 @@ module mtn_axi_mem
       presented = -1;
       aw_held   = 1'b0;
       w_held    = 1'b0;
-      wr_awready_o <= 1'b0;
-      wr_wready_o  <= 1'b0;
+      wr_awready_o <= ready_in_reset;
+      wr_wready_o  <= ready_in_reset;
       wr_bvalid_o  <= 1'b0;
       wr_b_o       <= '0;
     end else if (reset_seen) begin

@@ -43,6 +43,7 @@ module mtn_axi_rd_port
   int unsigned error_low = 1;
   int unsigned error_high = 0;
   int unsigned random_state = 1;
+  bit          ready_in_reset = 1'b0;
 
   function automatic void configure(bit ordered, int unsigned latency_low,
                                     int unsigned latency_high, int unsigned ready,
@@ -189,7 +190,7 @@ module mtn_axi_rd_port
       presented = -1;
       streaming = -1;
       ar_held   = 1'b0;
-      arready_o <= 1'b0;
+      arready_o <= ready_in_reset;
       rvalid_o  <= 1'b0;
       r_o       <= '0;
     end else if (reset_seen) begin

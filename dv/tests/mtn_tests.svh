@@ -593,6 +593,8 @@ task automatic test_random_init();
   test_smoke();
 endtask
 
+`include "mtn_tests_control.svh"
+
 // ===========================================================================
 // Selection
 // ===========================================================================
@@ -614,6 +616,15 @@ task automatic run_test(string name);
     "apb_after_reset":   test_apb_after_reset();
     "random_init":       test_random_init();
     "bus_errors":        test_bus_errors();
+    "abort_outstanding": test_abort_outstanding();
+    "abort_random":      test_abort_random();
+    "abort_late":        test_abort_late();
+    "flush_full":        test_flush_full();
+    "drain_pushes":      test_drain_pushes();
+    "deadline_queued":   test_deadline_queued();
+    "deadline_running":  test_deadline_running();
+    "bus_errors_outstanding": test_bus_errors_outstanding();
+    "reset_abort_flush": test_reset_abort_flush();
     default:             tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
