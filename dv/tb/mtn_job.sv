@@ -55,7 +55,6 @@ class mtn_job;
   int              expected_status        = -1;
   int unsigned     allowed_statuses       = 0;
   bit              writes_on_error        = 1'b0;
-  bit              late_flag_allowed      = 1'b0;
   int unsigned     tag                    = 0;
   int unsigned     template_index         = 0;
   int unsigned     deadline               = 200_000;

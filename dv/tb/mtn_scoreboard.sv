@@ -17,6 +17,7 @@ class mtn_scoreboard;
   mtn_job      last_job;
   int unsigned completion_tags      [$];
   int unsigned completion_statuses  [$];
+  int unsigned completion_flags     [$];
   int unsigned partial_bytes             = 0;
 
   // A push is stamped when its APB write returns, a few cycles after the
@@ -84,6 +85,7 @@ class mtn_scoreboard;
     last_job      = job;
     completion_tags.push_back(tag);
     completion_statuses.push_back(status);
+    completion_flags.push_back(flags);
 
     // Status
     if (job.allowed_statuses != 0) begin
@@ -97,41 +99,35 @@ class mtn_scoreboard;
                "%s: status %0d, expected %0d", job.describe(), status, expected_status(job)));
     end
 
-    // Deadline
-    if (flags[FlagDeadlineLate]) begin
-      if (!job.late_flag_allowed || !job.deadline_flag_only)
-        tb_error($sformatf("%s: deadline flag set", job.describe()));
-      else if (elapsed + PushSlack < job.deadline)
-        tb_error($sformatf(
-                 "%s: deadline flag set %0d cycles after the push, deadline %0d",
-                 job.describe(),
-                 elapsed,
-                 job.deadline
-                 ));
-    end else if (status == JOB_DEADLINE_MISS) begin
-      if (elapsed + PushSlack < job.deadline)
+    // Deadline. A record with OK was written within the deadline, and an
+    // expired job or one that ran on was written after it.
+    if (flags[FlagDeadlineLate] && !(job.deadline_flag_only && status == JOB_DEADLINE_MISS))
+      tb_error($sformatf("%s: status %0d with the deadline flag", job.describe(), status));
+    if (status == JOB_DEADLINE_MISS) begin
+      if (job.deadline == 0 || elapsed + PushSlack <= job.deadline)
         tb_error($sformatf(
                  "%s: DEADLINE_MISS %0d cycles after the push, deadline %0d",
                  job.describe(),
                  elapsed,
                  job.deadline
                  ));
-    end else if (elapsed > job.deadline) begin
+    end else if (job.deadline != 0 && elapsed > job.deadline) begin
       tb_error($sformatf(
-               "%s: completed %0d cycles after its push, deadline %0d",
+               "%s: status %0d seen %0d cycles after its push, deadline %0d",
                job.describe(),
+               status,
                elapsed,
                job.deadline
                ));
     end
 
-    // Outputs
-    if (status == JOB_OK) begin
+    // Outputs. A job that ran on past its deadline writes all of them.
+    if (status == JOB_OK || (status == JOB_DEADLINE_MISS && flags[FlagDeadlineLate])) begin
       check_summary(job, flags, groups, retries, failures);
       if (job.report_base != 0) check_reports(job, retries, failures);
       finished.push_back(job);
       written.push_back(job);
-    end else if (status == JOB_ABORTED || status == JOB_DEADLINE_MISS || job.writes_on_error) begin
+    end else if (job.writes_on_error) begin
       partial_bytes += job.written_output_bytes();
     end else begin
       check_untouched(job);
@@ -147,6 +143,12 @@ class mtn_scoreboard;
             flags,
             elapsed
             ));
+  endfunction
+
+  // Flags of the record of one tag, or -1 when it was not popped
+  function int flags_of(int unsigned tag);
+    foreach (completion_tags[i]) if (completion_tags[i] == tag) return completion_flags[i];
+    return -1;
   endfunction
 
   // Status of the record of one tag, or -1 when it was not popped

@@ -84,6 +84,8 @@ package mtn_tb_pkg;
   localparam logic [11:0] RegErrorCount = 12'h048;
   localparam logic [11:0] RegRetryCount = 12'h04C;
   localparam logic [11:0] RegFailureCount = 12'h050;
+  localparam logic [11:0] RegFallbackCount = 12'h054;
+  localparam logic [11:0] RegDeadlineMissCount = 12'h058;
   localparam logic [11:0] RegTemplateBase = 12'h100;
   localparam int unsigned TemplateBytes = 64;
   localparam int unsigned TemplateCommitWord = 15;

@@ -179,9 +179,12 @@ module mtn_tracker
   bit              rd1_ar_waiting = 1'b0;
   bit              wr_aw_waiting = 1'b0;
 
-  // The block is given this many cycles after the abort write returns to
-  // stop issuing requests, for the register write to reach the engines.
-  localparam int unsigned AbortSettleCycles = 4;
+  bit              wr_w_waiting = 1'b0;
+  int unsigned     abort_beats_owed = 0;
+  longint          abort_to_fetch = -1;
+
+  // The abort sequence starts at most this many cycles after the abort cycle
+  localparam int unsigned AbortStartCycles = 3;
 
   function automatic int unsigned read_outstanding(ref burst_t open[64][$]);
     int unsigned total = 0;
@@ -197,11 +200,33 @@ module mtn_tracker
     return read_outstanding(rd1_open);
   endfunction
 
-  // Watches for new AR or AW requests from a few cycles after an abort
-  // until the next descriptor fetch
-  function automatic void watch_abort();
+  // Beats still owed on each port, for the time bound of the abort sequence
+  function automatic int unsigned read_beats_owed(ref burst_t open[64][$]);
+    int unsigned total = 0;
+    foreach (open[i])
+    for (int j = 0; j < open[i].size(); j++) total += open[i][j].len + 1 - open[i][j].beat;
+    return total;
+  endfunction
+
+  function automatic int unsigned write_beats_owed();
+    int unsigned total = 0;
+    foreach (write_open[i]) total += write_open[i].len + 1 - write_open[i].beat;
+    return total;
+  endfunction
+
+  // Watches for new AR, AW or strobed W from the start of the abort
+  // sequence until the next descriptor fetch. The abort cycle is the
+  // current one unless given.
+  function automatic void watch_abort(longint unsigned at = 0);
+    int unsigned rd0 = read_beats_owed(rd0_open);
+    int unsigned rd1 = read_beats_owed(rd1_open);
+    int unsigned wr = write_beats_owed();
+
     abort_watch          = 1'b1;
-    abort_cycle          = cycle;
+    abort_cycle          = at != 0 ? at : cycle;
+    abort_beats_owed     = rd0 > rd1 ? rd0 : rd1;
+    abort_beats_owed     = wr > abort_beats_owed ? wr : abort_beats_owed;
+    abort_to_fetch       = -1;
     requests_after_abort = 0;
   endfunction
 
@@ -209,11 +234,22 @@ module mtn_tracker
     abort_watch = 1'b0;
   endfunction
 
+  function automatic bit in_abort_sequence(int unsigned margin);
+    return abort_watch && cycle >= abort_cycle + margin;
+  endfunction
+
   function automatic void new_request(string port, int unsigned addr);
-    if (!abort_watch || cycle < abort_cycle + AbortSettleCycles) return;
+    if (!in_abort_sequence(AbortStartCycles)) return;
     requests_after_abort++;
     tb_error($sformatf(
              "%s request at 0x%08x %0d cycles after the abort", port, addr, cycle - abort_cycle));
+  endfunction
+
+  // A W beat first presented after the sequence started carries no strobe
+  function automatic void new_write_beat(logic [AxiStrbWidth-1:0] strb);
+    if (!in_abort_sequence(AbortStartCycles + 1) || strb == '0) return;
+    tb_error($sformatf("W beat with strobes presented %0d cycles after the abort",
+                       cycle - abort_cycle));
   endfunction
 
   // Every byte a job writes must lie in its own records or reports
@@ -250,6 +286,7 @@ module mtn_tracker
 
     descriptor_fetches++;
     running_job = jobs_by_descriptor[addr];
+    if (abort_watch) abort_to_fetch = cycle - abort_cycle;
     abort_watch = 1'b0;
     if (rd0 != 0 || rd1 != 0 || write_outstanding != 0 || write_data.size() != 0)
       tb_error($sformatf(
@@ -279,15 +316,24 @@ module mtn_tracker
       rd0_ar_waiting    = 1'b0;
       rd1_ar_waiting    = 1'b0;
       wr_aw_waiting     = 1'b0;
+      wr_w_waiting      = 1'b0;
     end else if (reset_seen) begin
       // New requests, a valid that was not waiting in the cycle before
       if (rd0_arvalid_i && !rd0_ar_waiting) new_request("rd0 AR", rd0_ar_i.addr);
       if (rd1_arvalid_i && !rd1_ar_waiting && !jobs_by_descriptor.exists(rd1_ar_i.addr))
         new_request("rd1 AR", rd1_ar_i.addr);
       if (wr_awvalid_i && !wr_aw_waiting) new_request("AW", wr_aw_i.addr);
+      if (wr_wvalid_i && !wr_w_waiting) new_write_beat(wr_w_i.strb);
       rd0_ar_waiting = rd0_arvalid_i && !rd0_arready_i;
       rd1_ar_waiting = rd1_arvalid_i && !rd1_arready_i;
       wr_aw_waiting  = wr_awvalid_i && !wr_awready_i;
+      wr_w_waiting   = wr_wvalid_i && !wr_wready_i;
+
+      // An error response starts the abort sequence of its job
+      if (!abort_watch && ((rd0_rvalid_i && rd0_rready_i && rd0_r_i.resp != AxiRespOkay) ||
+                           (rd1_rvalid_i && rd1_rready_i && rd1_r_i.resp != AxiRespOkay) ||
+                           (wr_bvalid_i && wr_bready_i && wr_b_i.resp != AxiRespOkay)))
+        watch_abort();
 
       // Read master 0, samples
       if (rd0_arvalid_i && rd0_arready_i) begin

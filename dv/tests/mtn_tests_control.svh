@@ -46,13 +46,22 @@ endfunction
 // ===========================================================================
 
 // The aborted job and the queued one differ in N and M, so a filter bank or
-// pipeline left over from the first would show in the second's LLRs.
+// pipeline left over from the first would show in the second's LLRs. With
+// the fixed memory the time from the abort to the next descriptor read, and
+// to the record of a job aborted alone, is held to the bound L + B + 16.
+localparam int unsigned AbortBoundCycles = 16;
+
 task automatic test_abort_outstanding();
-  mtn_job victim;
-  mtn_job next;
+  mtn_job          victim;
+  mtn_job          next;
+  mtn_job          alone;
+  bit              fixed = seed <= 1;
+  longint unsigned abort_cycle;
+  int unsigned     owed;
+  logic     [31:0] count;
 
   watchdog_limit = 400_000;
-  if (seed > 1) u_mem.configure_random(seed, 20, rng_range(100, 400), rng_range(50, 95));
+  if (!fixed) u_mem.configure_random(seed, 20, rng_range(100, 400), rng_range(50, 95));
   setup_block();
   victim = long_job("abort_victim", 0);
   next   = follower_job("after_abort", 1);
@@ -69,14 +78,40 @@ task automatic test_abort_outstanding();
           u_tracker.rd1_outstanding(),
           u_tracker.write_outstanding
           ));
-  abort_tag(victim.tag);
+
+  // Bits 31:16 are ignored, and a second abort of a job already ending is
+  // neither ignored nor counted
+  u_apb.write(RegIrqStatus, '1);
+  u_apb.write(RegAbort, 32'hA5C3_0000 | victim.tag);
+  u_tracker.watch_abort();
+  owed = u_tracker.abort_beats_owed;
+  u_apb.write(RegAbort, victim.tag);
 
   collect(2);
   expect_irq(IrqAbortIgnored, 1'b0, "abort of the running job");
   expect_ports_idle("after the job behind the abort");
+  if (fixed)
+    void'(measure("abort_to_next_descriptor", real'(u_tracker.abort_to_fetch),
+                  real'(u_mem.latency_max + owed + AbortBoundCycles)));
   u_apb.expect_read(RegErrorCount, 32'd1);
   u_apb.expect_read(RegJobCount, 32'd2);
   u_apb.read_refused(RegAbort);
+
+  // A job aborted with none queued has its record within the same bound
+  alone = long_job("abort_alone", 0);
+  expect_aborted(alone);
+  load_template(alone);
+  push_accepted(alone);
+  wait_all_ports_busy();
+  abort_tag(alone.tag);
+  abort_cycle = cycle_count;
+  owed        = u_tracker.abort_beats_owed;
+  do u_apb.read(RegCompletionCount, count); while (count == 0);
+  if (fixed)
+    void'(measure("abort_to_record", real'(cycle_count - abort_cycle),
+                  real'(u_mem.latency_max + owed + AbortBoundCycles)));
+  expect_ports_idle("at the record of the aborted job");
+  collect(1);
 endtask
 
 // ===========================================================================
@@ -148,7 +183,7 @@ task automatic test_abort_random();
     load_template(victim);
     load_template(next);
 
-    victim.writes_on_error = 1'b1;
+    victim.writes_on_error = point != AbortAtDescriptor;
     if (point == AbortAtResponses) begin
       victim.allow_status(JOB_ABORTED);
       victim.allow_status(JOB_OK);
@@ -226,7 +261,7 @@ task automatic test_abort_late();
     push_accepted(next);
 
     // The write reaches the block two cycles after the call
-    fire = victim.push_cycle + duration + offset - 2;
+    fire = victim.push_cycle + duration + longint'(offset) - 2;
     if (cycle_count >= fire) tb_error($sformatf("abort at offset %0d fired late", offset));
     wait_cycle(fire);
     abort_tag(victim.tag);
@@ -268,13 +303,18 @@ endtask
 // Flush with the queue and the completion FIFO full
 // ===========================================================================
 
+// Queued jobs are retired one per cycle within this many cycles of the flush
+localparam int unsigned FlushRetireCycles = 20;
+
 task automatic test_flush_full();
-  mtn_job        runner = long_job("flush_runner", 0);
-  mtn_job        jobs   [$];
-  mtn_job        refused;
-  mtn_job        fresh;
-  logic   [31:0] status;
-  int unsigned   unread = CompletionDepth - QueueDepth - 1;
+  mtn_job          runner = long_job("flush_runner", 0);
+  mtn_job          jobs   [$];
+  mtn_job          refused;
+  mtn_job          fresh;
+  logic     [31:0] status;
+  logic     [31:0] count;
+  longint unsigned flush_cycle;
+  int unsigned     unread = CompletionDepth - QueueDepth - 1;
 
   watchdog_limit = 1_000_000;
   setup_block();
@@ -289,8 +329,7 @@ task automatic test_flush_full();
   // A running job and a full queue take the rest
   load_template(runner);
   runner.writes_on_error = 1'b1;
-  runner.allow_status(JOB_ABORTED);
-  runner.allow_status(JOB_FLUSHED);
+  runner.expected_status = JOB_FLUSHED;
   push_accepted(runner);
   wait_status(StatusBusy, 1'b1);
   jobs.delete();
@@ -307,8 +346,15 @@ task automatic test_flush_full();
   if (status[StatusQueuedLo+:5] != QueueDepth || status[StatusReservLo+:6] != CompletionDepth)
     tb_error($sformatf("STATUS 0x%08x with the queue and the completion FIFO full", status));
 
+  // Flush with every port busy
   wait_all_ports_busy();
   flush_queue();
+  flush_cycle = u_tracker.abort_cycle;
+  wait_cycle(flush_cycle + FlushRetireCycles - 2);
+  u_apb.read(RegCompletionCount, count);
+  if (count < unread + QueueDepth)
+    tb_error($sformatf("%0d records %0d cycles after the flush, expected %0d",
+                       count, FlushRetireCycles, unread + QueueDepth));
   wait_records(CompletionDepth);
   u_apb.read(RegStatus, status);
   if (status[StatusBusy] || status[StatusQueuedLo+:5] != 0)
@@ -317,8 +363,20 @@ task automatic test_flush_full();
   expect_ports_idle("after the flush");
   u_apb.expect_read(RegErrorCount, QueueDepth + 1);
 
-  fresh = follower_job("after_flush", 2);
-  run_single(fresh);
+  // A job pushed right after a flush is not flushed and runs once the
+  // flushed job has ended
+  runner = long_job("flush_runner2", 0);
+  runner.writes_on_error = 1'b1;
+  runner.expected_status = JOB_FLUSHED;
+  fresh = follower_job("pushed_after_flush", 2);
+  load_template(runner);
+  load_template(fresh);
+  push_accepted(runner);
+  wait_all_ports_busy();
+  flush_queue();
+  push_accepted(fresh);
+  collect(2);
+  scoreboard.check_outputs();
 endtask
 
 // ===========================================================================
@@ -364,75 +422,93 @@ endtask
 // Deadlines
 // ===========================================================================
 
-// A queued job behind another expires first while a long job runs. In the
-// flag-only mode it is not retired and finishes with the deadline flag.
-task automatic run_deadline_queued(bit flag_only);
-  mtn_job runner = long_job(flag_only ? "runner_flag" : "runner", 0);
-  mtn_job patient = follower_job(flag_only ? "patient_flag" : "patient", 1);
-  mtn_job hasty = follower_job(flag_only ? "hasty_flag" : "hasty", 2);
-  mtn_job last = follower_job(flag_only ? "last_flag" : "last", 1);
+// A retired job's record is written by 20 cycles after its expiry. The poll
+// is started so that its access phase falls just after that cycle.
+localparam int unsigned QueuedExpiryCycles = 19;
 
+// Two queued jobs expire while a long job runs, the later-pushed one first
+// and both behind a job without deadline. Queued jobs are retired in either
+// mode, since deadline_flag_only lets only a running job run on.
+task automatic run_deadline_queued(bit flag_only);
+  string       mode = flag_only ? "_flag" : "";
+  mtn_job      runner = long_job({"runner", mode}, 0);
+  mtn_job      patient = follower_job({"patient", mode}, 1);
+  mtn_job      hasty = follower_job({"hasty", mode}, 2);
+  mtn_job      last = follower_job({"last", mode}, 3);
+  logic [31:0] count;
+  logic [31:0] misses;
+
+  runner.deadline          = 0;
+  patient.deadline         = 0;
+  hasty.deadline           = 2_000;
+  last.deadline            = 1_200;
+  hasty.expected_status    = JOB_DEADLINE_MISS;
+  last.expected_status     = JOB_DEADLINE_MISS;
   hasty.deadline_flag_only = flag_only;
-  hasty.deadline           = 1_500;
-  last.deadline            = 2_500;
-  if (flag_only) begin
-    hasty.late_flag_allowed = 1'b1;
-    last.late_flag_allowed  = 1'b1;
-    last.deadline_flag_only = 1'b1;
-    last.template_index     = 3;
-  end else begin
-    hasty.expected_status = JOB_DEADLINE_MISS;
-    last.expected_status  = JOB_DEADLINE_MISS;
-  end
+  last.deadline_flag_only  = flag_only;
   load_template(runner);
   load_template(patient);
   load_template(hasty);
   load_template(last);
   u_apb.write(RegIrqStatus, '1);
+  u_apb.read(RegDeadlineMissCount, misses);
 
   push_accepted(runner);
   push_accepted(patient);
   push_accepted(hasty);
   push_accepted(last);
 
-  if (!flag_only) begin
-    // Both expire while the runner still runs, the later-pushed one first
-    wait_records(2);
-    u_apb.expect_read(RegStatus, 32'h1 << StatusBusy, 32'h1 << StatusBusy);
-    pop_record();
-    if (scoreboard.last_job != hasty)
-      tb_error($sformatf("first record is %s, expected the earliest deadline", scoreboard.last_job
-               .describe()));
-    pop_record();
-    expect_irq(IrqDeadlineMiss, 1'b1, "queued job expired");
-    collect(2);
-  end else begin
-    collect(4);
-  end
+  // Each record is written within 20 cycles of the expiry
+  wait_cycle(last.push_cycle + last.deadline + QueuedExpiryCycles);
+  u_apb.read(RegCompletionCount, count);
+  if (count < 1) tb_error("queued job not retired within 20 cycles of its expiry");
+  wait_cycle(hasty.push_cycle + hasty.deadline + QueuedExpiryCycles);
+  u_apb.read(RegCompletionCount, count);
+  if (count < 2) tb_error("second queued job not retired within 20 cycles of its expiry");
+  u_apb.expect_read(RegStatus, 32'h1 << StatusBusy, 32'h1 << StatusBusy);
+
+  pop_record();
+  if (scoreboard.last_job != last)
+    tb_error($sformatf("first record is of %s, expected the earliest expiry",
+                       scoreboard.last_job.describe()));
+  pop_record();
+  expect_irq(IrqDeadlineMiss, 1'b1, "queued jobs expired");
+  collect(2);
+  u_apb.expect_read(RegDeadlineMissCount, misses + 2);
   scoreboard.check_outputs();
   scoreboard.clear_write_counts();
 endtask
 
-// The running job expires. It is aborted with DEADLINE_MISS, or in the
-// flag-only mode finishes with the flag, and the job behind runs clean.
+// The running job expires. It ends with DEADLINE_MISS through the abort
+// sequence, or in the flag-only mode runs on and writes every output.
 task automatic run_deadline_running(bit flag_only);
-  mtn_job runner = long_job(flag_only ? "expiring_flag" : "expiring", 0);
-  mtn_job next = follower_job(flag_only ? "behind_flag" : "behind", 1);
+  string       mode = flag_only ? "_flag" : "";
+  mtn_job      runner = long_job({"expiring", mode}, 0);
+  mtn_job      next = follower_job({"behind", mode}, 1);
+  logic [31:0] misses;
 
   runner.deadline_flag_only = flag_only;
   runner.deadline           = 2_000 + rng_range(0, 1_000);
-  if (flag_only) runner.late_flag_allowed = 1'b1;
-  else begin
-    runner.expected_status = JOB_DEADLINE_MISS;
-    runner.writes_on_error = 1'b1;
-  end
+  runner.expected_status    = JOB_DEADLINE_MISS;
+  runner.writes_on_error    = !flag_only;
+  next.deadline             = 0;
   load_template(runner);
   load_template(next);
   u_apb.write(RegIrqStatus, '1);
+  u_apb.read(RegDeadlineMissCount, misses);
   push_accepted(runner);
   push_accepted(next);
+  if (!flag_only) begin
+    wait_cycle(runner.push_cycle + runner.deadline + 1);
+    u_tracker.watch_abort();
+  end
+
   collect(2);
-  if (!flag_only) expect_irq(IrqDeadlineMiss, 1'b1, "running job expired");
+  if (scoreboard.flags_of(runner.tag) >= 0 &&
+      ((scoreboard.flags_of(runner.tag) >> FlagDeadlineLate) & 1) != flag_only)
+    tb_error($sformatf("%s: deadline flag %0d", runner.describe(), !flag_only));
+  expect_irq(IrqDeadlineMiss, 1'b1, "running job expired");
+  u_apb.expect_read(RegDeadlineMissCount, misses + 1);
   scoreboard.check_outputs();
   expect_ports_idle("after the deadline");
   scoreboard.clear_write_counts();
