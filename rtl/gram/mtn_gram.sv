@@ -442,6 +442,9 @@ module mtn_gram
       meta_q.tag.last_group <= (seq_q[drain_bank_q] == job_ctx_i.group_count - 1'b1);
       meta_q.tag.job_id     <= job_ctx_i.job_id;
       meta_q.tag.exponent   <= exponent_q[drain_bank_q];
+      meta_q.tag.divergent  <= 1'b0;
+      meta_q.tag.fallback   <= 1'b0;
+      meta_q.tag.phi        <= '0;
       meta_q.g_exponent     <= g_exponent_q[drain_bank_q];
       meta_q.shift_a        <= shift_a_q[drain_bank_q];
       meta_q.shift_g        <= shift_g_q[drain_bank_q];
