@@ -21,6 +21,7 @@ RTL_F     := rtl/mtn_mimo.f
 MACROS    := dv/macros/fakeregfile_128x64.sv dv/macros/fakeregfile_64x64.sv
 LINT_VLT  := $(wildcard rtl/*/*_lint.vlt)
 MODEL_C   := $(wildcard dv/model/*.c)
+TB_C      := $(wildcard dv/tb/*.c)
 TB_F      := dv/tb/tb.f
 
 VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
@@ -136,14 +137,24 @@ test-accuracy:
 TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 \
              es_half m1_qpsk_s12 collinear zero_column saturate_256qam template_commit \
              queue_full desc_errors reset_mid_traffic apb_after_reset bus_errors random_init \
-             use_case_1
+             use_case_1 \
+             abort_outstanding:1 abort_outstanding:2 abort_random:1 abort_random:2 abort_random:3 \
+             abort_random:4 abort_late flush_full drain_pushes deadline_queued:1 deadline_queued:2 \
+             deadline_running:1 deadline_running:2 bus_errors_outstanding:1 \
+             bus_errors_outstanding:2 reset_abort_flush \
+             auto_rule auto_mixed:1 auto_mixed:2 auto_n16_m16 neumann_fallback_slot \
+             neumann_zero_diag neumann_k3 matched_filter use_case_2 use_case_2_k3 \
+             use_case_2_matched \
+             use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
+             mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
 TOP_KNOWN_FAILING ?=
 
 # A subset also runs in Verilator, which the coverage figures come from
-TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init
+TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 flush_full \
+                       deadline_running:2 auto_mixed:1 mixed_random:1
 
 define top_loop
 for entry in $(1); do \
@@ -162,12 +173,12 @@ endef
 
 test-top:
 	mkdir -p $(BUILD)/top-sim
-	$(call top_loop,$(TOP_TESTS),$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
+	$(call top_loop,$(TOP_TESTS),$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
 
-$(BUILD)/top/obj/tb: $(shell cat $(RTL_F) rtl/*/*.f $(TB_F) 2>/dev/null | grep -E '\.sv$$') $(MODEL_C)
+$(BUILD)/top/obj/tb: $(shell cat $(RTL_F) rtl/*/*.f $(TB_F) 2>/dev/null | grep -E '\.sv$$') $(MODEL_C) $(TB_C)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VERILATOR_TB) --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  -f $(TB_F) $(MODEL_C) --top-module tb_top -Mdir $(BUILD)/top/obj -o tb > $(BUILD)/top/build.log 2>&1 \
+	  -f $(TB_F) $(MODEL_C) $(TB_C) --top-module tb_top -Mdir $(BUILD)/top/obj -o tb > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/top/build.log; echo "FAIL top build"; exit 1; }
 
 test-top-verilator: $(BUILD)/top/obj/tb
@@ -175,7 +186,7 @@ test-top-verilator: $(BUILD)/top/obj/tb
 
 use-case-1:
 	mkdir -p $(BUILD)/top-sim
-	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
+	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
 
 test: test-model test-units test-units-sim test-top test-top-verilator
 

@@ -62,7 +62,7 @@ done
 if ((${#top_tests[@]})); then
   dir=$out/top
   mkdir -p "$dir"
-  if verilator "${flags[@]}" -f dv/tb/tb.f dv/model/*.c --top-module tb_top \
+  if verilator "${flags[@]}" -f dv/tb/tb.f dv/model/*.c dv/tb/*.c --top-module tb_top \
       -Mdir "$dir/obj" -o tb > "$dir/build.log" 2>&1; then
     for pair in "${top_tests[@]}"; do
       test=${pair%%:*}

@@ -51,6 +51,7 @@ class mtn_job;
   int unsigned     seed                   = 1;
   int              channel_kind           = ChannelRayleigh;
   int              snr_centi_db           = 2500;
+  bit              noise_given            = 1'b0;
   int              handle                 = -1;
   int              expected_status        = -1;
   int unsigned     allowed_statuses       = 0;
@@ -69,10 +70,17 @@ class mtn_job;
     return 16 << antenna_code;
   endfunction
 
+  // LLR record of an uplink RE, or antenna samples of a downlink RE
   function int unsigned record_bytes();
     int unsigned total = 0;
+    if (downlink) return 4 * antennas();
     for (int m = 0; m < int'(layers) && m < 16; m++) total += 2 + 2 * modulation[m];
     return total;
+  endfunction
+
+  // Samples of an uplink RE, or the layer-symbol beat of a downlink RE
+  function int unsigned input_bytes();
+    return downlink ? AxiBeatBytes : 4 * antennas();
   endfunction
 
   function int unsigned group_count();
@@ -93,9 +101,11 @@ class mtn_job;
 
   function string describe();
     return $sformatf(
-        "%s tag %0d: N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
+        "%s tag %0d: %s mode %0d N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
         name,
         tag,
+        downlink ? "DL" : "UL",
+        inverse_mode,
         antennas(),
         layers,
         group_size,
@@ -113,7 +123,7 @@ class mtn_job;
   // Lays the job out from the next free region. A nonzero skew moves every
   // base by a multiple of 64 bytes so that chunks cross 4 KB boundaries.
   function void place(int unsigned skew_beats = 0, int unsigned pad_beats = 0);
-    int unsigned bytes_n = 4 * antennas();
+    int unsigned bytes_n = input_bytes();
     int unsigned groups = group_count();
     int unsigned cursor = next_region;
     int unsigned min_beat = 64;
@@ -201,7 +211,7 @@ class mtn_job;
   endfunction
 
   function int unsigned sample_addr(int unsigned symbol, int unsigned subcarrier);
-    return sample_base + symbol * sample_stride + subcarrier * 4 * antennas();
+    return sample_base + symbol * sample_stride + subcarrier * input_bytes();
   endfunction
 
   // ===========================================================================

@@ -50,6 +50,15 @@ package mtn_tb_pkg;
     output int flags
   );
 
+  // Downlink figures from the written antenna samples, testbench C
+  import "DPI-C" function int mtn_tb_downlink_quality(
+    input  int unsigned geometry[12],
+    output int          leakage_centi_db,
+    output int          power_centi_db,
+    output int          residual_centi_db,
+    output int          skipped
+  );
+
   // Channel kinds of the model
   localparam int ChannelRayleigh = 0;
   localparam int ChannelCollinear = 1;
@@ -144,6 +153,18 @@ package mtn_tb_pkg;
     $display("MEASURE %s %0.1f %0.1f %s", name, value, limit, pass ? "PASS" : "FAIL");
     if (!pass) error_count++;
     return pass;
+  endfunction
+
+  function automatic bit measure_at_least(string name, real value, real limit);
+    bit pass = value >= limit;
+    $display("MEASURE %s %0.2f %0.2f %s", name, value, limit, pass ? "PASS" : "FAIL");
+    if (!pass) error_count++;
+    return pass;
+  endfunction
+
+  // A figure printed against a target that does not apply to its case
+  function automatic void measure_info(string name, real value, real limit);
+    $display("MEASURE %s %0.1f %0.1f INFO", name, value, limit);
   endfunction
 
   // ===========================================================================

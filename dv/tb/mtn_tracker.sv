@@ -95,7 +95,7 @@ module mtn_tracker
   // Maps the last sample beat and the last LLR byte of every RE, and the
   // last estimate beat of every group, back to the RE or group.
   function automatic void arm(mtn_job armed_job, bit with_res);
-    int unsigned re_bytes = 4 * armed_job.antennas();
+    int unsigned re_bytes = armed_job.input_bytes();
     int unsigned rows = armed_job.antennas();
 
     job         = armed_job;
@@ -407,7 +407,7 @@ module mtn_tracker
     void'(measure("job_cycles", real'(job_end - job_start), limit));
   endfunction
 
-  function automatic void report_filter_ready(real limit);
+  function automatic void report_filter_ready(real limit, bit judged = 1'b1);
     longint unsigned worst = 0;
     real             total = 0.0;
     int unsigned     missing = 0;
@@ -429,8 +429,13 @@ module mtn_tracker
     tb_info($sformatf("filter-ready latency worst at group %0d", worst_group));
     if (missing != 0)
       tb_error($sformatf("filter-ready latency missing for %0d of %0d groups", missing, groups));
-    void'(measure("filter_ready_max", real'(worst), limit));
-    void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
+    if (judged) begin
+      void'(measure("filter_ready_max", real'(worst), limit));
+      void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
+    end else begin
+      measure_info("filter_ready_max", real'(worst), limit);
+      measure_info("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit);
+    end
   endfunction
 
   function automatic void report_re_latency(real limit);

@@ -65,10 +65,11 @@ function automatic mtn_job new_job(string name, int unsigned antenna_code, int u
   return job;
 endfunction
 
-// Sets the noise to the scenario's SNR, lays the job out and builds it
+// Sets the noise to the scenario's SNR unless the test gave it, lays the
+// job out and builds it
 function automatic void prepare(mtn_job job, int unsigned skew_beats = 0,
                                 int unsigned pad_beats = 0);
-  job.noise = mtn_noise_field_for_snr(job.snr_centi_db);
+  if (!job.noise_given) job.noise = mtn_noise_field_for_snr(job.snr_centi_db);
   job.place(skew_beats, pad_beats);
   if (job.build() < 0) tb_error($sformatf("%s: the model refused the scenario", job.describe()));
 endfunction

@@ -398,21 +398,6 @@ task automatic test_desc_errors();
     refused_jobs++;
   end
 
-  // Modes this release does not run
-  job          = new_job("downlink", Ant16, 2, 4, ModQpsk, 1, 8);
-  job.downlink = 1'b1;
-  job.place();
-  void'(job.build());
-  run_refused_job(job, JOB_UNSUPPORTED, IrqJobError);
-  refused_jobs++;
-
-  job              = new_job("neumann", Ant16, 2, 4, ModQpsk, 1, 8);
-  job.inverse_mode = INV_NEUMANN;
-  job.place();
-  void'(job.build());
-  run_refused_job(job, JOB_UNSUPPORTED, IrqJobError);
-  refused_jobs++;
-
   // Read error on the descriptor itself
   job = new_job("descriptor_read_error", Ant16, 2, 4, ModQpsk, 1, 8);
   prepare(job);
@@ -594,6 +579,8 @@ task automatic test_random_init();
 endtask
 
 `include "mtn_tests_control.svh"
+`include "mtn_tests_inverse.svh"
+`include "mtn_tests_downlink.svh"
 
 // ===========================================================================
 // Selection
@@ -625,6 +612,22 @@ task automatic run_test(string name);
     "deadline_running":  test_deadline_running();
     "bus_errors_outstanding": test_bus_errors_outstanding();
     "reset_abort_flush": test_reset_abort_flush();
+    "auto_rule":         test_auto_rule();
+    "auto_mixed":        test_auto_mixed();
+    "auto_n16_m16":      test_auto_n16_m16();
+    "neumann_fallback_slot": test_neumann_fallback_slot();
+    "neumann_zero_diag": test_neumann_zero_diag();
+    "neumann_k3":        test_neumann_k3();
+    "matched_filter":    test_matched_filter();
+    "use_case_2":        test_use_case_2();
+    "use_case_2_k3":     test_use_case_2_k3();
+    "use_case_2_matched": test_use_case_2_matched();
+    "use_case_4":        test_use_case_4();
+    "downlink_slot":     test_downlink_slot();
+    "downlink_modes":    test_downlink_modes();
+    "downlink_singular": test_downlink_singular();
+    "downlink_saturate": test_downlink_saturate();
+    "mixed_random":      test_mixed_random();
     default:             tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,254 @@
+// =============================================================================
+// mtn_tests_downlink.svh
+// Downlink precoding tests
+// =============================================================================
+
+// Use case 4 targets of the requirements
+localparam real LeakageLimitDb = 35.0;
+localparam real PowerToleranceDb = 0.1;
+
+// Per-antenna I^2 + Q^2 of the usual power target, 3,000 per part
+localparam longint unsigned AntennaPower = 2 * 3000 * 3000;
+
+// ===========================================================================
+// Downlink jobs
+// ===========================================================================
+
+function automatic mtn_job downlink_job(string name, int unsigned mode, int unsigned antenna_code,
+                                        int unsigned layers, int unsigned group_size,
+                                        int unsigned symbols, int unsigned subcarriers);
+  mtn_job job = mode_job(name, mode, antenna_code, layers, group_size, ModQpsk, symbols,
+                         subcarriers);
+  job.downlink     = 1'b1;
+  job.power_target = AntennaPower * job.antennas();
+  return job;
+endfunction
+
+// Leakage and power of every group of a downlink job, from the antenna
+// samples in memory and the layer symbols and channel of the scenario
+task automatic measure_downlink(mtn_job job, string name);
+  int unsigned geometry[12];
+  int          leakage;
+  int          power;
+  int          residual;
+  int          skipped;
+  int          groups;
+
+  if (scoreboard.status_of(job.tag) != JOB_OK) begin
+    tb_error($sformatf("%s: not measured, the job did not complete OK", job.describe()));
+    return;
+  end
+  geometry = '{
+      job.antennas(),
+      job.layers,
+      job.group_size,
+      job.subcarrier_count,
+      job.symbol_count,
+      job.estimate_base,
+      job.group_stride,
+      job.sample_base,
+      job.sample_stride,
+      job.output_base,
+      job.output_stride,
+      job.power_target
+  };
+  groups = mtn_tb_downlink_quality(geometry, leakage, power, residual, skipped);
+  if (groups <= 0) begin
+    tb_error($sformatf("%s: no group could be measured", job.describe()));
+    return;
+  end
+  if (skipped != 0)
+    tb_error($sformatf("%s: %0d groups with zero samples or too few REs", job.describe(), skipped));
+  tb_info($sformatf("%s: %0d groups, worst fit residual %0.2f dB", job.describe(), groups,
+                    real'(residual) / 100.0));
+  void'(measure_at_least({name, "_leakage_db"}, real'(leakage) / 100.0, LeakageLimitDb));
+  void'(measure({name, "_power_error_db"}, (power < 0 ? -real'(power) : real'(power)) / 100.0,
+                PowerToleranceDb));
+endtask
+
+// ===========================================================================
+// Use case 4: uplink and downlink in one queue
+// ===========================================================================
+
+task automatic test_use_case_4();
+  mtn_job      jobs[$];
+  int unsigned index = 0;
+
+  watchdog_limit = 1_000_000;
+  setup_block();
+
+  for (int unsigned pair = 0; pair < 2; pair++) begin
+    mtn_job uplink = mode_job($sformatf("uc4_uplink%0d", pair), INV_CHOLESKY, Ant64, 8, 6,
+                              Mod64Qam, 2, 48);
+    mtn_job downlink = downlink_job($sformatf("uc4_downlink%0d", pair), INV_CHOLESKY, Ant64, 8, 6,
+                                    4, 60);
+    downlink.noise       = 0;
+    downlink.noise_given = 1'b1;
+    uplink.template_index   = 2 * pair;
+    downlink.template_index = 2 * pair + 1;
+    downlink.first_subcarrier = 600 * pair;
+    prepare(uplink);
+    prepare(downlink);
+    jobs.push_back(uplink);
+    jobs.push_back(downlink);
+  end
+  foreach (jobs[j]) load_template(jobs[j]);
+  foreach (jobs[j]) push_accepted(jobs[j]);
+  collect(jobs.size());
+  scoreboard.check_outputs();
+
+  foreach (jobs[j])
+    if (jobs[j].downlink) measure_downlink(jobs[j], $sformatf("uc4_job%0d", index++));
+endtask
+
+// ===========================================================================
+// Full downlink slot
+// ===========================================================================
+
+task automatic test_downlink_slot();
+  mtn_job job = downlink_job("downlink_slot", INV_CHOLESKY, Ant64, 8, 6, 14, 3276);
+
+  watchdog_limit   = 1_500_000;
+  job.noise        = 0;
+  job.noise_given  = 1'b1;
+  u_mem.configure_fixed(200);
+  prepare(job);
+  setup_block();
+  run_single(job, 1'b1);
+  u_tracker.report_job_cycles(UseCaseJobCycles);
+  u_tracker.report_re_latency(ReLatencyLimit);
+  measure_downlink(job, "downlink_slot");
+endtask
+
+// ===========================================================================
+// Every inverse mode, N of 16, 32 and 64, M from 1 to 16
+// ===========================================================================
+
+task automatic test_downlink_modes();
+  int unsigned index = 0;
+
+  watchdog_limit = 1_500_000;
+  setup_block();
+  for (int unsigned code = Ant16; code <= Ant64; code++)
+  for (int unsigned mode = INV_MATCHED; mode <= INV_AUTO; mode++) begin
+    int unsigned  layers = 1 + index * (MaxLayers - 1) / 11;
+    mtn_job       job = downlink_job($sformatf("downlink_mode%0d_n%0d_m%0d", mode, 16 << code, layers),
+                                     mode, code, layers, rng_range(MinGroupSize, MaxGroupSize),
+                                     rng_range(1, 3), 0);
+    mode_counts_t counts;
+
+    job.subcarrier_count = job.group_size * rng_range(1, 4) + rng_range(1, job.group_size);
+    job.neumann_terms    = rng_range(2, 3);
+    job.fallback_enable  = index % 2;
+    job.neumann_level    = 16'h0200;
+    job.neumann_tau      = TauMax;
+    job.template_index   = index % Templates;
+    prepare(job, rng_range(0, 8), rng_range(0, 1));
+    run_mode_job(job, counts);
+    index++;
+  end
+endtask
+
+// ===========================================================================
+// Singular channels
+// ===========================================================================
+
+// A zero channel column or two collinear users make A_dl singular without
+// regularization. The groups retry or fail, and a failed group writes zero
+// samples, which the scoreboard checks.
+task automatic test_downlink_singular();
+  mtn_job zero = downlink_job("downlink_zero_column", INV_CHOLESKY, Ant16, 4, 4, 2, 16);
+  mtn_job collinear = downlink_job("downlink_collinear", INV_CHOLESKY, Ant32, 2, 6, 2, 24);
+
+  watchdog_limit       = 200_000;
+  zero.channel_kind    = ChannelZeroCol;
+  zero.noise           = 0;
+  zero.noise_given     = 1'b1;
+  collinear.channel_kind   = ChannelCollinear;
+  collinear.noise          = 0;
+  collinear.noise_given    = 1'b1;
+  collinear.template_index = 1;
+  prepare(zero);
+  prepare(collinear);
+  setup_block();
+
+  run_single(zero);
+  if (scoreboard.last_retries == 0 && scoreboard.last_failures == 0)
+    tb_error("a zero channel column gave neither a retry nor a failed group");
+  run_single(collinear);
+  if (scoreboard.last_retries == 0 && scoreboard.last_failures == 0)
+    tb_error("collinear users gave neither a retry nor a failed group");
+endtask
+
+// ===========================================================================
+// Saturated antenna samples
+// ===========================================================================
+
+// The largest power target at N = 16 puts the sample deviation near a
+// third of full scale, so the peaks clip.
+task automatic test_downlink_saturate();
+  mtn_job      job = downlink_job("downlink_saturate", INV_CHOLESKY, Ant16, 4, 6, 4, 36);
+  int unsigned clipped = 0;
+  int unsigned total;
+
+  watchdog_limit   = 200_000;
+  job.power_target = 32'hFFFF_FFFF;
+  prepare(job);
+  setup_block();
+  run_single(job);
+
+  total = job.resource_elements() * job.antennas() * 2;
+  for (int unsigned t = 0; t < job.symbol_count; t++)
+  for (int unsigned k = 0; k < job.subcarrier_count; k++)
+  for (int unsigned part = 0; part < 2 * job.antennas(); part++) begin
+    int unsigned address = job.record_addr(t, k) + 2 * part;
+    int unsigned value = mtn_mem_read_byte(address) | mtn_mem_read_byte(address + 1) << 8;
+    if (value == 16'h7FFF || value == 16'h8000 || value == 16'h8001) clipped++;
+  end
+  tb_info($sformatf("%0d of %0d sample parts at full scale", clipped, total));
+  if (clipped == 0) tb_error("no antenna sample reached full scale");
+endtask
+
+// ===========================================================================
+// Random uplink and downlink mixes
+// ===========================================================================
+
+task automatic test_mixed_random();
+  mtn_job jobs[$];
+
+  watchdog_limit = 1_500_000;
+  u_mem.configure_random(seed, 20, rng_range(100, 500), rng_range(40, 95));
+  setup_block();
+
+  for (int unsigned j = 0; j < 4; j++) begin
+    bit          down = rng_range(0, 1);
+    int unsigned code = rng_range(Ant16, Ant64);
+    int unsigned layers = rng_range(1, MaxLayers);
+    int unsigned size = rng_range(MinGroupSize, MaxGroupSize);
+    int unsigned mode = rng_range(INV_MATCHED, INV_AUTO);
+    int unsigned count = size * rng_range(0, 2) + rng_range(1, size);
+    string       name = $sformatf("mixed%0d", j);
+    mtn_job      job;
+
+    if (down) job = downlink_job(name, mode, code, layers, size, rng_range(1, 3), count);
+    else begin
+      job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
+      foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+    end
+    job.first_subcarrier = rng_range(0, MaxSubcarriers - count);
+    job.snr_centi_db     = rng_range(1000, 3500);
+    job.reports_enabled  = rng_range(0, 4) != 0;
+    job.neumann_terms    = rng_range(2, 3);
+    job.fallback_enable  = rng_range(0, 1);
+    job.neumann_level    = rng_range(16'h0040, 16'h0400);
+    job.neumann_tau      = rng_range(16'h1000, TauMax);
+    job.template_index   = j;
+    prepare(job, rng_range(0, 63), rng_range(0, 2));
+    load_template(job);
+    jobs.push_back(job);
+  end
+
+  foreach (jobs[j]) push_accepted(jobs[j]);
+  collect(jobs.size());
+  foreach (jobs[j]) if (jobs[j].report_base != 0) void'(check_group_modes(jobs[j]));
+endtask
