@@ -230,10 +230,6 @@ module mtn_tracker
     requests_after_abort = 0;
   endfunction
 
-  function automatic void end_abort_watch();
-    abort_watch = 1'b0;
-  endfunction
-
   function automatic bit in_abort_sequence(int unsigned margin);
     return abort_watch && cycle >= abort_cycle + margin;
   endfunction

@@ -175,9 +175,12 @@ endtask
 // Abort, flush and port activity
 // ===========================================================================
 
+// The port watch starts only if the named job is the one the tracker saw
+// fetched, because an abort that misses its job must not end the next one.
 task automatic abort_tag(int unsigned tag);
   u_apb.write(RegAbort, tag);
-  u_tracker.watch_abort();
+  if (u_tracker.running_job != null && u_tracker.running_job.tag == (tag & 16'hFFFF))
+    u_tracker.watch_abort();
 endtask
 
 task automatic flush_queue();

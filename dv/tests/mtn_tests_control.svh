@@ -82,8 +82,7 @@ task automatic test_abort_outstanding();
   // Bits 31:16 are ignored, and a second abort of a job already ending is
   // neither ignored nor counted
   u_apb.write(RegIrqStatus, '1);
-  u_apb.write(RegAbort, 32'hA5C3_0000 | victim.tag);
-  u_tracker.watch_abort();
+  abort_tag(32'hA5C3_0000 | victim.tag);
   owed = u_tracker.abort_beats_owed;
   u_apb.write(RegAbort, victim.tag);
 
@@ -294,7 +293,6 @@ task automatic test_abort_late();
   push_accepted(other);
   wait_status(StatusBusy, 1'b1);
   abort_tag(other.tag);
-  u_tracker.end_abort_watch();
   expect_irq(IrqAbortIgnored, 1'b1, "abort of a queued job");
   collect(2);
 endtask
