@@ -33,10 +33,13 @@ endfunction
 
 // Last byte of the last record, and of the last report if there are any
 function automatic bit outputs_all_written(mtn_job job);
-  int unsigned last_record = job.record_addr(job.symbol_count - 1, job.subcarrier_count - 1)
-      + job.record_bytes() - 1;
+  int unsigned last_record = job.record_addr(
+      job.symbol_count - 1, job.subcarrier_count - 1
+  ) + job.record_bytes() - 1;
   if (mtn_mem_write_count(last_record) == 0) return 1'b0;
-  if (job.report_base != 0 && mtn_mem_write_count(job.report_base + 64 * job.group_count() - 1) == 0)
+  if (job.report_base != 0 && mtn_mem_write_count(
+          job.report_base + 64 * job.group_count() - 1
+      ) == 0)
     return 1'b0;
   return 1'b1;
 endfunction
@@ -52,13 +55,13 @@ endfunction
 localparam int unsigned AbortBoundCycles = 16;
 
 task automatic test_abort_outstanding();
-  mtn_job          victim;
-  mtn_job          next;
-  mtn_job          alone;
-  bit              fixed = seed <= 1;
-  longint unsigned abort_cycle;
-  int unsigned     owed;
-  logic     [31:0] count;
+  mtn_job                 victim;
+  mtn_job                 next;
+  mtn_job                 alone;
+  bit                     fixed = seed <= 1;
+  longint unsigned        abort_cycle;
+  int unsigned            owed;
+  logic            [31:0] count;
 
   watchdog_limit = 400_000;
   if (!fixed) u_mem.configure_random(seed, 20, rng_range(100, 400), rng_range(50, 95));
@@ -90,8 +93,11 @@ task automatic test_abort_outstanding();
   expect_irq(IrqAbortIgnored, 1'b0, "abort of the running job");
   expect_ports_idle("after the job behind the abort");
   if (fixed)
-    void'(measure("abort_to_next_descriptor", real'(u_tracker.abort_to_fetch),
-                  real'(u_mem.latency_max + owed + AbortBoundCycles)));
+    void'(measure(
+        "abort_to_next_descriptor",
+        real'(u_tracker.abort_to_fetch),
+        real'(u_mem.latency_max + owed + AbortBoundCycles)
+    ));
   u_apb.expect_read(RegErrorCount, 32'd1);
   u_apb.expect_read(RegJobCount, 32'd2);
   u_apb.read_refused(RegAbort);
@@ -107,8 +113,11 @@ task automatic test_abort_outstanding();
   owed        = u_tracker.abort_beats_owed;
   do u_apb.read(RegCompletionCount, count); while (count == 0);
   if (fixed)
-    void'(measure("abort_to_record", real'(cycle_count - abort_cycle),
-                  real'(u_mem.latency_max + owed + AbortBoundCycles)));
+    void'(measure(
+        "abort_to_record",
+        real'(cycle_count - abort_cycle),
+        real'(u_mem.latency_max + owed + AbortBoundCycles)
+    ));
   expect_ports_idle("at the record of the aborted job");
   collect(1);
 endtask
@@ -158,25 +167,63 @@ task automatic test_abort_random();
   setup_block();
 
   for (int unsigned round = 0; round < rounds; round++) begin
-    abort_point_e point = abort_point_e'(round < AbortPoints ? round : rng_range(0, AbortPoints - 1));
-    mtn_job       victim = new_job($sformatf("abort_victim%0d", round), rng_range(Ant16, Ant64),
-                                   rng_range(1, MaxLayers), rng_range(MinGroupSize, MaxGroupSize),
-                                   rng_range(ModQpsk, Mod256Qam), rng_range(1, 3), 0);
-    mtn_job       next = new_job($sformatf("after_abort%0d", round), rng_range(Ant16, Ant64),
-                                 rng_range(1, MaxLayers), rng_range(MinGroupSize, MaxGroupSize),
-                                 rng_range(ModQpsk, Mod256Qam), rng_range(1, 2), 0);
-    int unsigned  fetches;
-    int unsigned  estimate_beats;
-    int unsigned  write_beats;
-    int           victim_status;
-    logic [31:0]  irq_status;
+    abort_point_e point = abort_point_e'(round < AbortPoints ? round : rng_range(
+        0, AbortPoints - 1
+    ));
+    mtn_job victim = new_job(
+        $sformatf(
+            "abort_victim%0d", round
+        ),
+        rng_range(
+            Ant16, Ant64
+        ),
+        rng_range(
+            1, MaxLayers
+        ),
+        rng_range(
+            MinGroupSize, MaxGroupSize
+        ),
+        rng_range(
+            ModQpsk, Mod256Qam
+        ),
+        rng_range(
+            1, 3
+        ),
+        0
+    );
+    mtn_job next = new_job(
+        $sformatf(
+            "after_abort%0d", round
+        ),
+        rng_range(
+            Ant16, Ant64
+        ),
+        rng_range(
+            1, MaxLayers
+        ),
+        rng_range(
+            MinGroupSize, MaxGroupSize
+        ),
+        rng_range(
+            ModQpsk, Mod256Qam
+        ),
+        rng_range(
+            1, 2
+        ),
+        0
+    );
+    int unsigned fetches;
+    int unsigned estimate_beats;
+    int unsigned write_beats;
+    int victim_status;
+    logic [31:0] irq_status;
 
     victim.subcarrier_count = victim.group_size * rng_range(3, 8) + rng_range(1, victim.group_size);
-    next.subcarrier_count   = next.group_size * rng_range(0, 3) + rng_range(1, next.group_size);
+    next.subcarrier_count = next.group_size * rng_range(0, 3) + rng_range(1, next.group_size);
     victim.template_index = 0;
-    next.template_index   = 1;
-    victim.deadline       = 2_000_000;
-    next.deadline         = 2_000_000;
+    next.template_index = 1;
+    victim.deadline = 2_000_000;
+    next.deadline = 2_000_000;
     prepare(victim, rng_range(0, 63), rng_range(0, 1));
     prepare(next, rng_range(0, 63), rng_range(0, 1));
     load_template(victim);
@@ -242,12 +289,11 @@ task automatic test_abort_late();
   tb_info($sformatf("job completes %0d cycles after its push", duration));
 
   for (int offset = -8; offset <= 8; offset++) begin
-    mtn_job          victim = new_job($sformatf("late_abort%0d", offset + 8), Ant16, 4, 4, Mod16Qam, 2,
-                                      16);
-    mtn_job          next = follower_job($sformatf("behind_late_abort%0d", offset + 8), 1);
+    mtn_job victim = new_job($sformatf("late_abort%0d", offset + 8), Ant16, 4, 4, Mod16Qam, 2, 16);
+    mtn_job next = follower_job($sformatf("behind_late_abort%0d", offset + 8), 1);
     longint unsigned fire;
-    logic   [31:0]   irq_status;
-    int              status;
+    logic [31:0] irq_status;
+    int status;
 
     prepare(victim);
     victim.allow_status(JOB_ABORTED);
@@ -305,14 +351,14 @@ endtask
 localparam int unsigned FlushRetireCycles = 20;
 
 task automatic test_flush_full();
-  mtn_job          runner = long_job("flush_runner", 0);
-  mtn_job          jobs   [$];
-  mtn_job          refused;
-  mtn_job          fresh;
-  logic     [31:0] status;
-  logic     [31:0] count;
-  longint unsigned flush_cycle;
-  int unsigned     unread = CompletionDepth - QueueDepth - 1;
+  mtn_job                 runner = long_job("flush_runner", 0);
+  mtn_job                 jobs                                      [$];
+  mtn_job                 refused;
+  mtn_job                 fresh;
+  logic            [31:0] status;
+  logic            [31:0] count;
+  longint unsigned        flush_cycle;
+  int unsigned            unread = CompletionDepth - QueueDepth - 1;
 
   watchdog_limit = 1_000_000;
   setup_block();
@@ -351,8 +397,12 @@ task automatic test_flush_full();
   wait_cycle(flush_cycle + FlushRetireCycles - 2);
   u_apb.read(RegCompletionCount, count);
   if (count < unread + QueueDepth)
-    tb_error($sformatf("%0d records %0d cycles after the flush, expected %0d",
-                       count, FlushRetireCycles, unread + QueueDepth));
+    tb_error($sformatf(
+             "%0d records %0d cycles after the flush, expected %0d",
+             count,
+             FlushRetireCycles,
+             unread + QueueDepth
+             ));
   wait_records(CompletionDepth);
   u_apb.read(RegStatus, status);
   if (status[StatusBusy] || status[StatusQueuedLo+:5] != 0)
@@ -363,10 +413,10 @@ task automatic test_flush_full();
 
   // A job pushed right after a flush is not flushed and runs once the
   // flushed job has ended
-  runner = long_job("flush_runner2", 0);
+  runner                 = long_job("flush_runner2", 0);
   runner.writes_on_error = 1'b1;
   runner.expected_status = JOB_FLUSHED;
-  fresh = follower_job("pushed_after_flush", 2);
+  fresh                  = follower_job("pushed_after_flush", 2);
   load_template(runner);
   load_template(fresh);
   push_accepted(runner);
@@ -382,10 +432,10 @@ endtask
 // ===========================================================================
 
 task automatic test_drain_pushes();
-  mtn_job      runner = long_job("drain_runner", 0);
-  mtn_job      jobs   [$];
-  mtn_job      late;
-  logic [31:0] status;
+  mtn_job        runner = long_job("drain_runner", 0);
+  mtn_job        jobs                                 [$];
+  mtn_job        late;
+  logic   [31:0] status;
 
   watchdog_limit = 600_000;
   setup_block();
@@ -428,13 +478,13 @@ localparam int unsigned QueuedExpiryCycles = 19;
 // and both behind a job without deadline. Queued jobs are retired in either
 // mode, since deadline_flag_only lets only a running job run on.
 task automatic run_deadline_queued(bit flag_only);
-  string       mode = flag_only ? "_flag" : "";
-  mtn_job      runner = long_job({"runner", mode}, 0);
-  mtn_job      patient = follower_job({"patient", mode}, 1);
-  mtn_job      hasty = follower_job({"hasty", mode}, 2);
-  mtn_job      last = follower_job({"last", mode}, 3);
-  logic [31:0] count;
-  logic [31:0] misses;
+  string         mode = flag_only ? "_flag" : "";
+  mtn_job        runner = long_job({"runner", mode}, 0);
+  mtn_job        patient = follower_job({"patient", mode}, 1);
+  mtn_job        hasty = follower_job({"hasty", mode}, 2);
+  mtn_job        last = follower_job({"last", mode}, 3);
+  logic   [31:0] count;
+  logic   [31:0] misses;
 
   runner.deadline          = 0;
   patient.deadline         = 0;
@@ -467,8 +517,9 @@ task automatic run_deadline_queued(bit flag_only);
 
   pop_record();
   if (scoreboard.last_job != last)
-    tb_error($sformatf("first record is of %s, expected the earliest expiry",
-                       scoreboard.last_job.describe()));
+    tb_error($sformatf(
+             "first record is of %s, expected the earliest expiry", scoreboard.last_job.describe()
+             ));
   pop_record();
   expect_irq(IrqDeadlineMiss, 1'b1, "queued jobs expired");
   collect(2);
@@ -480,10 +531,10 @@ endtask
 // The running job expires. It ends with DEADLINE_MISS through the abort
 // sequence, or in the flag-only mode runs on and writes every output.
 task automatic run_deadline_running(bit flag_only);
-  string       mode = flag_only ? "_flag" : "";
-  mtn_job      runner = long_job({"expiring", mode}, 0);
-  mtn_job      next = follower_job({"behind", mode}, 1);
-  logic [31:0] misses;
+  string         mode = flag_only ? "_flag" : "";
+  mtn_job        runner = long_job({"expiring", mode}, 0);
+  mtn_job        next = follower_job({"behind", mode}, 1);
+  logic   [31:0] misses;
 
   runner.deadline_flag_only = flag_only;
   runner.deadline           = 2_000 + rng_range(0, 1_000);
@@ -502,8 +553,11 @@ task automatic run_deadline_running(bit flag_only);
   end
 
   collect(2);
-  if (scoreboard.flags_of(runner.tag) >= 0 &&
-      ((scoreboard.flags_of(runner.tag) >> FlagDeadlineLate) & 1) != flag_only)
+  if (scoreboard.flags_of(
+          runner.tag
+      ) >= 0 && ((scoreboard.flags_of(
+          runner.tag
+      ) >> FlagDeadlineLate) & 1) != flag_only)
     tb_error($sformatf("%s: deadline flag %0d", runner.describe(), !flag_only));
   expect_irq(IrqDeadlineMiss, 1'b1, "running job expired");
   u_apb.expect_read(RegDeadlineMissCount, misses + 1);
@@ -540,13 +594,13 @@ typedef enum {
 } fault_kind_e;
 
 task automatic run_fault(fault_kind_e kind);
-  mtn_job          victim = long_job($sformatf("fault_%s", kind.name()), 0);
-  mtn_job          next = follower_job($sformatf("after_%s", kind.name()), 1);
-  int unsigned     fault_addr;
-  int unsigned     irq_bit;
-  int unsigned     open_others;
-  logic     [31:0] irq_status;
-  int unsigned     waited = 0;
+  mtn_job             victim = long_job($sformatf("fault_%s", kind.name()), 0);
+  mtn_job             next = follower_job($sformatf("after_%s", kind.name()), 1);
+  int unsigned        fault_addr;
+  int unsigned        irq_bit;
+  int unsigned        open_others;
+  logic        [31:0] irq_status;
+  int unsigned        waited = 0;
 
   case (kind)
     FaultSample: begin
@@ -556,7 +610,8 @@ task automatic run_fault(fault_kind_e kind);
       u_mem.inject_read_error(fault_addr, fault_addr + AxiBeatBytes - 1);
     end
     FaultEstimate: begin
-      fault_addr = victim.estimate_base + victim.group_stride * rng_range(4, victim.group_count() - 4);
+      fault_addr = victim.estimate_base +
+          victim.group_stride * rng_range(4, victim.group_count() - 4);
       irq_bit = IrqReadError;
       u_mem.inject_read_error(fault_addr, fault_addr + AxiBeatBytes - 1);
     end

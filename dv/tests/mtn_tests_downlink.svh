@@ -17,8 +17,9 @@ localparam longint unsigned AntennaPower = 2 * 3000 * 3000;
 function automatic mtn_job downlink_job(string name, int unsigned mode, int unsigned antenna_code,
                                         int unsigned layers, int unsigned group_size,
                                         int unsigned symbols, int unsigned subcarriers);
-  mtn_job job = mode_job(name, mode, antenna_code, layers, group_size, ModQpsk, symbols,
-                         subcarriers);
+  mtn_job job = mode_job(
+      name, mode, antenna_code, layers, group_size, ModQpsk, symbols, subcarriers
+  );
   job.downlink     = 1'b1;
   job.power_target = AntennaPower * job.antennas();
   return job;
@@ -27,7 +28,7 @@ endfunction
 // Leakage and power of every group of a downlink job, from the antenna
 // samples in memory and the layer symbols and channel of the scenario
 task automatic measure_downlink(mtn_job job, string name);
-  int unsigned geometry[12];
+  int unsigned geometry [12];
   int          leakage;
   int          power;
   int          residual;
@@ -59,11 +60,18 @@ task automatic measure_downlink(mtn_job job, string name);
   end
   if (skipped != 0)
     tb_error($sformatf("%s: %0d groups with zero samples or too few REs", job.describe(), skipped));
-  tb_info($sformatf("%s: %0d groups, worst fit residual %0.2f dB", job.describe(), groups,
-                    real'(residual) / 100.0));
+  tb_info(
+      $sformatf(
+      "%s: %0d groups, worst fit residual %0.2f dB", job.describe(), groups, real'(residual) / 100.0
+      ));
   void'(measure_at_least({name, "_leakage_db"}, real'(leakage) / 100.0, LeakageLimitDb));
-  void'(measure({name, "_power_error_db"}, (power < 0 ? -real'(power) : real'(power)) / 100.0,
-                PowerToleranceDb));
+  void'(measure(
+      {
+        name, "_power_error_db"
+      },
+      (power < 0 ? -real'(power) : real'(power)) / 100.0,
+      PowerToleranceDb
+  ));
 endtask
 
 // ===========================================================================
@@ -71,21 +79,23 @@ endtask
 // ===========================================================================
 
 task automatic test_use_case_4();
-  mtn_job      jobs[$];
+  mtn_job      jobs      [$];
   int unsigned index = 0;
 
   watchdog_limit = 1_000_000;
   setup_block();
 
   for (int unsigned pair = 0; pair < 2; pair++) begin
-    mtn_job uplink = mode_job($sformatf("uc4_uplink%0d", pair), INV_CHOLESKY, Ant64, 8, 6,
-                              Mod64Qam, 2, 48);
-    mtn_job downlink = downlink_job($sformatf("uc4_downlink%0d", pair), INV_CHOLESKY, Ant64, 8, 6,
-                                    4, 60);
-    downlink.noise       = 0;
-    downlink.noise_given = 1'b1;
-    uplink.template_index   = 2 * pair;
-    downlink.template_index = 2 * pair + 1;
+    mtn_job uplink = mode_job(
+        $sformatf("uc4_uplink%0d", pair), INV_CHOLESKY, Ant64, 8, 6, Mod64Qam, 2, 48
+    );
+    mtn_job downlink = downlink_job(
+        $sformatf("uc4_downlink%0d", pair), INV_CHOLESKY, Ant64, 8, 6, 4, 60
+    );
+    downlink.noise            = 0;
+    downlink.noise_given      = 1'b1;
+    uplink.template_index     = 2 * pair;
+    downlink.template_index   = 2 * pair + 1;
     downlink.first_subcarrier = 600 * pair;
     prepare(uplink);
     prepare(downlink);
@@ -108,9 +118,9 @@ endtask
 task automatic test_downlink_slot();
   mtn_job job = downlink_job("downlink_slot", INV_CHOLESKY, Ant64, 8, 6, 14, 3276);
 
-  watchdog_limit   = 1_500_000;
-  job.noise        = 0;
-  job.noise_given  = 1'b1;
+  watchdog_limit  = 1_500_000;
+  job.noise       = 0;
+  job.noise_given = 1'b1;
   u_mem.configure_fixed(200);
   prepare(job);
   setup_block();
@@ -130,23 +140,35 @@ task automatic test_downlink_modes();
   watchdog_limit = 1_500_000;
   setup_block();
   for (int unsigned code = Ant16; code <= Ant64; code++)
-  for (int unsigned mode = INV_MATCHED; mode <= INV_AUTO; mode++) begin
-    int unsigned  layers = 1 + index * (MaxLayers - 1) / 11;
-    mtn_job       job = downlink_job($sformatf("downlink_mode%0d_n%0d_m%0d", mode, 16 << code, layers),
-                                     mode, code, layers, rng_range(MinGroupSize, MaxGroupSize),
-                                     rng_range(1, 3), 0);
-    mode_counts_t counts;
+    for (int unsigned mode = INV_MATCHED; mode <= INV_AUTO; mode++) begin
+      int unsigned layers = 1 + index * (MaxLayers - 1) / 11;
+      mtn_job job = downlink_job(
+          $sformatf(
+              "downlink_mode%0d_n%0d_m%0d", mode, 16 << code, layers
+          ),
+          mode,
+          code,
+          layers,
+          rng_range(
+              MinGroupSize, MaxGroupSize
+          ),
+          rng_range(
+              1, 3
+          ),
+          0
+      );
+      mode_counts_t counts;
 
-    job.subcarrier_count = job.group_size * rng_range(1, 4) + rng_range(1, job.group_size);
-    job.neumann_terms    = rng_range(2, 3);
-    job.fallback_enable  = index % 2;
-    job.neumann_level    = 16'h0200;
-    job.neumann_tau      = TauMax;
-    job.template_index   = index % Templates;
-    prepare(job, rng_range(0, 8), rng_range(0, 1));
-    run_mode_job(job, counts);
-    index++;
-  end
+      job.subcarrier_count = job.group_size * rng_range(1, 4) + rng_range(1, job.group_size);
+      job.neumann_terms    = rng_range(2, 3);
+      job.fallback_enable  = index % 2;
+      job.neumann_level    = 16'h0200;
+      job.neumann_tau      = TauMax;
+      job.template_index   = index % Templates;
+      prepare(job, rng_range(0, 8), rng_range(0, 1));
+      run_mode_job(job, counts);
+      index++;
+    end
 endtask
 
 // ===========================================================================
@@ -160,10 +182,10 @@ task automatic test_downlink_singular();
   mtn_job zero = downlink_job("downlink_zero_column", INV_CHOLESKY, Ant16, 4, 4, 2, 16);
   mtn_job collinear = downlink_job("downlink_collinear", INV_CHOLESKY, Ant32, 2, 6, 2, 24);
 
-  watchdog_limit       = 200_000;
-  zero.channel_kind    = ChannelZeroCol;
-  zero.noise           = 0;
-  zero.noise_given     = 1'b1;
+  watchdog_limit           = 200_000;
+  zero.channel_kind        = ChannelZeroCol;
+  zero.noise               = 0;
+  zero.noise_given         = 1'b1;
   collinear.channel_kind   = ChannelCollinear;
   collinear.noise          = 0;
   collinear.noise_given    = 1'b1;
@@ -199,12 +221,12 @@ task automatic test_downlink_saturate();
 
   total = job.resource_elements() * job.antennas() * 2;
   for (int unsigned t = 0; t < job.symbol_count; t++)
-  for (int unsigned k = 0; k < job.subcarrier_count; k++)
-  for (int unsigned part = 0; part < 2 * job.antennas(); part++) begin
-    int unsigned address = job.record_addr(t, k) + 2 * part;
-    int unsigned value = mtn_mem_read_byte(address) | mtn_mem_read_byte(address + 1) << 8;
-    if (value == 16'h7FFF || value == 16'h8000 || value == 16'h8001) clipped++;
-  end
+    for (int unsigned k = 0; k < job.subcarrier_count; k++)
+      for (int unsigned part = 0; part < 2 * job.antennas(); part++) begin
+        int unsigned address = job.record_addr(t, k) + 2 * part;
+        int unsigned value = mtn_mem_read_byte(address) | mtn_mem_read_byte(address + 1) << 8;
+        if (value == 16'h7FFF || value == 16'h8000 || value == 16'h8001) clipped++;
+      end
   tb_info($sformatf("%0d of %0d sample parts at full scale", clipped, total));
   if (clipped == 0) tb_error("no antenna sample reached full scale");
 endtask

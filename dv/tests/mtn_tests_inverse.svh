@@ -80,7 +80,7 @@ function automatic mode_counts_t check_group_modes(mtn_job job);
         expect_fallback = job.fallback_enable && expect_divergent;
         expect_mode     = expect_fallback ? INV_CHOLESKY : job.inverse_mode;
       end
-      default: expect_mode = bound && phi <= job.neumann_level ? INV_NEUMANN : INV_CHOLESKY;
+      default:      expect_mode = bound && phi <= job.neumann_level ? INV_NEUMANN : INV_CHOLESKY;
     endcase
 
     if (used != expect_mode || fallback != expect_fallback || divergent != expect_divergent)
@@ -156,11 +156,20 @@ endfunction
 // Reads the phi of every group from a Cholesky run of the scenario, then
 // picks the level a at the smallest reported phi that the bound allows. The reruns
 // reuse the scenario's seed, so their groups have the same phi.
-task automatic calibrate_level(mtn_job job, output int unsigned level,
-                               output int unsigned lowest, output int unsigned phis[$]);
-  mtn_job       probe = mode_job({job.name, "_probe"}, INV_CHOLESKY, job.antenna_code, job.layers,
-                                 job.group_size, ModQpsk, job.symbol_count,
-                                 job.subcarrier_count);
+task automatic calibrate_level(mtn_job job, output int unsigned level, output int unsigned lowest,
+                               output int unsigned phis[$]);
+  mtn_job probe = mode_job(
+      {
+        job.name, "_probe"
+      },
+      INV_CHOLESKY,
+      job.antenna_code,
+      job.layers,
+      job.group_size,
+      ModQpsk,
+      job.symbol_count,
+      job.subcarrier_count
+  );
   mode_counts_t counts;
 
   probe.seed         = job.seed;
@@ -177,16 +186,26 @@ task automatic calibrate_level(mtn_job job, output int unsigned level,
   level = PhiMax;
   foreach (phis[g]) if (phis[g] >= lowest && phis[g] < level) level = phis[g];
   if (level == PhiMax)
-    tb_error($sformatf("%s: no group has a phi of at least 0x%04x, the level the bound allows",
-                       job.describe(), lowest));
+    tb_error($sformatf(
+             "%s: no group has a phi of at least 0x%04x, the level the bound allows",
+             job.describe(),
+             lowest
+             ));
   tb_info($sformatf("%s: level 0x%04x, bound level 0x%04x", job.describe(), level, lowest));
 endtask
 
 function automatic mtn_job auto_job(string name, mtn_job model_job, int unsigned level,
                                     longint unsigned tau);
-  mtn_job job = mode_job(name, INV_AUTO, model_job.antenna_code, model_job.layers,
-                         model_job.group_size, ModQpsk, model_job.symbol_count,
-                         model_job.subcarrier_count);
+  mtn_job job = mode_job(
+      name,
+      INV_AUTO,
+      model_job.antenna_code,
+      model_job.layers,
+      model_job.group_size,
+      ModQpsk,
+      model_job.symbol_count,
+      model_job.subcarrier_count
+  );
   job.seed          = model_job.seed;
   job.modulation    = model_job.modulation;
   job.snr_centi_db  = model_job.snr_centi_db;
@@ -204,7 +223,7 @@ task automatic test_auto_rule();
   mtn_job       job;
   int unsigned  level;
   int unsigned  lowest;
-  int unsigned  phis  [$];
+  int unsigned  phis                                                       [$];
   mode_counts_t counts;
   int unsigned  mixed = 0;
 
@@ -233,8 +252,9 @@ task automatic test_auto_rule();
   if (bound_ok(job)) tb_error("tau below the bound still meets it");
   run_mode_job(job, counts);
   if (counts.cholesky != job.group_count())
-    tb_error($sformatf("%0d of %0d groups Cholesky with the bound not met", counts.cholesky,
-                       job.group_count()));
+    tb_error($sformatf(
+             "%0d of %0d groups Cholesky with the bound not met", counts.cholesky, job.group_count()
+             ));
   if (mixed == 0) tb_error("no auto job mixed Neumann and Cholesky groups");
 endtask
 
@@ -244,7 +264,7 @@ task automatic test_auto_mixed();
   mtn_job       job;
   int unsigned  level;
   int unsigned  lowest;
-  int unsigned  phis  [$];
+  int unsigned  phis                                                       [$];
   mode_counts_t counts;
 
   watchdog_limit = 3_000_000;
@@ -258,8 +278,10 @@ task automatic test_auto_mixed();
   job = auto_job("auto_mixed", base, lowest, tau_for_level(base, lowest));
   run_mode_job(job, counts);
   if (counts.neumann == 0 || counts.cholesky == 0)
-    tb_error($sformatf("auto job not mixed: %0d Neumann and %0d Cholesky groups", counts.neumann,
-                       counts.cholesky));
+    tb_error(
+        $sformatf(
+        "auto job not mixed: %0d Neumann and %0d Cholesky groups", counts.neumann, counts.cholesky
+        ));
 endtask
 
 // N = M = 16: the bound is far above the default tau and a
@@ -273,8 +295,8 @@ task automatic test_auto_n16_m16();
   if (bound_ok(job)) tb_error("the default tau and a meet the bound at N = M = 16");
   run_mode_job(job, counts);
   if (counts.cholesky != job.group_count())
-    tb_error($sformatf("%0d of %0d groups Cholesky at N = M = 16", counts.cholesky,
-                       job.group_count()));
+    tb_error($sformatf(
+             "%0d of %0d groups Cholesky at N = M = 16", counts.cholesky, job.group_count()));
 endtask
 
 // ===========================================================================
@@ -283,8 +305,7 @@ endtask
 
 // Full slot, forced Neumann with fallback, timed from the descriptor read
 task automatic test_neumann_fallback_slot();
-  mtn_job       job = mode_job("neumann_fallback_slot", INV_NEUMANN, Ant64, 16, 6, Mod256Qam, 14,
-                               3276);
+  mtn_job job = mode_job("neumann_fallback_slot", INV_NEUMANN, Ant64, 16, 6, Mod256Qam, 14, 3276);
   mode_counts_t counts;
 
   watchdog_limit      = 1_500_000;
@@ -301,32 +322,39 @@ endtask
 // A zero channel column, noiseless, gives a zero diagonal entry. The series
 // fails and erases the group, or with fallback the Cholesky array takes it.
 task automatic test_neumann_zero_diag();
-  mtn_job       failing = mode_job("neumann_zero_diag", INV_NEUMANN, Ant16, 4, 4, Mod16Qam, 2, 16);
-  mtn_job       rescued = mode_job("neumann_zero_diag_fallback", INV_NEUMANN, Ant32, 3, 6, ModQpsk, 1, 18);
+  mtn_job failing = mode_job("neumann_zero_diag", INV_NEUMANN, Ant16, 4, 4, Mod16Qam, 2, 16);
+  mtn_job rescued = mode_job(
+      "neumann_zero_diag_fallback", INV_NEUMANN, Ant32, 3, 6, ModQpsk, 1, 18
+  );
   mode_counts_t counts;
 
-  watchdog_limit           = 200_000;
-  failing.channel_kind     = ChannelZeroCol;
-  failing.snr_centi_db     = SnrNoiseless;
-  rescued.channel_kind     = ChannelZeroCol;
-  rescued.snr_centi_db     = SnrNoiseless;
-  rescued.fallback_enable  = 1'b1;
-  rescued.template_index   = 1;
+  watchdog_limit          = 200_000;
+  failing.channel_kind    = ChannelZeroCol;
+  failing.snr_centi_db    = SnrNoiseless;
+  rescued.channel_kind    = ChannelZeroCol;
+  rescued.snr_centi_db    = SnrNoiseless;
+  rescued.fallback_enable = 1'b1;
+  rescued.template_index  = 1;
   prepare(failing);
   prepare(rescued);
   setup_block();
 
   run_mode_job(failing, counts);
   if (scoreboard.last_failures != failing.group_count())
-    tb_error($sformatf("%0d of %0d groups failed with a zero diagonal", scoreboard.last_failures,
-                       failing.group_count()));
+    tb_error($sformatf(
+             "%0d of %0d groups failed with a zero diagonal",
+             scoreboard.last_failures,
+             failing.group_count()
+             ));
   if (counts.divergent != failing.group_count())
     tb_error("a group with a zero diagonal is not divergent");
 
   run_mode_job(rescued, counts);
   if (counts.fallback != rescued.group_count())
-    tb_error($sformatf("%0d of %0d groups fell back with a zero diagonal", counts.fallback,
-                       rescued.group_count()));
+    tb_error(
+        $sformatf(
+        "%0d of %0d groups fell back with a zero diagonal", counts.fallback, rescued.group_count()
+        ));
 endtask
 
 // Three terms on a crowded channel, where the series overshoots and mu
@@ -349,8 +377,8 @@ task automatic test_matched_filter();
   mtn_job       other = mode_job("matched_filter_n32", INV_MATCHED, Ant32, 7, 3, ModQpsk, 1, 14);
   mode_counts_t counts;
 
-  watchdog_limit       = 200_000;
-  other.template_index = 1;
+  watchdog_limit         = 200_000;
+  other.template_index   = 1;
   other.first_subcarrier = 1000;
   prepare(job);
   prepare(other);
