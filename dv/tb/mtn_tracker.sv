@@ -54,6 +54,8 @@ module mtn_tracker
   // ===========================================================================
 
   int unsigned rd0_bursts = 0;
+  int unsigned rd0_last_addr = 0;
+  int unsigned rd0_last_span = 0;
   int unsigned rd1_bursts = 0;
   int unsigned rd0_beats = 0;
   int unsigned rd1_beats = 0;
@@ -334,6 +336,8 @@ module mtn_tracker
       // Read master 0, samples
       if (rd0_arvalid_i && rd0_arready_i) begin
         rd0_bursts++;
+        rd0_last_addr = rd0_ar_i.addr;
+        rd0_last_span = (rd0_ar_i.len + 1) * AxiBeatBytes;
         rd0_open[rd0_ar_i.id].push_back('{addr: rd0_ar_i.addr, len: rd0_ar_i.len, beat: 0});
       end
       if (rd0_rvalid_i && rd0_rready_i) begin

@@ -611,6 +611,7 @@ task automatic run_test(string name);
     "deadline_queued":        test_deadline_queued();
     "deadline_running":       test_deadline_running();
     "bus_errors_outstanding": test_bus_errors_outstanding();
+    "abort_meets_error":      test_abort_meets_error();
     "reset_abort_flush":      test_reset_abort_flush();
     "auto_rule":              test_auto_rule();
     "auto_mixed":             test_auto_mixed();

@@ -464,6 +464,65 @@ task automatic test_drain_pushes();
   u_apb.write(RegCtrl, 32'h0);
   late = follower_job("after_drain", 2);
   run_single(late);
+
+  // A flush keeps the DRAIN bit of its own write
+  runner                 = long_job("flushed_while_draining", 0);
+  runner.expected_status = JOB_FLUSHED;
+  runner.writes_on_error = 1'b1;
+  load_template(runner);
+  push_accepted(runner);
+  wait_all_ports_busy();
+  u_apb.write(RegCtrl, (32'h1 << CtrlFlush) | (32'h1 << CtrlDrain));
+  u_tracker.watch_abort();
+  u_apb.expect_read(RegCtrl, 32'h1 << CtrlDrain);
+  late                = follower_job("pushed_after_flush_drain", 1);
+  late.template_index = 1;
+  push_refused(late);
+  wait_status(StatusDrained, 1'b1);
+  collect(1);
+  u_apb.write(RegCtrl, 32'h0);
+endtask
+
+// ===========================================================================
+// An error response in the abort sequence
+// ===========================================================================
+
+// The abort is written as the AR of a faulty sample burst is taken, so the
+// error response arrives in the abort sequence. It sets READ_ERROR but the
+// job keeps the status of the abort.
+task automatic test_abort_meets_error();
+  mtn_job      victim = long_job("abort_before_error", 0);
+  mtn_job      next = follower_job("after_abort_error", 1);
+  int unsigned fault_addr = victim.sample_addr(2, 0);
+  int unsigned waited = 0;
+
+  watchdog_limit = 400_000;
+  u_mem.configure_fixed(200);
+  setup_block();
+  expect_aborted(victim);
+  load_template(victim);
+  load_template(next);
+  u_mem.inject_read_error(fault_addr, fault_addr + AxiBeatBytes - 1);
+  u_apb.write(RegIrqStatus, '1);
+  push_accepted(victim);
+  push_accepted(next);
+
+  step("waiting for the faulty sample burst");
+  while (!(u_tracker.rd0_last_addr <= fault_addr &&
+           fault_addr < u_tracker.rd0_last_addr + u_tracker.rd0_last_span)) begin
+    wait_cycles(1);
+    if (++waited > 200_000) begin
+      tb_error("the faulty sample burst was never requested");
+      break;
+    end
+  end
+  abort_tag(victim.tag);
+
+  collect(2);
+  u_mem.inject_read_error(1, 0);
+  expect_irq(IrqReadError, 1'b1, "error response in the abort sequence");
+  scoreboard.check_outputs();
+  expect_ports_idle("after the abort");
 endtask
 
 // ===========================================================================

@@ -212,6 +212,8 @@ task automatic test_downlink_saturate();
   mtn_job      job = downlink_job("downlink_saturate", INV_CHOLESKY, Ant16, 4, 6, 4, 36);
   int unsigned clipped = 0;
   int unsigned total;
+  mtn_job      silent;
+  int unsigned nonzero = 0;
 
   watchdog_limit   = 200_000;
   job.power_target = 32'hFFFF_FFFF;
@@ -229,6 +231,18 @@ task automatic test_downlink_saturate();
       end
   tb_info($sformatf("%0d of %0d sample parts at full scale", clipped, total));
   if (clipped == 0) tb_error("no antenna sample reached full scale");
+
+  // A power target of zero writes zero samples
+  silent                = downlink_job("downlink_zero_power", INV_CHOLESKY, Ant32, 3, 4, 2, 16);
+  silent.power_target   = 0;
+  silent.template_index = 1;
+  prepare(silent);
+  run_single(silent);
+  for (int unsigned t = 0; t < silent.symbol_count; t++)
+    for (int unsigned b = 0; b < silent.subcarrier_count * silent.record_bytes(); b++)
+      if (mtn_mem_read_byte(silent.record_addr(t, 0) + b) != 0) nonzero++;
+  if (nonzero != 0)
+    tb_error($sformatf("%0d sample bytes not zero with a zero power target", nonzero));
 endtask
 
 // ===========================================================================

@@ -370,6 +370,17 @@ task automatic test_neumann_k3();
   setup_block();
   run_mode_job(job, counts);
   if (counts.neumann != job.group_count()) tb_error("a group left the series without fallback");
+
+  // The term counts 0 and 1 select two terms
+  for (int unsigned terms = 0; terms < 2; terms++) begin
+    mtn_job low = mode_job(
+        $sformatf("neumann_terms%0d", terms), INV_NEUMANN, Ant32, 4, 6, Mod64Qam, 1, 18
+    );
+    low.neumann_terms  = terms;
+    low.template_index = 1 + terms;
+    prepare(low);
+    run_mode_job(low, counts);
+  end
 endtask
 
 task automatic test_matched_filter();
