@@ -31,6 +31,39 @@ function automatic void expect_aborted(mtn_job job);
   job.writes_on_error = 1'b1;
 endfunction
 
+// Uplink job of random geometry over a few whole groups and one short one
+function automatic mtn_job random_job(string name, int unsigned min_groups, int unsigned max_groups,
+                                      int unsigned max_symbols);
+  mtn_job job = new_job(
+      name,
+      rng_range(
+          Ant16, Ant64
+      ),
+      rng_range(
+          1, MaxLayers
+      ),
+      rng_range(
+          MinGroupSize, MaxGroupSize
+      ),
+      ModQpsk,
+      rng_range(
+          1, max_symbols
+      ),
+      0
+  );
+  foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+  job.subcarrier_count = job.group_size * rng_range(min_groups, max_groups) +
+      rng_range(1, job.group_size);
+  return job;
+endfunction
+
+// Write beats of a job whose rows start on a beat
+function automatic int unsigned output_beats(mtn_job job);
+  int unsigned row_beats = (job.subcarrier_count * job.record_bytes() + AxiBeatBytes - 1) /
+      AxiBeatBytes;
+  return job.symbol_count * row_beats + (job.report_base != 0 ? job.group_count() : 0);
+endfunction
+
 // Last byte of the last record, and of the last report if there are any
 function automatic bit outputs_all_written(mtn_job job);
   int unsigned last_record = job.record_addr(
@@ -141,7 +174,7 @@ task automatic wait_abort_point(mtn_job victim, abort_point_e point, int unsigne
                                 int unsigned estimate_beats, int unsigned write_beats);
   int unsigned waited = 0;
   int unsigned estimate_goal = estimate_beats + 1 + rng_range(1, 2 * victim.antennas());
-  int unsigned write_goal = write_beats + rng_range(1, 40);
+  int unsigned write_goal = write_beats + rng_range(1, (output_beats(victim) + 1) / 2);
 
   step($sformatf("waiting for abort point %s", point.name()));
   forever begin
@@ -167,59 +200,16 @@ task automatic test_abort_random();
   setup_block();
 
   for (int unsigned round = 0; round < rounds; round++) begin
-    abort_point_e point = abort_point_e'(round < AbortPoints ? round : rng_range(
-        0, AbortPoints - 1
-    ));
-    mtn_job victim = new_job(
-        $sformatf(
-            "abort_victim%0d", round
-        ),
-        rng_range(
-            Ant16, Ant64
-        ),
-        rng_range(
-            1, MaxLayers
-        ),
-        rng_range(
-            MinGroupSize, MaxGroupSize
-        ),
-        rng_range(
-            ModQpsk, Mod256Qam
-        ),
-        rng_range(
-            1, 3
-        ),
-        0
-    );
-    mtn_job next = new_job(
-        $sformatf(
-            "after_abort%0d", round
-        ),
-        rng_range(
-            Ant16, Ant64
-        ),
-        rng_range(
-            1, MaxLayers
-        ),
-        rng_range(
-            MinGroupSize, MaxGroupSize
-        ),
-        rng_range(
-            ModQpsk, Mod256Qam
-        ),
-        rng_range(
-            1, 2
-        ),
-        0
-    );
+    abort_point_e point;
+    mtn_job victim = random_job($sformatf("abort_victim%0d", round), 3, 8, 3);
+    mtn_job next = random_job($sformatf("after_abort%0d", round), 0, 3, 2);
     int unsigned fetches;
     int unsigned estimate_beats;
     int unsigned write_beats;
     int victim_status;
     logic [31:0] irq_status;
 
-    victim.subcarrier_count = victim.group_size * rng_range(3, 8) + rng_range(1, victim.group_size);
-    next.subcarrier_count = next.group_size * rng_range(0, 3) + rng_range(1, next.group_size);
+    point = abort_point_e'(round < AbortPoints ? round : rng_range(0, AbortPoints - 1));
     victim.template_index = 0;
     next.template_index = 1;
     victim.deadline = 2_000_000;
