@@ -3,7 +3,6 @@
  * Downlink leakage and power from the written antenna samples
  * ============================================================================= */
 
-#include <complex.h>
 #include <math.h>
 #include <stdint.h>
 #include <string.h>
@@ -38,31 +37,74 @@ enum {
 /* Ratios beyond this are reported at it */
 #define RATIO_CAP_DB 200.0
 
-static double complex word_value(uint32_t addr)
+/* Complex arithmetic of our own, since the file is also built as C++ */
+typedef struct {
+  double re;
+  double im;
+} cplx_t;
+
+static const cplx_t zero = {0.0, 0.0};
+
+static cplx_t cadd(cplx_t a, cplx_t b)
+{
+  cplx_t r = {a.re + b.re, a.im + b.im};
+  return r;
+}
+
+static cplx_t csub(cplx_t a, cplx_t b)
+{
+  cplx_t r = {a.re - b.re, a.im - b.im};
+  return r;
+}
+
+static cplx_t cmul(cplx_t a, cplx_t b)
+{
+  cplx_t r = {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+  return r;
+}
+
+/* a times the conjugate of b */
+static cplx_t cmulc(cplx_t a, cplx_t b)
+{
+  cplx_t r = {a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im};
+  return r;
+}
+
+static cplx_t cdiv(cplx_t a, cplx_t b)
+{
+  double d = b.re * b.re + b.im * b.im;
+  cplx_t r = {(a.re * b.re + a.im * b.im) / d, (a.im * b.re - a.re * b.im) / d};
+  return r;
+}
+
+static double cnorm(cplx_t a)
+{
+  return a.re * a.re + a.im * a.im;
+}
+
+static cplx_t word_value(uint32_t addr, double scale)
 {
   uint32_t word = mtn_mem_read_word(addr);
-  int16_t re = (int16_t)(word & 0xFFFFu);
-  int16_t im = (int16_t)(word >> 16);
-
-  return (double)re + (double)im * I;
+  cplx_t r = {(double)(int16_t)(word & 0xFFFFu) / scale, (double)(int16_t)(word >> 16) / scale};
+  return r;
 }
 
 /* Solves a x = b for nrhs right-hand sides by Gaussian elimination with
  * partial pivoting. a is n x n, b is n x nrhs, both row major and
  * overwritten. Returns 0, or -1 for a singular system. */
-static int solve(int n, int nrhs, double complex a[MAX_M][MAX_M], double complex b[MAX_M][MAX_N])
+static int solve(int n, int nrhs, cplx_t a[MAX_M][MAX_M], cplx_t b[MAX_M][MAX_N])
 {
   int row, col, pivot, j;
 
   for (col = 0; col < n; col++) {
     pivot = col;
     for (row = col + 1; row < n; row++)
-      if (cabs(a[row][col]) > cabs(a[pivot][col]))
+      if (cnorm(a[row][col]) > cnorm(a[pivot][col]))
         pivot = row;
-    if (cabs(a[pivot][col]) < 1e-12)
+    if (cnorm(a[pivot][col]) < 1e-24)
       return -1;
     if (pivot != col) {
-      double complex swap;
+      cplx_t swap;
       for (j = 0; j < n; j++) {
         swap = a[col][j];
         a[col][j] = a[pivot][j];
@@ -75,19 +117,19 @@ static int solve(int n, int nrhs, double complex a[MAX_M][MAX_M], double complex
       }
     }
     for (row = 0; row < n; row++) {
-      double complex factor;
+      cplx_t factor;
       if (row == col)
         continue;
-      factor = a[row][col] / a[col][col];
+      factor = cdiv(a[row][col], a[col][col]);
       for (j = col; j < n; j++)
-        a[row][j] -= factor * a[col][j];
+        a[row][j] = csub(a[row][j], cmul(factor, a[col][j]));
       for (j = 0; j < nrhs; j++)
-        b[row][j] -= factor * b[col][j];
+        b[row][j] = csub(b[row][j], cmul(factor, b[col][j]));
     }
   }
   for (row = 0; row < n; row++)
     for (j = 0; j < nrhs; j++)
-      b[row][j] /= a[row][row];
+      b[row][j] = cdiv(b[row][j], a[row][row]);
   return 0;
 }
 
@@ -103,14 +145,23 @@ static int solve(int n, int nrhs, double complex a[MAX_M][MAX_M], double complex
  * counted, as are groups with fewer REs than layers.
  * ------------------------------------------------------------------------- */
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_centi_db,
+                            int *power_centi_db, int *residual_centi_db, int *skipped);
+#ifdef __cplusplus
+}
+#endif
+
 int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_centi_db,
                             int *power_centi_db, int *residual_centi_db, int *skipped)
 {
-  static double complex h[MAX_N][MAX_M];
-  static double complex s[MAX_M][MAX_RES];
-  static double complex x[MAX_N][MAX_RES];
-  static double complex gram[MAX_M][MAX_M];
-  static double complex rhs[MAX_M][MAX_N];
+  static cplx_t h[MAX_N][MAX_M];
+  static cplx_t s[MAX_M][MAX_RES];
+  static cplx_t x[MAX_N][MAX_RES];
+  static cplx_t gram[MAX_M][MAX_M];
+  static cplx_t rhs[MAX_M][MAX_N];
   int n_count = (int)geometry[GEO_N];
   int m_count = (int)geometry[GEO_M];
   int size = (int)geometry[GEO_S];
@@ -141,16 +192,16 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
     for (n = 0; n < n_count; n++)
       for (m = 0; m < m_count; m++)
         h[n][m] = word_value(geometry[GEO_ESTIMATE_BASE] + (uint32_t)g * geometry[GEO_GROUP_STRIDE] +
-                             64u * (uint32_t)n + 4u * (uint32_t)m);
+                             64u * (uint32_t)n + 4u * (uint32_t)m, 1.0);
     for (t = 0; t < symbols; t++)
       for (k = first; k < last; k++, res++) {
         for (m = 0; m < m_count; m++)
           s[m][res] = word_value(geometry[GEO_SAMPLE_BASE] + (uint32_t)t * geometry[GEO_SAMPLE_STRIDE] +
-                                 64u * (uint32_t)k + 4u * (uint32_t)m) / SYMBOL_ONE;
+                                 64u * (uint32_t)k + 4u * (uint32_t)m, SYMBOL_ONE);
         for (n = 0; n < n_count; n++) {
           x[n][res] = word_value(geometry[GEO_OUTPUT_BASE] + (uint32_t)t * geometry[GEO_OUTPUT_STRIDE] +
-                                 4u * (uint32_t)(k * n_count + n));
-          energy += creal(x[n][res] * conj(x[n][res]));
+                                 4u * (uint32_t)(k * n_count + n), 1.0);
+          energy += cnorm(x[n][res]);
         }
       }
     if (res < m_count || energy == 0.0) {
@@ -161,29 +212,29 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
     /* Least squares: (S S^H) P^H = S X^H */
     for (m = 0; m < m_count; m++) {
       for (j = 0; j < m_count; j++) {
-        gram[m][j] = 0.0;
+        gram[m][j] = zero;
         for (k = 0; k < res; k++)
-          gram[m][j] += s[m][k] * conj(s[j][k]);
+          gram[m][j] = cadd(gram[m][j], cmulc(s[m][k], s[j][k]));
       }
       for (n = 0; n < n_count; n++) {
-        rhs[m][n] = 0.0;
+        rhs[m][n] = zero;
         for (k = 0; k < res; k++)
-          rhs[m][n] += s[m][k] * conj(x[n][k]);
+          rhs[m][n] = cadd(rhs[m][n], cmulc(s[m][k], x[n][k]));
       }
     }
     if (solve(m_count, n_count, gram, rhs) < 0) {
       (*skipped)++;
       continue;
     }
-    /* P[n][m] = conj(rhs[m][n]) */
+    /* The precoder is P[n][m] = conj(rhs[m][n]) */
 
     /* Fit residual */
     for (k = 0; k < res; k++)
       for (n = 0; n < n_count; n++) {
-        double complex fit = 0.0;
+        cplx_t fit = zero;
         for (m = 0; m < m_count; m++)
-          fit += conj(rhs[m][n]) * s[m][k];
-        error += creal((x[n][k] - fit) * conj(x[n][k] - fit));
+          fit = cadd(fit, cmulc(s[m][k], rhs[m][n]));
+        error += cnorm(csub(x[n][k], fit));
       }
 
     /* Leakage at each user through H^T P */
@@ -191,13 +242,13 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
       double signal = 0.0;
       double leakage = 0.0;
       for (j = 0; j < m_count; j++) {
-        double complex gain = 0.0;
+        cplx_t gain = zero;
         for (n = 0; n < n_count; n++)
-          gain += h[n][m] * conj(rhs[j][n]);
+          gain = cadd(gain, cmulc(h[n][m], rhs[j][n]));
         if (j == m)
-          signal = creal(gain * conj(gain));
+          signal = cnorm(gain);
         else
-          leakage += creal(gain * conj(gain));
+          leakage += cnorm(gain);
       }
       if (signal > 0.0 && leakage > 0.0 && 10.0 * log10(signal / leakage) < worst_leakage)
         worst_leakage = 10.0 * log10(signal / leakage);
@@ -208,7 +259,7 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
     /* Power of the scaled precoder for unit-energy symbols */
     for (m = 0; m < m_count; m++)
       for (n = 0; n < n_count; n++)
-        power += creal(rhs[m][n] * conj(rhs[m][n]));
+        power += cnorm(rhs[m][n]);
     if (fabs(10.0 * log10(power / target)) > fabs(worst_power))
       worst_power = 10.0 * log10(power / target);
     if (error > 0.0 && 10.0 * log10(error / energy) > worst_residual)
