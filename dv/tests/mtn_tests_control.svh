@@ -105,6 +105,11 @@ task automatic test_abort_outstanding();
   load_template(next);
   expect_aborted(victim);
 
+  // With no job running an abort is ignored
+  u_apb.write(RegIrqStatus, '1);
+  abort_tag(victim.tag);
+  expect_irq(IrqAbortIgnored, 1'b1, "abort with no job running");
+
   push_accepted(victim);
   push_accepted(next);
   wait_all_ports_busy();
