@@ -200,7 +200,7 @@ input ranges of section 3.
    Sum            Bits    Bound
    ============== ======= ===================================================
    S, Xs, P       44      16 terms of two 18 x 18 products
-   Q              40      16 terms of two 18 x 16 products
+   Q              39      16 terms of two 18 x 16 products
    R              40      16 terms of two 18 x 18 products
    w_norm         40      64 terms of two 16 x 16 products
    ============== ======= ===================================================
@@ -259,12 +259,15 @@ antenna with 128 complex multipliers and a 16-input adder tree per layer,
 in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
 turns the results into bank writes of eight antennas of one layer.
 
-Every multiplier is at most 18 x 18 bits and has its own register stage,
-and every adder-tree level is registered. The complex combines, the adder
-trees, the engine accumulator and the energy tree split their adds at bit
-20, and the upper part is formed for a carry of 0 and of 1 and chosen by
-the carry out of the lower part, because one carry chain of 37 bits or more
-misses the clock at the slow corner. The Y row scaled in K is taken from
+Both stages build their complex products from one multiply-and-sum block,
+which the triangular engine uses for four terms and 16 lanes and the
+product stage for 16 terms and eight layers with conj(h). Every multiplier
+is at most 18 x 18 bits, has its own operand registers and its own register
+stage, and every adder-tree level is registered. The complex combines, the
+adder trees, the engine accumulator and the energy tree cut their adds into
+segments of 16 bits, and each upper segment is formed for a carry of 0 and
+of 1 and chosen by the carry below it, because one carry chain of 37 bits or
+more misses the clock at the slow corner. The Y row scaled in K is taken from
 the Y buffer one stage ahead of its multiply. L, T and G rows are held in
 four banks of four rows, one bank per engine term, so each bank stays below
 the size at which layout requires a RAM. The cycle counts measured in the

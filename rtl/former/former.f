@@ -1,4 +1,5 @@
 rtl/former/mtn_former_pkg.sv
+rtl/former/mtn_cmac.sv
 rtl/former/mtn_tri_engine.sv
 rtl/former/mtn_x_rows.sv
 rtl/former/mtn_g_store.sv

@@ -29,7 +29,6 @@ package mtn_former_pkg;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = 44;
-  localparam int unsigned QWidth = 40;
   localparam int unsigned RWidth = 40;
   localparam int unsigned WideWidth = 64;
   localparam int unsigned AmountWidth = 8;
@@ -171,22 +170,36 @@ package mtn_former_pkg;
     return length;
   endfunction
 
-  // Wide adds are split at SelectSplit and the upper part is formed for both
-  // carries, because a single carry chain of 37 bits or more misses the clock.
+  // Wide adds are cut into three segments of 16 bits, and the upper two are
+  // formed for a carry of 0 and of 1 and chosen by the carry below them. One
+  // carry chain of 37 bits or more misses the clock at the slow corner.
   // Callers sign-extend to SelectWidth and keep the bits they need.
   localparam int unsigned SelectWidth = 48;
-  localparam int unsigned SelectSplit = 20;
+  localparam int unsigned SelectSegment = 16;
 
   function automatic logic [SelectWidth-1:0] select_add(logic [SelectWidth-1:0] a,
                                                         logic [SelectWidth-1:0] b, logic carry_in);
-    logic [SelectSplit:0] low;
-    logic [SelectWidth-SelectSplit-1:0] high_clear;
-    logic [SelectWidth-SelectSplit-1:0] high_set;
-    low = {1'b0, a[SelectSplit-1:0]} + {1'b0, b[SelectSplit-1:0]} + (SelectSplit + 1)'(carry_in);
-    high_clear = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit];
-    high_set = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit] +
-        (SelectWidth - SelectSplit)'(1);
-    return {low[SelectSplit] ? high_set : high_clear, low[SelectSplit-1:0]};
+    logic [  SelectSegment:0] low;
+    logic [  SelectSegment:0] middle_clear;
+    logic [  SelectSegment:0] middle_set;
+    logic [SelectSegment-1:0] high_clear;
+    logic [SelectSegment-1:0] high_set;
+    logic [  SelectSegment:0] middle;
+    low = {1'b0, a[SelectSegment-1:0]} + {1'b0, b[SelectSegment-1:0]} +
+        (SelectSegment + 1)'(carry_in);
+    middle_clear = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
+        {1'b0, b[2*SelectSegment-1:SelectSegment]};
+    middle_set = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
+        {1'b0, b[2*SelectSegment-1:SelectSegment]} + (SelectSegment + 1)'(1);
+    high_clear = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment];
+    high_set = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment] +
+        SelectSegment'(1);
+    middle = low[SelectSegment] ? middle_set : middle_clear;
+    return {
+      middle[SelectSegment] ? high_set : high_clear,
+      middle[SelectSegment-1:0],
+      low[SelectSegment-1:0]
+    };
   endfunction
 
   function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);

@@ -55,18 +55,6 @@ module mtn_product_stage
     logic [AntennaIndexWidth-1:0] antenna;
   } pipe_tag_t;
 
-  typedef struct packed {
-    logic signed [HProductWidth-1:0] rr;
-    logic signed [HProductWidth-1:0] qq;
-    logic signed [HProductWidth-1:0] rq;
-    logic signed [HProductWidth-1:0] qr;
-  } partial_t;
-
-  typedef struct packed {
-    logic signed [QWidth-1:0] q;
-    logic signed [QWidth-1:0] i;
-  } cplx_q_t;
-
   // ===========================================================================
   // Group control
   // ===========================================================================
@@ -186,16 +174,18 @@ module mtn_product_stage
   // Products
   // ===========================================================================
 
-  beat16_t                                   h_q;
-  cplx18_t  [BlockLayers-1:0][MaxLayers-1:0] y_q;
-  partial_t [BlockLayers-1:0][MaxLayers-1:0] partial_q;
-  cplx_q_t  [BlockLayers-1:0][MaxLayers-1:0] pair_q;
-  cplx_q_t                                   tree_q    [TreeLevels][BlockLayers][MaxLayers/2];
+  localparam int unsigned QSumWidth = HProductWidth + 1 + TreeLevels;
 
-  // Operand capture, in the cycle the H row is on the read port
-  cplx18_t  [BlockLayers-1:0][MaxLayers-1:0] y_select;
+  // The Y operands are taken in the cycle the H row is on the read port
+  logic [BlockLayers-1:0][MaxLayers-1:0][2*MantWidth-1:0] y_select;
+  logic [BlockLayers-1:0][MaxLayers-1:0][2*SampleWidth-1:0] h_terms;
+  logic [BlockLayers-1:0][2*QSumWidth-1:0] q_sums;
 
   always_comb begin
+    h_terms = '0;
+    for (int term = 0; term < MaxLayers; term++) begin
+      h_terms[0][term] = hbuf_read_data_i[term];
+    end
     for (int layer = 0; layer < BlockLayers; layer++) begin
       for (int term = 0; term < MaxLayers; term++) begin
         logic [LayerIndexWidth:0] row;
@@ -209,66 +199,22 @@ module mtn_product_stage
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pipe_valid_q[0]) begin
-      h_q <= hbuf_read_data_i;
-      y_q <= y_select;
-    end
-  end
-
-  // Products against conj(h)
-  always_ff @(posedge clk_i) begin
-    for (int layer = 0; layer < BlockLayers; layer++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
-        partial_q[layer][term].rr <= y_q[layer][term].i * h_q[term].i;
-        partial_q[layer][term].qq <= y_q[layer][term].q * h_q[term].q;
-        partial_q[layer][term].rq <= y_q[layer][term].i * h_q[term].q;
-        partial_q[layer][term].qr <= y_q[layer][term].q * h_q[term].i;
-      end
-    end
-  end
-
-  // Complex combine
-  always_ff @(posedge clk_i) begin
-    for (int layer = 0; layer < BlockLayers; layer++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
-        pair_q[layer][term].i <= QWidth'(select_add(
-            SelectWidth'(partial_q[layer][term].rr), SelectWidth'(partial_q[layer][term].qq), 1'b0
-        ));
-        pair_q[layer][term].q <= QWidth'(select_add(
-            SelectWidth'(partial_q[layer][term].qr), ~SelectWidth'(partial_q[layer][term].rq), 1'b1
-        ));
-      end
-    end
-  end
-
-  // Adder tree, one register per level
-  always_ff @(posedge clk_i) begin
-    for (int layer = 0; layer < BlockLayers; layer++) begin
-      for (int node = 0; node < MaxLayers / 2; node++) begin
-        tree_q[0][layer][node].i <= QWidth'(select_add(
-            SelectWidth'(pair_q[layer][2*node].i), SelectWidth'(pair_q[layer][2*node+1].i), 1'b0
-        ));
-        tree_q[0][layer][node].q <= QWidth'(select_add(
-            SelectWidth'(pair_q[layer][2*node].q), SelectWidth'(pair_q[layer][2*node+1].q), 1'b0
-        ));
-      end
-      for (int level = 1; level < TreeLevels; level++) begin
-        for (int node = 0; node < (MaxLayers >> (level + 1)); node++) begin
-          tree_q[level][layer][node].i <= QWidth'(select_add(
-              SelectWidth'(tree_q[level-1][layer][2*node].i),
-              SelectWidth'(tree_q[level-1][layer][2*node+1].i),
-              1'b0
-          ));
-          tree_q[level][layer][node].q <= QWidth'(select_add(
-              SelectWidth'(tree_q[level-1][layer][2*node].q),
-              SelectWidth'(tree_q[level-1][layer][2*node+1].q),
-              1'b0
-          ));
-        end
-      end
-    end
-  end
+  // Products against conj(h), one H row shared by the eight layers
+  mtn_cmac #(
+      .Outputs(BlockLayers),
+      .SumTerms(MaxLayers),
+      .AWidth(MantWidth),
+      .BWidth(SampleWidth),
+      .ConjB(1'b1),
+      .SharedB(1'b1)
+  ) u_cmac (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .load_i(pipe_valid_q[0]),
+      .a_i   (y_select),
+      .b_i   (h_terms),
+      .sum_o (q_sums)
+  );
 
   // ===========================================================================
   // Layer shift
@@ -289,10 +235,10 @@ module mtn_product_stage
   always_ff @(posedge clk_i) begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
       aligned_q[layer].i <= align(
-          WideWidth'(tree_q[TreeLevels-1][layer][0].i), layer_amount[layer]
+          WideWidth'($signed(q_sums[layer][QSumWidth-1:0])), layer_amount[layer]
       );
       aligned_q[layer].q <= align(
-          WideWidth'(tree_q[TreeLevels-1][layer][0].q), layer_amount[layer]
+          WideWidth'($signed(q_sums[layer][2*QSumWidth-1:QSumWidth])), layer_amount[layer]
       );
       aligned_round_q[layer] <= (layer_amount[layer] >= AmountWidth'(1));
     end
@@ -428,7 +374,7 @@ module mtn_product_stage
     end
   end
 
-  assign pipe_busy = (|pipe_valid_q) || drain_valid_q || square_valid_q || sum_valid_q;
+  assign pipe_busy    = (|pipe_valid_q) || drain_valid_q || square_valid_q || sum_valid_q;
 
   // ===========================================================================
   // Filter information

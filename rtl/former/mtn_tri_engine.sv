@@ -23,44 +23,17 @@ module mtn_tri_engine
     output acc_row_t                out_sum_o
 );
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Levels = $clog2(Terms);
+  localparam int unsigned Stages = 3 + Levels;
+  localparam int unsigned SumWidth = ProductWidth + 1 + Levels;
 
-  typedef struct packed {
-    logic signed [ProductWidth-1:0] rr;
-    logic signed [ProductWidth-1:0] qq;
-    logic signed [ProductWidth-1:0] rq;
-    logic signed [ProductWidth-1:0] qr;
-  } partial_t;
-
-  typedef struct packed {
-    logic signed [PairWidth-1:0] q;
-    logic signed [PairWidth-1:0] i;
-  } cplx_pair_t;
-
-  typedef struct packed {
-    logic signed [PairWidth:0] q;
-    logic signed [PairWidth:0] i;
-  } cplx_level1_t;
-
-  typedef struct packed {
-    logic signed [PairWidth+1:0] q;
-    logic signed [PairWidth+1:0] i;
-  } cplx_level2_t;
-
-  logic         [ Stages-1:0]            valid_q;
-  logic         [ Stages-1:0]            first_q;
-  logic         [ Stages-1:0]            last_q;
-  engine_tag_t  [ Stages-1:0]            tag_q;
-
-  cplx18_t      [  Terms-1:0]            coef_q;
-  row18_t       [  Terms-1:0]            rows_q;
-  partial_t     [  Terms-1:0][Lanes-1:0] partial_q;
-  cplx_pair_t   [  Terms-1:0][Lanes-1:0] pair_q;
-  cplx_level1_t [Terms/2-1:0][Lanes-1:0] level1_q;
-  cplx_level2_t [  Lanes-1:0]            level2_q;
-  acc_row_t                              acc_q;
-  logic                                  out_valid_q;
-  engine_tag_t                           out_tag_q;
+  logic        [Stages-1:0] valid_q;
+  logic        [Stages-1:0] first_q;
+  logic        [Stages-1:0] last_q;
+  engine_tag_t [Stages-1:0] tag_q;
+  acc_row_t                 acc_q;
+  logic                     out_valid_q;
+  engine_tag_t              out_tag_q;
 
   // ===========================================================================
   // Control pipeline
@@ -92,81 +65,58 @@ module mtn_tri_engine
   end
 
   // ===========================================================================
-  // Datapath
+  // Products and term sums
   // ===========================================================================
 
-  // Operand registers
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      coef_q <= in_coef_i;
-      rows_q <= in_rows_i;
-    end
-  end
+  logic [Lanes-1:0][     Terms-1:0][2*MantWidth-1:0] scalars;
+  logic [Lanes-1:0][     Terms-1:0][2*MantWidth-1:0] entries;
+  logic [Lanes-1:0][2*SumWidth-1:0]                  sums;
 
-  // Products
-  always_ff @(posedge clk_i) begin
-    for (int term = 0; term < Terms; term++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        partial_q[term][lane].rr <= coef_q[term].i * rows_q[term][lane].i;
-        partial_q[term][lane].qq <= coef_q[term].q * rows_q[term][lane].q;
-        partial_q[term][lane].rq <= coef_q[term].i * rows_q[term][lane].q;
-        partial_q[term][lane].qr <= coef_q[term].q * rows_q[term][lane].i;
-      end
-    end
-  end
-
-  // Complex combine
-  always_ff @(posedge clk_i) begin
-    for (int term = 0; term < Terms; term++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        pair_q[term][lane].i <= PairWidth'(select_add(
-            SelectWidth'(partial_q[term][lane].rr), ~SelectWidth'(partial_q[term][lane].qq), 1'b1
-        ));
-        pair_q[term][lane].q <= PairWidth'(select_add(
-            SelectWidth'(partial_q[term][lane].rq), SelectWidth'(partial_q[term][lane].qr), 1'b0
-        ));
-      end
-    end
-  end
-
-  // Adder tree
-  always_ff @(posedge clk_i) begin
-    for (int pair = 0; pair < Terms / 2; pair++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        level1_q[pair][lane].i <= (PairWidth + 1)'(select_add(
-            SelectWidth'(pair_q[2*pair][lane].i), SelectWidth'(pair_q[2*pair+1][lane].i), 1'b0
-        ));
-        level1_q[pair][lane].q <= (PairWidth + 1)'(select_add(
-            SelectWidth'(pair_q[2*pair][lane].q), SelectWidth'(pair_q[2*pair+1][lane].q), 1'b0
-        ));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      level2_q[lane].i <= (PairWidth + 2)'(select_add(
-          SelectWidth'(level1_q[0][lane].i), SelectWidth'(level1_q[1][lane].i), 1'b0
-      ));
-      level2_q[lane].q <= (PairWidth + 2)'(select_add(
-          SelectWidth'(level1_q[0][lane].q), SelectWidth'(level1_q[1][lane].q), 1'b0
-      ));
+      for (int term = 0; term < Terms; term++) begin
+        scalars[lane][term] = in_coef_i[term];
+        entries[lane][term] = in_rows_i[term][lane];
+      end
     end
   end
 
+  mtn_cmac #(
+      .Outputs(Lanes),
+      .SumTerms(Terms),
+      .AWidth(MantWidth),
+      .BWidth(MantWidth),
+      .ConjB(1'b0),
+      .SharedB(1'b0)
+  ) u_cmac (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .load_i(in_valid_i),
+      .a_i   (scalars),
+      .b_i   (entries),
+      .sum_o (sums)
+  );
+
+  // ===========================================================================
   // Accumulator
+  // ===========================================================================
+
   always_ff @(posedge clk_i) begin
     if (valid_q[Stages-1]) begin
       for (int lane = 0; lane < Lanes; lane++) begin
+        logic signed [SumWidth-1:0] sum_re;
+        logic signed [SumWidth-1:0] sum_im;
+        sum_re = sums[lane][SumWidth-1:0];
+        sum_im = sums[lane][2*SumWidth-1:SumWidth];
         if (first_q[Stages-1]) begin
-          acc_q[lane].i <= AccWidth'(level2_q[lane].i);
-          acc_q[lane].q <= AccWidth'(level2_q[lane].q);
+          acc_q[lane].i <= AccWidth'(sum_re);
+          acc_q[lane].q <= AccWidth'(sum_im);
         end else begin
           acc_q[lane].i <= AccWidth'(select_add(
-              SelectWidth'(acc_q[lane].i), SelectWidth'(level2_q[lane].i), 1'b0
+              SelectWidth'(acc_q[lane].i), SelectWidth'(sum_re), 1'b0
           ));
           acc_q[lane].q <= AccWidth'(select_add(
-              SelectWidth'(acc_q[lane].q), SelectWidth'(level2_q[lane].q), 1'b0
+              SelectWidth'(acc_q[lane].q), SelectWidth'(sum_im), 1'b0
           ));
         end
       end
