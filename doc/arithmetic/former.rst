@@ -58,15 +58,16 @@ The fields used from each input are listed below.
    rinv_mant_i        chol_row_t.rinv_mant of row i, unsigned 18-bit
    rinv_exp_i         chol_row_t.rinv_exp of row i, signed 7-bit
    e_a                chol_row_t.tag.exponent (exponent of A)
-   g_mj               gram_row_t.g, signed 18-bit
-   e_g                gram_row_t.g_exponent, so that G ~= g * 2^e_g
    es                 template es, unsigned Q1.15
+   noise              template noise, unsigned Q24.8, N0 = noise / 2^8
+   load_step          template load_step, unsigned 16-bit
+   r                  chol_row_t.flags.retries of row 0
    h_nm               H buffer, complex 16-bit sample units
    ================== ============================================================
 
 The loaded matrix that was factorized is A_used = L L^H * 2^(16 + e_a), and
-1/L_ii ~= rinv_mant_i * 2^(rinv_exp_i - 17). The Gram array's field a is
-not used.
+1/L_ii ~= rinv_mant_i * 2^(rinv_exp_i - 17). The former reads no field
+of the Gram rows, because K follows from the identity of section 4.4.
 
 4. Triangular Stage
 ===================
@@ -124,18 +125,38 @@ Hermitian. Row i of the scaled inverse is
 
 .. code-block:: none
 
-   Es * A_used^-1 ~= y * 2^c_i,     c_i = 2E - 42 - e_a + xs_i
+   Es * A_used^-1 ~= y * 2^c_i,     A_used^-1 ~= x * 2^c_i,     c_i = 2E - 42 - e_a + xs_i
 
 4.4 Gain Matrix
 ---------------
 
+The factorized matrix is A_used = Es G + nu I, where nu is the
+regularization of the group, so K = Es A_used^-1 G equals I - nu A_used^-1.
+K is formed in this second form from the rows of x. Its error then shrinks
+with nu, and the off-diagonal entries keep the precision of x. The first
+form would carry the error of y into every entry at any noise level, which
+costs up to 0.5 dB of SINR at high SNR.
+
+The regularization is the noise term of the Gram array plus the diagonal
+loading of the Cholesky attempt that succeeded (Cholesky Arithmetic,
+section 2):
+
 .. code-block:: none
 
-   P_ij = sum over m of y_im * g_mj                 (all i, j < M)
-   k_ij = sat18( rnd(P_ij, 26 + e_a - e_g - 2E - xs_i) )
+   nu    = noise * 2^-8 + d_r * 2^e_a,   d_r = load_step * 16^r for r >= 1, d_0 = 0
+   b     = min(-8, e_a)
+   V     = noise * 2^(-8 - b) + d_r * 2^(e_a - b)          (exact, below 2^56)
+   n_v   = bitlen(V)
+   nm    = rnd(V, n_v - 16)                                (zero for V = 0)
+   sk_i  = -(n_v + b + c_i)
+   k_ij  = sat18( [i = j] * 2^16 - rnd(nm * x_ij, sk_i) )
 
-k_ij is K_ij = Es (A_used^-1 G)_ij with 16 fraction bits. Gain row i
+Here r is flags.retries. nm lies in [2^15, 2^16] unless it is zero, and
+nu ~= nm * 2^(n_v - 16 + b). k_ij is K_ij with 16 fraction bits. Gain row i
 carries k_ij for j < M and zero for j >= M. Exactly M rows are emitted.
+The amount sk_i is clamped as in section 7, and the clamp is exact here as
+well, because a left shift of more than 20 saturates the result after the
+subtraction.
 
 4.5 Layer Shift
 ---------------
@@ -199,7 +220,7 @@ input ranges of section 3.
    ============== ======= ===================================================
    Sum            Bits    Bound
    ============== ======= ===================================================
-   S, Xs, P       44      16 terms of two 18 x 18 products
+   S, Xs          44      16 terms of two 18 x 18 products
    Q              39      16 terms of two 18 x 16 products
    R              40      16 terms of two 18 x 18 products
    w_norm         40      64 terms of two 16 x 16 products
@@ -212,15 +233,18 @@ to zero.
 8. Accuracy
 ===========
 
-X and Y keep 16 bits in every row. T is the limit, because it has one
-exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
+X and Y keep 16 bits in every row. T is the limit for W, because it has
+one exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
 bits in its t_ii, so a group whose layers differ strongly in strength
 loses accuracy in its strong layers. A weak layer above the window of
 section 4.1 is saturated, which is exact for an all-zero column and
-approximate for a column that is weak but not zero.
+approximate for a column that is weak but not zero. K is formed from nu
+times x, so its absolute error is that of x scaled by nu, and the
+interference terms of the SINR stay accurate at high SNR.
 
 The unit testbench compares the outputs with double precision, taking
-A_used = L L^H * 2^(16 + e_a) from the quantized L. The limits below apply
+A_used = L L^H * 2^(16 + e_a) from the quantized L and comparing K with
+I - nu A_used^-1. The limits below apply
 to groups with N >= 2M that are not failed. Other groups are checked bit
 for bit only.
 
