@@ -10,7 +10,9 @@ the gain matrix K and the detection filter W of that group. It has two
 stages that work on successive groups. The triangular stage forms
 T = L^-1 by substitution with the reciprocals supplied by the Cholesky
 array, then X = T^H T, then Y = Es X and K. The product stage forms W from
-Y and the channel estimate H, which it reads back from the H buffer.
+Y and the channel estimate H, which it reads back from the H buffer. Groups
+inverted by the Neumann unit arrive with Y and K already formed and enter
+at the product stage, in sequence order with the Cholesky groups.
 
 T, X and Y carry one block exponent per group, derived from the Cholesky
 reciprocal exponents. W carries one exponent per layer. Every sum below is
@@ -58,6 +60,8 @@ The fields used from each input are listed below.
    rinv_mant_i        chol_row_t.rinv_mant of row i, unsigned 18-bit
    rinv_exp_i         chol_row_t.rinv_exp of row i, signed 7-bit
    e_a                chol_row_t.tag.exponent (exponent of A)
+   g_ij               gram_row_t.g of row i, signed 18-bit
+   e_g                gram_row_t.g_exponent, so that G ~= g * 2^e_g
    es                 template es, unsigned Q1.15
    noise              template noise, unsigned Q24.8, N0 = noise / 2^8
    load_step          template load_step, unsigned 16-bit
@@ -66,8 +70,8 @@ The fields used from each input are listed below.
    ================== ============================================================
 
 The loaded matrix that was factorized is A_used = L L^H * 2^(16 + e_a), and
-1/L_ii ~= rinv_mant_i * 2^(rinv_exp_i - 17). The former reads no field
-of the Gram rows, because K follows from the identity of section 4.4.
+1/L_ii ~= rinv_mant_i * 2^(rinv_exp_i - 17). The Gram array's field a is
+not used.
 
 4. Triangular Stage
 ===================
@@ -130,33 +134,38 @@ Hermitian. Row i of the scaled inverse is
 4.4 Gain Matrix
 ---------------
 
-The factorized matrix is A_used = Es G + nu I, where nu is the
-regularization of the group, so K = Es A_used^-1 G equals I - nu A_used^-1.
-K is formed in this second form from the rows of x. Its error then shrinks
-with nu, and the off-diagonal entries keep the precision of x. The first
-form would carry the error of y into every entry at any noise level, which
-costs up to 0.5 dB of SINR at high SNR.
+The factorized matrix is A_used = Es G + nu I up to its rounding, where nu
+is the regularization of the group, so K = Es A_used^-1 G also equals
+I - nu A_used^-1. The entries off the diagonal are formed in this second
+form from the rows of x. Their error then shrinks with nu, which keeps the
+interference terms of the SINR accurate at high SNR, where the first form
+would leave the error of y in every entry and cost up to 0.5 dB. The
+diagonal is formed in the first form, as (Y G)_ii, so that the gain of a
+layer matches the filter that is applied to it. A zero or very weak channel
+column then still gets a gain near zero, which the second form cannot give
+once the rounding of A is as large as nu.
 
 The regularization is the noise term of the Gram array plus the diagonal
 loading of the Cholesky attempt that succeeded (Cholesky Arithmetic,
-section 2):
+section 2). With r = flags.retries, d_r = load_step * 16^r for r >= 1 and
+d_0 = 0:
 
 .. code-block:: none
 
-   nu    = noise * 2^-8 + d_r * 2^e_a,   d_r = load_step * 16^r for r >= 1, d_0 = 0
+   nu    = noise * 2^-8 + d_r * 2^e_a
    b     = min(-8, e_a)
    V     = noise * 2^(-8 - b) + d_r * 2^(e_a - b)          (exact, below 2^56)
    n_v   = bitlen(V)
    nm    = rnd(V, n_v - 16)                                (zero for V = 0)
    sk_i  = -(n_v + b + c_i)
-   k_ij  = sat18( [i = j] * 2^16 - rnd(nm * x_ij, sk_i) )
+   D_i   = sum over m of y_im * conj(g_im)
+   k_ii  = sat18( rnd(D_i, -16 - e_g - c_i) )
+   k_ij  = sat18( -rnd(nm * x_ij, sk_i) )                  (j != i)
 
-Here r is flags.retries. nm lies in [2^15, 2^16] unless it is zero, and
-nu ~= nm * 2^(n_v - 16 + b). k_ij is K_ij with 16 fraction bits. Gain row i
-carries k_ij for j < M and zero for j >= M. Exactly M rows are emitted.
-The amount sk_i is clamped as in section 7, and the clamp is exact here as
-well, because a left shift of more than 20 saturates the result after the
-subtraction.
+nm lies in [2^15, 2^16] unless it is zero, and nu ~= nm * 2^(n_v - 16 + b).
+D_i uses row i of g, which equals column i of G up to the rounding of its
+mantissas. k_ij is K_ij with 16 fraction bits. Gain row i carries k_ij for
+j < M and zero for j >= M. Exactly M rows are emitted.
 
 4.5 Layer Shift
 ---------------
@@ -199,7 +208,72 @@ written only if it holds a layer below M. Only antennas n < N are written.
 Written coefficients of layers i >= M are zero. For i >= M, w_exp_i = 0
 and w_norm_i = 0.
 
-6. Special Cases
+6. Group Order
+==============
+
+Groups reach the product stage from two sources. Cholesky groups come from
+the triangular stage. Neumann and matched-filter groups come from the
+inverse input as M rows in row order, each row holding y, k, w_exp and the
+shift of one layer in the formats of section 4. The product stage takes the
+groups, and gain rows leave, in sequence order (tag.seq, from 0 in every
+job), whichever source finishes a group first. The inverse input is listed
+below.
+
+.. table:: Inverse input
+
+   ============== ====== ============================================================
+   Port           Dir    Description
+   ============== ====== ============================================================
+   inv_valid_i    in     row valid
+   inv_i          in     inv_row_t: tag, flags, row, last, y, k, w_exp, shift
+   inv_ready_o    out    row accepted when valid and ready are both high
+   ============== ====== ============================================================
+
+Both sources write into two group slots. Group s is held in slot s mod 2,
+and a source may start on group s only when group s - 2 has left that
+slot. Every source delivers its own groups in sequence order, so the group
+next in sequence always finds its slot free, and neither source can hold a
+slot that the other one needs. A slot keeps Y and the layer data in
+registers, because the product stage reads eight rows of Y in every cycle,
+and K in a RAM of one row per word.
+
+The triangular stage writes the rows of Y and K as the rows of X leave its
+pipeline, and the group is complete when the shift of its last layer is
+written. An inverse row is written in the cycle it is accepted, and the
+group is complete with its last row, so the product stage can start on a
+Neumann group in the next cycle. An inverse row is refused only while its
+slot still holds group s - 2 or while the triangular stage writes a row of
+K in the same cycle.
+
+The gain rows of a complete group are read from the RAM in row order as
+soon as the group is the oldest one with gain rows left. A slot is freed
+when the product stage has released it and its last gain row has been read.
+
+7. Downlink
+===========
+
+For a downlink job the job context gives es = 1.0 (0x8000) and
+noise = alpha. Then Y = X, and the product stage forms W = Y H^H = P^T with
+the precoder P = conj(H) X of N rows and M columns. This holds because the
+downlink matrix conj(G) + alpha I has the inverse conj((G + alpha I)^-1).
+
+The filter application sums over the layers of each antenna in downlink,
+so every layer of a downlink group must carry one exponent. When the
+product stage takes a downlink group, Cholesky and inverse groups alike,
+its layers i < M are given the largest exponent of the group, and each
+shift is raised to match:
+
+.. code-block:: none
+
+   w_max     = max over i < M of w_exp_i
+   sd_i      = min(s_i' + w_max - w_exp_i, 60)
+   wd_i      = w_max
+
+The coefficients then follow section 5 with sd_i in place of s_i', and the
+layer exponent handed on is wd_i. Layers
+i >= M keep w_exp_i = 0. K and w_norm are formed as in uplink.
+
+8. Special Cases
 ================
 
 A failed group (flags.failed = 1) has every k_ij, Wm_in, w_exp_i and
@@ -209,7 +283,7 @@ emits its M gain rows and its filter information, and releases its H slot.
 A layer with R_i <= 0 (for example an all-zero channel column) gets
 bitlen = 0 in section 4.5. Its coefficients follow from the same rules.
 
-7. Word Lengths
+9. Word Lengths
 ===============
 
 The sums are held at the widths below, which cannot overflow for the
@@ -220,7 +294,7 @@ input ranges of section 3.
    ============== ======= ===================================================
    Sum            Bits    Bound
    ============== ======= ===================================================
-   S, Xs          44      16 terms of two 18 x 18 products
+   S, Xs, D       44      16 terms of two 18 x 18 products
    Q              39      16 terms of two 18 x 16 products
    R              40      16 terms of two 18 x 18 products
    w_norm         40      64 terms of two 16 x 16 products
@@ -230,21 +304,21 @@ The variable shifts are exact when their amount is clamped to [-20, 60].
 Below -20 every nonzero value saturates, and above 60 every value rounds
 to zero.
 
-8. Accuracy
-===========
+10. Accuracy
+============
 
 X and Y keep 16 bits in every row. T is the limit for W, because it has
 one exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
 bits in its t_ii, so a group whose layers differ strongly in strength
 loses accuracy in its strong layers. A weak layer above the window of
 section 4.1 is saturated, which is exact for an all-zero column and
-approximate for a column that is weak but not zero. K is formed from nu
-times x, so its absolute error is that of x scaled by nu, and the
-interference terms of the SINR stay accurate at high SNR.
+approximate for a column that is weak but not zero. The entries of K off
+the diagonal are formed from nu times x, so their error is that of x
+scaled by nu.
 
 The unit testbench compares the outputs with double precision, taking
 A_used = L L^H * 2^(16 + e_a) from the quantized L and comparing K with
-I - nu A_used^-1. The limits below apply
+Es A_used^-1 G on the diagonal and with -nu A_used^-1 elsewhere. The limits below apply
 to groups with N >= 2M that are not failed. Other groups are checked bit
 for bit only.
 
@@ -258,8 +332,8 @@ for bit only.
    Either error, group with an all-zero column      2^-5
    ================================================ ========
 
-9. Structure and Timing
-=======================
+11. Structure and Timing
+========================
 
 The triangular stage has one array of 64 complex multipliers. Each cycle it
 forms, for 16 output lanes, a four-term sum of a scalar times a row, and
