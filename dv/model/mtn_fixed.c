@@ -231,6 +231,10 @@ void mtn_fixed_cholesky(const mtn_job_t *job, mtn_group_fixed_t *group)
  * Former
  * ========================================================================= */
 
+#ifndef MTN_DIRECTION_DOWNLINK
+#define MTN_DIRECTION_DOWNLINK 1
+#endif
+
 static int64_t magnitude(int64_t value)
 {
   return value >= 0 ? value : -value - 1;
@@ -242,7 +246,7 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
   mtn_c64_t t[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_c64_t sums[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_c64_t y[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
-  int xs[MTN_MAX_LAYERS], c[MTN_MAX_LAYERS];
+  int xs[MTN_MAX_LAYERS], c[MTN_MAX_LAYERS], shifts[MTN_MAX_LAYERS];
   int M = job->M;
   int E, smallest, i, j, k, m, n;
 
@@ -312,31 +316,66 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
     }
   }
 
-  /* Gain */
-  for (i = 0; i < M; i++)
-    for (j = 0; j < M; j++) {
-      int64_t p_re = 0, p_im = 0;
-      int shift = 26 + group->a_exp - group->g_exp - 2 * E - xs[i];
-      for (m = 0; m < M; m++) {
-        p_re += y[i][m].re * group->g[m][j].re - y[i][m].im * group->g[m][j].im;
-        p_im += y[i][m].re * group->g[m][j].im + y[i][m].im * group->g[m][j].re;
-      }
-      group->k[i][j].re = (int32_t)rnd_clamp(p_re, shift, -LIMIT17 + 1, LIMIT17 - 1);
-      group->k[i][j].im = (int32_t)rnd_clamp(p_im, shift, -LIMIT17 + 1, LIMIT17 - 1);
-    }
+  /* Gain: the diagonal as (Y G)_ii, every other entry as -nu (A^-1)_ij */
+  {
+    int base = group->a_exp < -8 ? group->a_exp : -8;
+    uint64_t loading = group->retries ? (uint64_t)job->load_step << (4 * group->retries) : 0;
+    uint64_t v = ((uint64_t)job->noise << (-8 - base)) + (loading << (group->a_exp - base));
+    int nv = v ? mtn_msb(v) + 1 : 0;
+    int64_t nm = v ? mtn_rnd((int64_t)v, nv - 16) : 0;
 
-  /* Layer shift and coefficients */
+    for (i = 0; i < M; i++) {
+      int shift = (int)mtn_clamp(-(nv + base + c[i]), -20, 60);
+      int diag_shift = (int)mtn_clamp(-16 - group->g_exp - c[i], -20, 60);
+      int64_t d_re = 0, d_im = 0;
+
+      for (m = 0; m < M; m++) {
+        d_re += y[i][m].re * group->g[i][m].re + y[i][m].im * group->g[i][m].im;
+        d_im += y[i][m].im * group->g[i][m].re - y[i][m].re * group->g[i][m].im;
+      }
+      for (j = 0; j < M; j++) {
+        int64_t x_re = rnd_clamp(sums[i][j].re, xs[i], -LIMIT17 + 1, LIMIT17 - 1);
+        int64_t x_im = rnd_clamp(sums[i][j].im, xs[i], -LIMIT17 + 1, LIMIT17 - 1);
+        if (i == j) {
+          group->k[i][j].re = (int32_t)rnd_clamp(d_re, diag_shift, -LIMIT17 + 1, LIMIT17 - 1);
+          group->k[i][j].im = (int32_t)rnd_clamp(d_im, diag_shift, -LIMIT17 + 1, LIMIT17 - 1);
+        } else {
+          group->k[i][j].re = (int32_t)sat18_sym(-rnd_clamp(nm * x_re, shift, -LIMIT17 * 4, LIMIT17 * 4));
+          group->k[i][j].im = (int32_t)sat18_sym(-rnd_clamp(nm * x_im, shift, -LIMIT17 * 4, LIMIT17 * 4));
+        }
+      }
+    }
+  }
+
+  /* Layer shift */
   for (i = 0; i < M; i++) {
-    int64_t energy = 0, norm = 0;
-    int v, w, layer_shift, shift;
+    int64_t energy = 0;
+    int v, w;
 
     for (j = 0; j < M; j++)
       energy += (int64_t)group->k[i][j].re * y[i][j].re + (int64_t)group->k[i][j].im * y[i][j].im;
     v = bitlen(energy) - 16 - c[i];
-    layer_shift = (int)mtn_asr(v + 1, 1) - 14;
-    w = (int)mtn_clamp(layer_shift + c[i], -64, 63);
-    shift = w - c[i];
+    w = (int)mtn_clamp(mtn_asr(v + 1, 1) - 14 + c[i], -64, 63);
+    shifts[i] = w - c[i];
     group->w_exp[i] = w;
+  }
+
+  /* Downlink layers share the largest exponent */
+  if (job->direction == MTN_DIRECTION_DOWNLINK) {
+    int largest = group->w_exp[0];
+
+    for (i = 1; i < M; i++)
+      if (group->w_exp[i] > largest)
+        largest = group->w_exp[i];
+    for (i = 0; i < M; i++) {
+      shifts[i] = (int)mtn_clamp(shifts[i] + largest - group->w_exp[i], -64, 60);
+      group->w_exp[i] = largest;
+    }
+  }
+
+  /* Coefficients */
+  for (i = 0; i < M; i++) {
+    int64_t norm = 0;
 
     for (n = 0; n < job->N; n++) {
       int64_t q_re = 0, q_im = 0;
@@ -344,8 +383,8 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
         q_re += y[i][m].re * h[n][m].re + y[i][m].im * h[n][m].im;
         q_im += y[i][m].im * h[n][m].re - y[i][m].re * h[n][m].im;
       }
-      group->w[i][n].re = (int32_t)rnd_clamp(q_re, shift, -LIMIT15 + 1, LIMIT15 - 1);
-      group->w[i][n].im = (int32_t)rnd_clamp(q_im, shift, -LIMIT15 + 1, LIMIT15 - 1);
+      group->w[i][n].re = (int32_t)rnd_clamp(q_re, shifts[i], -LIMIT15 + 1, LIMIT15 - 1);
+      group->w[i][n].im = (int32_t)rnd_clamp(q_im, shifts[i], -LIMIT15 + 1, LIMIT15 - 1);
       norm += (int64_t)group->w[i][n].re * group->w[i][n].re +
               (int64_t)group->w[i][n].im * group->w[i][n].im;
     }
