@@ -337,49 +337,73 @@ for bit only.
 
 The triangular stage has one array of 64 complex multipliers. Each cycle it
 forms, for 16 output lanes, a four-term sum of a scalar times a row, and
-accumulates such sums over cycles. Substitution, X and K all use it, one
-row at a time. Rows of X leave the array through a branch of their own,
-which finds the row's largest magnitude before it rounds the row. A row
-of t is forwarded to the array in the cycle it is
-written, and the chunks of row i that do not read row i - 1 are issued
-while row i - 1 is still in the pipeline. G rows wait in a 64-row store
-(four groups of 16), so the Gram array can run up to three groups ahead.
-Y, the layer shifts and the layer exponents pass to the product stage
-through a buffer of two groups.
+accumulates such sums over cycles. Substitution and X use it, one row at a
+time. A row of t is forwarded to the array in the cycle it is written, and
+the chunks of row i that do not read row i - 1 are issued while row i - 1
+is still in the pipeline.
 
-The Cholesky rows of the next group are accepted while K is formed,
-because K reads neither L nor T, and the next group's G rows are loaded
-during its own substitution. The next group therefore starts its
-substitution as soon as the last K row of the current group is issued.
+Rows of X leave the array through a pipeline of their own. It finds the
+row's largest magnitude, rounds the row, forms y and the entries of K off
+the diagonal, and writes both to the group slot. The G row of the same
+layer is read from the G store as the row passes, and the diagonal of K
+follows seven cycles later from a 16-term product of the y row with it.
+The row energy of section 4.5 is summed from the same rows, and the
+diagonal term is added once it is known. G rows wait in a RAM of 64 rows
+(four groups of 16), so the Gram array can run up to three groups ahead.
+The mantissa nm of section 4.4 is formed over six cycles while
+substitution runs.
+
+L and T share one row store, because row i of L is last read when row i
+of T is written. Substitution reads four rows of T and the row of L being
+solved in every cycle, so the store is built from registers with one bank
+of four rows per engine term. The next group's Cholesky rows are accepted
+as soon as X has read the last row of T, and its substitution overlaps the
+end of the current group's X pipeline.
 
 The product stage reads one H row per cycle and forms eight layers of that
 antenna with 128 complex multipliers and a 16-input adder tree per layer,
 in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
 turns the results into bank writes of eight antennas of one layer.
 
-Both stages build their complex products from one multiply-and-sum block,
-which the triangular engine uses for four terms and 16 lanes and the
-product stage for 16 terms and eight layers with conj(h). Every multiplier
-is at most 18 x 18 bits, has its own operand registers and its own register
-stage, and every adder-tree level is registered. The complex combines, the
-adder trees, the engine accumulator and the energy tree cut their adds into
-segments of 16 bits, and each upper segment is formed for a carry of 0 and
-of 1 and chosen by the carry below it, because one carry chain of 37 bits or
-more misses the clock at the slow corner. The Y row scaled in K is taken from
-the Y buffer one stage ahead of its multiply. L, T and G rows are held in
-four banks of four rows, one bank per engine term, so each bank stays below
-the size at which layout requires a RAM. The cycle counts measured in the
-unit testbench at N = 64 and M = 16 are listed below.
+Both stages, the diagonal of K and the row energy build their complex
+products from one multiply-and-sum block, which the triangular engine uses
+for four terms and 16 lanes and the product stage for 16 terms and eight
+layers with conj(h). Every multiplier is at most 18 x 18 bits, has its own
+operand registers and its own register stage, and every adder-tree level
+is registered. The complex combines, the adder trees, the engine
+accumulator and the energy sum cut their adds into segments of 16 bits,
+and each upper segment is formed for a carry of 0 and of 1 and chosen by
+the carry below it, because one carry chain of 37 bits or more misses the
+clock at the slow corner.
+
+The memories of the former are listed below. Arrays of more than 4,096
+bits that are read one word at a time sit behind the RAM wrapper.
+
+.. table:: Memories
+
+   ================ ============== ============================ ======================================
+   Memory           Words x bits   Built from                   Use
+   ================ ============== ============================ ======================================
+   G store          64 x 584       RAM, 10 macros of 64 x 64    one write, one read per X row
+   K store          64 x 576       RAM, 9 macros of 64 x 64     two slots of 16 rows, half unused
+   L and T rows     16 x 576       registers                    five rows read per cycle
+   Y slots          2 x 16 x 576   registers                    eight rows read per cycle
+   Gain FIFO        4 x 619        registers                    output buffer of the gain rows
+   ================ ============== ============================ ======================================
+
+The cycle counts measured in the unit testbench at N = 64 and M = 16 are
+listed below.
 
 .. table:: Measured timing, N = 64, M = 16
 
    =================================================== ========
    Interval                                            Cycles
    =================================================== ========
-   Last Cholesky row accepted to bank claim            272
+   Last Cholesky row accepted to bank claim            216
    Bank claim to filter information valid              148
-   Interval between groups with inputs always ready    255
+   Interval between groups with inputs always ready    206
    =================================================== ========
 
-The group interval is set by the triangular stage (substitution, X and K
-of one group). The product stage is free again after about 150 cycles.
+The group interval is set by the triangular stage (loading, substitution
+and X of one group). The product stage is free again after about 150
+cycles.

@@ -11,7 +11,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mtn_pkg.sv"
 // The macro mapping parameters are unused when the RAM is built from flops
 lint_off -rule UNUSEDPARAM -file "*rtl/common/mtn_ram_1r1w.sv"
 
-// The former reads only N, M and Es from the job context
+// The former reads N, M, Es, the noise, the load step and the direction of a
+// job
 lint_off -rule UNUSEDSIGNAL -file "*rtl/former/mtn_former.sv" -match "*job_ctx_i*"
 
 // G rows carry A and the row tag as well, which the former does not use
@@ -26,7 +27,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/former/*"
 // The flop build of the RAM wrapper has no reset, and without assertions
 // nothing else reads it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mtn_ram_1r1w.sv" -match "*rst_ni*"
-
-// The gain FIFO never fills because K starts only on an empty FIFO, so its
-// input ready feeds just an assertion, which synthesis does not see
-lint_off -rule UNUSEDSIGNAL -file "*rtl/former/mtn_former.sv" -match "*gain_in_ready*"

@@ -86,11 +86,12 @@ module mtn_cmac
   end
 
   // ===========================================================================
-  // Complex combine
+  // Complex combine and adder tree
   // ===========================================================================
 
   cplx_sum_t tree_q[Levels+1][Outputs][SumTerms];
 
+  // One process writes every level, because the levels share one array
   always_ff @(posedge clk_i) begin
     for (int out = 0; out < Outputs; out++) begin
       for (int term = 0; term < SumTerms; term++) begin
@@ -111,13 +112,6 @@ module mtn_cmac
         end
       end
     end
-  end
-
-  // ===========================================================================
-  // Adder tree
-  // ===========================================================================
-
-  always_ff @(posedge clk_i) begin
     for (int level = 1; level <= Levels; level++) begin
       for (int out = 0; out < Outputs; out++) begin
         for (int node = 0; node < (SumTerms >> level); node++) begin

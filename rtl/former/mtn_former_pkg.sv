@@ -20,7 +20,8 @@ package mtn_former_pkg;
   localparam int unsigned YSlots = 2;
   localparam int unsigned GStoreDepth = 64;
   localparam int unsigned GStoreCountWidth = $clog2(GStoreDepth + 1);
-  localparam int unsigned GainDepth = MaxLayers;
+  localparam int unsigned KStoreDepth = 64;
+  localparam int unsigned GainDepth = 4;
 
   // ===========================================================================
   // Word lengths
@@ -37,6 +38,7 @@ package mtn_former_pkg;
   localparam int unsigned MagnitudeWidth = $clog2(AccWidth + 1);
   localparam int unsigned HProductWidth = MantWidth + SampleWidth;
   localparam int unsigned SquareWidth = 2 * SampleWidth;
+  localparam int unsigned NoiseWidth = 17;
 
   // Shift amounts are clamped to this range, which keeps every result exact
   localparam int signed AmountMin = -20;
@@ -50,9 +52,10 @@ package mtn_former_pkg;
   localparam int signed DiagBias = 4;
   localparam int signed ExpWindow = 4;
   localparam int signed XTarget = 16;
-  localparam int signed KBias = 14;
   localparam int signed CBias = 30;
   localparam int signed SHeadroom = 14;
+  localparam int signed NoiseBase = -8;
+  localparam int signed NoiseMant = 16;
   localparam int signed WExpMin = -64;
   localparam int signed WExpMax = 63;
 
@@ -82,8 +85,7 @@ package mtn_former_pkg;
 
   typedef enum logic [1:0] {
     PhaseSub = 2'd0,
-    PhaseX   = 2'd1,
-    PhaseK   = 2'd2
+    PhaseX   = 2'd1
   } phase_e;
 
   typedef struct packed {

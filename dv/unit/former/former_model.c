@@ -37,8 +37,11 @@ static dcplx ddiv(dcplx a, dcplx b) {
   return dscale(dmul(a, dconj(b)), 1.0 / d);
 }
 
+#define LOAD_STEP 16
+
 typedef struct {
   int n, m, es, failed, retries;
+  unsigned noise;
   /* inputs */
   int h[MAX_N][MAX_M][2];
   int g[MAX_M][MAX_M][2];
@@ -142,6 +145,7 @@ static void former_bit_true(group_t *grp) {
 
   /* X and Y, each row with its own shift */
   int xs[MAX_M];
+  static int64_t xq[MAX_M][MAX_M][2];
   for (int i = 0; i < m_count; i++) {
     int64_t xsum[MAX_M][2];
     int64_t largest = 0;
@@ -163,6 +167,8 @@ static void former_bit_true(group_t *grp) {
     for (int j = 0; j < m_count; j++) {
       int xr = sat18(rnd(xsum[j][0], xs[i]));
       int xi = sat18(rnd(xsum[j][1], xs[i]));
+      xq[i][j][0] = xr;
+      xq[i][j][1] = xi;
       if (!grp->failed) {
         y[i][j][0] = sat18(rnd((int64_t)grp->es * xr, 15));
         y[i][j][1] = sat18(rnd((int64_t)grp->es * xi, 15));
@@ -170,22 +176,36 @@ static void former_bit_true(group_t *grp) {
     }
   }
 
-  /* K and layer shift */
+  /* K = I - nu X, and the layer shift */
   memset(grp->k, 0, sizeof grp->k);
   memset(grp->w_exp, 0, sizeof grp->w_exp);
   memset(shift, 0, sizeof shift);
+  int base = grp->e_a < -8 ? grp->e_a : -8;
+  uint64_t loading = grp->retries ? (uint64_t)LOAD_STEP << (4 * grp->retries) : 0;
+  uint64_t v_sum = ((uint64_t)grp->noise << (-8 - base)) + (loading << (grp->e_a - base));
+  int nv = bitlen((int64_t)v_sum);
+  int64_t nm = v_sum ? rnd((int64_t)v_sum, nv - 16) : 0;
   for (int i = 0; i < m_count; i++) {
     const int c = 2 * e - 42 - grp->e_a + xs[i];
+    int sk = -(nv + base + c);
+    if (sk < -20) sk = -20;
+    if (sk > 60) sk = 60;
     int64_t r = 0;
+    int sd = -16 - grp->g_exp - c;
+    if (sd < -20) sd = -20;
+    if (sd > 60) sd = 60;
+    int64_t d_re = 0, d_im = 0;
+    for (int mm = 0; mm < m_count; mm++) {
+      d_re += (int64_t)y[i][mm][0] * grp->g[i][mm][0] + (int64_t)y[i][mm][1] * grp->g[i][mm][1];
+      d_im += (int64_t)y[i][mm][1] * grp->g[i][mm][0] - (int64_t)y[i][mm][0] * grp->g[i][mm][1];
+    }
     for (int j = 0; j < m_count; j++) {
-      int64_t p_re = 0, p_im = 0;
-      for (int mm = 0; mm < m_count; mm++) {
-        int64_t yr = y[i][mm][0], yi = y[i][mm][1];
-        p_re += yr * grp->g[mm][j][0] - yi * grp->g[mm][j][1];
-        p_im += yr * grp->g[mm][j][1] + yi * grp->g[mm][j][0];
+      int kr = sat18(-rnd(nm * xq[i][j][0], sk));
+      int ki = sat18(-rnd(nm * xq[i][j][1], sk));
+      if (i == j) {
+        kr = sat18(rnd(d_re, sd));
+        ki = sat18(rnd(d_im, sd));
       }
-      int kr = sat18(rnd(p_re, 26 + grp->e_a - grp->g_exp - 2 * e - xs[i]));
-      int ki = sat18(rnd(p_im, 26 + grp->e_a - grp->g_exp - 2 * e - xs[i]));
       if (grp->failed) kr = ki = 0;
       grp->k[i][j][0] = kr;
       grp->k[i][j][1] = ki;
@@ -241,7 +261,7 @@ static void cholesky_double(const dcplx *a, dcplx *l, int m) {
 
 /* Builds one group's inputs and expected outputs. kind: 0 normal, 1 failed,
  * 2 retried with loading, 3 one all-zero channel column. */
-int former_make_group(int slot, int seed, int n, int m, int es, int kind) {
+int former_make_group(int slot, int seed, int n, int m, int es, int kind, int noise_field) {
   group_t *grp = &groups[slot % GROUPS];
   memset(grp, 0, sizeof *grp);
   rng_state = (uint64_t)seed * 0x2545F4914F6CDD1Dull + 1;
@@ -249,6 +269,7 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind) {
   grp->m = m;
   grp->es = es;
   grp->failed = (kind == 1);
+  grp->noise = (unsigned)noise_field;
 
   /* Channel, with unused layers filled to check that they are ignored */
   double amplitude = ldexp(1.0, 8 + (int)(next_random() % 5));
@@ -289,8 +310,7 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind) {
         grp->g[i][j][part] = sat18(rnd(grp->gram[i][j][part], grp->g_exp));
 
   /* Regularized matrix in double and its Cholesky factor */
-  double snr_db = 35.0 * uniform();
-  double noise = 2.0 * amplitude * amplitude * (es / 32768.0) * pow(10.0, -snr_db / 10.0);
+  double noise = noise_field / 256.0;
   static dcplx a[MAX_M * MAX_M];
   static dcplx l[MAX_M * MAX_M];
   double a_max = 0.0;
@@ -312,7 +332,7 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind) {
   grp->retries = (kind == 2) ? 1 + (int)(next_random() % 2) : 0;
   for (;;) {
     static dcplx loaded[MAX_M * MAX_M];
-    double delta = grp->retries ? ldexp(1.0, -8) * pow(16.0, grp->retries - 1) : 0.0;
+    double delta = grp->retries ? ldexp(LOAD_STEP, -16) * pow(16.0, grp->retries) : 0.0;
     int underflow = 0;
     memcpy(loaded, a, sizeof loaded);
     for (int i = 0; i < m; i++) loaded[i * MAX_M + i].re += delta;
@@ -407,7 +427,8 @@ static int invert(dcplx *a, int m) {
 }
 
 /* Largest row error of W relative to the row norm of Es A_used^-1 H^H, and
- * largest entry error of K, both from the expected mantissas and exponents. */
+ * largest entry error of K against Es A_used^-1 G on the diagonal and
+ * -nu A_used^-1 elsewhere, both from the expected mantissas and exponents. */
 static double w_error;
 static double k_error;
 
@@ -419,6 +440,8 @@ void former_double_check(int slot) {
   w_error = 0.0;
   k_error = 0.0;
   if (grp->failed) return;
+  const double nu = grp->noise / 256.0 +
+                    (grp->retries ? LOAD_STEP * pow(16.0, grp->retries) * ldexp(1.0, grp->e_a) : 0.0);
   memset(a, 0, sizeof a);
   for (int i = 0; i < m; i++)
     for (int j = 0; j < m; j++) {
@@ -448,10 +471,13 @@ void former_double_check(int slot) {
     double e = ref_norm > 0 ? sqrt(err_norm / ref_norm) : sqrt(err_norm);
     if (e > w_error) w_error = e;
     for (int j = 0; j < m; j++) {
-      dcplx ref = dc(0.0, 0.0);
-      for (int mm = 0; mm < m; mm++)
-        ref = dadd(ref, dscale(dmul(a[i * MAX_M + mm], dc((double)grp->gram[mm][j][0],
-                                                          (double)grp->gram[mm][j][1])), es));
+      dcplx ref = dscale(a[i * MAX_M + j], -nu);
+      if (i == j) {
+        ref = dc(0.0, 0.0);
+        for (int mm = 0; mm < m; mm++)
+          ref = dadd(ref, dscale(dmul(a[i * MAX_M + mm], dc((double)grp->gram[mm][j][0],
+                                                            (double)grp->gram[mm][j][1])), es));
+      }
       dcplx got = dc(ldexp(grp->k[i][j][0], -16), ldexp(grp->k[i][j][1], -16));
       double d = sqrt(dabs2(dsub(got, ref)));
       if (d > k_error) k_error = d;

@@ -17,7 +17,8 @@ module tb_former;
     input int n,
     input int m,
     input int es,
-    input int kind
+    input int kind,
+    input int noise
   );
   import "DPI-C" function int former_h(
     input int slot,
@@ -78,6 +79,7 @@ module tb_former;
   localparam int KindFailed = 1;
   localparam int KindRetry = 2;
   localparam int KindZero = 3;
+  localparam int LoadStep = 16;
 
   // Double-precision tolerances, applied where N >= 2M
   localparam real Tolerance = 1.0 / 256.0;
@@ -100,6 +102,9 @@ module tb_former;
   logic                                 g_valid;
   gram_row_t                            g_row;
   logic                                 g_ready;
+  logic                                 inv_valid;
+  inv_row_t                             inv_row;
+  logic                                 inv_ready;
   logic                                 hbuf_read_en;
   logic         [       HSlotWidth-1:0] hbuf_read_slot;
   logic         [AntennaIndexWidth-1:0] hbuf_read_row;
@@ -128,6 +133,9 @@ module tb_former;
       .g_valid_i         (g_valid),
       .g_i               (g_row),
       .g_ready_o         (g_ready),
+      .inv_valid_i       (inv_valid),
+      .inv_i             (inv_row),
+      .inv_ready_o       (inv_ready),
       .hbuf_read_en_o    (hbuf_read_en),
       .hbuf_read_slot_o  (hbuf_read_slot),
       .hbuf_read_row_o   (hbuf_read_row),
@@ -513,6 +521,13 @@ module tb_former;
     repeat (2) @(posedge clk_i);
   endtask
 
+  // Noise for an SNR of 0 to 35 dB at a channel amplitude of 2^10, Q24.8
+  function automatic longint noise_field(int es);
+    real snr_db;
+    snr_db = 35.0 * $urandom_range(0, 1000) / 1000.0;
+    return longint'(2.0 * 1048576.0 * (es / 32768.0) * (10.0 ** (-snr_db / 10.0)) * 256.0);
+  endfunction
+
   task automatic prepare_job(int n, int m, int groups, int es, int seed, bit pressure,
                              int forced_kind);
     job_n                     = n;
@@ -525,6 +540,8 @@ module tb_former;
     job_ctx.tmpl.layers       = LayerCountWidth'(m);
     job_ctx.tmpl.es           = 16'(es);
     job_ctx.tmpl.inverse_mode = INV_CHOLESKY;
+    job_ctx.tmpl.noise        = 32'(noise_field(es));
+    job_ctx.tmpl.load_step    = 16'(LoadStep);
     job_ctx.group_count       = SeqWidth'(groups);
     for (int group = 0; group < groups; group++) begin
       int kind;
@@ -534,7 +551,8 @@ module tb_former;
              KindNormal;
       if (forced_kind >= 0) kind = forced_kind;
       job_kind[group]       = kind;
-      group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind);
+      group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind,
+                                                int'(job_ctx.tmpl.noise));
     end
   endtask
 
@@ -609,6 +627,8 @@ module tb_former;
     job_clear        = 1'b0;
     l_valid          = 1'b0;
     g_valid          = 1'b0;
+    inv_valid        = 1'b0;
+    inv_row          = '0;
     backpressure     = 1'b0;
     job_ctx          = '0;
     repeat (4) @(posedge clk_i);
