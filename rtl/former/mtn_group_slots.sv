@@ -79,9 +79,10 @@ module mtn_group_slots
   assign tri_slot = slot_t'(tri_seq_i);
   assign inv_slot = slot_t'(inv_i.tag.seq);
   assign tri_grant_o = tri_request_i && !valid_q[tri_slot] && (expected_q[tri_slot] == tri_seq_i);
-  // The K store has one write port, which the triangular stage keeps
-  assign inv_ready_o = !valid_q[inv_slot] && (expected_q[inv_slot] == inv_i.tag.seq) &&
-      !tri_row_valid_i;
+  // The K store has one write port, which the triangular stage keeps. Ready
+  // waits for valid, because the row's sequence number picks the slot.
+  assign inv_ready_o = inv_valid_i && !valid_q[inv_slot] &&
+      (expected_q[inv_slot] == inv_i.tag.seq) && !tri_row_valid_i;
   assign inv_accept = inv_valid_i && inv_ready_o;
   assign inv_first = inv_accept && (inv_i.row == '0);
 
