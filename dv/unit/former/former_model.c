@@ -55,11 +55,18 @@ typedef struct {
   int wm[MAX_M][MAX_N][2];
   int w_exp[MAX_M];
   int64_t w_norm[MAX_M];
+  /* Y and layer shifts, as an inverse source hands them over */
+  int y[MAX_M][MAX_M][2];
+  int shift[MAX_M];
+  int own_w_exp[MAX_M];
   /* exact Gram for the double check */
   int64_t gram[MAX_M][MAX_M][2];
 } group_t;
 
 static group_t groups[GROUPS];
+static int downlink;
+
+void former_set_downlink(int on) { downlink = on; }
 static uint64_t rng_state;
 
 /* =============================================================================
@@ -216,7 +223,22 @@ static void former_bit_true(group_t *grp) {
     int w = (int)clamp64(s + c, -64, 63);
     if (grp->failed) w = 0;
     grp->w_exp[i] = w;
-    shift[i] = w - c;
+    shift[i] = (int)clamp64(w - c, -20, 60);
+  }
+
+  memcpy(grp->y, y, sizeof grp->y);
+  memcpy(grp->shift, shift, sizeof grp->shift);
+  memcpy(grp->own_w_exp, grp->w_exp, sizeof grp->own_w_exp);
+
+  /* Downlink layers share the largest exponent */
+  if (downlink && m_count > 0) {
+    int largest = grp->w_exp[0];
+    for (int i = 1; i < m_count; i++)
+      if (grp->w_exp[i] > largest) largest = grp->w_exp[i];
+    for (int i = 0; i < m_count; i++) {
+      shift[i] = (int)clamp64(shift[i] + largest - grp->w_exp[i], -20, 60);
+      grp->w_exp[i] = largest;
+    }
   }
 
   /* W */
@@ -386,6 +408,9 @@ int former_k(int slot, int i, int j, int part) { return groups[slot % GROUPS].k[
 int former_wm(int slot, int i, int n, int part) { return groups[slot % GROUPS].wm[i][n][part]; }
 int former_w_exp(int slot, int i) { return groups[slot % GROUPS].w_exp[i]; }
 long long former_w_norm(int slot, int i) { return groups[slot % GROUPS].w_norm[i]; }
+int former_y(int slot, int i, int j, int part) { return groups[slot % GROUPS].y[i][j][part]; }
+int former_shift(int slot, int i) { return groups[slot % GROUPS].shift[i]; }
+int former_inv_w_exp(int slot, int i) { return groups[slot % GROUPS].own_w_exp[i]; }
 
 /* =============================================================================
  * Double-precision check

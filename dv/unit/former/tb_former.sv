@@ -69,6 +69,21 @@ module tb_former;
     input int slot,
     input int i
   );
+  import "DPI-C" function int former_y(
+    input int slot,
+    input int i,
+    input int j,
+    input int part
+  );
+  import "DPI-C" function int former_shift(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function int former_inv_w_exp(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function void former_set_downlink(input int on);
   import "DPI-C" function void former_double_check(input int slot);
   import "DPI-C" function real former_w_error();
   import "DPI-C" function real former_k_error();
@@ -80,6 +95,8 @@ module tb_former;
   localparam int KindRetry = 2;
   localparam int KindZero = 3;
   localparam int LoadStep = 16;
+  localparam int SourceTri = 0;
+  localparam int SourceInv = 1;
 
   // Double-precision tolerances, applied where N >= 2M
   localparam real Tolerance = 1.0 / 256.0;
@@ -165,6 +182,10 @@ module tb_former;
   int  job_groups;
   int  job_base;
   int  job_kind [MaxGroups];
+  int  job_source [MaxGroups];
+  bit  job_downlink;
+  int  inv_last_cycle [MaxGroups];
+  int  overtakes;
   int  group_exponent [MaxGroups];
   bit  backpressure;
   int  gains_seen;
@@ -213,7 +234,6 @@ module tb_former;
 
   task automatic write_h(int group);
     while (released < group - (int'(HSlots) - 1)) begin
-      l_valid <= 1'b0;
       @(posedge clk_i);
     end
     for (int n = 0; n < MaxAntennas; n++) begin
@@ -402,7 +422,10 @@ module tb_former;
       if (former_failed(slot) == 0) begin
         real limit;
         limit = (job_kind[group] == KindZero) ? ZeroTolerance : Tolerance;
-        if (job_n >= 2 * job_m) begin
+        if (job_downlink) begin
+          // One exponent for every layer costs the weaker layers precision,
+          // so downlink groups are checked bit for bit only
+        end else if (job_n >= 2 * job_m) begin
           checked_double++;
           if (job_kind[group] == KindZero) begin
             if (former_w_error() > worst_zero_error) worst_zero_error = former_w_error();
@@ -422,6 +445,13 @@ module tb_former;
         end
       end
 
+      // An inverse group that was complete before an older group started
+      // has overtaken it
+      if (job_source[group] == SourceInv && group > 0 &&
+          inv_last_cycle[group] < claim_cycle[group-1]) begin
+        overtakes++;
+      end
+
       release_at[bank] <= cycle + (backpressure ? $urandom_range(1, 60) : 1);
       infos_seen <= infos_seen + 1;
     end
@@ -436,6 +466,7 @@ module tb_former;
 
   task automatic drive_g();
     for (int group = 0; group < job_groups; group++) begin
+      if (job_source[group] != SourceTri) continue;
       for (int row = 0; row < job_m; row++) begin
         gram_row_t beat;
         beat              = '0;
@@ -471,9 +502,17 @@ module tb_former;
     return group_exponent[group];
   endfunction
 
-  task automatic drive_l();
+  task automatic drive_h();
     for (int group = 0; group < job_groups; group++) begin
       write_h(group);
+    end
+  endtask
+
+  task automatic drive_l();
+    for (int group = 0; group < job_groups; group++) begin
+      if (job_source[group] != SourceTri) continue;
+      l_valid <= 1'b0;
+      while (h_written <= group) @(posedge clk_i);
       for (int row = 0; row < job_m; row++) begin
         chol_row_t beat;
         beat                = '0;
@@ -509,6 +548,51 @@ module tb_former;
     l_valid <= 1'b0;
   endtask
 
+  // Stub of the Neumann unit: the rows of Y, K and the layer data that the
+  // triangular stage would form for the same group, sent as soon as the
+  // group's H rows are in place, so they overtake older Cholesky groups
+  task automatic drive_inv();
+    for (int group = 0; group < job_groups; group++) begin
+      if (job_source[group] != SourceInv) continue;
+      inv_valid <= 1'b0;
+      while (h_written <= group) @(posedge clk_i);
+      for (int row = 0; row < job_m; row++) begin
+        inv_row_t beat;
+        beat                = '0;
+        beat.tag.seq        = SeqWidth'(group);
+        beat.tag.exponent   = ExponentWidth'(group_exponent[group]);
+        beat.tag.last_group = (group == job_groups - 1);
+        beat.flags.mode     = INV_NEUMANN;
+        beat.flags.failed   = (former_failed(slot_of(group)) != 0);
+        beat.flags.retries  = 2'(former_retries(slot_of(group)));
+        beat.row            = LayerIndexWidth'(row);
+        beat.last           = (row == job_m - 1);
+        beat.w_exp          = ShiftWidth'(former_inv_w_exp(slot_of(group), row));
+        beat.shift          = LayerShiftWidth'(former_shift(slot_of(group), row));
+        for (int j = 0; j < job_m; j++) begin
+          beat.y[j].i = MantWidth'(former_y(slot_of(group), row, j, 0));
+          beat.y[j].q = MantWidth'(former_y(slot_of(group), row, j, 1));
+          beat.k[j].i = MantWidth'(former_k(slot_of(group), row, j, 0));
+          beat.k[j].q = MantWidth'(former_k(slot_of(group), row, j, 1));
+        end
+        while (backpressure && $urandom_range(
+            0, 2
+        ) == 0) begin
+          inv_valid <= 1'b0;
+          @(posedge clk_i);
+        end
+        inv_valid <= 1'b1;
+        inv_row   <= beat;
+        @(posedge clk_i);
+        while (!inv_ready) @(posedge clk_i);
+        if (row == job_m - 1) begin
+          inv_last_cycle[group] = cycle;
+        end
+      end
+    end
+    inv_valid <= 1'b0;
+  endtask
+
   // ===========================================================================
   // Jobs
   // ===========================================================================
@@ -529,7 +613,7 @@ module tb_former;
   endfunction
 
   task automatic prepare_job(int n, int m, int groups, int es, int seed, bit pressure,
-                             int forced_kind);
+                             int forced_kind, int inv_share = 0, bit downlink = 1'b0);
     job_n                     = n;
     job_m                     = m;
     job_groups                = groups;
@@ -539,7 +623,11 @@ module tb_former;
     job_ctx.antenna_count     = (AntennaIndexWidth + 1)'(n);
     job_ctx.tmpl.layers       = LayerCountWidth'(m);
     job_ctx.tmpl.es           = 16'(es);
-    job_ctx.tmpl.inverse_mode = INV_CHOLESKY;
+    job_ctx.tmpl.inverse_mode = (inv_share == 0) ? INV_CHOLESKY : INV_AUTO;
+    job_ctx.tmpl.direction    = downlink ? DIR_DOWNLINK : DIR_UPLINK;
+    job_downlink              = downlink;
+    h_written                 = 0;
+    former_set_downlink(int'(downlink));
     job_ctx.tmpl.noise        = 32'(noise_field(es));
     job_ctx.tmpl.load_step    = 16'(LoadStep);
     job_ctx.group_count       = SeqWidth'(groups);
@@ -551,18 +639,24 @@ module tb_former;
              KindNormal;
       if (forced_kind >= 0) kind = forced_kind;
       job_kind[group]       = kind;
+      job_source[group]     = ($urandom_range(1, 4) <= inv_share) ? SourceInv : SourceTri;
+      // A retried group can only come from the Cholesky array
+      if (kind == KindRetry) job_source[group] = SourceTri;
       group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind,
                                                 int'(job_ctx.tmpl.noise));
     end
   endtask
 
-  task automatic run_job(int n, int m, int groups, int es, int seed, bit pressure, int forced_kind);
+  task automatic run_job(int n, int m, int groups, int es, int seed, bit pressure, int forced_kind,
+                         int inv_share = 0, bit downlink = 1'b0);
     int start;
-    prepare_job(n, m, groups, es, seed, pressure, forced_kind);
+    prepare_job(n, m, groups, es, seed, pressure, forced_kind, inv_share, downlink);
     start = cycle;
     fork
+      drive_h();
       drive_g();
       drive_l();
+      drive_inv();
     join_none
     while ((infos_seen < groups || gains_seen < groups * m) && cycle - start < Timeout) begin
       @(posedge clk_i);
@@ -579,16 +673,19 @@ module tb_former;
 
   // Reset in mid-traffic, then a clean job must still pass
   task automatic reset_job(int seed);
-    prepare_job(32, 16, 4, 32768, seed, 1'b1, KindNormal);
+    prepare_job(32, 16, 4, 32768, seed, 1'b1, KindNormal, 2);
     fork
+      drive_h();
       drive_g();
       drive_l();
+      drive_inv();
     join_none
     repeat (200 + $urandom_range(0, 400)) @(posedge clk_i);
     disable fork;
-    rst_ni  <= 1'b0;
-    g_valid <= 1'b0;
-    l_valid <= 1'b0;
+    rst_ni    <= 1'b0;
+    g_valid   <= 1'b0;
+    l_valid   <= 1'b0;
+    inv_valid <= 1'b0;
     repeat (2) @(posedge clk_i);
     rst_ni <= 1'b1;
     clear_job();
@@ -596,10 +693,12 @@ module tb_former;
 
   // Clear in mid-traffic, then a clean job must still pass
   task automatic abort_job(int seed);
-    prepare_job(64, 12, 4, 32768, seed, 1'b1, KindNormal);
+    prepare_job(64, 12, 4, 32768, seed, 1'b1, KindNormal, 2);
     fork
+      drive_h();
       drive_g();
       drive_l();
+      drive_inv();
     join_none
     repeat (300 + $urandom_range(0, 200)) @(posedge clk_i);
     disable fork;
@@ -608,6 +707,7 @@ module tb_former;
     job_clear <= 1'b0;
     g_valid   <= 1'b0;
     l_valid   <= 1'b0;
+    inv_valid <= 1'b0;
     repeat (2) @(posedge clk_i);
   endtask
 
@@ -615,6 +715,7 @@ module tb_former;
     int seed;
     int tri_cycles;
     int product_cycles;
+    int inv_claim_cycles;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -629,6 +730,8 @@ module tb_former;
     g_valid          = 1'b0;
     inv_valid        = 1'b0;
     inv_row          = '0;
+    job_downlink     = 1'b0;
+    overtakes        = 0;
     backpressure     = 1'b0;
     job_ctx          = '0;
     repeat (4) @(posedge clk_i);
@@ -647,6 +750,30 @@ module tb_former;
     run_job(64, 16, 6, 32768, seed + 1, 1'b0, KindNormal);
     $display("group interval N 64 M 16: %0d cycles between bank claims",
              (claim_cycle[5] - claim_cycle[1]) / 4);
+
+    // An inverse group reaches the product stage right after its last row
+    run_job(64, 16, 1, 32768, seed + 2, 1'b0, KindNormal, 4);
+    inv_claim_cycles = claim_cycle[0] - inv_last_cycle[0];
+    $display("latency N 64 M 16: inverse group %0d cycles (last inverse row to bank claim)",
+             inv_claim_cycles);
+    if (inv_claim_cycles > 2) begin
+      $error("inverse group waited %0d cycles for the product stage", inv_claim_cycles);
+      errors++;
+    end
+
+    // Cholesky and inverse groups mixed, the inverse ones overtaking
+    for (int n = 16; n <= 64; n *= 2) begin
+      for (int m = 1; m <= 16; m += 5) begin
+        run_job(n, m, 8, 16384 + $urandom_range(0, 32768), seed * 2000 + n + m, 1'b1, -1, 2);
+      end
+    end
+    run_job(64, 16, 8, 32768, seed + 3, 1'b0, KindNormal, 3);
+    run_job(32, 6, 8, 32768, seed + 4, 1'b1, -1, 4);
+
+    // Downlink groups share one exponent, from both sources
+    run_job(64, 8, 6, 32768, seed + 5, 1'b1, -1, 0, 1'b1);
+    run_job(64, 16, 6, 32768, seed + 6, 1'b1, -1, 2, 1'b1);
+    run_job(16, 3, 4, 32768, seed + 14, 1'b1, KindZero, 2, 1'b1);
 
     // Sweep of N and M with back-pressure
     for (int n = 16; n <= 64; n *= 2) begin
@@ -670,6 +797,11 @@ module tb_former;
     $display(
         "double-precision check on %0d groups: worst W row error %g, worst K error %g (limit %g), worst error with a zero column %g (limit %g)",
         checked_double, worst_w_error, worst_k_error, Tolerance, worst_zero_error, ZeroTolerance);
+    $display("inverse groups complete before an older group started: %0d", overtakes);
+    if (overtakes == 0) begin
+      $error("no inverse group overtook an older group, so the ordering was not exercised");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED with %0d errors", errors);
     end
