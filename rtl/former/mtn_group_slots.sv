@@ -90,7 +90,7 @@ module mtn_group_slots
   // Slot state
   // ===========================================================================
 
-  logic      [         YSlots-1:0] slot_free;
+  logic      [         YSlots-1:0] slot_leaving;
   logic                            gain_last;
   slot_t                           gain_slot_q;
   logic      [LayerIndexWidth-1:0] gain_row_q;
@@ -105,7 +105,7 @@ module mtn_group_slots
 
   always_comb begin
     for (int slot = 0; slot < YSlots; slot++) begin
-      slot_free[slot] = valid_q[slot] && read_done_q[slot] && gain_done_q[slot];
+      slot_leaving[slot] = valid_q[slot] && read_done_q[slot] && gain_done_q[slot];
     end
   end
 
@@ -130,7 +130,7 @@ module mtn_group_slots
       end
     end else begin
       for (int slot = 0; slot < YSlots; slot++) begin
-        if (slot_free[slot]) begin
+        if (slot_leaving[slot]) begin
           valid_q[slot]     <= 1'b0;
           read_done_q[slot] <= 1'b0;
           gain_done_q[slot] <= 1'b0;

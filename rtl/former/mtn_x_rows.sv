@@ -126,21 +126,21 @@ module mtn_x_rows
   logic                     round_q;
   cplx18_t      [Lanes-1:0] x_q;
   cplx_scaled_t [Lanes-1:0] scaled_q;
-  cplx_scaled_t [Lanes-1:0] noisy_q;
+  cplx_scaled_t [Lanes-1:0] noise_scaled_q;
 
   always_ff @(posedge clk_i) begin
     sum_q       <= in_sum_i;
     magnitude_q <= magnitude;
     round_q     <= (x_shift >= AmountWidth'(1));
     for (int lane = 0; lane < Lanes; lane++) begin
-      aligned_q[lane].i <= align(WideWidth'(sum_q[lane].i), x_shift);
-      aligned_q[lane].q <= align(WideWidth'(sum_q[lane].q), x_shift);
-      x_q[lane].i       <= sat18(round_half(aligned_q[lane].i, round_q));
-      x_q[lane].q       <= sat18(round_half(aligned_q[lane].q, round_q));
-      scaled_q[lane].i  <= x_q[lane].i * $signed({3'b000, es_i});
-      scaled_q[lane].q  <= x_q[lane].q * $signed({3'b000, es_i});
-      noisy_q[lane].i   <= x_q[lane].i * $signed({1'b0, noise_mant_i});
-      noisy_q[lane].q   <= x_q[lane].q * $signed({1'b0, noise_mant_i});
+      aligned_q[lane].i      <= align(WideWidth'(sum_q[lane].i), x_shift);
+      aligned_q[lane].q      <= align(WideWidth'(sum_q[lane].q), x_shift);
+      x_q[lane].i            <= sat18(round_half(aligned_q[lane].i, round_q));
+      x_q[lane].q            <= sat18(round_half(aligned_q[lane].q, round_q));
+      scaled_q[lane].i       <= x_q[lane].i * $signed({3'b000, es_i});
+      scaled_q[lane].q       <= x_q[lane].q * $signed({3'b000, es_i});
+      noise_scaled_q[lane].i <= x_q[lane].i * $signed({1'b0, noise_mant_i});
+      noise_scaled_q[lane].q <= x_q[lane].q * $signed({1'b0, noise_mant_i});
     end
   end
 
@@ -174,8 +174,8 @@ module mtn_x_rows
     for (int lane = 0; lane < Lanes; lane++) begin
       y_q[0][lane].i       <= sat18(round_fixed(WideWidth'(scaled_q[lane].i), YShift));
       y_q[0][lane].q       <= sat18(round_fixed(WideWidth'(scaled_q[lane].q), YShift));
-      k_aligned_q[lane].i  <= align(WideWidth'(noisy_q[lane].i), k_amount);
-      k_aligned_q[lane].q  <= align(WideWidth'(noisy_q[lane].q), k_amount);
+      k_aligned_q[lane].i  <= align(WideWidth'(noise_scaled_q[lane].i), k_amount);
+      k_aligned_q[lane].q  <= align(WideWidth'(noise_scaled_q[lane].q), k_amount);
       k_rounded_q[lane][0] <= limit(round_half(k_aligned_q[lane].i, k_round_q));
       k_rounded_q[lane][1] <= limit(round_half(k_aligned_q[lane].q, k_round_q));
       k_q[lane].i          <= sat18(-WideWidth'(k_rounded_q[lane][0]));
