@@ -270,8 +270,8 @@ shift is raised to match:
    wd_i      = w_max
 
 The coefficients then follow section 5 with sd_i in place of s_i', and the
-layer exponent handed on is wd_i. Layers
-i >= M keep w_exp_i = 0. K and w_norm are formed as in uplink.
+layer exponent handed on is wd_i. Layers i >= M keep w_exp_i = 0. K and
+w_norm are formed as in uplink.
 
 8. Special Cases
 ================
