@@ -20,7 +20,8 @@ package mtn_former_pkg;
   localparam int unsigned YSlots = 2;
   localparam int unsigned GStoreDepth = 64;
   localparam int unsigned GStoreCountWidth = $clog2(GStoreDepth + 1);
-  localparam int unsigned GainDepth = MaxLayers;
+  localparam int unsigned KStoreDepth = 64;
+  localparam int unsigned GainDepth = 4;
 
   // ===========================================================================
   // Word lengths
@@ -29,7 +30,6 @@ package mtn_former_pkg;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = 44;
-  localparam int unsigned QWidth = 40;
   localparam int unsigned RWidth = 40;
   localparam int unsigned WideWidth = 64;
   localparam int unsigned AmountWidth = 8;
@@ -38,6 +38,7 @@ package mtn_former_pkg;
   localparam int unsigned MagnitudeWidth = $clog2(AccWidth + 1);
   localparam int unsigned HProductWidth = MantWidth + SampleWidth;
   localparam int unsigned SquareWidth = 2 * SampleWidth;
+  localparam int unsigned NoiseWidth = 17;
 
   // Shift amounts are clamped to this range, which keeps every result exact
   localparam int signed AmountMin = -20;
@@ -51,9 +52,10 @@ package mtn_former_pkg;
   localparam int signed DiagBias = 4;
   localparam int signed ExpWindow = 4;
   localparam int signed XTarget = 16;
-  localparam int signed KBias = 14;
   localparam int signed CBias = 30;
   localparam int signed SHeadroom = 14;
+  localparam int signed NoiseBase = -8;
+  localparam int signed NoiseMant = 16;
   localparam int signed WExpMin = -64;
   localparam int signed WExpMax = 63;
 
@@ -83,8 +85,7 @@ package mtn_former_pkg;
 
   typedef enum logic [1:0] {
     PhaseSub = 2'd0,
-    PhaseX   = 2'd1,
-    PhaseK   = 2'd2
+    PhaseX   = 2'd1
   } phase_e;
 
   typedef struct packed {
@@ -171,22 +172,36 @@ package mtn_former_pkg;
     return length;
   endfunction
 
-  // Wide adds are split at SelectSplit and the upper part is formed for both
-  // carries, because a single carry chain of 37 bits or more misses the clock.
+  // Wide adds are cut into three segments of 16 bits, and the upper two are
+  // formed for a carry of 0 and of 1 and chosen by the carry below them. One
+  // carry chain of 37 bits or more misses the clock at the slow corner.
   // Callers sign-extend to SelectWidth and keep the bits they need.
   localparam int unsigned SelectWidth = 48;
-  localparam int unsigned SelectSplit = 20;
+  localparam int unsigned SelectSegment = 16;
 
   function automatic logic [SelectWidth-1:0] select_add(logic [SelectWidth-1:0] a,
                                                         logic [SelectWidth-1:0] b, logic carry_in);
-    logic [SelectSplit:0] low;
-    logic [SelectWidth-SelectSplit-1:0] high_clear;
-    logic [SelectWidth-SelectSplit-1:0] high_set;
-    low = {1'b0, a[SelectSplit-1:0]} + {1'b0, b[SelectSplit-1:0]} + (SelectSplit + 1)'(carry_in);
-    high_clear = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit];
-    high_set = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit] +
-        (SelectWidth - SelectSplit)'(1);
-    return {low[SelectSplit] ? high_set : high_clear, low[SelectSplit-1:0]};
+    logic [  SelectSegment:0] low;
+    logic [  SelectSegment:0] middle_clear;
+    logic [  SelectSegment:0] middle_set;
+    logic [SelectSegment-1:0] high_clear;
+    logic [SelectSegment-1:0] high_set;
+    logic [  SelectSegment:0] middle;
+    low = {1'b0, a[SelectSegment-1:0]} + {1'b0, b[SelectSegment-1:0]} +
+        (SelectSegment + 1)'(carry_in);
+    middle_clear = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
+        {1'b0, b[2*SelectSegment-1:SelectSegment]};
+    middle_set = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
+        {1'b0, b[2*SelectSegment-1:SelectSegment]} + (SelectSegment + 1)'(1);
+    high_clear = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment];
+    high_set = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment] +
+        SelectSegment'(1);
+    middle = low[SelectSegment] ? middle_set : middle_clear;
+    return {
+      middle[SelectSegment] ? high_set : high_clear,
+      middle[SelectSegment-1:0],
+      low[SelectSegment-1:0]
+    };
   endfunction
 
   function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);

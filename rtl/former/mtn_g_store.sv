@@ -16,7 +16,6 @@ module mtn_g_store
     input  gram_row_t                          g_i,
     output logic                               g_ready_o,
     input  logic                               pop_i,
-    output logic                               pop_valid_o,
     output row18_t                             pop_row_o,
     output logic signed [   ExponentWidth-1:0] pop_exponent_o,
     output logic        [GStoreCountWidth-1:0] count_o
@@ -28,7 +27,6 @@ module mtn_g_store
   logic [       AddrWidth-1:0] write_ptr_q;
   logic [       AddrWidth-1:0] read_ptr_q;
   logic [GStoreCountWidth-1:0] count_q;
-  logic                        pop_valid_q;
   logic                        push;
   logic [      EntryWidth-1:0] write_entry;
   logic [      EntryWidth-1:0] read_entry;
@@ -47,12 +45,10 @@ module mtn_g_store
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
-      pop_valid_q <= 1'b0;
     end else if (clear_i) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
-      pop_valid_q <= 1'b0;
     end else begin
       if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -60,8 +56,7 @@ module mtn_g_store
       if (pop_i) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q     <= count_q + GStoreCountWidth'(push) - GStoreCountWidth'(pop_i);
-      pop_valid_q <= pop_i;
+      count_q <= count_q + GStoreCountWidth'(push) - GStoreCountWidth'(pop_i);
     end
   end
 
@@ -83,7 +78,6 @@ module mtn_g_store
       .read_data_o (read_entry)
   );
 
-  assign pop_valid_o    = pop_valid_q;
   assign pop_row_o      = read_entry[$bits(row18_t)-1:0];
   assign pop_exponent_o = read_entry[EntryWidth-1-:ExponentWidth];
 
