@@ -331,6 +331,53 @@ int mtn_scenario_double_group(int handle, int group, double *a, double *l, doubl
   return job.M;
 }
 
+static void interleave(const mtn_cd_t *values, int count, double *out)
+{
+  int index;
+
+  for (index = 0; index < count; index++) {
+    out[2 * index] = values[index].re;
+    out[2 * index + 1] = values[index].im;
+  }
+}
+
+int mtn_scenario_double_route(int handle, int group, double *phi, int *mode, int *terms,
+                              int *fallback)
+{
+  static mtn_group_double_t result;
+  mtn_job_t job;
+  int ok;
+
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok || group < 0 || group >= job.G)
+    return -1;
+  ok = mtn_double_group(&job, group, &result);
+  *phi = result.phi;
+  *mode = result.mode;
+  *terms = result.terms;
+  *fallback = result.fallback;
+  return ok ? job.M : -2;
+}
+
+int mtn_scenario_double_filter(int handle, int group, double *inverse, double *gain,
+                               double *filter, double *sinr)
+{
+  static mtn_group_double_t result;
+  mtn_job_t job;
+  int i;
+
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok || group < 0 || group >= job.G)
+    return -1;
+  if (!mtn_double_group(&job, group, &result))
+    return -2;
+  for (i = 0; i < job.M; i++) {
+    interleave(result.inverse[i], job.M, inverse + 2 * i * job.M);
+    interleave(result.k[i], job.M, gain + 2 * i * job.M);
+    interleave(result.w[i], job.N, filter + 2 * i * job.N);
+    sinr[i] = result.sinr[i];
+  }
+  return job.M;
+}
+
 int mtn_scenario_sinr_centi_db(int handle, int layer, int bit_true)
 {
   static mtn_group_fixed_t fixed;

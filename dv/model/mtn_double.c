@@ -53,45 +53,15 @@ static double constellation_distance(int bits)
 }
 
 /* ---------------------------------------------------------------------------
- * Group
+ * Inverses
  * ------------------------------------------------------------------------- */
 
-int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group)
+static int cholesky_inverse(mtn_group_double_t *group)
 {
-  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
-  mtn_cd_t hd[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
-  mtn_cd_t g[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t linv[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
-  double es = job->es / 32768.0;
-  double n0 = job->noise / 256.0;
-  int M = job->M, N = job->N;
-  int i, j, k, n;
+  int M = group->M;
+  int i, j, k;
 
-  memset(group, 0, sizeof(*group));
-  group->M = M;
-  group->N = N;
-  mtn_job_read_h(job, group_index, h);
-  for (n = 0; n < N; n++)
-    for (i = 0; i < M; i++) {
-      hd[n][i].re = h[n][i].re;
-      hd[n][i].im = h[n][i].im;
-    }
-
-  /* Gram and regularized matrix */
-  for (i = 0; i < M; i++)
-    for (j = 0; j < M; j++) {
-      mtn_cd_t sum = { 0.0, 0.0 };
-      for (n = 0; n < N; n++) {
-        mtn_cd_t p = complex_conj_mul(hd[n][i], hd[n][j]);
-        sum.re += p.re;
-        sum.im += p.im;
-      }
-      g[i][j] = sum;
-      group->a[i][j].re = es * sum.re + (i == j ? n0 : 0.0);
-      group->a[i][j].im = es * sum.im;
-    }
-
-  /* Cholesky */
   for (j = 0; j < M; j++) {
     double pivot = group->a[j][j].re;
     for (k = 0; k < j; k++)
@@ -138,6 +108,149 @@ int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *
       }
       group->inverse[i][j] = sum;
     }
+  return 1;
+}
+
+/* X_1 = D^-1 and X_(t+1) = D^-1 - D^-1 E X_t, so X_2 = D^-1 - B and
+ * X_3 = D^-1 - B + B D B with B = D^-1 E D^-1 */
+static int neumann_inverse(mtn_group_double_t *group, int terms)
+{
+  mtn_cd_t next[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  int M = group->M;
+  int term, i, j, k;
+
+  for (i = 0; i < M; i++)
+    if (!(group->a[i][i].re > 0.0))
+      return 0;
+
+  memset(group->inverse, 0, sizeof(group->inverse));
+  for (i = 0; i < M; i++)
+    group->inverse[i][i].re = 1.0 / group->a[i][i].re;
+
+  for (term = 1; term < terms; term++) {
+    for (i = 0; i < M; i++)
+      for (j = 0; j < M; j++) {
+        mtn_cd_t sum = { 0.0, 0.0 };
+        for (k = 0; k < M; k++) {
+          mtn_cd_t p;
+          if (k == i)
+            continue;
+          p = complex_mul(group->a[i][k], group->inverse[k][j]);
+          sum.re += p.re;
+          sum.im += p.im;
+        }
+        next[i][j].re = ((i == j ? 1.0 : 0.0) - sum.re) / group->a[i][i].re;
+        next[i][j].im = -sum.im / group->a[i][i].re;
+      }
+    memcpy(group->inverse, next, sizeof(next));
+  }
+  return 1;
+}
+
+/* ---------------------------------------------------------------------------
+ * Monitor and route
+ * ------------------------------------------------------------------------- */
+
+double mtn_bound_constant(int N, int M)
+{
+  return 2.0 * M * M * (N + 1) / ((double)(N - 4) * (N - 4));
+}
+
+static void route(const mtn_job_t *job, mtn_group_double_t *group)
+{
+  double level = job->neumann_level / 256.0;
+  double tau = job->neumann_tau / 65536.0;
+  double phi = 0.0;
+  int M = group->M;
+  int i, j;
+
+  for (i = 0; i < M; i++) {
+    double row = 0.0, diagonal = group->a[i][i].re;
+    for (j = 0; j < M; j++)
+      if (j != i)
+        row += complex_abs2(group->a[i][j]);
+    phi += diagonal > 0.0 ? row / (diagonal * diagonal) : (row > 0.0 ? INFINITY : 0.0);
+  }
+  group->phi = phi;
+  group->divergent = phi >= 1.0;
+  group->fallback = 0;
+
+  switch (job->inverse_mode) {
+  case MTN_INV_MATCHED:
+    group->mode = MTN_INV_MATCHED;
+    group->terms = 1;
+    break;
+  case MTN_INV_NEUMANN:
+    group->mode = MTN_INV_NEUMANN;
+    group->terms = job->neumann_terms;
+    break;
+  case MTN_INV_AUTO:
+    if (mtn_bound_constant(job->N, M) <= tau * level && phi <= level) {
+      group->mode = MTN_INV_NEUMANN;
+      group->terms = job->neumann_terms;
+    } else {
+      group->mode = MTN_INV_CHOLESKY;
+      group->terms = 0;
+    }
+    break;
+  default:
+    group->mode = MTN_INV_CHOLESKY;
+    group->terms = 0;
+    break;
+  }
+
+  /* Forced series with fallback */
+  if (group->mode != MTN_INV_CHOLESKY && job->inverse_mode != MTN_INV_AUTO &&
+      job->fallback_enable && group->divergent) {
+    group->mode = MTN_INV_CHOLESKY;
+    group->terms = 0;
+    group->fallback = 1;
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Group
+ * ------------------------------------------------------------------------- */
+
+int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                     mtn_group_double_t *group)
+{
+  mtn_cd_t hd[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  double es = job->es / 32768.0;
+  double n0 = job->noise / 256.0;
+  int M = job->M, N = job->N;
+  int i, j, k, n, ok;
+
+  memset(group, 0, sizeof(*group));
+  group->M = M;
+  group->N = N;
+  for (n = 0; n < N; n++)
+    for (i = 0; i < M; i++) {
+      hd[n][i].re = h[n][i].re;
+      hd[n][i].im = h[n][i].im;
+    }
+
+  /* Gram and regularized matrix */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (n = 0; n < N; n++) {
+        mtn_cd_t p = complex_conj_mul(hd[n][i], hd[n][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->g[i][j] = sum;
+      group->a[i][j].re = es * sum.re + (i == j ? n0 : 0.0);
+      group->a[i][j].im = es * sum.im;
+    }
+
+  route(job, group);
+  if (group->mode == MTN_INV_CHOLESKY)
+    ok = cholesky_inverse(group);
+  else
+    ok = neumann_inverse(group, group->terms);
+  if (!ok)
+    return 0;
 
   /* Filter and gain */
   for (i = 0; i < M; i++) {
@@ -154,7 +267,7 @@ int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *
     for (j = 0; j < M; j++) {
       mtn_cd_t sum = { 0.0, 0.0 };
       for (k = 0; k < M; k++) {
-        mtn_cd_t p = complex_mul(group->inverse[i][k], g[k][j]);
+        mtn_cd_t p = complex_mul(group->inverse[i][k], group->g[k][j]);
         sum.re += p.re;
         sum.im += p.im;
       }
@@ -176,6 +289,14 @@ int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *
 
   group->ok = 1;
   return 1;
+}
+
+int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group)
+{
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+
+  mtn_job_read_h(job, group_index, h);
+  return mtn_double_solve(job, h, group);
 }
 
 /* ---------------------------------------------------------------------------

@@ -31,12 +31,21 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
   job->group_size      = (int)((template_words[0] >> 8) & 15u);
   job->inverse_mode    = (int)((template_words[0] >> 12) & 7u);
   job->fallback_enable = (int)((template_words[0] >> 17) & 1u);
+  job->neumann_terms   = (int)((template_words[0] >> 15) & 3u);
+  job->deadline_flag_only = (int)((template_words[0] >> 18) & 1u);
   job->modulation      = template_words[1];
   job->es              = template_words[2] & 0xFFFFu;
   job->noise           = template_words[3];
   job->load_step       = template_words[4] & 0xFFFFu;
   job->mu_min          = template_words[4] >> 16;
   job->llr_scale       = template_words[6] & 0xFFFFu;
+  job->neumann_level   = template_words[5] & 0xFFFFu;
+  job->neumann_tau     = template_words[5] >> 16;
+  job->power_target    = template_words[7];
+
+  /* Downlink runs the uplink matrix chain with Es = 1 and N0 = alpha */
+  if (job->direction == MTN_DIRECTION_DOWNLINK)
+    job->es = 0x8000u;
 
   job->first_subcarrier = descriptor_words[0] & 0xFFFu;
   job->subcarriers      = (descriptor_words[0] >> 16) & 0xFFFu;
@@ -76,8 +85,6 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
       !aligned(job->output_base) || !aligned(job->output_stride) ||
       !aligned(job->report_base))
     job->status = MTN_STATUS_DESC_ERROR;
-  else if (job->direction != 0 || job->inverse_mode != MTN_INV_CHOLESKY)
-    job->status = MTN_STATUS_UNSUPPORTED;
   else
     job->status = MTN_STATUS_OK;
 }

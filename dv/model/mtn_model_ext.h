@@ -60,6 +60,17 @@ int mtn_scenario_write_expected(int handle);
 int mtn_scenario_double_group(int handle, int group, double *a, double *l,
                               double *inverse);
 
+/* Route of one group in the double path: phi, the inverse used, the number
+ * of series terms (1 for the matched filter) and the fallback bit. Returns
+ * M, -2 when the inverse failed, or -1 for a bad handle or group. */
+int mtn_scenario_double_route(int handle, int group, double *phi, int *mode, int *terms,
+                              int *fallback);
+
+/* Double path of one group: the inverse X and K (M x M) and W (M x N),
+ * interleaved as above, and the SINR of each layer (M values). */
+int mtn_scenario_double_filter(int handle, int group, double *inverse, double *gain,
+                               double *filter, double *sinr);
+
 /* Sign errors of the double path's LLRs against the transmitted bits */
 int mtn_scenario_double_sign_errors(int handle);
 

@@ -25,6 +25,9 @@
 #define MTN_INV_CHOLESKY   2
 #define MTN_INV_AUTO       3
 
+#define MTN_DIRECTION_UPLINK   0
+#define MTN_DIRECTION_DOWNLINK 1
+
 #define MTN_STATUS_OK          0
 #define MTN_STATUS_DESC_ERROR  1
 #define MTN_STATUS_UNSUPPORTED 6
@@ -45,12 +48,17 @@ typedef struct {
   int      group_size;
   int      inverse_mode;
   int      fallback_enable;
+  int      neumann_terms;
+  int      deadline_flag_only;
   uint32_t modulation;
   uint32_t es;
   uint32_t noise;
   uint32_t load_step;
   uint32_t mu_min;
   uint32_t llr_scale;
+  uint32_t neumann_level;
+  uint32_t neumann_tau;
+  uint32_t power_target;
 
   /* descriptor */
   uint32_t first_subcarrier;
@@ -166,6 +174,15 @@ typedef struct {
   int      M;
   int      N;
   int      ok;
+
+  /* monitor and route */
+  double   phi;
+  int      mode;
+  int      terms;
+  int      divergent;
+  int      fallback;
+
+  mtn_cd_t g[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t a[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t l[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t inverse[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
@@ -175,6 +192,9 @@ typedef struct {
 } mtn_group_double_t;
 
 int  mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group);
+int  mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                      mtn_group_double_t *group);
+double mtn_bound_constant(int N, int M);
 void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
                      const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs);
 

@@ -19,6 +19,9 @@ DESCRIPTOR_ADDR = 0x1000
 ESTIMATE_BASE = 0x800000
 TOLERANCE = 1e-9
 
+MATCHED, NEUMANN, CHOLESKY, AUTO = range(4)
+COLLINEAR = 1
+
 # -----------------------------------------------------------------------------
 # Model library
 # -----------------------------------------------------------------------------
@@ -38,6 +41,11 @@ def build_library():
                                          ctypes.c_int, ctypes.c_int]
     model.mtn_scenario_double_group.argtypes = [ctypes.c_int, ctypes.c_int, doubles, doubles,
                                                 doubles]
+    model.mtn_scenario_double_filter.argtypes = [ctypes.c_int, ctypes.c_int, doubles, doubles,
+                                                 doubles, doubles]
+    integers = ctypes.POINTER(ctypes.c_int)
+    model.mtn_scenario_double_route.argtypes = [ctypes.c_int, ctypes.c_int, doubles, integers,
+                                                integers, integers]
     model.mtn_mem_read_word.argtypes = [ctypes.c_uint32]
     model.mtn_mem_read_word.restype = ctypes.c_uint32
     model.mtn_noise_field_for_snr.restype = ctypes.c_uint32
@@ -49,13 +57,16 @@ def build_library():
 # -----------------------------------------------------------------------------
 
 
-def make_words(antenna_code, layers, subcarriers, es, noise):
+def make_words(antenna_code, layers, subcarriers, es, noise, mode=CHOLESKY, terms=2,
+               fallback=0, level=0, tau=0):
     antennas = 16 << antenna_code
     template = (ctypes.c_uint32 * 8)()
-    template[0] = antenna_code << 1 | layers << 3 | 4 << 8 | 2 << 12
+    template[0] = (antenna_code << 1 | layers << 3 | 4 << 8 | mode << 12 | terms << 15
+                   | fallback << 17)
     template[1] = 0xFFFFFFFF
     template[2] = es
     template[3] = noise
+    template[5] = level | tau << 16
     template[6] = 256
     descriptor = (ctypes.c_uint32 * 16)()
     descriptor[0] = subcarriers << 16
@@ -121,6 +132,107 @@ def check_case(model, seed, antenna_code, layers, es, snr_centi_db):
     return ok
 
 
+def as_matrix(buffer, rows, columns):
+    values = np.array(buffer[0::2]) + 1j * np.array(buffer[1::2])
+    return values.reshape(rows, columns)
+
+
+def expected_route(a, antennas, layers, mode, terms, fallback, level, tau):
+    d = np.real(np.diag(a))
+    e = a - np.diag(np.diag(a))
+    phi = float(np.sum(np.abs(e) ** 2 / d[:, None] ** 2))
+    bound = 2 * layers**2 * (antennas + 1) / (antennas - 4) ** 2
+    if mode == MATCHED:
+        used, used_terms = MATCHED, 1
+    elif mode == NEUMANN:
+        used, used_terms = NEUMANN, terms
+    elif mode == AUTO and bound <= tau / 2**16 * level / 2**8 and phi <= level / 2**8:
+        used, used_terms = NEUMANN, terms
+    else:
+        used, used_terms = CHOLESKY, 0
+    took_fallback = 0
+    if mode in (MATCHED, NEUMANN) and fallback and phi >= 1:
+        used, used_terms, took_fallback = CHOLESKY, 0, 1
+    return phi, used, used_terms, took_fallback
+
+
+def series_inverse(a, terms):
+    d_inverse = np.diag(1 / np.real(np.diag(a)))
+    step = -d_inverse @ (a - np.diag(np.diag(a)))
+    power = np.eye(a.shape[0])
+    total = np.zeros_like(a)
+    for _ in range(terms):
+        total = total + power @ d_inverse
+        power = step @ power
+    return total
+
+
+def check_mode_case(model, seed, antenna_code, layers, snr_centi_db, mode, terms, fallback,
+                    level, tau, kind=0):
+    antennas = 16 << antenna_code
+    es = 32768
+    noise = model.mtn_noise_field_for_snr(snr_centi_db)
+    template, descriptor = make_words(antenna_code, layers, 48, es, noise, mode, terms, fallback,
+                                      level, tau)
+    model.mtn_mem_reset()
+    handle = model.mtn_scenario_build(seed, template, descriptor, DESCRIPTOR_ADDR, kind,
+                                      snr_centi_db)
+    if handle < 0:
+        print(f"FAIL: scenario N={antennas} M={layers} mode {mode} refused")
+        return False
+    worst = 0.0
+    ok = True
+    routes = []
+    for group in range(12):
+        h = channel(model, group, antennas, layers)
+        g = h.conj().T @ h
+        a = g + (noise / 2**8) * np.eye(layers)
+        phi, used, used_terms, took_fallback = expected_route(a, antennas, layers, mode, terms,
+                                                              fallback, level, tau)
+        phi_c = ctypes.c_double()
+        mode_c, terms_c, fallback_c = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+        model.mtn_scenario_double_route(handle, group, phi_c, mode_c, terms_c, fallback_c)
+        route_ok = ((mode_c.value, terms_c.value, fallback_c.value)
+                    == (used, used_terms, took_fallback) and abs(phi_c.value - phi) <= 1e-9 * phi)
+        routes.append(used)
+        if used == CHOLESKY:
+            x = np.linalg.inv(a)
+        else:
+            x = series_inverse(a, used_terms)
+        w = x @ h.conj().T
+        k = x @ g
+        noise_power = noise / 2**8 * np.sum(np.abs(w) ** 2, axis=1)
+        signal = np.abs(np.diag(k)) ** 2
+        interference = np.sum(np.abs(k) ** 2, axis=1) - signal
+        sinr = signal / (interference + noise_power)
+        size = 2 * layers * layers
+        inverse = (ctypes.c_double * size)()
+        gain = (ctypes.c_double * size)()
+        filter_w = (ctypes.c_double * (2 * layers * antennas))()
+        sinr_c = (ctypes.c_double * layers)()
+        if model.mtn_scenario_double_filter(handle, group, inverse, gain, filter_w,
+                                            sinr_c) != layers:
+            print(f"FAIL: double filter of group {group} not available")
+            ok = False
+            continue
+        errors = [
+            relative(as_matrix(inverse, layers, layers), x),
+            relative(as_matrix(gain, layers, layers), k),
+            relative(as_matrix(filter_w, layers, antennas), w),
+            relative(np.array(sinr_c[:]), sinr),
+        ]
+        worst = max(worst, max(errors))
+        ok = ok and route_ok and max(errors) < TOLERANCE
+    model.mtn_scenario_release(handle)
+    names = {MATCHED: "MF", NEUMANN: "Neumann", CHOLESKY: "Cholesky", AUTO: "auto"}
+    used_text = ",".join(names[used][0] for used in routes)
+    print(f"{'PASS' if ok else 'FAIL'}: {names[mode]} k={terms} fallback={fallback} "
+          f"a={level / 256:.2f} tau={tau / 65536:.2f} channel {kind} N={antennas} "
+          f"M={layers} SNR={snr_centi_db / 100:.1f} dB, routes {used_text}, "
+          f"worst relative error {worst:.2e}")
+    return ok
+
+
 def main():
     model = build_library()
     cases = [
@@ -131,6 +243,18 @@ def main():
         (5, 0, 4, 24576, 1000),
     ]
     results = [check_case(model, *case) for case in cases]
+    mode_cases = [
+        (11, 2, 4, 2000, MATCHED, 2, 0, 0, 0),
+        (12, 2, 8, 2000, NEUMANN, 2, 0, 0, 0),
+        (13, 1, 4, 3500, NEUMANN, 3, 0, 0, 0),
+        (14, 2, 8, 2000, NEUMANN, 3, 1, 0, 0),
+        (15, 0, 4, 1000, MATCHED, 2, 1, 0, 0),
+        (16, 2, 8, 2000, AUTO, 2, 0, 256, 0x8000),
+        (17, 1, 4, 2000, AUTO, 3, 0, 360, 0xFFFF),
+        (19, 2, 4, 2000, AUTO, 3, 0, 160, 0xFFFF, COLLINEAR),
+        (18, 2, 16, 2000, AUTO, 2, 0, 0xFFFF, 0xFFFF),
+    ]
+    results += [check_mode_case(model, *case) for case in mode_cases]
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if all(results) else 1
