@@ -92,9 +92,7 @@ typedef void (*report_fn)(const mtn_job_t *job, int g, const mtn_group_fixed_t *
 static int walk_job(const mtn_job_t *job, record_fn on_record, report_fn on_report, void *context)
 {
   static mtn_group_fixed_t group;
-  mtn_c32_t y[MTN_MAX_ANTENNAS];
-  mtn_c64_t z[MTN_MAX_LAYERS];
-  int8_t record[128];
+  uint8_t record[MTN_RECORD_BYTES];
   int g, t, k;
 
   if (job->status != MTN_STATUS_OK)
@@ -110,10 +108,8 @@ static int walk_job(const mtn_job_t *job, record_fn on_record, report_fn on_repo
       continue;
     for (t = 0; t < job->T; t++)
       for (k = first; k < first + size; k++) {
-        mtn_job_read_y(job, t, k, y);
-        mtn_fixed_apply(job, &group, y, z);
-        mtn_fixed_demap_re(job, &group, z, record);
-        on_record(job, &group, t, k, record, context);
+        mtn_fixed_re(job, &group, t, k, record);
+        on_record(job, &group, t, k, (const int8_t *)record, context);
       }
   }
   return job->G;
@@ -127,8 +123,9 @@ static void check_record(const mtn_job_t *job, const mtn_group_fixed_t *group, i
                          const int8_t *record, void *context)
 {
   (void)group;
-  compare_bytes((check_t *)context, "LLR byte", mtn_job_record_addr(job, t, k), (const uint8_t *)record,
-                job->R);
+  compare_bytes((check_t *)context,
+                job->direction == MTN_DIRECTION_DOWNLINK ? "antenna byte" : "LLR byte",
+                mtn_job_record_addr(job, t, k), (const uint8_t *)record, job->R);
 }
 
 static void check_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *group,
@@ -297,7 +294,8 @@ int mtn_scenario_sign_errors(int handle)
   mtn_job_t job;
 
   signs.scenario = mtn_scenario_get(handle);
-  if (mtn_scenario_job(handle, &job) < 0 || !mtn_scenario_has_labels(signs.scenario, &job))
+  if (mtn_scenario_job(handle, &job) < 0 || !mtn_scenario_has_labels(signs.scenario, &job) ||
+      job.direction != MTN_DIRECTION_UPLINK)
     return -1;
   signs.errors = 0;
   walk_job(&job, sign_record, NULL, &signs);
@@ -404,6 +402,41 @@ int mtn_scenario_sinr_centi_db(int handle, int layer, int bit_true)
   return (int)floor(1000.0 * log10(total / job.G) + 0.5);
 }
 
+/* Both paths over the same groups: those whose double inverse exists and,
+ * for a Neumann series, whose double phi is below 1 */
+int mtn_scenario_sinr_stable_centi_db(int handle, int layer, int bit_true, int *groups)
+{
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  mtn_job_t job;
+  double total = 0.0;
+  int g, used = 0;
+
+  *groups = 0;
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok || layer < 0 || layer >= job.M)
+    return MTN_SINR_NONE;
+  for (g = 0; g < job.G; g++) {
+    if (!mtn_double_group(&job, g, &ideal))
+      continue;
+    if (ideal.mode == MTN_INV_NEUMANN && ideal.phi >= 1.0)
+      continue;
+    used++;
+    if (!bit_true) {
+      total += ideal.sinr[layer];
+      continue;
+    }
+    mtn_fixed_group(&job, g, &fixed);
+    if (fixed.sinr_state[layer] == 2)
+      return MTN_SINR_NONE;
+    if (fixed.sinr_state[layer] == 1)
+      total += ldexp((double)fixed.sinr_mant[layer], fixed.sinr_exp[layer]);
+  }
+  *groups = used;
+  if (!(total > 0.0) || isinf(total))
+    return MTN_SINR_NONE;
+  return (int)floor(1000.0 * log10(total / used) + 0.5);
+}
+
 /* ---------------------------------------------------------------------------
  * Signs of the two paths
  * ------------------------------------------------------------------------- */
@@ -449,7 +482,8 @@ static int compare_paths(int handle, paths_t *paths)
   mtn_job_t job;
 
   paths->scenario = mtn_scenario_get(handle);
-  if (mtn_scenario_job(handle, &job) < 0 || !mtn_scenario_has_labels(paths->scenario, &job))
+  if (mtn_scenario_job(handle, &job) < 0 || !mtn_scenario_has_labels(paths->scenario, &job) ||
+      job.direction != MTN_DIRECTION_UPLINK)
     return -1;
   paths->group = -1;
   paths->double_errors = 0;

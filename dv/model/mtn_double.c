@@ -182,12 +182,12 @@ static void route(const mtn_job_t *job, mtn_group_double_t *group)
     break;
   case MTN_INV_NEUMANN:
     group->mode = MTN_INV_NEUMANN;
-    group->terms = job->neumann_terms;
+    group->terms = job->neumann_terms < 2 ? 2 : job->neumann_terms;
     break;
   case MTN_INV_AUTO:
     if (mtn_bound_constant(job->N, M) <= tau * level && phi <= level) {
       group->mode = MTN_INV_NEUMANN;
-      group->terms = job->neumann_terms;
+      group->terms = job->neumann_terms < 2 ? 2 : job->neumann_terms;
     } else {
       group->mode = MTN_INV_CHOLESKY;
       group->terms = 0;

@@ -412,7 +412,7 @@ static floating_t floating_add(floating_t a, floating_t b)
   return r;
 }
 
-static uint64_t recip(uint64_t xm)
+uint64_t mtn_recip(uint64_t xm)
 {
   int64_t y0 = mtn_recip_seed[(xm >> 9) - 256];
   int64_t t = mtn_rnd((int64_t)xm * y0, 17);
@@ -505,7 +505,7 @@ void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixe
       group->llr_mant[i] = a.zero ? 0 : 65535;
       group->llr_shift[i] = a.zero ? 0 : -8;
     } else {
-      uint64_t r = recip(d.mant);
+      uint64_t r = mtn_recip(d.mant);
       sinr = nrm(num.mant * r);
       sinr.exp += num.exp - d.exp - 34;
       group->sinr_state[i] = 1;
@@ -527,7 +527,7 @@ void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixe
     group->erased[i] = group->failed || kr <= 0 || kr < 2 * (int64_t)job->mu_min;
     if (kr > 0) {
       floating_t mu = nrm((uint64_t)kr);
-      uint64_t rmu = recip(mu.mant);
+      uint64_t rmu = mtn_recip(mu.mant);
       floating_t scaled = nrm(rmu * sq_mant[order]);
       int exponent = scaled.exp - mu.exp - 18 + sq_exp[order];
       group->scale_mant[i] = (uint32_t)(scaled.mant >> 1);
@@ -541,10 +541,13 @@ void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixe
   memset(group->report, 0, sizeof(group->report));
   group->report[0] = (uint8_t)(group_index & 0xFF);
   group->report[1] = (uint8_t)(group_index >> 8);
-  group->report[2] = (uint8_t)(MTN_INV_CHOLESKY | (group->retries << 4) | (group->failed << 6));
+  group->report[2] = (uint8_t)(group->mode | group->fallback << 3 | group->retries << 4 |
+                               group->failed << 6 | group->divergent << 7);
   group->report[3] = (uint8_t)(int8_t)group->a_exp;
   group->report[4] = (uint8_t)(erase_mask & 0xFF);
   group->report[5] = (uint8_t)(erase_mask >> 8);
+  group->report[6] = (uint8_t)(group->phi & 0xFF);
+  group->report[7] = (uint8_t)(group->phi >> 8);
   for (i = 0; i < M; i++) {
     group->report[16 + 2 * i] = (uint8_t)(group->sinr_word[i] & 0xFF);
     group->report[17 + 2 * i] = (uint8_t)(group->sinr_word[i] >> 8);
@@ -602,23 +605,4 @@ void mtn_fixed_demap_re(const mtn_job_t *job, const mtn_group_fixed_t *group,
     }
     offset += bits;
   }
-}
-
-/* ===========================================================================
- * One group through every unit
- * ========================================================================= */
-
-int mtn_fixed_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group)
-{
-  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
-
-  memset(group, 0, sizeof(*group));
-  group->M = job->M;
-  group->N = job->N;
-  mtn_job_read_h(job, group_index, h);
-  mtn_fixed_gram(job, h, group);
-  mtn_fixed_cholesky(job, group);
-  mtn_fixed_former(job, h, group);
-  mtn_fixed_demap_group(job, group_index, group);
-  return 0;
 }

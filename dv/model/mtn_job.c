@@ -76,6 +76,10 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
       job->bits[layer] = 2 + 2 * (int)((job->modulation >> (2 * layer)) & 3u);
       job->R += job->bits[layer];
     }
+
+    /* A downlink record is one complex sample per antenna */
+    if (job->direction == MTN_DIRECTION_DOWNLINK)
+      job->R = 4 * job->N;
   }
 
   /* Scheduler checks */
@@ -135,6 +139,20 @@ void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t 
     uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)n);
     y[n].re = low_half(word);
     y[n].im = high_half(word);
+  }
+}
+
+void mtn_job_read_symbols(const mtn_job_t *job, int symbol, int subcarrier,
+                          mtn_c32_t s[MTN_MAX_LAYERS])
+{
+  uint32_t base = job->sample_base + (uint32_t)symbol * job->sample_stride +
+                  (uint32_t)subcarrier * 64u;
+  int m;
+
+  for (m = 0; m < MTN_MAX_LAYERS; m++) {
+    uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)m);
+    s[m].re = low_half(word);
+    s[m].im = high_half(word);
   }
 }
 

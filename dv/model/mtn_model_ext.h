@@ -71,6 +71,22 @@ int mtn_scenario_double_route(int handle, int group, double *phi, int *mode, int
 int mtn_scenario_double_filter(int handle, int group, double *inverse, double *gain,
                                double *filter, double *sinr);
 
+/* Mean SINR of a layer in dB times 100, as mtn_scenario_sinr_centi_db,
+ * over the groups whose double inverse exists and, for a Neumann series,
+ * whose double phi is below 1. groups receives their count. */
+int mtn_scenario_sinr_stable_centi_db(int handle, int layer, int bit_true, int *groups);
+
+/* Downlink figures of use case 4 from the double path (source 0), the
+ * bit-true path (1) or the antenna samples in the image (2). The precoder
+ * of each group that is not failed is fitted by least squares to its layer
+ * symbols and antenna samples. leakage_centi_db receives the smallest ratio
+ * over users and groups of signal to leakage at the users (H^T P), and
+ * power_centi_db the power ||P||_F^2 against power_target with the largest
+ * magnitude, both in dB times 100. Returns the number of groups measured,
+ * or a negative value when there is nothing to measure. */
+int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
+                                  int *power_centi_db);
+
 /* Sign errors of the double path's LLRs against the transmitted bits */
 int mtn_scenario_double_sign_errors(int handle);
 

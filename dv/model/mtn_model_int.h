@@ -19,6 +19,7 @@
 #define MTN_MAX_CARRIERS   3276
 #define MTN_MAX_SYMBOLS    14
 #define MTN_REPORT_BYTES   64
+#define MTN_RECORD_BYTES   256
 
 #define MTN_INV_MATCHED    0
 #define MTN_INV_NEUMANN    1
@@ -90,6 +91,8 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
 int  mtn_job_group_size(const mtn_job_t *job, int group);
 void mtn_job_read_h(const mtn_job_t *job, int group, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS]);
 void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t y[MTN_MAX_ANTENNAS]);
+void mtn_job_read_symbols(const mtn_job_t *job, int symbol, int subcarrier,
+                          mtn_c32_t s[MTN_MAX_LAYERS]);
 uint32_t mtn_job_record_addr(const mtn_job_t *job, int symbol, int subcarrier);
 
 /* ---------------------------------------------------------------------------
@@ -141,6 +144,23 @@ typedef struct {
   int       w_exp[MTN_MAX_LAYERS];
   int64_t   w_norm[MTN_MAX_LAYERS];
 
+  /* monitor and route */
+  uint32_t  phi;
+  int       mode;
+  int       terms;
+  int       divergent;
+  int       fallback;
+
+  /* series inverse, in the former's row formats */
+  mtn_c32_t y[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  int       layer_shift[MTN_MAX_LAYERS];
+
+  /* normalizer */
+  uint32_t  beta_mant;
+  int       beta_shift;
+  uint64_t  power_mant;
+  int       power_exp;
+
   /* demapper */
   int       erased[MTN_MAX_LAYERS];
   uint32_t  scale_mant[MTN_MAX_LAYERS];
@@ -165,6 +185,18 @@ void mtn_fixed_apply(const mtn_job_t *job, const mtn_group_fixed_t *group,
 void mtn_fixed_demap_re(const mtn_job_t *job, const mtn_group_fixed_t *group,
                         const mtn_c64_t z[MTN_MAX_LAYERS], int8_t *record);
 int  mtn_fixed_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
+void mtn_fixed_re(const mtn_job_t *job, const mtn_group_fixed_t *group, int symbol,
+                  int subcarrier, uint8_t *record);
+
+void mtn_fixed_monitor(const mtn_job_t *job, mtn_group_fixed_t *group);
+int  mtn_fixed_diagonal_recip(int64_t diagonal, int *position, uint64_t *reciprocal);
+uint32_t mtn_neumann_bound_q24(int N, int M);
+int  mtn_fixed_bound_ok(const mtn_job_t *job);
+void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                       mtn_group_fixed_t *group);
+void mtn_fixed_normalize_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
+void mtn_fixed_downlink_re(const mtn_job_t *job, const mtn_group_fixed_t *group,
+                           const mtn_c32_t s[MTN_MAX_LAYERS], uint8_t *record);
 
 /* ---------------------------------------------------------------------------
  * Double path
@@ -199,6 +231,31 @@ void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
                      const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs);
 
 /* ---------------------------------------------------------------------------
+ * Downlink
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  int      N;
+  int      M;
+  int      count;
+  mtn_cd_t ss[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
+  mtn_cd_t sx[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
+} mtn_precoder_fit_t;
+
+double mtn_downlink_target(const mtn_job_t *job);
+int    mtn_double_precoder(const mtn_job_t *job, int group_index, mtn_group_double_t *group,
+                           mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS], double *beta);
+void   mtn_double_downlink_re(const mtn_job_t *job,
+                              mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS], double beta,
+                              const mtn_c32_t s[MTN_MAX_LAYERS], mtn_cd_t x[MTN_MAX_ANTENNAS]);
+void   mtn_precoder_fit_clear(mtn_precoder_fit_t *fit, int N, int M);
+void   mtn_precoder_fit_add(mtn_precoder_fit_t *fit, const mtn_c32_t s[MTN_MAX_LAYERS],
+                            const mtn_cd_t x[MTN_MAX_ANTENNAS]);
+int    mtn_precoder_fit_figures(mtn_precoder_fit_t *fit,
+                                const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                                double *leakage_db, double *power);
+
+/* ---------------------------------------------------------------------------
  * Integer helpers
  * ------------------------------------------------------------------------- */
 
@@ -207,6 +264,7 @@ int64_t mtn_rnd(int64_t value, int shift);
 int64_t mtn_clamp(int64_t value, int64_t low, int64_t high);
 int64_t mtn_sat18(int64_t value);
 int     mtn_msb(uint64_t value);
+uint64_t mtn_recip(uint64_t xm);
 
 /* ---------------------------------------------------------------------------
  * Memory internals

@@ -21,6 +21,9 @@
 
 #define MAX_SCENARIOS       256
 
+/* Unit energy of a downlink layer symbol part, Q2.14 */
+#define SYMBOL_ONE          16384.0
+
 #define STREAM_CHANNEL      0x43484E4CULL
 #define STREAM_SYMBOL       0x53594D42ULL
 #define STREAM_NOISE        0x4E4F4953ULL
@@ -281,6 +284,25 @@ int mtn_scenario_build(uint32_t seed,
       for (m = 0; m < MTN_MAX_LAYERS; m++)
         mtn_mem_poke_word(est + 64u * (uint32_t)n + 4u * (uint32_t)m,
                           pack_sample(h[n][m].re, h[n][m].im));
+    }
+
+    /* Layer symbols, Q2.14, with filler in the ignored layers */
+    if (job.direction == MTN_DIRECTION_DOWNLINK) {
+      for (t = 0; t < job.T; t++)
+        for (k = first; k < first + size; k++) {
+          uint32_t base = job.sample_base + (uint32_t)t * job.sample_stride + 64u * (uint32_t)k;
+          for (m = 0; m < MTN_MAX_LAYERS; m++) {
+            uint32_t word = (uint32_t)rng_next(&symbol_rng);
+            if (m < job.M) {
+              int label = mtn_scenario_label(scenario, &job, t, k, m);
+              int order = (job.bits[m] - 2) / 2;
+              word = pack_sample(to_sample(SYMBOL_ONE * mtn_constellation[order][label][0]),
+                                 to_sample(SYMBOL_ONE * mtn_constellation[order][label][1]));
+            }
+            mtn_mem_poke_word(base + 4u * (uint32_t)m, word);
+          }
+        }
+      continue;
     }
 
     /* Samples of the group */

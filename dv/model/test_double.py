@@ -145,9 +145,9 @@ def expected_route(a, antennas, layers, mode, terms, fallback, level, tau):
     if mode == MATCHED:
         used, used_terms = MATCHED, 1
     elif mode == NEUMANN:
-        used, used_terms = NEUMANN, terms
+        used, used_terms = NEUMANN, max(terms, 2)
     elif mode == AUTO and bound <= tau / 2**16 * level / 2**8 and phi <= level / 2**8:
-        used, used_terms = NEUMANN, terms
+        used, used_terms = NEUMANN, max(terms, 2)
     else:
         used, used_terms = CHOLESKY, 0
     took_fallback = 0

@@ -51,6 +51,60 @@ static void test_sinr_sweep(void)
       }
 }
 
+static void test_sinr_sweep_series(void)
+{
+  static const int layer_counts[4] = { 2, 4, 8, 16 };
+  static const int snrs[3] = { 0, 2000, 3500 };
+  static const int modes[3] = { MTN_INV_MATCHED, MTN_INV_NEUMANN, MTN_INV_NEUMANN };
+  static const int terms[3] = { 1, 2, 3 };
+  static const char *const names[3] = { "MF", "Neumann k 2", "Neumann k 3" };
+  char name[160];
+  int route, code, index, level;
+
+  for (route = 0; route < 3; route++)
+    for (level = 0; level < 3; level++)
+      for (code = 0; code < 3; code++)
+        for (index = 0; index < 4; index++) {
+          job_spec_t spec = default_spec();
+          int handle, layer, groups = 0, case_worst = 0;
+
+          if (layer_counts[index] * 2 > (16 << code))
+            continue;
+          spec.antenna_code = code;
+          spec.layers = layer_counts[index];
+          spec.modulation = 0xFFFFFFFFu;
+          spec.group_size = 12;
+          spec.subcarriers = 240;
+          spec.symbols = 1;
+          spec.inverse_mode = modes[route];
+          spec.neumann_terms = route ? terms[route] : 2;
+          spec.noise = mtn_noise_field_for_snr(snrs[level]);
+          mtn_mem_reset();
+          handle = build(&spec, (uint32_t)(300 + 10 * code + index), MTN_CHANNEL_RAYLEIGH,
+                         snrs[level]);
+          for (layer = 0; layer < spec.layers; layer++) {
+            int ideal = mtn_scenario_sinr_stable_centi_db(handle, layer, 0, &groups);
+            int fixed = mtn_scenario_sinr_stable_centi_db(handle, layer, 1, &groups);
+            int difference = abs(fixed - ideal);
+            case_worst = difference > case_worst ? difference : case_worst;
+          }
+          if (groups == 0) {
+            printf("  %s SNR %2d dB N %2d M %2d: no group with phi below 1\n", names[route],
+                   snrs[level] / 100, 16 << code, spec.layers);
+            mtn_scenario_release(handle);
+            continue;
+          }
+          snprintf(name, sizeof(name),
+                   "%s SNR %2d dB N %2d M %2d, %2d groups: double SINR %.2f dB, "
+                   "largest difference %.2f dB",
+                   names[route], snrs[level] / 100, 16 << code, spec.layers, groups,
+                   mtn_scenario_sinr_stable_centi_db(handle, 0, 0, &groups) / 100.0,
+                   case_worst / 100.0);
+          expect(case_worst <= 20, name);
+          mtn_scenario_release(handle);
+        }
+}
+
 static void test_zero_column(void)
 {
   static mtn_group_fixed_t fixed;
@@ -220,11 +274,46 @@ static void test_neumann_tail(void)
     }
 }
 
+/* ---------------------------------------------------------------------------
+ * Use case 4: zero-forcing leakage and power
+ * ------------------------------------------------------------------------- */
+
+static void test_downlink_leakage(void)
+{
+  static const char *const sources[2] = { "double", "bit-true" };
+  job_spec_t spec = default_spec();
+  char name[160];
+  int handle, source, leakage, power, groups;
+
+  spec.direction = MTN_DIRECTION_DOWNLINK;
+  spec.antenna_code = 2;
+  spec.layers = 8;
+  spec.group_size = 6;
+  spec.subcarriers = 120;
+  spec.symbols = 14;
+  spec.modulation = 0xE4E4u;
+  spec.noise = 0;
+  spec.power_target = 64u * 4096u * 4096u;
+  mtn_mem_reset();
+  handle = build(&spec, 400, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  for (source = 0; source < 2; source++) {
+    groups = mtn_scenario_downlink_quality(handle, source, &leakage, &power);
+    snprintf(name, sizeof(name),
+             "use case 4 %s, %d groups: leakage at least %.2f dB below signal, "
+             "power within %.3f dB of target", sources[source], groups, leakage / 100.0,
+             abs(power) / 100.0);
+    expect(groups == 20 && leakage >= 3500 && abs(power) <= 10, name);
+  }
+  mtn_scenario_release(handle);
+}
+
 int main(void)
 {
   test_sinr_sweep();
+  test_sinr_sweep_series();
   test_zero_column();
   test_neumann_tail();
+  test_downlink_leakage();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -47,6 +47,12 @@ typedef struct {
   uint32_t mu_min;
   uint32_t llr_scale;
   int      inverse_mode;
+  int      neumann_terms;
+  int      fallback_enable;
+  uint32_t neumann_level;
+  uint32_t neumann_tau;
+  int      direction;
+  uint32_t power_target;
   uint32_t sample_base;
 } job_spec_t;
 
@@ -59,22 +65,28 @@ static void make_job(const job_spec_t *spec, uint32_t template_words[8],
 
   for (layer = 0; layer < spec->layers; layer++)
     record += 2 + 2 * (int)((spec->modulation >> (2 * layer)) & 3u);
+  if (spec->direction)
+    record = 4 * antennas;
   output_stride = ((uint32_t)(spec->subcarriers * record) + 63u) & ~63u;
 
   memset(template_words, 0, 8 * sizeof(uint32_t));
-  template_words[0] = (uint32_t)spec->antenna_code << 1 | (uint32_t)spec->layers << 3 |
-                      (uint32_t)spec->group_size << 8 | (uint32_t)spec->inverse_mode << 12;
+  template_words[0] = (uint32_t)spec->direction | (uint32_t)spec->antenna_code << 1 |
+                      (uint32_t)spec->layers << 3 | (uint32_t)spec->group_size << 8 |
+                      (uint32_t)spec->inverse_mode << 12 | (uint32_t)spec->neumann_terms << 15 |
+                      (uint32_t)spec->fallback_enable << 17;
   template_words[1] = spec->modulation;
   template_words[2] = spec->es;
   template_words[3] = spec->noise;
   template_words[4] = spec->load_step | spec->mu_min << 16;
+  template_words[5] = spec->neumann_level | spec->neumann_tau << 16;
   template_words[6] = spec->llr_scale;
+  template_words[7] = spec->power_target;
 
   memset(descriptor_words, 0, 16 * sizeof(uint32_t));
   descriptor_words[0] = (uint32_t)spec->subcarriers << 16;
   descriptor_words[1] = (uint32_t)spec->symbols;
   descriptor_words[2] = spec->sample_base;
-  descriptor_words[3] = (uint32_t)(spec->subcarriers * 4 * antennas);
+  descriptor_words[3] = (uint32_t)(spec->subcarriers * (spec->direction ? 64 : 4 * antennas));
   descriptor_words[4] = ESTIMATE_BASE;
   descriptor_words[5] = (uint32_t)(64 * antennas);
   descriptor_words[6] = OUTPUT_BASE;
@@ -99,6 +111,7 @@ static job_spec_t default_spec(void)
   spec.mu_min = 0;
   spec.llr_scale = 256;
   spec.inverse_mode = MTN_INV_CHOLESKY;
+  spec.neumann_terms = 2;
   spec.sample_base = SAMPLE_BASE;
   return spec;
 }
