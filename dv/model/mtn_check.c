@@ -238,6 +238,11 @@ static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *gro
   for (i = 0; i < job->M; i++)
     if (group->erased[i])
       summary->flags |= MTN_FLAG_ERASED;
+
+  if (group->divergent)
+    summary->flags |= MTN_FLAG_DIVERGENCE;
+  if (group->fallback)
+    summary->flags |= MTN_FLAG_FALLBACK;
 }
 
 int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures, int *flags)

@@ -19,9 +19,11 @@ extern "C" {
 #define MTN_SINR_NONE (-1000000)
 
 /* Completion flags predicted by mtn_scenario_summary */
-#define MTN_FLAG_RETRY   0x1
-#define MTN_FLAG_FAILED  0x2
-#define MTN_FLAG_ERASED  0x4
+#define MTN_FLAG_RETRY      0x1
+#define MTN_FLAG_FAILED     0x2
+#define MTN_FLAG_ERASED     0x4
+#define MTN_FLAG_DIVERGENCE 0x8
+#define MTN_FLAG_FALLBACK   0x10
 
 /* ---------------------------------------------------------------------------
  * Memory bytes

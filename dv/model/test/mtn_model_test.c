@@ -74,7 +74,8 @@ static void test_noiseless(void)
   expect(errors == 0, "bit-true signs match the transmitted bits");
 
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
-  expect(groups == 7 && retries == 0 && failures == 0 && flags == 0, "summary of a clean job");
+  expect(groups == 7 && retries == 0 && failures == 0 && (flags & ~MTN_FLAG_DIVERGENCE) == 0,
+         "summary of a clean job");
 
   mtn_mem_poke_byte(OUTPUT_BASE + 5, (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 5) ^ 0x40));
   expect(mtn_scenario_check(handle) == 1, "check finds a wrong byte");
@@ -465,12 +466,15 @@ static void test_corners(void)
   handle = build(&spec, 4, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
   expect(same_columns(1, 1, 1), "zero-column channel clears column 1");
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
-  expect(failures == groups && flags == (MTN_FLAG_RETRY | MTN_FLAG_FAILED | MTN_FLAG_ERASED) &&
+  /* A zero pivot is a tiny diagonal entry, so the group is also divergent */
+  expect(failures == groups &&
+         flags == (MTN_FLAG_RETRY | MTN_FLAG_FAILED | MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
          retries == 2 * groups && mtn_scenario_sign_errors(handle) == 0,
          "zero column fails and erases");
   mtn_scenario_write_expected(handle);
   expect(mtn_scenario_check(handle) == 0 &&
-         mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6),
+         mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6 | 1 << 7) &&
+         mtn_mem_read_byte(REPORT_BASE + 6) == 0xFF && mtn_mem_read_byte(REPORT_BASE + 7) == 0xFF,
          "failed group report");
   mtn_scenario_release(handle);
 
@@ -480,7 +484,8 @@ static void test_corners(void)
   mtn_mem_reset();
   handle = build(&spec, 4, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
-  expect(failures == 0 && flags == MTN_FLAG_ERASED, "zero column with noise flags an erased layer");
+  expect(failures == 0 && (flags & ~MTN_FLAG_DIVERGENCE) == MTN_FLAG_ERASED,
+         "zero column with noise flags an erased layer");
   mtn_scenario_release(handle);
 
   spec = default_spec();
@@ -488,7 +493,8 @@ static void test_corners(void)
   mtn_mem_reset();
   handle = build(&spec, 5, MTN_CHANNEL_RAYLEIGH, 2000);
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
-  expect(failures == 0 && flags == MTN_FLAG_ERASED, "low mu flags an erased layer");
+  expect(failures == 0 && (flags & ~MTN_FLAG_DIVERGENCE) == MTN_FLAG_ERASED,
+         "low mu flags an erased layer");
   mtn_scenario_release(handle);
 
   /* Es and N0 both zero leave A empty, with exponent 0 */
@@ -538,10 +544,361 @@ static void test_corners(void)
   mtn_scenario_release(handle);
 
   spec = default_spec();
-  spec.inverse_mode = MTN_INV_NEUMANN;
+  spec.inverse_mode = 4;
   mtn_mem_reset();
   handle = build(&spec, 8, MTN_CHANNEL_RAYLEIGH, 2000);
-  expect(mtn_scenario_expected_status(handle) == MTN_STATUS_UNSUPPORTED, "Neumann is unsupported");
+  expect(mtn_scenario_expected_status(handle) == MTN_STATUS_DESC_ERROR &&
+         mtn_scenario_check(handle) == 0, "undefined inverse mode gives DESC_ERROR");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Monitor, series inverses and routes
+ * ------------------------------------------------------------------------- */
+
+static void test_monitor(void)
+{
+  static const int codes[4] = { 0, 1, 2, 2 };
+  static const int layer_counts[4] = { 4, 8, 8, 16 };
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  double worst = 0.0;
+  int run, g, groups = 0, flags_ok = 1, divergent = 0;
+
+  for (run = 0; run < 4; run++) {
+    job_spec_t spec = default_spec();
+    mtn_job_t job;
+    int handle;
+
+    spec.antenna_code = codes[run];
+    spec.layers = layer_counts[run];
+    spec.subcarriers = 48;
+    spec.symbols = 1;
+    spec.noise = mtn_noise_field_for_snr(run * 1000);
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(500 + run), MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+    mtn_scenario_job(handle, &job);
+    for (g = 0; g < job.G; g++) {
+      double error;
+      mtn_fixed_group(&job, g, &fixed);
+      mtn_double_group(&job, g, &ideal);
+      if (ideal.phi >= 255.0)
+        continue;
+      error = fabs(fixed.phi / 256.0 - ideal.phi) / (0.01 * ideal.phi + 2.0 / 256.0);
+      worst = error > worst ? error : worst;
+      flags_ok = flags_ok && fixed.divergent == (fixed.phi >= 256) && fixed.report[6] ==
+                 (fixed.phi & 0xFF) && fixed.report[7] == fixed.phi >> 8 &&
+                 (fixed.report[2] >> 7) == fixed.divergent;
+      divergent += fixed.divergent;
+      groups++;
+    }
+    mtn_scenario_release(handle);
+  }
+  printf("  monitor: %d groups, %d divergent, worst phi error %.2f of 1%% + 2 LSB\n", groups,
+         divergent, worst);
+  expect(groups > 40 && divergent > 0 && divergent < groups && worst <= 1.0,
+         "bit-true phi follows the double path");
+  expect(flags_ok, "divergent flag and report phi follow phi");
+
+  /* Table entries of the bound, rounded up */
+  expect(mtn_neumann_bound_q24(64, 16) == 155096042u && mtn_neumann_bound_q24(16, 2) == 15845149u,
+         "Neumann bound constant in Q8.24");
+}
+
+static double relative_error(const mtn_group_fixed_t *fixed, const mtn_group_double_t *ideal,
+                             int M, int N, double *k_error)
+{
+  double error = 0.0, norm = 0.0, k_sum = 0.0, k_norm = 0.0;
+  int i, j, n;
+
+  for (i = 0; i < M; i++) {
+    double scale = ldexp(1.0, fixed->w_exp[i]);
+    for (n = 0; n < N; n++) {
+      double re = fixed->w[i][n].re * scale - ideal->w[i][n].re;
+      double im = fixed->w[i][n].im * scale - ideal->w[i][n].im;
+      error += re * re + im * im;
+      norm += ideal->w[i][n].re * ideal->w[i][n].re + ideal->w[i][n].im * ideal->w[i][n].im;
+    }
+    for (j = 0; j < M; j++) {
+      double re = fixed->k[i][j].re / 65536.0 - ideal->k[i][j].re;
+      double im = fixed->k[i][j].im / 65536.0 - ideal->k[i][j].im;
+      k_sum += re * re + im * im;
+      k_norm += ideal->k[i][j].re * ideal->k[i][j].re + ideal->k[i][j].im * ideal->k[i][j].im;
+    }
+  }
+  *k_error = sqrt(k_sum / k_norm);
+  return sqrt(error / norm);
+}
+
+static void test_series(void)
+{
+  static const int modes[3] = { MTN_INV_MATCHED, MTN_INV_NEUMANN, MTN_INV_NEUMANN };
+  static const int terms[3] = { 2, 2, 3 };
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  char name[128];
+  int route;
+
+  for (route = 0; route < 3; route++) {
+    job_spec_t spec = default_spec();
+    mtn_job_t job;
+    double worst_w = 0.0, worst_k = 0.0;
+    int handle, g, errors, mismatches, reports_ok = 1;
+
+    spec.layers = 4;
+    spec.modulation = 0;
+    spec.inverse_mode = modes[route];
+    spec.neumann_terms = terms[route];
+    spec.es = route == 1 ? 24576u : 32768u;
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(600 + route), MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+    mtn_scenario_job(handle, &job);
+    for (g = 0; g < job.G; g++) {
+      double k_error, w_error;
+      mtn_fixed_group(&job, g, &fixed);
+      mtn_double_group(&job, g, &ideal);
+      w_error = relative_error(&fixed, &ideal, job.M, job.N, &k_error);
+      worst_w = w_error > worst_w ? w_error : worst_w;
+      worst_k = k_error > worst_k ? k_error : worst_k;
+      reports_ok = reports_ok && (fixed.report[2] & 7) == modes[route] && !fixed.failed &&
+                   fixed.terms == (route ? terms[route] : 1);
+    }
+    mtn_scenario_write_expected(handle);
+    errors = mtn_scenario_sign_errors(handle);
+    mismatches = mtn_scenario_sign_mismatches(handle);
+    printf("  k %d: worst relative error of W %.2e, of K %.2e, %d sign errors, %d mismatches\n",
+           route ? terms[route] : 1, worst_w, worst_k, errors, mismatches);
+    snprintf(name, sizeof(name), "k %d follows the double path and keeps noiseless QPSK signs",
+             route ? terms[route] : 1);
+    expect(worst_w < 1e-3 && worst_k < 1e-3 && errors == 0 && mismatches == 0 &&
+           mtn_scenario_check(handle) == 0 && reports_ok, name);
+    mtn_scenario_release(handle);
+  }
+
+  /* A zero column leaves a zero diagonal entry, which fails the series */
+  {
+    job_spec_t spec = default_spec();
+    int handle, groups, retries, failures, flags;
+
+    spec.inverse_mode = MTN_INV_NEUMANN;
+    spec.noise = 0;
+    mtn_mem_reset();
+    handle = build(&spec, 610, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+    mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+    mtn_scenario_write_expected(handle);
+    expect(failures == groups && retries == 0 &&
+           flags == (MTN_FLAG_FAILED | MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
+           mtn_scenario_check(handle) == 0 &&
+           mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_NEUMANN | 1 << 6 | 1 << 7) &&
+           mtn_mem_read_byte(OUTPUT_BASE) == 0, "series with a zero diagonal fails and erases");
+    mtn_scenario_release(handle);
+  }
+}
+
+static int count_modes(int handle, int mode, int fallback)
+{
+  static mtn_group_fixed_t fixed;
+  mtn_job_t job;
+  int g, count = 0;
+
+  mtn_scenario_job(handle, &job);
+  for (g = 0; g < job.G; g++) {
+    mtn_fixed_group(&job, g, &fixed);
+    count += fixed.mode == mode && fixed.fallback == fallback &&
+             (fixed.report[2] & 7) == mode && ((fixed.report[2] >> 3) & 1) == fallback;
+  }
+  return count;
+}
+
+static void test_routes(void)
+{
+  job_spec_t spec = default_spec();
+  int handle, groups, retries, failures, flags, taken, kept;
+
+  /* Fallback sends the divergent groups of a forced series to Cholesky */
+  spec.antenna_code = 2;
+  spec.layers = 8;
+  spec.inverse_mode = MTN_INV_NEUMANN;
+  spec.neumann_terms = 3;
+  spec.fallback_enable = 1;
+  spec.subcarriers = 96;
+  mtn_mem_reset();
+  handle = build(&spec, 700, MTN_CHANNEL_RAYLEIGH, 2000);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  taken = count_modes(handle, MTN_INV_CHOLESKY, 1);
+  kept = count_modes(handle, MTN_INV_NEUMANN, 0);
+  mtn_scenario_write_expected(handle);
+  printf("  fallback: %d of %d groups to Cholesky, %d kept\n", taken, groups, kept);
+  expect(taken > 0 && kept > 0 && taken + kept == groups &&
+         (flags & (MTN_FLAG_FALLBACK | MTN_FLAG_DIVERGENCE)) ==
+           (MTN_FLAG_FALLBACK | MTN_FLAG_DIVERGENCE) && mtn_scenario_check(handle) == 0,
+         "fallback routes exactly the divergent groups");
+  mtn_scenario_release(handle);
+
+  /* Without fallback every group stays on the series */
+  spec.fallback_enable = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 700, MTN_CHANNEL_RAYLEIGH, 2000);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(count_modes(handle, MTN_INV_NEUMANN, 0) == groups && !(flags & MTN_FLAG_FALLBACK),
+         "no fallback without the enable");
+  mtn_scenario_release(handle);
+
+  /* Auto with the bound met and phi below a, then the bound missed by one LSB */
+  spec = default_spec();
+  spec.layers = 4;
+  spec.inverse_mode = MTN_INV_AUTO;
+  spec.neumann_terms = 2;
+  spec.neumann_tau = 0xFFFF;
+  spec.neumann_level = 256;
+  mtn_mem_reset();
+  handle = build(&spec, 710, MTN_CHANNEL_RAYLEIGH, 2000);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  taken = count_modes(handle, MTN_INV_NEUMANN, 0);
+  mtn_scenario_release(handle);
+  spec.neumann_tau = (uint32_t)(mtn_neumann_bound_q24(64, 4) / 256u);
+  spec.neumann_level = 256;
+  mtn_mem_reset();
+  handle = build(&spec, 710, MTN_CHANNEL_RAYLEIGH, 2000);
+  kept = count_modes(handle, MTN_INV_CHOLESKY, 0);
+  printf("  auto: %d of %d groups on the series, %d on Cholesky with tau %u\n", taken, groups,
+         kept, (unsigned)spec.neumann_tau);
+  expect(taken == groups && kept == groups && !mtn_fixed_bound_ok(&(mtn_job_t){
+           .N = 64, .M = 4, .neumann_tau = spec.neumann_tau, .neumann_level = 256 }),
+         "auto follows the bound and phi");
+  mtn_scenario_release(handle);
+
+  /* Auto with a large phi: collinear layers */
+  spec.neumann_tau = 0xFFFF;
+  mtn_mem_reset();
+  handle = build(&spec, 711, MTN_CHANNEL_COLLINEAR, 2000);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(count_modes(handle, MTN_INV_CHOLESKY, 0) == groups, "auto takes Cholesky above a");
+  mtn_scenario_release(handle);
+}
+
+/* ---------------------------------------------------------------------------
+ * Downlink
+ * ------------------------------------------------------------------------- */
+
+static job_spec_t downlink_spec(void)
+{
+  job_spec_t spec = default_spec();
+
+  spec.direction = MTN_DIRECTION_DOWNLINK;
+  spec.layers = 8;
+  spec.group_size = 6;
+  spec.subcarriers = 36;
+  spec.symbols = 3;
+  spec.noise = mtn_noise_field_for_snr(2000);
+  spec.power_target = 64u * 4096u * 4096u;
+  return spec;
+}
+
+static void test_downlink(void)
+{
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  static mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  job_spec_t spec = downlink_spec();
+  mtn_job_t job;
+  double worst_sample = 0.0, worst_beta = 0.0;
+  double level = sqrt((double)spec.power_target / 64.0);
+  int handle, g, t, k, n, leakage, power, image_leakage, image_power;
+  int groups, retries, failures, flags;
+
+  mtn_mem_reset();
+  handle = build(&spec, 800, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  mtn_scenario_job(handle, &job);
+  expect(job.status == MTN_STATUS_OK && job.es == 0x8000u && job.R == 256,
+         "downlink job runs with Es = 1 and 4N-byte records");
+
+  /* Samples and beta against the double path */
+  for (g = 0; g < job.G; g++) {
+    double beta, fixed_beta, error;
+    uint32_t word;
+
+    mtn_fixed_group(&job, g, &fixed);
+    mtn_double_precoder(&job, g, &ideal, p, &beta);
+    word = (uint32_t)fixed.report[8] | (uint32_t)fixed.report[9] << 8 |
+           (uint32_t)fixed.report[10] << 16 | (uint32_t)fixed.report[11] << 24;
+    fixed_beta = ldexp((double)(word & 0x1FFFFu),
+                       -13 - (int8_t)(word >> 24) - ((int)((word >> 17) & 0x7Fu) ^ 64) + 64);
+    error = fabs(fixed_beta / beta - 1.0);
+    worst_beta = error > worst_beta ? error : worst_beta;
+    for (t = 0; t < job.T; t++)
+      for (k = g * job.S; k < g * job.S + mtn_job_group_size(&job, g); k++) {
+        mtn_c32_t s[MTN_MAX_LAYERS];
+        mtn_cd_t x[MTN_MAX_ANTENNAS];
+        uint8_t record[MTN_RECORD_BYTES];
+
+        mtn_job_read_symbols(&job, t, k, s);
+        mtn_double_downlink_re(&job, p, beta, s, x);
+        mtn_fixed_downlink_re(&job, &fixed, s, record);
+        for (n = 0; n < job.N; n++) {
+          double re = (int16_t)(uint16_t)(record[4 * n] | record[4 * n + 1] << 8) - x[n].re;
+          double im = (int16_t)(uint16_t)(record[4 * n + 2] | record[4 * n + 3] << 8) - x[n].im;
+          error = sqrt(re * re + im * im) / (2.0 + 2e-3 * level);
+          worst_sample = error > worst_sample ? error : worst_sample;
+        }
+      }
+  }
+  printf("  downlink: worst beta error %.2e, worst sample error %.2f of 2 + 0.2%% of RMS\n", worst_beta,
+         worst_sample);
+  expect(worst_beta < ldexp(1.0, -8) && worst_sample <= 1.0,
+         "bit-true antenna samples follow the double path");
+
+  mtn_mem_clear_write_counts();
+  expect(mtn_scenario_check(handle) > 0, "downlink check fails on an empty image");
+  mtn_scenario_write_expected(handle);
+  expect(mtn_scenario_check(handle) == 0, "downlink check passes on the expected image");
+  mtn_mem_poke_byte(OUTPUT_BASE + 4 * 64 + 2,
+                    (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 4 * 64 + 2) ^ 0x01));
+  expect(mtn_scenario_check(handle) == 1, "downlink check finds a wrong sample byte");
+  mtn_mem_poke_byte(OUTPUT_BASE + 4 * 64 + 2,
+                    (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 4 * 64 + 2) ^ 0x01));
+
+  mtn_scenario_downlink_quality(handle, 1, &leakage, &power);
+  mtn_scenario_downlink_quality(handle, 2, &image_leakage, &image_power);
+  expect(leakage == image_leakage && power == image_power,
+         "downlink figures from the image match the bit-true path");
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  expect(groups == 6 && failures == 0 && (flags & MTN_FLAG_ERASED) == 0 &&
+         mtn_scenario_sign_errors(handle) == -1, "downlink summary");
+  mtn_scenario_release(handle);
+
+  /* The leakage figure sees the residual of a two-term series */
+  spec.inverse_mode = MTN_INV_NEUMANN;
+  spec.noise = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 801, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  mtn_scenario_downlink_quality(handle, 1, &leakage, &power);
+  printf("  downlink Neumann k 2: leakage %.2f dB below signal, power %.3f dB\n", leakage / 100.0,
+         power / 100.0);
+  expect(leakage < 3500 && abs(power) <= 10, "series leakage shows in the figure");
+  mtn_scenario_release(handle);
+
+  /* A failed group sends zeros and reports its power */
+  spec = downlink_spec();
+  spec.noise = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 802, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  mtn_scenario_write_expected(handle);
+  expect(failures == groups && mtn_scenario_check(handle) == 0 &&
+         mtn_mem_read_word(OUTPUT_BASE) == 0 && mtn_mem_read_word(REPORT_BASE + 8) == 0 &&
+         (mtn_mem_read_byte(REPORT_BASE + 2) & 0x40), "failed downlink group writes zeros");
+  mtn_scenario_release(handle);
+
+  /* A zero target gives zero samples and no flag */
+  spec = downlink_spec();
+  spec.power_target = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 803, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  mtn_scenario_write_expected(handle);
+  expect(failures == 0 && mtn_scenario_check(handle) == 0 && mtn_mem_read_word(OUTPUT_BASE) == 0 &&
+         mtn_mem_read_word(REPORT_BASE + 12) != 0, "zero power target writes zeros");
   mtn_scenario_release(handle);
 }
 
@@ -664,6 +1021,10 @@ int main(void)
   test_former_accuracy();
   test_sinr();
   test_corners();
+  test_monitor();
+  test_series();
+  test_routes();
+  test_downlink();
   test_seed();
   test_es_half();
   test_random_jobs();
