@@ -402,3 +402,23 @@ int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
   *power_centi_db = (int)floor(100.0 * worst_power + 0.5);
   return measured;
 }
+
+int mtn_scenario_double_precoder(int handle, int group, double *precoder, double *beta)
+{
+  static mtn_group_double_t ideal;
+  static mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_job_t job;
+  int m, n;
+
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok || group < 0 || group >= job.G ||
+      job.direction != MTN_DIRECTION_DOWNLINK)
+    return -1;
+  if (!mtn_double_precoder(&job, group, &ideal, p, beta))
+    return -2;
+  for (n = 0; n < job.N; n++)
+    for (m = 0; m < job.M; m++) {
+      precoder[2 * (n * job.M + m)] = p[n][m].re;
+      precoder[2 * (n * job.M + m) + 1] = p[n][m].im;
+    }
+  return job.M;
+}

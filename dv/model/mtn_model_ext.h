@@ -89,6 +89,11 @@ int mtn_scenario_sinr_stable_centi_db(int handle, int layer, int bit_true, int *
 int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
                                   int *power_centi_db);
 
+/* Double path of a downlink group: the precoder P (N x M, row major,
+ * interleaved as above, in inverse sample units) and beta, so that the
+ * antenna samples are beta P s with unit-energy symbols s. */
+int mtn_scenario_double_precoder(int handle, int group, double *precoder, double *beta);
+
 /* Sign errors of the double path's LLRs against the transmitted bits */
 int mtn_scenario_double_sign_errors(int handle);
 

@@ -46,6 +46,7 @@ def build_library():
     integers = ctypes.POINTER(ctypes.c_int)
     model.mtn_scenario_double_route.argtypes = [ctypes.c_int, ctypes.c_int, doubles, integers,
                                                 integers, integers]
+    model.mtn_scenario_double_precoder.argtypes = [ctypes.c_int, ctypes.c_int, doubles, doubles]
     model.mtn_mem_read_word.argtypes = [ctypes.c_uint32]
     model.mtn_mem_read_word.restype = ctypes.c_uint32
     model.mtn_noise_field_for_snr.restype = ctypes.c_uint32
@@ -58,21 +59,22 @@ def build_library():
 
 
 def make_words(antenna_code, layers, subcarriers, es, noise, mode=CHOLESKY, terms=2,
-               fallback=0, level=0, tau=0):
+               fallback=0, level=0, tau=0, direction=0, target=0):
     antennas = 16 << antenna_code
     template = (ctypes.c_uint32 * 8)()
-    template[0] = (antenna_code << 1 | layers << 3 | 4 << 8 | mode << 12 | terms << 15
-                   | fallback << 17)
+    template[0] = (direction | antenna_code << 1 | layers << 3 | 4 << 8 | mode << 12
+                   | terms << 15 | fallback << 17)
     template[1] = 0xFFFFFFFF
     template[2] = es
     template[3] = noise
     template[5] = level | tau << 16
     template[6] = 256
+    template[7] = target
     descriptor = (ctypes.c_uint32 * 16)()
     descriptor[0] = subcarriers << 16
     descriptor[1] = 1
     descriptor[2] = 0x100000
-    descriptor[3] = subcarriers * 4 * antennas
+    descriptor[3] = subcarriers * (64 if direction else 4 * antennas)
     descriptor[4] = ESTIMATE_BASE
     descriptor[5] = 64 * antennas
     descriptor[6] = 0x1000000
@@ -233,6 +235,43 @@ def check_mode_case(model, seed, antenna_code, layers, snr_centi_db, mode, terms
     return ok
 
 
+def check_downlink_case(model, seed, antenna_code, layers, alpha, target, mode, terms):
+    antennas = 16 << antenna_code
+    template, descriptor = make_words(antenna_code, layers, 24, 12345, alpha, mode, terms,
+                                      direction=1, target=target)
+    model.mtn_mem_reset()
+    handle = model.mtn_scenario_build(seed, template, descriptor, DESCRIPTOR_ADDR, 0, 20000)
+    if handle < 0:
+        print(f"FAIL: downlink scenario N={antennas} M={layers} refused")
+        return False
+    worst = 0.0
+    ok = True
+    for group in range(6):
+        h = channel(model, group, antennas, layers)
+        a_dl = h.T @ h.conj() + (alpha / 2**8) * np.eye(layers)
+        if mode == CHOLESKY:
+            p = h.conj() @ np.linalg.inv(a_dl)
+        else:
+            # The series approximates A_dl^-1 the same way, around its diagonal
+            p = h.conj() @ series_inverse(a_dl, terms)
+        beta = np.sqrt(target / np.sum(np.abs(p) ** 2))
+        precoder = (ctypes.c_double * (2 * antennas * layers))()
+        beta_c = ctypes.c_double()
+        if model.mtn_scenario_double_precoder(handle, group, precoder, beta_c) != layers:
+            print(f"FAIL: double precoder of group {group} not available")
+            ok = False
+            continue
+        errors = [relative(as_matrix(precoder, antennas, layers), p),
+                  abs(beta_c.value / beta - 1)]
+        worst = max(worst, max(errors))
+        ok = ok and max(errors) < TOLERANCE
+    model.mtn_scenario_release(handle)
+    print(f"{'PASS' if ok else 'FAIL'}: downlink {'Cholesky' if mode == CHOLESKY else 'Neumann'} "
+          f"k={terms} N={antennas} M={layers} alpha={alpha / 256:.1f}, P = conj(H) A_dl^-1 and "
+          f"beta, worst relative error {worst:.2e}")
+    return ok
+
+
 def main():
     model = build_library()
     cases = [
@@ -255,6 +294,13 @@ def main():
         (18, 2, 16, 2000, AUTO, 2, 0, 0xFFFF, 0xFFFF),
     ]
     results += [check_mode_case(model, *case) for case in mode_cases]
+    downlink_cases = [
+        (21, 2, 8, 0, 64 * 4096**2, CHOLESKY, 2),
+        (22, 1, 4, 40000, 32 * 2048**2, CHOLESKY, 2),
+        (23, 2, 16, 250000, 1 << 31, CHOLESKY, 2),
+        (24, 2, 4, 10000, 64 * 4096**2, NEUMANN, 3),
+    ]
+    results += [check_downlink_case(model, *case) for case in downlink_cases]
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if all(results) else 1
