@@ -273,8 +273,9 @@ void mtn_precoder_fit_add(mtn_precoder_fit_t *fit, const mtn_c32_t s[MTN_MAX_LAY
  * (S^* S^T)^-1 S^* X^T, then the leakage and power of H^T P */
 int mtn_precoder_fit_figures(mtn_precoder_fit_t *fit,
                              const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
-                             double *leakage_db, double *power)
+                             double *leakage_db, double *power, double *spread_db)
 {
+  double strongest = 0.0, weakest = INFINITY;
   mtn_cd_t gram[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t pt[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
   double worst = INFINITY, total = 0.0;
@@ -314,9 +315,12 @@ int mtn_precoder_fit_figures(mtn_precoder_fit_t *fit,
     }
     if (leakage > 0.0 && 10.0 * log10(signal / leakage) < worst)
       worst = 10.0 * log10(signal / leakage);
+    strongest = signal > strongest ? signal : strongest;
+    weakest = signal < weakest ? signal : weakest;
   }
   *leakage_db = worst;
   *power = total;
+  *spread_db = weakest > 0.0 ? 10.0 * log10(strongest / weakest) : INFINITY;
   return 1;
 }
 
@@ -336,14 +340,14 @@ static void record_samples(const mtn_job_t *job, const uint8_t *record,
 }
 
 int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
-                                  int *power_centi_db)
+                                  int *power_centi_db, int *spread_centi_db)
 {
   static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
   static mtn_group_fixed_t fixed;
   static mtn_group_double_t ideal;
   static mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
   static mtn_precoder_fit_t fit;
-  double worst_leakage = INFINITY, worst_power = 0.0;
+  double worst_leakage = INFINITY, worst_power = 0.0, worst_spread = 0.0;
   mtn_job_t job;
   int g, t, k, n, measured = 0;
 
@@ -353,7 +357,7 @@ int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
     return -1;
 
   for (g = 0; g < job.G; g++) {
-    double beta = 0.0, leakage, power, error;
+    double beta = 0.0, leakage, power, spread, error;
     int first = g * job.S, size = mtn_job_group_size(&job, g);
 
     /* Failed groups send nothing */
@@ -387,19 +391,21 @@ int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
       }
 
     mtn_job_read_h(&job, g, h);
-    if (!mtn_precoder_fit_figures(&fit, h, &leakage, &power))
+    if (!mtn_precoder_fit_figures(&fit, h, &leakage, &power, &spread))
       continue;
 
     /* Symbols are Q2.14, so the fitted precoder is 2^-14 of the true one */
     error = 10.0 * log10(power * SYMBOL_ONE * SYMBOL_ONE / mtn_downlink_target(&job));
     worst_leakage = leakage < worst_leakage ? leakage : worst_leakage;
     worst_power = fabs(error) > fabs(worst_power) ? error : worst_power;
+    worst_spread = spread > worst_spread ? spread : worst_spread;
     measured++;
   }
   if (!measured)
     return -2;
   *leakage_centi_db = isinf(worst_leakage) ? 99999 : (int)floor(100.0 * worst_leakage + 0.5);
   *power_centi_db = (int)floor(100.0 * worst_power + 0.5);
+  *spread_centi_db = isinf(worst_spread) ? 99999 : (int)floor(100.0 * worst_spread + 0.5);
   return measured;
 }
 

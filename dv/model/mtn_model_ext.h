@@ -81,13 +81,15 @@ int mtn_scenario_sinr_stable_centi_db(int handle, int layer, int bit_true, int *
 /* Downlink figures of use case 4 from the double path (source 0), the
  * bit-true path (1) or the antenna samples in the image (2). The precoder
  * of each group that is not failed is fitted by least squares to its layer
- * symbols and antenna samples. leakage_centi_db receives the smallest ratio
- * over users and groups of signal to leakage at the users (H^T P), and
- * power_centi_db the power ||P||_F^2 against power_target with the largest
- * magnitude, both in dB times 100. Returns the number of groups measured,
+ * symbols and antenna samples, and the users receive H^T P. Each figure is
+ * the worst over groups, in dB times 100: leakage_centi_db the smallest
+ * ratio of a user's signal to its leakage, power_centi_db the power
+ * ||P||_F^2 against power_target (signed, largest magnitude) and
+ * spread_centi_db the ratio of the strongest to the weakest user gain,
+ * which is 0 dB for zero forcing. Returns the number of groups measured,
  * or a negative value when there is nothing to measure. */
 int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
-                                  int *power_centi_db);
+                                  int *power_centi_db, int *spread_centi_db);
 
 /* Double path of a downlink group: the precoder P (N x M, row major,
  * interleaved as above, in inverse sample units) and beta, so that the

@@ -253,7 +253,7 @@ void   mtn_precoder_fit_add(mtn_precoder_fit_t *fit, const mtn_c32_t s[MTN_MAX_L
                             const mtn_cd_t x[MTN_MAX_ANTENNAS]);
 int    mtn_precoder_fit_figures(mtn_precoder_fit_t *fit,
                                 const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
-                                double *leakage_db, double *power);
+                                double *leakage_db, double *power, double *spread_db);
 
 /* ---------------------------------------------------------------------------
  * Integer helpers

@@ -206,7 +206,7 @@ int mtn_scenario_build(uint32_t seed,
   double sigma, noise_sigma;
   int handle, word, group, n, m, t, k;
 
-  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_SATURATE)
+  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_UNEQUAL)
     return -1;
   mtn_job_decode(template_words, descriptor_words, &job);
   if ((channel_kind == MTN_CHANNEL_COLLINEAR || channel_kind == MTN_CHANNEL_ZERO_COL) &&
@@ -273,8 +273,9 @@ int mtn_scenario_build(uint32_t seed,
     /* Channel, unused layers filled too */
     for (n = 0; n < job.N; n++)
       for (m = 0; m < MTN_MAX_LAYERS; m++) {
-        h[n][m].re = to_sample(sigma * rng_gaussian(&channel_rng));
-        h[n][m].im = to_sample(sigma * rng_gaussian(&channel_rng));
+        double scale = channel_kind == MTN_CHANNEL_UNEQUAL ? sigma * pow(2.0, -0.5 * m) : sigma;
+        h[n][m].re = to_sample(scale * rng_gaussian(&channel_rng));
+        h[n][m].im = to_sample(scale * rng_gaussian(&channel_rng));
       }
     for (n = 0; n < job.N; n++) {
       if (channel_kind == MTN_CHANNEL_COLLINEAR)

@@ -283,7 +283,7 @@ static void test_downlink_leakage(void)
   static const char *const sources[2] = { "double", "bit-true" };
   job_spec_t spec = default_spec();
   char name[160];
-  int handle, source, leakage, power, groups;
+  int handle, source, leakage, power, spread, groups;
 
   spec.direction = MTN_DIRECTION_DOWNLINK;
   spec.antenna_code = 2;
@@ -297,12 +297,12 @@ static void test_downlink_leakage(void)
   mtn_mem_reset();
   handle = build(&spec, 400, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
   for (source = 0; source < 2; source++) {
-    groups = mtn_scenario_downlink_quality(handle, source, &leakage, &power);
+    groups = mtn_scenario_downlink_quality(handle, source, &leakage, &power, &spread);
     snprintf(name, sizeof(name),
              "use case 4 %s, %d groups: leakage at least %.2f dB below signal, "
-             "power within %.3f dB of target", sources[source], groups, leakage / 100.0,
-             abs(power) / 100.0);
-    expect(groups == 20 && leakage >= 3500 && abs(power) <= 10, name);
+             "power within %.2f dB of target, user gains within %.2f dB",
+             sources[source], groups, leakage / 100.0, abs(power) / 100.0, spread / 100.0);
+    expect(groups == 20 && leakage >= 3500 && abs(power) <= 10 && spread <= 10, name);
   }
   mtn_scenario_release(handle);
 }

@@ -713,6 +713,7 @@ static int count_modes(int handle, int mode, int fallback)
 static void test_routes(void)
 {
   job_spec_t spec = default_spec();
+  mtn_job_t job;
   int handle, groups, retries, failures, flags, taken, kept;
 
   /* Fallback sends the divergent groups of a forced series to Cholesky */
@@ -763,8 +764,8 @@ static void test_routes(void)
   kept = count_modes(handle, MTN_INV_CHOLESKY, 0);
   printf("  auto: %d of %d groups on the series, %d on Cholesky with tau %u\n", taken, groups,
          kept, (unsigned)spec.neumann_tau);
-  expect(taken == groups && kept == groups && !mtn_fixed_bound_ok(&(mtn_job_t){
-           .N = 64, .M = 4, .neumann_tau = spec.neumann_tau, .neumann_level = 256 }),
+  mtn_scenario_job(handle, &job);
+  expect(taken == groups && kept == groups && !mtn_fixed_bound_ok(&job),
          "auto follows the bound and phi");
   mtn_scenario_release(handle);
 
@@ -804,7 +805,7 @@ static void test_downlink(void)
   mtn_job_t job;
   double worst_sample = 0.0, worst_beta = 0.0;
   double level = sqrt((double)spec.power_target / 64.0);
-  int handle, g, t, k, n, leakage, power, image_leakage, image_power;
+  int handle, g, t, k, n, leakage, power, spread, image_leakage, image_power, image_spread;
   int groups, retries, failures, flags;
 
   mtn_mem_reset();
@@ -858,9 +859,9 @@ static void test_downlink(void)
   mtn_mem_poke_byte(OUTPUT_BASE + 4 * 64 + 2,
                     (uint8_t)(mtn_mem_read_byte(OUTPUT_BASE + 4 * 64 + 2) ^ 0x01));
 
-  mtn_scenario_downlink_quality(handle, 1, &leakage, &power);
-  mtn_scenario_downlink_quality(handle, 2, &image_leakage, &image_power);
-  expect(leakage == image_leakage && power == image_power,
+  mtn_scenario_downlink_quality(handle, 1, &leakage, &power, &spread);
+  mtn_scenario_downlink_quality(handle, 2, &image_leakage, &image_power, &image_spread);
+  expect(leakage == image_leakage && power == image_power && spread == image_spread,
          "downlink figures from the image match the bit-true path");
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
   expect(groups == 6 && failures == 0 && (flags & MTN_FLAG_ERASED) == 0 &&
@@ -872,11 +873,32 @@ static void test_downlink(void)
   spec.noise = 0;
   mtn_mem_reset();
   handle = build(&spec, 801, MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
-  mtn_scenario_downlink_quality(handle, 1, &leakage, &power);
+  mtn_scenario_downlink_quality(handle, 1, &leakage, &power, &spread);
   printf("  downlink Neumann k 2: leakage %.2f dB below signal, power %.3f dB\n", leakage / 100.0,
          power / 100.0);
   expect(leakage < 3500 && abs(power) <= 10, "series leakage shows in the figure");
   mtn_scenario_release(handle);
+
+  /* Layers of unequal strength take one common exponent in both inverses */
+  for (k = 0; k < 2; k++) {
+    char name[128];
+
+    spec = downlink_spec();
+    spec.noise = 0;
+    spec.inverse_mode = k ? MTN_INV_NEUMANN : MTN_INV_CHOLESKY;
+    spec.neumann_terms = 3;
+    spec.symbols = 14;
+    mtn_mem_reset();
+    handle = build(&spec, 804, MTN_CHANNEL_UNEQUAL, MTN_SNR_NOISELESS);
+    mtn_scenario_downlink_quality(handle, 0, &leakage, &power, &spread);
+    mtn_scenario_downlink_quality(handle, 1, &image_leakage, &image_power, &image_spread);
+    printf("  unequal layers, %s: user gain spread %.2f dB double, %.2f dB bit-true\n",
+           k ? "Neumann k 3" : "Cholesky", spread / 100.0, image_spread / 100.0);
+    snprintf(name, sizeof(name), "%s downlink keeps the user gains of the double path",
+             k ? "Neumann" : "Cholesky");
+    expect(abs(image_spread - spread) <= 5 && abs(image_power) <= 1, name);
+    mtn_scenario_release(handle);
+  }
 
   /* A failed group sends zeros and reports its power */
   spec = downlink_spec();
