@@ -25,23 +25,23 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
 
   memset(job, 0, sizeof(*job));
 
-  job->direction       = (int)(template_words[0] & 1u);
-  job->antenna_code    = (int)((template_words[0] >> 1) & 3u);
-  job->layers          = (int)((template_words[0] >> 3) & 31u);
-  job->group_size      = (int)((template_words[0] >> 8) & 15u);
-  job->inverse_mode    = (int)((template_words[0] >> 12) & 7u);
-  job->fallback_enable = (int)((template_words[0] >> 17) & 1u);
-  job->neumann_terms   = (int)((template_words[0] >> 15) & 3u);
+  job->direction          = (int)(template_words[0] & 1u);
+  job->antenna_code       = (int)((template_words[0] >> 1) & 3u);
+  job->layers             = (int)((template_words[0] >> 3) & 31u);
+  job->group_size         = (int)((template_words[0] >> 8) & 15u);
+  job->inverse_mode       = (int)((template_words[0] >> 12) & 7u);
+  job->fallback_enable    = (int)((template_words[0] >> 17) & 1u);
+  job->neumann_terms      = (int)((template_words[0] >> 15) & 3u);
   job->deadline_flag_only = (int)((template_words[0] >> 18) & 1u);
-  job->modulation      = template_words[1];
-  job->es              = template_words[2] & 0xFFFFu;
-  job->noise           = template_words[3];
-  job->load_step       = template_words[4] & 0xFFFFu;
-  job->mu_min          = template_words[4] >> 16;
-  job->llr_scale       = template_words[6] & 0xFFFFu;
-  job->neumann_level   = template_words[5] & 0xFFFFu;
-  job->neumann_tau     = template_words[5] >> 16;
-  job->power_target    = template_words[7];
+  job->modulation         = template_words[1];
+  job->es                 = template_words[2] & 0xFFFFu;
+  job->noise              = template_words[3];
+  job->load_step          = template_words[4] & 0xFFFFu;
+  job->mu_min             = template_words[4] >> 16;
+  job->llr_scale          = template_words[6] & 0xFFFFu;
+  job->neumann_level      = template_words[5] & 0xFFFFu;
+  job->neumann_tau        = template_words[5] >> 16;
+  job->power_target       = template_words[7];
 
   /* Downlink runs the uplink matrix chain with Es = 1 and N0 = alpha */
   if (job->direction == MTN_DIRECTION_DOWNLINK)

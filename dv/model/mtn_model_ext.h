@@ -46,7 +46,7 @@ uint32_t mtn_noise_field_for_snr(int snr_centi_db);
 
 void mtn_scenario_release(int handle);
 
-/* Expected job status: 0 OK, 1 DESC_ERROR, 6 UNSUPPORTED */
+/* Expected job status: 0 OK or 1 DESC_ERROR */
 int mtn_scenario_expected_status(int handle);
 
 /* Completion record fields the model predicts for an OK job */
