@@ -80,7 +80,7 @@ static void common_exponent(const mtn_job_t *job, mtn_group_fixed_t *group)
     if (group->w_exp[i] > largest)
       largest = group->w_exp[i];
   for (i = 0; i < job->M; i++) {
-    group->layer_shift[i] += largest - group->w_exp[i];
+    group->layer_shift[i] = clamp_int(group->layer_shift[i] + largest - group->w_exp[i], -20, 60);
     group->w_exp[i] = largest;
   }
 }
