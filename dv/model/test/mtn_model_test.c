@@ -993,7 +993,7 @@ static void test_seed(void)
 static void test_random_jobs(void)
 {
   uint32_t state = 12345u;
-  int run, clean = 0, sign_clean = 0, sign_runs = 0, runs = 40;
+  int run, clean = 0, sign_clean = 0, sign_runs = 0, runs = 80;
 
   for (run = 0; run < runs; run++) {
     job_spec_t spec = default_spec();
@@ -1012,6 +1012,14 @@ static void test_random_jobs(void)
     spec.load_step = (state >> 3) % 256u;
     spec.mu_min = (state >> 11) % 2048u;
     spec.llr_scale = 1u + (state >> 19) % 1024u;
+    state = state * 1664525u + 1013904223u;
+    spec.inverse_mode = (int)(state >> 8) % 4;
+    spec.neumann_terms = (int)(state >> 12) % 4;
+    spec.fallback_enable = (int)(state >> 14) % 2;
+    spec.neumann_level = (state >> 16) % 1024u;
+    spec.neumann_tau = 0xFFFFu - (state >> 20) % 4096u;
+    spec.direction = run % 4 == 3;
+    spec.power_target = 16u * (16u << spec.antenna_code) * 4096u * ((state >> 26) % 64u);
     noisy = run % 2;
     spec.noise = mtn_noise_field_for_snr(noisy ? 1500 : 3000);
     mtn_mem_reset();
@@ -1019,7 +1027,8 @@ static void test_random_jobs(void)
     mtn_scenario_write_expected(handle);
     if (mtn_scenario_check(handle) == 0)
       clean++;
-    if (!noisy && spec.layers * 2 <= (16 << spec.antenna_code)) {
+    if (!noisy && !spec.direction && spec.inverse_mode == MTN_INV_CHOLESKY &&
+        spec.layers * 2 <= (16 << spec.antenna_code)) {
       sign_runs++;
       if (mtn_scenario_sign_errors(handle) == 0)
         sign_clean++;
@@ -1028,9 +1037,9 @@ static void test_random_jobs(void)
   }
   printf("  random jobs: %d of %d check clean, %d of %d without sign errors\n", clean, runs,
          sign_clean, sign_runs);
-  expect(clean == runs, "random jobs check clean against their expected image");
-  expect(sign_runs > 5 && sign_clean == sign_runs,
-         "random noiseless jobs with N >= 2M keep every sign");
+  expect(clean == runs, "random jobs in every mode check clean against their expected image");
+  expect(sign_runs > 3 && sign_clean == sign_runs,
+         "random noiseless Cholesky jobs with N >= 2M keep every sign");
 }
 
 int main(void)
