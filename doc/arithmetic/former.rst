@@ -10,7 +10,9 @@ the gain matrix K and the detection filter W of that group. It has two
 stages that work on successive groups. The triangular stage forms
 T = L^-1 by substitution with the reciprocals supplied by the Cholesky
 array, then X = T^H T, then Y = Es X and K. The product stage forms W from
-Y and the channel estimate H, which it reads back from the H buffer.
+Y and the channel estimate H, which it reads back from the H buffer. Groups
+inverted by the Neumann unit arrive with Y and K already formed and enter
+at the product stage, in sequence order with the Cholesky groups.
 
 T, X and Y carry one block exponent per group, derived from the Cholesky
 reciprocal exponents. W carries one exponent per layer. Every sum below is
@@ -58,9 +60,12 @@ The fields used from each input are listed below.
    rinv_mant_i        chol_row_t.rinv_mant of row i, unsigned 18-bit
    rinv_exp_i         chol_row_t.rinv_exp of row i, signed 7-bit
    e_a                chol_row_t.tag.exponent (exponent of A)
-   g_mj               gram_row_t.g, signed 18-bit
+   g_ij               gram_row_t.g of row i, signed 18-bit
    e_g                gram_row_t.g_exponent, so that G ~= g * 2^e_g
    es                 template es, unsigned Q1.15
+   noise              template noise, unsigned Q24.8, N0 = noise / 2^8
+   load_step          template load_step, unsigned 16-bit
+   r                  chol_row_t.flags.retries of row 0
    h_nm               H buffer, complex 16-bit sample units
    ================== ============================================================
 
@@ -124,18 +129,43 @@ Hermitian. Row i of the scaled inverse is
 
 .. code-block:: none
 
-   Es * A_used^-1 ~= y * 2^c_i,     c_i = 2E - 42 - e_a + xs_i
+   Es * A_used^-1 ~= y * 2^c_i,     A_used^-1 ~= x * 2^c_i,     c_i = 2E - 42 - e_a + xs_i
 
 4.4 Gain Matrix
 ---------------
 
+The factorized matrix is A_used = Es G + nu I up to its rounding, where nu
+is the regularization of the group, so K = Es A_used^-1 G also equals
+I - nu A_used^-1. The entries off the diagonal are formed in this second
+form from the rows of x. Their error then shrinks with nu, which keeps the
+interference terms of the SINR accurate at high SNR, where the first form
+would leave the error of y in every entry and cost up to 0.5 dB. The
+diagonal is formed in the first form, as (Y G)_ii, so that the gain of a
+layer matches the filter that is applied to it. A zero or very weak channel
+column then still gets a gain near zero, which the second form cannot give
+once the rounding of A is as large as nu.
+
+The regularization is the noise term of the Gram array plus the diagonal
+loading of the Cholesky attempt that succeeded (Cholesky Arithmetic,
+section 2). With r = flags.retries, d_r = load_step * 16^r for r >= 1 and
+d_0 = 0:
+
 .. code-block:: none
 
-   P_ij = sum over m of y_im * g_mj                 (all i, j < M)
-   k_ij = sat18( rnd(P_ij, 26 + e_a - e_g - 2E - xs_i) )
+   nu    = noise * 2^-8 + d_r * 2^e_a
+   b     = min(-8, e_a)
+   V     = noise * 2^(-8 - b) + d_r * 2^(e_a - b)          (exact, below 2^56)
+   n_v   = bitlen(V)
+   nm    = rnd(V, n_v - 16)                                (zero for V = 0)
+   sk_i  = -(n_v + b + c_i)
+   D_i   = sum over m of y_im * conj(g_im)
+   k_ii  = sat18( rnd(D_i, -16 - e_g - c_i) )
+   k_ij  = sat18( -rnd(nm * x_ij, sk_i) )                  (j != i)
 
-k_ij is K_ij = Es (A_used^-1 G)_ij with 16 fraction bits. Gain row i
-carries k_ij for j < M and zero for j >= M. Exactly M rows are emitted.
+nm lies in [2^15, 2^16] unless it is zero, and nu ~= nm * 2^(n_v - 16 + b).
+D_i uses row i of g, which equals column i of G up to the rounding of its
+mantissas. k_ij is K_ij with 16 fraction bits. Gain row i carries k_ij for
+j < M and zero for j >= M. Exactly M rows are emitted.
 
 4.5 Layer Shift
 ---------------
@@ -178,7 +208,72 @@ written only if it holds a layer below M. Only antennas n < N are written.
 Written coefficients of layers i >= M are zero. For i >= M, w_exp_i = 0
 and w_norm_i = 0.
 
-6. Special Cases
+6. Group Order
+==============
+
+Groups reach the product stage from two sources. Cholesky groups come from
+the triangular stage. Neumann and matched-filter groups come from the
+inverse input as M rows in row order, each row holding y, k, w_exp and the
+shift of one layer in the formats of section 4. The product stage takes the
+groups, and gain rows leave, in sequence order (tag.seq, from 0 in every
+job), whichever source finishes a group first. The inverse input is listed
+below.
+
+.. table:: Inverse input
+
+   ============== ====== ============================================================
+   Port           Dir    Description
+   ============== ====== ============================================================
+   inv_valid_i    in     row valid
+   inv_i          in     inv_row_t: tag, flags, row, last, y, k, w_exp, shift
+   inv_ready_o    out    row accepted when valid and ready are both high
+   ============== ====== ============================================================
+
+Both sources write into two group slots. Group s is held in slot s mod 2,
+and a source may start on group s only when group s - 2 has left that
+slot. Every source delivers its own groups in sequence order, so the group
+next in sequence always finds its slot free, and neither source can hold a
+slot that the other one needs. A slot keeps Y and the layer data in
+registers, because the product stage reads eight rows of Y in every cycle,
+and K in a RAM of one row per word.
+
+The triangular stage writes the rows of Y and K as the rows of X leave its
+pipeline, and the group is complete when the shift of its last layer is
+written. An inverse row is written in the cycle it is accepted, and the
+group is complete with its last row, so the product stage can start on a
+Neumann group in the next cycle. An inverse row is refused only while its
+slot still holds group s - 2 or while the triangular stage writes a row of
+K in the same cycle.
+
+The gain rows of a complete group are read from the RAM in row order as
+soon as the group is the oldest one with gain rows left. A slot is freed
+when the product stage has released it and its last gain row has been read.
+
+7. Downlink
+===========
+
+For a downlink job the job context gives es = 1.0 (0x8000) and
+noise = alpha. Then Y = X, and the product stage forms W = Y H^H = P^T with
+the precoder P = conj(H) X of N rows and M columns. This holds because the
+downlink matrix conj(G) + alpha I has the inverse conj((G + alpha I)^-1).
+
+The filter application sums over the layers of each antenna in downlink,
+so every layer of a downlink group must carry one exponent. When the
+product stage takes a downlink group, Cholesky and inverse groups alike,
+its layers i < M are given the largest exponent of the group, and each
+shift is raised to match:
+
+.. code-block:: none
+
+   w_max     = max over i < M of w_exp_i
+   sd_i      = min(s_i' + w_max - w_exp_i, 60)
+   wd_i      = w_max
+
+The coefficients then follow section 5 with sd_i in place of s_i', and the
+layer exponent handed on is wd_i. Layers i >= M keep w_exp_i = 0. K and
+w_norm are formed as in uplink.
+
+8. Special Cases
 ================
 
 A failed group (flags.failed = 1) has every k_ij, Wm_in, w_exp_i and
@@ -188,7 +283,7 @@ emits its M gain rows and its filter information, and releases its H slot.
 A layer with R_i <= 0 (for example an all-zero channel column) gets
 bitlen = 0 in section 4.5. Its coefficients follow from the same rules.
 
-7. Word Lengths
+9. Word Lengths
 ===============
 
 The sums are held at the widths below, which cannot overflow for the
@@ -199,8 +294,8 @@ input ranges of section 3.
    ============== ======= ===================================================
    Sum            Bits    Bound
    ============== ======= ===================================================
-   S, Xs, P       44      16 terms of two 18 x 18 products
-   Q              40      16 terms of two 18 x 16 products
+   S, Xs, D       44      16 terms of two 18 x 18 products
+   Q              39      16 terms of two 18 x 16 products
    R              40      16 terms of two 18 x 18 products
    w_norm         40      64 terms of two 16 x 16 products
    ============== ======= ===================================================
@@ -209,18 +304,21 @@ The variable shifts are exact when their amount is clamped to [-20, 60].
 Below -20 every nonzero value saturates, and above 60 every value rounds
 to zero.
 
-8. Accuracy
-===========
+10. Accuracy
+============
 
-X and Y keep 16 bits in every row. T is the limit, because it has one
-exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
+X and Y keep 16 bits in every row. T is the limit for W, because it has
+one exponent per group. The strongest layer of a group keeps 13 - (E - e_min)
 bits in its t_ii, so a group whose layers differ strongly in strength
 loses accuracy in its strong layers. A weak layer above the window of
 section 4.1 is saturated, which is exact for an all-zero column and
-approximate for a column that is weak but not zero.
+approximate for a column that is weak but not zero. The entries of K off
+the diagonal are formed from nu times x, so their error is that of x
+scaled by nu.
 
 The unit testbench compares the outputs with double precision, taking
-A_used = L L^H * 2^(16 + e_a) from the quantized L. The limits below apply
+A_used = L L^H * 2^(16 + e_a) from the quantized L and comparing K with
+Es A_used^-1 G on the diagonal and with -nu A_used^-1 elsewhere. The limits below apply
 to groups with N >= 2M that are not failed. Other groups are checked bit
 for bit only.
 
@@ -234,51 +332,78 @@ for bit only.
    Either error, group with an all-zero column      2^-5
    ================================================ ========
 
-9. Structure and Timing
-=======================
+11. Structure and Timing
+========================
 
 The triangular stage has one array of 64 complex multipliers. Each cycle it
 forms, for 16 output lanes, a four-term sum of a scalar times a row, and
-accumulates such sums over cycles. Substitution, X and K all use it, one
-row at a time. Rows of X leave the array through a branch of their own,
-which finds the row's largest magnitude before it rounds the row. A row
-of t is forwarded to the array in the cycle it is
-written, and the chunks of row i that do not read row i - 1 are issued
-while row i - 1 is still in the pipeline. G rows wait in a 64-row store
-(four groups of 16), so the Gram array can run up to three groups ahead.
-Y, the layer shifts and the layer exponents pass to the product stage
-through a buffer of two groups.
+accumulates such sums over cycles. Substitution and X use it, one row at a
+time. A row of t is forwarded to the array in the cycle it is written, and
+the chunks of row i that do not read row i - 1 are issued while row i - 1
+is still in the pipeline.
 
-The Cholesky rows of the next group are accepted while K is formed,
-because K reads neither L nor T, and the next group's G rows are loaded
-during its own substitution. The next group therefore starts its
-substitution as soon as the last K row of the current group is issued.
+Rows of X leave the array through a pipeline of their own. It finds the
+row's largest magnitude, rounds the row, forms y and the entries of K off
+the diagonal, and writes both to the group slot. The G row of the same
+layer is read from the G store as the row passes, and the diagonal of K
+follows seven cycles later from a 16-term product of the y row with it.
+The row energy of section 4.5 is summed from the same rows, and the
+diagonal term is added once it is known. G rows wait in a RAM of 64 rows
+(four groups of 16), so the Gram array can run up to three groups ahead.
+The mantissa nm of section 4.4 is formed over six cycles while
+substitution runs.
+
+L and T share one row store, because row i of L is last read when row i
+of T is written. Substitution reads four rows of T and the row of L being
+solved in every cycle, so the store is built from registers with one bank
+of four rows per engine term. The next group's Cholesky rows are accepted
+as soon as X has read the last row of T, and its substitution overlaps the
+end of the current group's X pipeline.
 
 The product stage reads one H row per cycle and forms eight layers of that
 antenna with 128 complex multipliers and a 16-input adder tree per layer,
 in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
 turns the results into bank writes of eight antennas of one layer.
 
-Every multiplier is at most 18 x 18 bits and has its own register stage,
-and every adder-tree level is registered. The complex combines, the adder
-trees, the engine accumulator and the energy tree split their adds at bit
-20, and the upper part is formed for a carry of 0 and of 1 and chosen by
-the carry out of the lower part, because one carry chain of 37 bits or more
-misses the clock at the slow corner. The Y row scaled in K is taken from
-the Y buffer one stage ahead of its multiply. L, T and G rows are held in
-four banks of four rows, one bank per engine term, so each bank stays below
-the size at which layout requires a RAM. The cycle counts measured in the
-unit testbench at N = 64 and M = 16 are listed below.
+Both stages, the diagonal of K and the row energy build their complex
+products from one multiply-and-sum block, which the triangular engine uses
+for four terms and 16 lanes and the product stage for 16 terms and eight
+layers with conj(h). Every multiplier is at most 18 x 18 bits, has its own
+operand registers and its own register stage, and every adder-tree level
+is registered. The complex combines, the adder trees, the engine
+accumulator and the energy sum cut their adds into segments of 16 bits,
+and each upper segment is formed for a carry of 0 and of 1 and chosen by
+the carry below it, because one carry chain of 37 bits or more misses the
+clock at the slow corner.
+
+The memories of the former are listed below. Arrays of more than 4,096
+bits that are read one word at a time sit behind the RAM wrapper.
+
+.. table:: Memories
+
+   ================ ============== ============================ ======================================
+   Memory           Words x bits   Built from                   Use
+   ================ ============== ============================ ======================================
+   G store          64 x 584       RAM, 10 macros of 64 x 64    one write, one read per X row
+   K store          64 x 576       RAM, 9 macros of 64 x 64     two slots of 16 rows, half unused
+   L and T rows     16 x 576       registers                    five rows read per cycle
+   Y slots          2 x 16 x 576   registers                    eight rows read per cycle
+   Gain FIFO        4 x 619        registers                    output buffer of the gain rows
+   ================ ============== ============================ ======================================
+
+The cycle counts measured in the unit testbench at N = 64 and M = 16 are
+listed below.
 
 .. table:: Measured timing, N = 64, M = 16
 
    =================================================== ========
    Interval                                            Cycles
    =================================================== ========
-   Last Cholesky row accepted to bank claim            272
+   Last Cholesky row accepted to bank claim            216
    Bank claim to filter information valid              148
-   Interval between groups with inputs always ready    255
+   Interval between groups with inputs always ready    206
    =================================================== ========
 
-The group interval is set by the triangular stage (substitution, X and K
-of one group). The product stage is free again after about 150 cycles.
+The group interval is set by the triangular stage (loading, substitution
+and X of one group). The product stage is free again after about 150
+cycles.

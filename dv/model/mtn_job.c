@@ -25,18 +25,27 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
 
   memset(job, 0, sizeof(*job));
 
-  job->direction       = (int)(template_words[0] & 1u);
-  job->antenna_code    = (int)((template_words[0] >> 1) & 3u);
-  job->layers          = (int)((template_words[0] >> 3) & 31u);
-  job->group_size      = (int)((template_words[0] >> 8) & 15u);
-  job->inverse_mode    = (int)((template_words[0] >> 12) & 7u);
-  job->fallback_enable = (int)((template_words[0] >> 17) & 1u);
-  job->modulation      = template_words[1];
-  job->es              = template_words[2] & 0xFFFFu;
-  job->noise           = template_words[3];
-  job->load_step       = template_words[4] & 0xFFFFu;
-  job->mu_min          = template_words[4] >> 16;
-  job->llr_scale       = template_words[6] & 0xFFFFu;
+  job->direction          = (int)(template_words[0] & 1u);
+  job->antenna_code       = (int)((template_words[0] >> 1) & 3u);
+  job->layers             = (int)((template_words[0] >> 3) & 31u);
+  job->group_size         = (int)((template_words[0] >> 8) & 15u);
+  job->inverse_mode       = (int)((template_words[0] >> 12) & 7u);
+  job->fallback_enable    = (int)((template_words[0] >> 17) & 1u);
+  job->neumann_terms      = (int)((template_words[0] >> 15) & 3u);
+  job->deadline_flag_only = (int)((template_words[0] >> 18) & 1u);
+  job->modulation         = template_words[1];
+  job->es                 = template_words[2] & 0xFFFFu;
+  job->noise              = template_words[3];
+  job->load_step          = template_words[4] & 0xFFFFu;
+  job->mu_min             = template_words[4] >> 16;
+  job->llr_scale          = template_words[6] & 0xFFFFu;
+  job->neumann_level      = template_words[5] & 0xFFFFu;
+  job->neumann_tau        = template_words[5] >> 16;
+  job->power_target       = template_words[7];
+
+  /* Downlink runs the uplink matrix chain with Es = 1 and N0 = alpha */
+  if (job->direction == MTN_DIRECTION_DOWNLINK)
+    job->es = 0x8000u;
 
   job->first_subcarrier = descriptor_words[0] & 0xFFFu;
   job->subcarriers      = (descriptor_words[0] >> 16) & 0xFFFu;
@@ -67,6 +76,10 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
       job->bits[layer] = 2 + 2 * (int)((job->modulation >> (2 * layer)) & 3u);
       job->R += job->bits[layer];
     }
+
+    /* A downlink record is one complex sample per antenna */
+    if (job->direction == MTN_DIRECTION_DOWNLINK)
+      job->R = 4 * job->N;
   }
 
   /* Scheduler checks */
@@ -76,8 +89,6 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
       !aligned(job->output_base) || !aligned(job->output_stride) ||
       !aligned(job->report_base))
     job->status = MTN_STATUS_DESC_ERROR;
-  else if (job->direction != 0 || job->inverse_mode != MTN_INV_CHOLESKY)
-    job->status = MTN_STATUS_UNSUPPORTED;
   else
     job->status = MTN_STATUS_OK;
 }
@@ -128,6 +139,20 @@ void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t 
     uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)n);
     y[n].re = low_half(word);
     y[n].im = high_half(word);
+  }
+}
+
+void mtn_job_read_symbols(const mtn_job_t *job, int symbol, int subcarrier,
+                          mtn_c32_t s[MTN_MAX_LAYERS])
+{
+  uint32_t base = job->sample_base + (uint32_t)symbol * job->sample_stride +
+                  (uint32_t)subcarrier * 64u;
+  int m;
+
+  for (m = 0; m < MTN_MAX_LAYERS; m++) {
+    uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)m);
+    s[m].re = low_half(word);
+    s[m].im = high_half(word);
   }
 }
 

@@ -19,9 +19,11 @@ extern "C" {
 #define MTN_SINR_NONE (-1000000)
 
 /* Completion flags predicted by mtn_scenario_summary */
-#define MTN_FLAG_RETRY   0x1
-#define MTN_FLAG_FAILED  0x2
-#define MTN_FLAG_ERASED  0x4
+#define MTN_FLAG_RETRY      0x1
+#define MTN_FLAG_FAILED     0x2
+#define MTN_FLAG_ERASED     0x4
+#define MTN_FLAG_DIVERGENCE 0x8
+#define MTN_FLAG_FALLBACK   0x10
 
 /* ---------------------------------------------------------------------------
  * Memory bytes
@@ -44,7 +46,7 @@ uint32_t mtn_noise_field_for_snr(int snr_centi_db);
 
 void mtn_scenario_release(int handle);
 
-/* Expected job status: 0 OK, 1 DESC_ERROR, 6 UNSUPPORTED */
+/* Expected job status: 0 OK or 1 DESC_ERROR */
 int mtn_scenario_expected_status(int handle);
 
 /* Completion record fields the model predicts for an OK job */
@@ -59,6 +61,40 @@ int mtn_scenario_write_expected(int handle);
  * Returns M, or a negative value for a bad handle or group. */
 int mtn_scenario_double_group(int handle, int group, double *a, double *l,
                               double *inverse);
+
+/* Route of one group in the double path: phi, the inverse used, the number
+ * of series terms (1 for the matched filter) and the fallback bit. Returns
+ * M, -2 when the inverse failed, or -1 for a bad handle or group. */
+int mtn_scenario_double_route(int handle, int group, double *phi, int *mode, int *terms,
+                              int *fallback);
+
+/* Double path of one group: the inverse X and K (M x M) and W (M x N),
+ * interleaved as above, and the SINR of each layer (M values). */
+int mtn_scenario_double_filter(int handle, int group, double *inverse, double *gain,
+                               double *filter, double *sinr);
+
+/* Mean SINR of a layer in dB times 100, as mtn_scenario_sinr_centi_db,
+ * over the groups whose double inverse exists and, for a Neumann series,
+ * whose double phi is below 1. groups receives their count. */
+int mtn_scenario_sinr_stable_centi_db(int handle, int layer, int bit_true, int *groups);
+
+/* Downlink figures of use case 4 from the double path (source 0), the
+ * bit-true path (1) or the antenna samples in the image (2). The precoder
+ * of each group that is not failed is fitted by least squares to its layer
+ * symbols and antenna samples, and the users receive H^T P. Each figure is
+ * the worst over groups, in dB times 100: leakage_centi_db the smallest
+ * ratio of a user's signal to its leakage, power_centi_db the power
+ * ||P||_F^2 against power_target (signed, largest magnitude) and
+ * spread_centi_db the ratio of the strongest to the weakest user gain,
+ * which is 0 dB for zero forcing. Returns the number of groups measured,
+ * or a negative value when there is nothing to measure. */
+int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
+                                  int *power_centi_db, int *spread_centi_db);
+
+/* Double path of a downlink group: the precoder P (N x M, row major,
+ * interleaved as above, in inverse sample units) and beta, so that the
+ * antenna samples are beta P s with unit-energy symbols s. */
+int mtn_scenario_double_precoder(int handle, int group, double *precoder, double *beta);
 
 /* Sign errors of the double path's LLRs against the transmitted bits */
 int mtn_scenario_double_sign_errors(int handle);
