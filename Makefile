@@ -117,16 +117,12 @@ test-model:
 	$(PYTHON) dv/model/test_double.py
 	$(MAKE) --no-print-directory test-accuracy
 
-# Listed in the README's known issues: the result is printed, not judged
 test-accuracy:
 	mkdir -p $(BUILD)/model
 	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/accuracy_test dv/model/test/mtn_accuracy_test.c $(MODEL_C) -lm
-	if $(BUILD)/model/accuracy_test > $(BUILD)/model/accuracy_test.log 2>&1; then \
-	  echo "PASS model accuracy"; \
-	else \
-	  grep -E 'FAIL' $(BUILD)/model/accuracy_test.log | head -8; \
-	  echo "KNOWN ISSUE model accuracy: fails, see the README"; \
-	fi
+	$(BUILD)/model/accuracy_test > $(BUILD)/model/accuracy_test.log 2>&1 \
+	  || { grep -E 'FAIL' $(BUILD)/model/accuracy_test.log | head -8; echo "FAIL model accuracy"; exit 1; }
+	echo "PASS model accuracy"
 
 # =============================================================================
 # Top-level tests

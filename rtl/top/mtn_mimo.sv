@@ -121,6 +121,9 @@ module mtn_mimo
   logic           info_valid;
   filter_info_t   info;
   logic           info_ready;
+  logic           inv_valid;
+  inv_row_t       inv;
+  logic           inv_ready;
 
   // Filter banks
   logic                 free_bank_valid;
@@ -333,6 +336,10 @@ module mtn_mimo
     .l_ready_i   (chol_ready)
   );
 
+  // Neumann source, until the inverse unit is placed
+  assign inv_valid = 1'b0;
+  assign inv       = '0;
+
   mtn_former u_former (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -341,6 +348,9 @@ module mtn_mimo
     .l_valid_i          (chol_valid),
     .l_i                (chol),
     .l_ready_o          (chol_ready),
+    .inv_valid_i        (inv_valid),
+    .inv_i              (inv),
+    .inv_ready_o        (inv_ready),
     .g_valid_i          (gram_g_valid),
     .g_i                (gram_g),
     .g_ready_o          (gram_g_ready),
