@@ -571,9 +571,7 @@ task automatic run_deadline_queued(bit flag_only);
 
   pop_record();
   if (scoreboard.last_job != last)
-    tb_error($sformatf(
-             "first record is of %s, expected the earliest expiry", scoreboard.last_job.describe()
-             ));
+    tb_error($sformatf("first record is not that of %s, the earliest expiry", last.describe()));
   pop_record();
   expect_irq(IrqDeadlineMiss, 1'b1, "queued jobs expired");
   collect(2);
