@@ -161,9 +161,27 @@ fails ends at once with status DESC_ERROR. The checks are:
 * the template's antenna code is valid, M is 1 to 16 and at most N, S is 2
   to 12, and the inverse mode is defined.
 
-A job whose direction or inverse mode is not available in this release ends
-with status UNSUPPORTED before any data moves. The current release runs
-uplink jobs in Cholesky mode.
+A job whose direction is not available in this release ends with status
+UNSUPPORTED before any data moves. The current release runs uplink jobs in
+every inverse mode. The mode chooses the inverse of each subcarrier group
+as follows:
+
+* Cholesky: exact inverse by the Cholesky array;
+* Neumann: truncated Neumann series with k = neumann_terms (2 or 3, and
+  0 or 1 select 2);
+* matched filter: the series with k = 1, that is the inverse of the
+  diagonal only;
+* auto: the Neumann series when C(N, M) <= tau a and phi <= a, otherwise
+  Cholesky.
+
+In auto mode, a = neumann_level and tau = neumann_tau, phi is the
+off-diagonal measure of the group's matrix (section 6), and C(N, M) =
+2 M^2 (N + 1) / (N - 4)^2 is the constant of the bound in "Implementation
+Tradeoffs of Linear Detection for Large-Scale MIMO", Theorem 3.1. A group
+is divergent when phi >= 1. With fallback_enable set, a divergent group of
+a Neumann or matched filter job is inverted by the Cholesky array instead,
+and its report and completion record carry the fallback flag. The exact
+rules are given in the Conditioning Monitor Arithmetic.
 
 A job completes when every LLR beat and group report has its write response.
 Its completion record then enters the completion FIFO, the counters are
@@ -373,7 +391,7 @@ all strobes set.
            retries, 6 failed, 7 divergent
    3       block exponent of A, signed
    4-5     erased-layer mask, bit m for layer m
-   6-7     phi, zero in this release
+   6-7     phi, unsigned Q8.8, saturated at 0xFFFF
    8-15    zero (downlink fields)
    16-47   SINR of layers 0 to 15, 16 bits each
    48-63   zero
@@ -383,18 +401,33 @@ A SINR word holds exponent e in bits 15:11 and fraction f in bits 10:0. It
 stands for (1 + f/2048) x 2^(e-16) when e is at least 1, and for zero when
 e is 0. Layers at or above M report zero.
 
+The mode used (byte 2, coded as the template's inverse_mode) is 2 for a
+group inverted by the Cholesky array, 1 for a Neumann group and 0 for a
+matched filter group, and never 3. The fallback bit is set for a group
+sent to the Cholesky array by the fallback rule of section 4.4. The
+divergent bit is set when phi >= 1, in every mode. phi is reported in
+every mode.
+
 7. Detection
 ============
 
 The received samples follow y = Hx + n, with x on the unit-energy NR
 constellation of each layer. The detector forms A = Es G + N0 I with
-G = H^H H, and applies the filter W = Es A^-1 H^H. The gain of layer i is
-mu_i = K_ii with K = Es A^-1 G, and the estimate x_hat_i / mu_i is demapped
-with max-log LLRs scaled by the layer's post-equalization SINR and the
-template's llr_scale. A layer whose mu is below mu_min, and every layer of a
-group whose factorization failed, gets LLRs of zero (erasures). The exact
-arithmetic is given in the arithmetic documents, which the reference model
-follows bit for bit.
+G = H^H H, and applies the filter W = Es X H^H, where X is the inverse of
+A chosen for the group. The gain of layer i is mu_i = K_ii with
+K = Es X G, and the estimate x_hat_i / mu_i is demapped with max-log LLRs
+scaled by the layer's post-equalization SINR and the template's
+llr_scale. A layer whose mu is below mu_min, and every layer of a group
+whose inverse failed, gets LLRs of zero (erasures).
+
+X is A^-1 from the Cholesky factor in Cholesky mode. With D the diagonal
+of A and E = A - D, the Neumann series gives X = D^-1 - D^-1 E D^-1 for
+k = 2 and X = D^-1 - B + B D B with B = D^-1 E D^-1 for k = 3, and the
+matched filter gives X = D^-1. The series fails when a diagonal entry of
+the normalized A is at most 2^-12. Because the SINR and the bias removal
+use the K and W of the applied filter, they stay exact for the
+approximate inverse. The exact arithmetic is given in the arithmetic
+documents, which the reference model follows bit for bit.
 
 8. Reset
 ========

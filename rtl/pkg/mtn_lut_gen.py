@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # mtn_lut_gen.py
-# Seed table generator for the root and reciprocal units
+# Seed and bound table generator
 # =============================================================================
 """Writes rtl/pkg/mtn_lut_pkg.sv and dv/model/mtn_lut.h.
 
@@ -41,6 +41,24 @@ def recip_seed():
             for i in range(RECIP_ENTRIES)]
 
 
+# Neumann bound C(N, M) = 2 M^2 (N + 1) / (N - 4)^2 in unsigned Q8.24, rounded
+# up so that an integer compare against tau * a is exact
+BOUND_WIDTH = 32
+BOUND_FRAC = 24
+BOUND_ANTENNAS = (16, 32, 64)
+BOUND_LAYERS = 16
+
+
+def neumann_bound():
+    values = []
+    for n in BOUND_ANTENNAS:
+        for m in range(1, BOUND_LAYERS + 1):
+            numerator = 2 * m * m * (n + 1) << BOUND_FRAC
+            denominator = (n - 4) ** 2
+            values.append(-(-numerator // denominator))
+    return values
+
+
 TABLES = [
     ("RsqrtSeed", "mtn_rsqrt_seed", rsqrt_seed()),
     ("SqrtSeed", "mtn_sqrt_seed", sqrt_seed()),
@@ -66,6 +84,8 @@ def write_sv(path):
         f"  localparam int unsigned SeedWidth = {SEED_WIDTH};",
         f"  localparam int unsigned RootEntries = {ROOT_ENTRIES};",
         f"  localparam int unsigned RecipEntries = {RECIP_ENTRIES};",
+        f"  localparam int unsigned BoundWidth = {BOUND_WIDTH};",
+        f"  localparam int unsigned BoundEntries = {len(BOUND_ANTENNAS) * BOUND_LAYERS};",
         "",
         "  // verilog_format: off",
     ]
@@ -79,6 +99,16 @@ def write_sv(path):
             lines.append(f"    {text}{tail}")
         lines.append("  };")
         lines.append("")
+    lines.append("  // Index 16 * antenna code + M - 1, unsigned Q8.24")
+    lines.append("  localparam logic [BoundWidth-1:0] NeumannBound[BoundEntries] = '{")
+    bounds = neumann_bound()
+    for start in range(0, len(bounds), 4):
+        chunk = bounds[start:start + 4]
+        text = ", ".join(f"32'd{v}" for v in chunk)
+        tail = "," if start + 4 < len(bounds) else ""
+        lines.append(f"    {text}{tail}")
+    lines.append("  };")
+    lines.append("")
     lines.append("  // verilog_format: on")
     lines.append("")
     lines.append("endpackage")
@@ -104,6 +134,7 @@ def write_c(path):
         "",
         f"#define MTN_ROOT_ENTRIES  {ROOT_ENTRIES}",
         f"#define MTN_RECIP_ENTRIES {RECIP_ENTRIES}",
+        f"#define MTN_BOUND_ENTRIES {len(BOUND_ANTENNAS) * BOUND_LAYERS}",
         "",
     ]
     for _, cname, values in TABLES:
@@ -116,6 +147,16 @@ def write_c(path):
             lines.append(f"  {text}{tail}")
         lines.append("};")
         lines.append("")
+    lines.append("/* Index 16 * antenna code + M - 1, unsigned Q8.24 */")
+    lines.append("static const uint32_t mtn_neumann_bound[MTN_BOUND_ENTRIES] = {")
+    bounds = neumann_bound()
+    for start in range(0, len(bounds), 4):
+        chunk = bounds[start:start + 4]
+        text = ", ".join(f"{v:10d}u" for v in chunk)
+        tail = "," if start + 4 < len(bounds) else ""
+        lines.append(f"  {text}{tail}")
+    lines.append("};")
+    lines.append("")
     lines.append("#endif")
     path.write_text("\n".join(lines) + "\n")
 
@@ -124,6 +165,7 @@ def main():
     root = pathlib.Path(__file__).resolve().parents[2]
     for _, _, values in TABLES:
         assert all(0 <= v < 2**SEED_WIDTH for v in values)
+    assert all(0 < v < 2**BOUND_WIDTH for v in neumann_bound())
     write_sv(root / "rtl" / "pkg" / "mtn_lut_pkg.sv")
     write_c(root / "dv" / "model" / "mtn_lut.h")
     return 0

@@ -8,6 +8,8 @@ package mtn_lut_pkg;
   localparam int unsigned SeedWidth = 18;
   localparam int unsigned RootEntries = 384;
   localparam int unsigned RecipEntries = 256;
+  localparam int unsigned BoundWidth = 32;
+  localparam int unsigned BoundEntries = 48;
 
   // verilog_format: off
   localparam logic [SeedWidth-1:0] RsqrtSeed[RootEntries] = '{
@@ -145,6 +147,22 @@ package mtn_lut_pkg;
     18'd68689, 18'd68548, 18'd68409, 18'd68269, 18'd68131, 18'd67993, 18'd67855, 18'd67718,
     18'd67582, 18'd67446, 18'd67311, 18'd67176, 18'd67042, 18'd66908, 18'd66775, 18'd66642,
     18'd66510, 18'd66379, 18'd66248, 18'd66117, 18'd65987, 18'd65858, 18'd65729, 18'd65600
+  };
+
+  // Index 16 * antenna code + M - 1, unsigned Q8.24
+  localparam logic [BoundWidth-1:0] NeumannBound[BoundEntries] = '{
+    32'd3961288, 32'd15845149, 32'd35651584, 32'd63380594,
+    32'd99032178, 32'd142606336, 32'd194103069, 32'd253522376,
+    32'd320864256, 32'd396128712, 32'd479315741, 32'd570425344,
+    32'd669457522, 32'd776412274, 32'd891289600, 32'd1014089501,
+    32'd1412368, 32'd5649471, 32'd12711310, 32'd22597883,
+    32'd35309192, 32'd50845237, 32'd69206016, 32'd90391532,
+    32'd114401782, 32'd141236768, 32'd170896489, 32'd203380945,
+    32'd238690137, 32'd276824064, 32'd317782727, 32'd361566125,
+    32'd605844, 32'd2423376, 32'd5452596, 32'd9693503,
+    32'd15146098, 32'd21810381, 32'd29686352, 32'd38774011,
+    32'd49073357, 32'd60584392, 32'd73307114, 32'd87241524,
+    32'd102387621, 32'd118745407, 32'd136314880, 32'd155096042
   };
 
   // verilog_format: on

@@ -470,4 +470,15 @@ package mtn_pkg;
     return {1'b0, modulation, 1'b0} + 4'd2;
   endfunction
 
+  // ===========================================================================
+  // Conditioning monitor
+  // ===========================================================================
+
+  // Monitor fields of one group, handed to the Neumann unit
+  typedef struct packed {
+    logic                divergent;
+    logic                fallback;
+    logic [PhiWidth-1:0] phi;
+  } group_check_t;
+
 endpackage

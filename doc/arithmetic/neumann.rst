@@ -1,0 +1,222 @@
+======================================
+Neumann Unit Arithmetic (mtn_neumann)
+======================================
+
+1. Design
+=========
+
+The Neumann unit replaces the Cholesky array and the triangular stage of
+the filter former for groups that the conditioning monitor routes to it.
+It approximates the inverse of the regularized matrix by a truncated
+Neumann series around its diagonal and hands Y = Es X, the gain matrix K
+and the layer exponents and shifts to the product stage of the former, in
+exactly the formats of the Filter Former Arithmetic, sections 4.3 to 4.5.
+
+With D the diagonal of A and E = A - D, the series with k terms is
+
+.. code-block:: none
+
+   k = 1 (matched filter)   X = D^-1
+   k = 2                    X = D^-1 - D^-1 E D^-1
+   k = 3                    X = D^-1 - B + B D B,      B = D^-1 E D^-1
+
+The unit writes every case as X = D^-1 S with S = I - F + F^2 truncated
+after k terms, where F = E D^-1. Row i of X is then row i of S scaled by
+1/A_ii, so each row keeps one exponent, as in the former.
+
+Every sum below is an exact integer sum, so the order of accumulation is
+free. Rounding and saturation happen only where this document names them.
+Indices i, j and m run over 0 to M - 1 (M = template layers).
+
+2. Notation
+===========
+
+The operators rnd, sat18, bitlen, mag and msb are those of the Filter
+Former and Gram Array Arithmetic documents. sat18 is symmetric,
+[-2^17 + 1, 2^17 - 1]. Complex values are rounded and saturated part by
+part. delta_ij is 1 for i = j and 0 otherwise.
+
+3. Inputs
+=========
+
+The fields used from each input are listed below.
+
+.. table:: Inputs
+
+   ================== ============================================================
+   Input              Use
+   ================== ============================================================
+   a_ij               gram_row_t.a of the A rows, signed 18-bit
+   e_a                gram_row_t.tag.exponent of the last A row
+   g_mj               gram_row_t.g of the G rows, signed 18-bit
+   e_g                gram_row_t.g_exponent of the G rows
+   es                 template es, unsigned Q1.15
+   k                  1 in matched filter mode, else neumann_terms (2 or 3)
+   ================== ============================================================
+
+A_true = a * 2^e_a and G ~= g * 2^e_g. The tag fields phi, divergent and
+fallback of the group arrive from the monitor on a port of their own.
+
+4. Diagonal Reciprocals
+=======================
+
+The diagonal entries d_i = Re a_ii are inverted exactly as in the
+Conditioning Monitor Arithmetic, section 2.2:
+
+.. code-block:: none
+
+   p_i  = msb(d_i)
+   rc_i = min( recip(xm_i), 2^17 - 1 ),     xm_i = d_i * 2^(17 - p_i)
+
+so that 1/d_i ~= rc_i * 2^(-17 - p_i). A group with any d_i <= 16 is
+failed (section 8). Its reciprocals saturate to rc_i = 2^17 - 1 with
+p_i = 4, and its results are zero.
+
+5. Series
+=========
+
+5.1 Scaled Off-Diagonal Part
+----------------------------
+
+F = E D^-1 is held with 16 fraction bits:
+
+.. code-block:: none
+
+   f_ij = sat18( rnd(a_ij * rc_j, p_j + 1) )       (j != i)
+   f_ii = 0
+
+so that F_ij = A_ij / A_jj ~= f_ij / 2^16. Entries of F at or above 2 in
+magnitude saturate. They occur only for groups that the monitor flags as
+divergent.
+
+5.2 Series Sum
+--------------
+
+The series is formed as an exact integer with 32 fraction bits:
+
+.. code-block:: none
+
+   k = 1    Ss_ij = 2^32 delta_ij
+   k = 2    Ss_ij = 2^32 delta_ij - 2^16 f_ij
+   k = 3    Ss_ij = 2^32 delta_ij - 2^16 f_ij + sum over m of f_im * f_mj
+
+Each row of S is normalized on its own, as in the former:
+
+.. code-block:: none
+
+   xs_i = bitlen( max over j of mag(Re Ss_ij), mag(Im Ss_ij) ) - 16
+   s_ij = sat18( rnd(Ss_ij, xs_i) )
+
+The diagonal keeps Re Ss_ii near 2^32 or above, so xs_i is at least 16
+and the shift is always to the right.
+
+5.3 Inverse and Y
+-----------------
+
+Row i is scaled by the reciprocal of its diagonal entry, then by Es:
+
+.. code-block:: none
+
+   x_ij = sat18( rnd(rc_i * s_ij, 17) )
+   y_ij = sat18( rnd(es * x_ij, 15) )
+
+Row i of the scaled inverse is
+
+.. code-block:: none
+
+   Es * X_true ~= y * 2^c_i,     c_i = xs_i - p_i - 32 - e_a
+
+with X_true the series of section 1 in the units of A_true. c_i takes the
+place of the row exponent of the Filter Former Arithmetic, section 4.3.
+
+6. Gain Matrix
+==============
+
+.. code-block:: none
+
+   P_ij = sum over m of y_im * g_mj
+   k_ij = sat18( rnd(P_ij, clamp(-16 - c_i - e_g, -20, 60)) )
+
+k_ij is K_ij = Es (X_true G)_ij with 16 fraction bits. Row i carries k_ij
+for j < M and zero for j >= M. The clamp of the amount changes no result
+(Filter Former Arithmetic, section 7).
+
+7. Layer Shift
+==============
+
+The layer exponent and shift follow the Filter Former Arithmetic,
+section 4.5, with c_i of section 5.3:
+
+.. code-block:: none
+
+   R_i   = sum over j of ( Re k_ij * Re y_ij + Im k_ij * Im y_ij )
+   v_i   = bitlen(R_i) - 16 - c_i
+   s_i   = ((v_i + 1) >> 1) - 14
+   w_i   = clamp(s_i + c_i, -64, 63)
+   shift = clamp(w_i - c_i, -20, 60)
+
+8. Output Rows
+==============
+
+Row i (0 to M - 1) of inv_row_t is filled as listed below.
+
+.. table:: Output fields
+
+   ============== ===============================================================
+   Field          Value
+   ============== ===============================================================
+   y[j]           y_ij for j < M, zero for j >= M
+   k[j]           k_ij for j < M, zero for j >= M
+   w_exp          w_i
+   shift          shift of section 7
+   tag            tag of the last A row, with phi, divergent and fallback
+                  from the monitor
+   flags.mode     INV_MATCHED for k = 1, INV_NEUMANN otherwise
+   flags.failed   1 when any d_i <= 16
+   flags (other)  divergent and fallback as in the tag, retries 0, erased 0
+   row, last      row index i, last = 1 on row M - 1
+   ============== ===============================================================
+
+A failed group has every y, k, w_exp and shift equal to zero. Like a
+failed Cholesky group, it still emits its M rows and gets a zero filter.
+
+9. Word Lengths
+===============
+
+The sums are held at the widths below, which cannot overflow.
+
+.. table:: Accumulators
+
+   ============== ======= ===================================================
+   Sum            Bits    Bound
+   ============== ======= ===================================================
+   Ss             44      2^32 + 2^33 + 15 terms of two 18 x 18 products
+   P              44      16 terms of two 18 x 18 products
+   R              40      16 terms of two 18 x 18 products
+   ============== ======= ===================================================
+
+10. Structure and Timing
+========================
+
+The unit holds the A rows of two groups in a RAM and the G rows of one
+group in registers. The diagonal reciprocals are formed as the A rows
+arrive. Once the last reciprocal of a group is known, the rows of F are
+formed one per cycle from the A RAM. For k <= 2 each row of F goes
+straight on to S, X and Y. For k = 3 the rows of F are first collected in
+registers and then multiplied by F, one row per cycle.
+
+A product array of 256 complex multipliers forms one row of a
+row-times-matrix product per cycle, with a 4-level registered adder tree
+per output lane. It serves F^2 (k = 3) and K. A row of Y enters the array
+in the cycle after it is formed, and takes priority over a row of F^2, so
+no row waits in a buffer. The row energy R_i and the layer shift follow
+on each K row.
+
+Groups are processed one at a time. A group starts when its A rows,
+reciprocals and G rows are in and the output buffer (two groups) has room
+for all of its rows. The G rows of the next group are loaded once the last
+row of Y of the current group has entered the array.
+
+At N = 64, M = 16 and k = 2 the M output rows must be delivered at most
+70 cycles after the first A row of the group reaches the monitor, and
+one group per 256 cycles must be sustained at M = 16 for every k.
