@@ -76,8 +76,11 @@ apply_TOP   := tb_apply
 demap_F     := dv/unit/demapper/tb.f
 demap_TOP   := tb_demapper
 demap_C     := dv/unit/demapper/demap_model.c
+neumann_F   := dv/unit/neumann/tb.f
+neumann_TOP := tb_neumann
+neumann_C   := dv/unit/neumann/neumann_check.c
 
-UNITS      := regs dma gram chol former apply demap
+UNITS      := regs dma gram chol former apply demap neumann
 UNIT_SEEDS ?= 1 2
 
 # Verilator: build once, run every seed

@@ -1,0 +1,122 @@
+// =============================================================================
+// mtn_neumann_array.sv
+// Row-times-matrix product, one row per cycle
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_neumann_array
+  import mtn_pkg::*;
+  import mtn_neumann_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input logic       issue_valid_i,
+    input array_tag_t issue_tag_i,
+    input row18_t     u_i,
+    input matrix18_t  v_i,
+
+    output logic       out_valid_o,
+    output array_tag_t out_tag_o,
+    output acc_row_t   out_o
+);
+
+  localparam int unsigned Stages = TermLevels + 2;
+
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [AccWidth-1:0] sum_t;
+
+  logic       [Stages-1:0] valid_q;
+  array_tag_t              tag_q       [      Stages];
+
+  product_t                product_rr_q[   MaxLayers] [MaxLayers];
+  product_t                product_qq_q[   MaxLayers] [MaxLayers];
+  product_t                product_rq_q[   MaxLayers] [MaxLayers];
+  product_t                product_qr_q[   MaxLayers] [MaxLayers];
+  sum_t                    tree_i_q    [TermLevels+1] [MaxLayers] [MaxLayers];
+  sum_t                    tree_q_q    [TermLevels+1] [MaxLayers] [MaxLayers];
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], issue_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= issue_tag_i;
+    for (int stage = 1; stage < Stages; stage++) begin
+      tag_q[stage] <= tag_q[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Products, u_m times v_mj
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        product_rr_q[lane][term] <= u_i[term].i * v_i[term][lane].i;
+        product_qq_q[lane][term] <= u_i[term].q * v_i[term][lane].q;
+        product_rq_q[lane][term] <= u_i[term].i * v_i[term][lane].q;
+        product_qr_q[lane][term] <= u_i[term].q * v_i[term][lane].i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Complex combine and adder tree
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        tree_i_q[0][lane][term] <= AccWidth'(select_add(
+            SelectWidth'(product_rr_q[lane][term]), SelectWidth'(-product_qq_q[lane][term])
+        ));
+        tree_q_q[0][lane][term] <= AccWidth'(select_add(
+            SelectWidth'(product_rq_q[lane][term]), SelectWidth'(product_qr_q[lane][term])
+        ));
+      end
+      for (int level = 1; level <= TermLevels; level++) begin
+        for (int term = 0; term < (MaxLayers >> level); term++) begin
+          tree_i_q[level][lane][term] <= AccWidth'(select_add(
+              SelectWidth'(tree_i_q[level-1][lane][2*term]),
+              SelectWidth'(tree_i_q[level-1][lane][2*term+1])
+          ));
+          tree_q_q[level][lane][term] <= AccWidth'(select_add(
+              SelectWidth'(tree_q_q[level-1][lane][2*term]),
+              SelectWidth'(tree_q_q[level-1][lane][2*term+1])
+          ));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  assign out_valid_o = valid_q[Stages-1];
+  assign out_tag_o   = tag_q[Stages-1];
+
+  always_comb begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      out_o[lane].i = tree_i_q[TermLevels][lane][0];
+      out_o[lane].q = tree_q_q[TermLevels][lane][0];
+    end
+  end
+
+  `MTN_ASSERT_KNOWN(array_valid_known, out_valid_o)
+
+endmodule

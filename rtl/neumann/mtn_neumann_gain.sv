@@ -1,0 +1,187 @@
+// =============================================================================
+// mtn_neumann_gain.sv
+// K rounding, row energy and layer shift
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_neumann_gain
+  import mtn_pkg::*;
+  import mtn_neumann_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input row18_t                       y_i,
+    input logic   [LayerIndexWidth-1:0] y_row_i,
+
+    input logic                              p_valid_i,
+    input logic        [LayerIndexWidth-1:0] p_row_i,
+    input acc_row_t                          p_i,
+    input logic signed [    AmountWidth-1:0] amount_i,
+    input logic signed [    ExpSumWidth-1:0] c_i,
+
+    output logic                              out_valid_o,
+    output logic        [LayerIndexWidth-1:0] out_row_o,
+    output row18_t                            out_y_o,
+    output row18_t                            out_k_o,
+    output logic signed [     ShiftWidth-1:0] out_w_exp_o,
+    output logic signed [    AmountWidth-1:0] out_shift_o
+);
+
+  localparam int unsigned KStages = 2;
+  localparam int unsigned ArrayStages = TermLevels + 2;
+  localparam int unsigned YDelay = ArrayStages + KStages;
+  localparam int unsigned RStages = EnergyLevels + 2;
+
+  // ===========================================================================
+  // K
+  // ===========================================================================
+
+  logic                              k1_valid_q;
+  logic                              k2_valid_q;
+  logic        [LayerIndexWidth-1:0] k1_row_q;
+  logic        [LayerIndexWidth-1:0] k2_row_q;
+  logic                              k1_round_q;
+  logic signed [    ExpSumWidth-1:0] k1_c_q;
+  logic signed [    ExpSumWidth-1:0] k2_c_q;
+  logic signed [      WideWidth-1:0] k1_i_q     [MaxLayers];
+  logic signed [      WideWidth-1:0] k1_q_q     [MaxLayers];
+  row18_t                            k2_k_q;
+  row18_t                            y_delay_q  [   YDelay];
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k1_valid_q <= 1'b0;
+      k2_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      k1_valid_q <= 1'b0;
+      k2_valid_q <= 1'b0;
+    end else begin
+      k1_valid_q <= p_valid_i;
+      k2_valid_q <= k1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    k1_row_q   <= p_row_i;
+    k1_c_q     <= c_i;
+    k1_round_q <= (amount_i >= AmountWidth'(1));
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      k1_i_q[lane] <= align(WideWidth'(p_i[lane].i), amount_i);
+      k1_q_q[lane] <= align(WideWidth'(p_i[lane].q), amount_i);
+    end
+    k2_row_q <= k1_row_q;
+    k2_c_q   <= k1_c_q;
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      k2_k_q[lane].i <= sat18(round_half(k1_i_q[lane], k1_round_q));
+      k2_k_q[lane].q <= sat18(round_half(k1_q_q[lane], k1_round_q));
+    end
+
+    // Y of each row waits for its K row
+    y_delay_q[0] <= y_i;
+    for (int stage = 1; stage < YDelay; stage++) begin
+      y_delay_q[stage] <= y_delay_q[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Row energy and layer shift
+  // ===========================================================================
+
+  logic        [        RStages-1:0] r_valid_q;
+  logic signed [    ExpSumWidth-1:0] r_c_q       [       RStages];
+  logic        [LayerIndexWidth-1:0] r_row_q     [       RStages];
+  row18_t                            r_y_q       [       RStages];
+  row18_t                            r_k_q       [       RStages];
+  logic signed [         RWidth-1:0] r_tree_q    [EnergyLevels+1] [2*MaxLayers];
+  logic        [    BitlenWidth-1:0] r_length;
+  logic signed [    ExpSumWidth-1:0] level_c;
+  logic signed [    ExpSumWidth-1:0] level_value;
+  logic signed [    ExpSumWidth-1:0] level_shift;
+  logic signed [    ExpSumWidth-1:0] level_exp;
+  logic signed [     ShiftWidth-1:0] out_w_exp_q;
+  logic signed [    AmountWidth-1:0] out_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= '0;
+    end else if (clear_i) begin
+      r_valid_q <= '0;
+    end else begin
+      r_valid_q <= {r_valid_q[RStages-2:0], k2_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_row_q[0] <= k2_row_q;
+    r_c_q[0]   <= k2_c_q;
+    r_y_q[0]   <= y_delay_q[YDelay-1];
+    r_k_q[0]   <= k2_k_q;
+    for (int stage = 1; stage < RStages; stage++) begin
+      r_row_q[stage] <= r_row_q[stage-1];
+      r_c_q[stage]   <= r_c_q[stage-1];
+      r_y_q[stage]   <= r_y_q[stage-1];
+      r_k_q[stage]   <= r_k_q[stage-1];
+    end
+
+    // Products, then the adder tree
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      r_tree_q[0][2*lane]   <= RWidth'(k2_k_q[lane].i * y_delay_q[YDelay-1][lane].i);
+      r_tree_q[0][2*lane+1] <= RWidth'(k2_k_q[lane].q * y_delay_q[YDelay-1][lane].q);
+    end
+    for (int level = 1; level <= EnergyLevels; level++) begin
+      for (int lane = 0; lane < ((2 * MaxLayers) >> level); lane++) begin
+        r_tree_q[level][lane] <= RWidth'(select_add(SelectWidth'(r_tree_q[level-1][2*lane]),
+                                                    SelectWidth'(r_tree_q[level-1][2*lane+1])));
+      end
+    end
+
+    out_w_exp_q <= ShiftWidth'(level_exp);
+    out_shift_q <= clamp_amount(level_exp - level_c);
+  end
+
+  assign r_length = bitlen_energy(r_tree_q[EnergyLevels][0]);
+
+  always_comb begin
+    level_c     = r_c_q[RStages-2];
+    level_value = ExpSumWidth'($signed({1'b0, r_length})) - ExpSumWidth'(TShift) - level_c;
+    level_shift = ((level_value + ExpSumWidth'(1)) >>> 1) - ExpSumWidth'(SHeadroom);
+    level_exp   = level_shift + level_c;
+    if (level_exp < ExpSumWidth'(WExpMin)) begin
+      level_exp = ExpSumWidth'(WExpMin);
+    end else if (level_exp > ExpSumWidth'(WExpMax)) begin
+      level_exp = ExpSumWidth'(WExpMax);
+    end
+  end
+
+  assign out_valid_o = r_valid_q[RStages-1];
+  assign out_row_o   = r_row_q[RStages-1];
+  assign out_y_o     = r_y_q[RStages-1];
+  assign out_k_o     = r_k_q[RStages-1];
+  assign out_w_exp_o = out_w_exp_q;
+  assign out_shift_o = out_shift_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The row of Y that entered the array with a K row meets it here
+  logic [LayerIndexWidth-1:0] y_row_delay_q[YDelay];
+
+  always_ff @(posedge clk_i) begin
+    y_row_delay_q[0] <= y_row_i;
+    for (int stage = 1; stage < YDelay; stage++) begin
+      y_row_delay_q[stage] <= y_row_delay_q[stage-1];
+    end
+  end
+
+  `MTN_ASSERT(gain_y_meets_k, k2_valid_q |-> (y_row_delay_q[YDelay-1] == k2_row_q))
+`endif
+
+  `MTN_ASSERT_KNOWN(gain_valid_known, out_valid_o)
+
+endmodule

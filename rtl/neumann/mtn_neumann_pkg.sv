@@ -1,0 +1,176 @@
+// =============================================================================
+// mtn_neumann_pkg.sv
+// Neumann unit widths, types and helpers
+// =============================================================================
+
+package mtn_neumann_pkg;
+
+  import mtn_pkg::*;
+
+  // ===========================================================================
+  // Word lengths
+  // ===========================================================================
+
+  localparam int unsigned ProductWidth = 2 * MantWidth;
+  localparam int unsigned AccWidth = 44;
+  localparam int unsigned RWidth = 40;
+  localparam int unsigned WideWidth = 64;
+  localparam int unsigned AmountWidth = 8;
+  localparam int unsigned ExpSumWidth = 12;
+  localparam int unsigned RecipWidth = 17;
+  localparam int unsigned MsbWidth = 5;
+  localparam int unsigned BitlenWidth = $clog2(AccWidth + 1);
+  localparam int unsigned TermLevels = $clog2(MaxLayers);
+  localparam int unsigned EnergyLevels = $clog2(2 * MaxLayers);
+
+  // ===========================================================================
+  // Constants of the arithmetic description
+  // ===========================================================================
+
+  localparam logic signed [MantWidth-1:0] DiagFloor = 18'sd16;
+  localparam logic [RecipWidth-1:0] RecipMax = '1;
+  localparam logic [MsbWidth-1:0] TinyMsb = 5'd4;
+  localparam int signed DiagShift = 32;
+  localparam int signed OffShift = 16;
+  localparam int signed RowTarget = 16;
+  localparam int signed XShift = 17;
+  localparam int signed YShift = 15;
+  localparam int signed KBias = 16;
+  localparam int signed TShift = 16;
+  localparam int signed SHeadroom = 14;
+  localparam int signed WExpMin = -64;
+  localparam int signed WExpMax = 63;
+  localparam int signed AmountMin = -20;
+  localparam int signed AmountMax = 60;
+
+  localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef struct packed {
+    logic signed [AccWidth-1:0] q;
+    logic signed [AccWidth-1:0] i;
+  } cplx_acc_t;
+
+  typedef cplx_acc_t [MaxLayers-1:0] acc_row_t;
+  typedef row18_t [MaxLayers-1:0] matrix18_t;
+
+  typedef enum logic {
+    PassSquare = 1'b0,
+    PassGain   = 1'b1
+  } pass_e;
+
+  typedef struct packed {
+    pass_e                      pass;
+    logic [LayerIndexWidth-1:0] row;
+  } array_tag_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Wide adds are split at SelectSplit and the upper part is formed for both
+  // carries, because one carry chain of 37 bits or more misses the clock
+  localparam int unsigned SelectWidth = 48;
+  localparam int unsigned SelectSplit = 20;
+
+  function automatic logic [SelectWidth-1:0] select_add(logic [SelectWidth-1:0] a,
+                                                        logic [SelectWidth-1:0] b);
+    logic [SelectSplit:0] low;
+    logic [SelectWidth-SelectSplit-1:0] high_clear;
+    logic [SelectWidth-SelectSplit-1:0] high_set;
+    low = {1'b0, a[SelectSplit-1:0]} + {1'b0, b[SelectSplit-1:0]};
+    high_clear = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit];
+    high_set = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit] +
+        (SelectWidth - SelectSplit)'(1);
+    return {low[SelectSplit] ? high_set : high_clear, low[SelectSplit-1:0]};
+  endfunction
+
+  function automatic logic signed [MantWidth-1:0] sat18(logic signed [WideWidth-1:0] value);
+    if (value > WideWidth'(Sat18Max)) begin
+      return Sat18Max;
+    end else if (value < -WideWidth'(Sat18Max)) begin
+      return -Sat18Max;
+    end
+    return MantWidth'(value);
+  endfunction
+
+  // rnd(x, s) for a constant s >= 1
+  function automatic logic signed [WideWidth-1:0] round_fixed(logic signed [WideWidth-1:0] value,
+                                                              int unsigned shift);
+    logic signed [WideWidth-1:0] half;
+    half = WideWidth'(1) <<< (shift - 1);
+    return (value + half) >>> shift;
+  endfunction
+
+  // First half of rnd(x, s): shift by s - 1, or shift left for s <= 0
+  function automatic logic signed [WideWidth-1:0] align(logic signed [WideWidth-1:0] value,
+                                                        logic signed [AmountWidth-1:0] amount);
+    logic [AmountWidth-1:0] magnitude;
+    if (amount >= AmountWidth'(1)) begin
+      magnitude = amount - AmountWidth'(1);
+      return value >>> magnitude;
+    end
+    magnitude = -amount;
+    return value <<< magnitude;
+  endfunction
+
+  // Second half of rnd(x, s)
+  function automatic logic signed [WideWidth-1:0] round_half(logic signed [WideWidth-1:0] value,
+                                                             logic enable);
+    return enable ? ((value + WideWidth'(1)) >>> 1) : value;
+  endfunction
+
+  function automatic logic signed [AmountWidth-1:0] clamp_amount(
+      logic signed [ExpSumWidth-1:0] amount);
+    if (amount < ExpSumWidth'(AmountMin)) begin
+      return AmountWidth'(AmountMin);
+    end else if (amount > ExpSumWidth'(AmountMax)) begin
+      return AmountWidth'(AmountMax);
+    end
+    return AmountWidth'(amount);
+  endfunction
+
+  // One's complement magnitude, mag(v) = v or -v - 1
+  function automatic logic [AccWidth-1:0] magnitude(logic signed [AccWidth-1:0] value);
+    return value[AccWidth-1] ? ~value : value;
+  endfunction
+
+  function automatic logic [BitlenWidth-1:0] bitlen_acc(logic [AccWidth-1:0] value);
+    logic [BitlenWidth-1:0] length;
+    length = '0;
+    for (int bit_index = 0; bit_index < AccWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        length = BitlenWidth'(bit_index + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic [BitlenWidth-1:0] bitlen_energy(logic signed [RWidth-1:0] value);
+    logic [BitlenWidth-1:0] length;
+    length = '0;
+    if (value > 0) begin
+      for (int bit_index = 0; bit_index < RWidth; bit_index++) begin
+        if (value[bit_index]) begin
+          length = BitlenWidth'(bit_index + 1);
+        end
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic logic [MsbWidth-1:0] msb18(logic [MantWidth-1:0] value);
+    logic [MsbWidth-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < MantWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        position = MsbWidth'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
+endpackage
