@@ -8,6 +8,8 @@ rtl/common/mtn_ram_1r1w.sv
 -f rtl/scheduler/scheduler.f
 -f rtl/dma/dma.f
 -f rtl/gram/gram.f
+-f rtl/monitor/monitor.f
+-f rtl/neumann/neumann.f
 -f rtl/cholesky/cholesky.f
 -f rtl/former/former.f
 -f rtl/apply/apply.f

@@ -112,6 +112,21 @@ module mtn_mimo
   logic           gram_g_valid;
   gram_row_t      gram_g;
   logic           gram_g_ready;
+  logic           chol_a_valid;
+  gram_row_t      chol_a;
+  logic           chol_a_ready;
+  logic           former_g_valid;
+  gram_row_t      former_g;
+  logic           former_g_ready;
+  logic           neu_a_valid;
+  gram_row_t      neu_a;
+  logic           neu_a_ready;
+  logic           neu_g_valid;
+  gram_row_t      neu_g;
+  logic           neu_g_ready;
+  logic           neu_check_valid;
+  group_check_t   neu_check;
+  logic           neu_check_ready;
   logic           chol_valid;
   chol_row_t      chol;
   logic           chol_ready;
@@ -323,22 +338,65 @@ module mtn_mimo
     .read_data_o  (hbuf_read_data)
   );
 
+  mtn_monitor u_monitor (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_ctx_i         (job_ctx),
+    .job_clear_i       (job_clear),
+    .a_valid_i         (gram_a_valid),
+    .a_i               (gram_a),
+    .a_ready_o         (gram_a_ready),
+    .g_valid_i         (gram_g_valid),
+    .g_i               (gram_g),
+    .g_ready_o         (gram_g_ready),
+    .chol_valid_o      (chol_a_valid),
+    .chol_o            (chol_a),
+    .chol_ready_i      (chol_a_ready),
+    .neu_a_valid_o     (neu_a_valid),
+    .neu_a_o           (neu_a),
+    .neu_a_ready_i     (neu_a_ready),
+    .neu_g_valid_o     (neu_g_valid),
+    .neu_g_o           (neu_g),
+    .neu_g_ready_i     (neu_g_ready),
+    .neu_check_valid_o (neu_check_valid),
+    .neu_check_o       (neu_check),
+    .neu_check_ready_i (neu_check_ready),
+    .former_g_valid_o  (former_g_valid),
+    .former_g_o        (former_g),
+    .former_g_ready_i  (former_g_ready)
+  );
+
+  mtn_neumann u_neumann (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .job_ctx_i     (job_ctx),
+    .job_clear_i   (job_clear),
+    .a_valid_i     (neu_a_valid),
+    .a_i           (neu_a),
+    .a_ready_o     (neu_a_ready),
+    .g_valid_i     (neu_g_valid),
+    .g_i           (neu_g),
+    .g_ready_o     (neu_g_ready),
+    .check_valid_i (neu_check_valid),
+    .check_i       (neu_check),
+    .check_ready_o (neu_check_ready),
+    .inv_valid_o   (inv_valid),
+    .inv_o         (inv),
+    .inv_ready_i   (inv_ready)
+  );
+
   mtn_cholesky u_cholesky (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .job_ctx_i   (job_ctx),
     .job_clear_i (job_clear),
-    .a_valid_i   (gram_a_valid),
-    .a_i         (gram_a),
-    .a_ready_o   (gram_a_ready),
+    .a_valid_i   (chol_a_valid),
+    .a_i         (chol_a),
+    .a_ready_o   (chol_a_ready),
     .l_valid_o   (chol_valid),
     .l_o         (chol),
     .l_ready_i   (chol_ready)
   );
-
-  // Neumann source, until the inverse unit is placed
-  assign inv_valid = 1'b0;
-  assign inv       = '0;
 
   mtn_former u_former (
     .clk_i              (clk_i),
@@ -351,9 +409,9 @@ module mtn_mimo
     .inv_valid_i        (inv_valid),
     .inv_i              (inv),
     .inv_ready_o        (inv_ready),
-    .g_valid_i          (gram_g_valid),
-    .g_i                (gram_g),
-    .g_ready_o          (gram_g_ready),
+    .g_valid_i          (former_g_valid),
+    .g_i                (former_g),
+    .g_ready_o          (former_g_ready),
     .hbuf_read_en_o     (hbuf_read_en),
     .hbuf_read_slot_o   (hbuf_read_slot),
     .hbuf_read_row_o    (hbuf_read_row),
