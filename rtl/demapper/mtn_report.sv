@@ -47,6 +47,7 @@ module mtn_report
     data[23]    = flags_i.divergent;
     data[31:24] = tag_i.exponent;
     data[47:32] = erase_mask_i;
+    data[63:48] = tag_i.phi;
     for (int i = 0; i < MaxLayers; i++) begin
       data[(SinrByte+2*i)*8+:SinrCode] = sinr_i[i];
     end
