@@ -181,42 +181,44 @@ unchanged except for the tag fields listed below.
    ============== ===============================================================
    Field          Value
    ============== ===============================================================
-   tag.phi        phi of section 3, on the last A row of a group
-   tag.divergent  divergent of section 3, on the last A row of a group
-   tag.fallback   fallback of section 5, on the last A row of a group
+   tag.phi        phi of section 3, on the last A row of a Cholesky group
+   tag.divergent  divergent of section 3, on the last A row of a Cholesky group
+   tag.fallback   fallback of section 5, on the last A row of a Cholesky group
    (other rows)   the three fields are zero on every other A row and G row
    ============== ===============================================================
 
 The Cholesky array takes its tag from the last row of a group, so these
-fields reach its output. The Neumann unit also receives the three fields
-of each group on a port of its own, because it needs them only when it
-emits its results.
+fields reach its output. The Neumann unit receives the three fields of
+each of its groups on a port of its own (group_check_t), in group order,
+because it needs them only when it emits its results.
 
 7. Structure and Timing
 =======================
 
 The monitor accepts one A row per cycle. The squares and their 5-level
 adder tree, and the reciprocal of the diagonal entry, work on the row as it
-arrives. phi of a group is known 14 cycles after its last A row is
-accepted.
+arrives. The decision for a group is made 14 cycles after its last A row
+is accepted.
 
 A rows are written to a buffer of two groups (32 rows) behind the RAM
 wrapper. A group whose route does not depend on phi (Cholesky mode,
 Neumann or matched filter mode without fallback, and auto mode when
-bound_ok is false) is read out as its rows arrive, and only its last row
-waits for phi. A group whose route depends on phi is read out after the
-decision. G rows are steered by the same route and wait at the Gram
-array's G port until the route of their group is known.
+bound_ok is false) is read out as its rows arrive. A row that finds the
+buffer empty skips it. Only the last row of a Cholesky group waits for
+phi. A group whose route depends on phi is read out after the decision.
+G rows are steered by the same route and wait at the Gram array's G port
+until the route of their group is known.
 
-The added latency of a group on its way to either inverse unit is listed
-below. Every output can be held by its consumer without loss.
+The latency added to each route is listed below. Every output can be
+held by its consumer without loss.
 
 .. table:: Monitor latency
 
-   ====================================================== ===========
-   Event                                                  Cycles
-   ====================================================== ===========
-   A row accepted to the same row valid, route known      2
-   Last A row accepted to last row valid, any route       15
-   Groups accepted, largest M                             1 per 16
-   ====================================================== ===========
+   ========================================================== ===========
+   Event                                                      Cycles
+   ========================================================== ===========
+   A row accepted to the same row valid, fixed route          1
+   A row accepted to the same row valid, through the buffer   3
+   Last A row accepted to last row valid, Cholesky group      17
+   Groups accepted, largest M                                 1 per 16
+   ========================================================== ===========

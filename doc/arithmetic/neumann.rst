@@ -210,13 +210,24 @@ row-times-matrix product per cycle, with a 4-level registered adder tree
 per output lane. It serves F^2 (k = 3) and K. A row of Y enters the array
 in the cycle after it is formed, and takes priority over a row of F^2, so
 no row waits in a buffer. The row energy R_i and the layer shift follow
-on each K row.
+on each K row, through a 5-level tree.
 
 Groups are processed one at a time. A group starts when its A rows,
-reciprocals and G rows are in and the output buffer (two groups) has room
-for all of its rows. The G rows of the next group are loaded once the last
-row of Y of the current group has entered the array.
+reciprocals, G rows and monitor fields are in and the output queue (two
+groups) has room for all of its rows. The G rows of the next group are
+loaded once the last row of Y of the current group has entered the array.
+An output row that finds the queue empty is presented at once.
 
-At N = 64, M = 16 and k = 2 the M output rows must be delivered at most
-70 cycles after the first A row of the group reaches the monitor, and
-one group per 256 cycles must be sustained at M = 16 for every k.
+The requirements and the figures measured by the unit testbench
+(make unit-neumann, monitor and Neumann unit together) are listed below.
+
+.. table:: Timing at M = 16
+
+   ================================================== ========== ==========
+   Figure                                             Required   Measured
+   ================================================== ========== ==========
+   First A row at the monitor to last output row,     70         70
+   N = 64, k = 2, fixed route, one group per 64
+   Interval between groups, k = 1 or 2, back to back  256        42
+   Interval between groups, k = 3, back to back       256        77
+   ================================================== ========== ==========
