@@ -209,8 +209,9 @@ phi. A group whose route depends on phi is read out after the decision.
 G rows are steered by the same route and wait at the Gram array's G port
 until the route of their group is known.
 
-The latency added to each route is listed below. Every output can be
-held by its consumer without loss.
+The latency added to each route, as measured by the unit testbench
+(make unit-neumann), is listed below. Every output can be held by its
+consumer without loss.
 
 .. table:: Monitor latency
 
@@ -218,7 +219,8 @@ held by its consumer without loss.
    Event                                                      Cycles
    ========================================================== ===========
    A row accepted to the same row valid, fixed route          1
-   A row accepted to the same row valid, through the buffer   3
    Last A row accepted to last row valid, Cholesky group      17
    Groups accepted, largest M                                 1 per 16
    ========================================================== ===========
+
+The Cholesky figure adds to the filter latency of Cholesky mode.

@@ -213,8 +213,10 @@ no row waits in a buffer. The row energy R_i and the layer shift follow
 on each K row, through a 5-level tree.
 
 Groups are processed one at a time. A group starts when its A rows,
-reciprocals, G rows and monitor fields are in and the output queue (two
-groups) has room for all of its rows. The G rows of the next group are
+reciprocals and G rows are in and the output queue (two groups) has room
+for all of its rows. The monitor fields of the group are taken after the
+start. They arrive at most 15 cycles after the group's last A row, well
+before the first output row. The G rows of the next group are
 loaded once the last row of Y of the current group has entered the array.
 An output row that finds the queue empty is presented at once.
 
@@ -226,7 +228,7 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         70
+   First A row at the monitor to last output row,     70         63
    N = 64, k = 2, fixed route, one group per 64
    Interval between groups, k = 1 or 2, back to back  256        42
    Interval between groups, k = 3, back to back       256        77

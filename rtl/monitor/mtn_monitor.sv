@@ -76,6 +76,18 @@ module mtn_monitor
   // Job decisions
   // ===========================================================================
 
+  // The reserved antenna code indexes past the table, and reads zero
+  function automatic logic [BoundWidth-1:0] bound_entry(logic [BoundIndexWidth-1:0] index);
+    logic [BoundWidth-1:0] value;
+    value = '0;
+    for (int entry = 0; entry < BoundEntries; entry++) begin
+      if (index == BoundIndexWidth'(entry)) begin
+        value = NeumannBound[entry];
+      end
+    end
+    return value;
+  endfunction
+
   inverse_mode_e                       mode;
   logic          [BoundIndexWidth-1:0] bound_index;
   logic          [     BoundWidth-1:0] bound_q;
@@ -88,8 +100,7 @@ module mtn_monitor
 
   assign mode = job_ctx_i.tmpl.inverse_mode;
   assign forced_neumann = (mode == INV_NEUMANN) || (mode == INV_MATCHED);
-  assign bound_index = (job_ctx_i.tmpl.antennas == ANT_RESERVED) ? '0 :
-      {job_ctx_i.tmpl.antennas, 4'(job_ctx_i.tmpl.layers - LayerCountWidth'(1))};
+  assign bound_index = {job_ctx_i.tmpl.antennas, 4'(job_ctx_i.tmpl.layers - LayerCountWidth'(1))};
 
   // The context is stable for a whole job, and the first row comes long
   // after it changes, so these registers settle in time
@@ -102,7 +113,7 @@ module mtn_monitor
       static_neumann_q <= 1'b0;
       lane_mask_q      <= '0;
     end else begin
-      bound_q <= NeumannBound[bound_index];
+      bound_q <= bound_entry(bound_index);
       level_product_q <= job_ctx_i.tmpl.neumann_tau * job_ctx_i.tmpl.neumann_level;
       bound_ok_q <= (bound_q <= level_product_q);
       static_q         <= (mode == INV_CHOLESKY) ||

@@ -99,8 +99,6 @@ module mtn_neumann
       ld_valid_pipe_q <= '0;
       rows_q          <= '{default: '0};
       tag_q           <= '{default: '0};
-      rc_q            <= '{default: '{default: '0}};
-      msb_q           <= '{default: '{default: '0}};
     end else if (job_clear_i) begin
       load_ctx_q      <= 1'b0;
       load_row_q      <= '0;
@@ -233,14 +231,21 @@ module mtn_neumann
   logic         [  ReservedWidth-1:0] reserved_q;
   logic         [LayerCountWidth-1:0] grp_m_q;
   terms_t                             grp_terms_q;
+  logic                               fresh;
+  logic                               check_taken_q;
+  group_check_t                       grp_check_q;
+  logic                               fresh_ready;
+  logic                               fresh_tiny;
+  logic         [     RecipWidth-1:0] fresh_rc;
+  logic         [       MsbWidth-1:0] fresh_msb;
   logic                               grp_failed_q;
   group_tag_t                         grp_tag_q;
   group_flags_t                       grp_flags_q;
   logic signed  [  ExponentWidth-1:0] grp_ea_q;
   logic signed  [  ExponentWidth-1:0] grp_eg_q;
   logic         [               15:0] grp_es_q;
-  logic         [     RecipWidth-1:0] grp_rc_q     [MaxLayers];
-  logic         [       MsbWidth-1:0] grp_msb_q    [MaxLayers];
+  logic         [     RecipWidth-1:0] grp_rc_q      [MaxLayers];
+  logic         [       MsbWidth-1:0] grp_msb_q     [MaxLayers];
   logic         [      MaxLayers-1:0] grp_mask_q;
   terms_t                             job_terms;
   logic                               last_push;
@@ -256,29 +261,47 @@ module mtn_neumann
     end
   end
 
-  assign start = !busy_q && ready_q[cur_ctx_q] && g_full_q && check_valid_i &&
+  // A group may start in the cycle its last reciprocal is written, which
+  // takes that reciprocal from the write-back rather than from rc_q
+  assign fresh = ld_valid_pipe_q[RecipLatency] && (ld_ctx_q[RecipLatency] == cur_ctx_q);
+  assign fresh_rc = ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
+  assign fresh_msb = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
+  assign fresh_ready = fresh && ld_last_q[RecipLatency];
+  assign fresh_tiny = fresh && ld_tiny_q[RecipLatency];
+
+  // The monitor fields are needed only at the first output row. They reach
+  // the unit at most 15 cycles after the group's last A row, while the first
+  // output row leaves at least 25 cycles after the start, so the start does
+  // not wait for them.
+  assign start = !busy_q && (ready_q[cur_ctx_q] || fresh_ready) && g_full_q &&
                  (32'(reserved_q) + 32'(rows_q[cur_ctx_q]) <= OutRows);
-  assign check_ready_o = start;
+  assign check_ready_o = busy_q && !check_taken_q;
   assign inv_pop = inv_valid_o && inv_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q     <= 1'b0;
-      cur_ctx_q  <= 1'b0;
-      grp_ctx_q  <= 1'b0;
-      reserved_q <= '0;
+      busy_q        <= 1'b0;
+      check_taken_q <= 1'b0;
+      cur_ctx_q     <= 1'b0;
+      grp_ctx_q     <= 1'b0;
+      reserved_q    <= '0;
     end else if (job_clear_i) begin
-      busy_q     <= 1'b0;
-      cur_ctx_q  <= 1'b0;
-      grp_ctx_q  <= 1'b0;
-      reserved_q <= '0;
+      busy_q        <= 1'b0;
+      check_taken_q <= 1'b0;
+      cur_ctx_q     <= 1'b0;
+      grp_ctx_q     <= 1'b0;
+      reserved_q    <= '0;
     end else begin
       if (start) begin
-        busy_q    <= 1'b1;
-        cur_ctx_q <= !cur_ctx_q;
-        grp_ctx_q <= cur_ctx_q;
+        busy_q        <= 1'b1;
+        check_taken_q <= 1'b0;
+        cur_ctx_q     <= !cur_ctx_q;
+        grp_ctx_q     <= cur_ctx_q;
       end else if (last_push) begin
         busy_q <= 1'b0;
+      end
+      if (check_valid_i && check_ready_o) begin
+        check_taken_q <= 1'b1;
       end
       reserved_q <= reserved_q + (start ? ReservedWidth'(rows_q[cur_ctx_q]) : '0) -
           ReservedWidth'(inv_pop);
@@ -287,26 +310,37 @@ module mtn_neumann
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      grp_m_q               <= rows_q[cur_ctx_q];
-      grp_terms_q           <= job_terms;
-      grp_failed_q          <= failed_q[cur_ctx_q];
-      grp_tag_q             <= tag_q[cur_ctx_q];
-      grp_tag_q.divergent   <= check_i.divergent;
-      grp_tag_q.fallback    <= check_i.fallback;
-      grp_tag_q.phi         <= check_i.phi;
-      grp_flags_q           <= '0;
-      grp_flags_q.failed    <= failed_q[cur_ctx_q];
-      grp_flags_q.divergent <= check_i.divergent;
-      grp_flags_q.fallback  <= check_i.fallback;
-      grp_flags_q.mode      <= (job_terms == 2'd1) ? INV_MATCHED : INV_NEUMANN;
-      grp_ea_q              <= tag_q[cur_ctx_q].exponent;
-      grp_eg_q              <= g_exp_q;
-      grp_es_q              <= job_ctx_i.tmpl.es;
+      grp_m_q            <= rows_q[cur_ctx_q];
+      grp_terms_q        <= job_terms;
+      grp_failed_q       <= failed_q[cur_ctx_q] || fresh_tiny;
+      grp_tag_q          <= tag_q[cur_ctx_q];
+      grp_flags_q        <= '0;
+      grp_flags_q.failed <= failed_q[cur_ctx_q] || fresh_tiny;
+      grp_flags_q.mode   <= (job_terms == 2'd1) ? INV_MATCHED : INV_NEUMANN;
+      grp_ea_q           <= tag_q[cur_ctx_q].exponent;
+      grp_eg_q           <= g_exp_q;
+      grp_es_q           <= job_ctx_i.tmpl.es;
       for (int lane = 0; lane < MaxLayers; lane++) begin
         grp_mask_q[lane] <= (LayerCountWidth'(lane) < rows_q[cur_ctx_q]);
-        grp_rc_q[lane] <= (LayerCountWidth'(lane) < rows_q[cur_ctx_q]) ? rc_q[cur_ctx_q][lane] : '0;
-        grp_msb_q[lane] <= msb_q[cur_ctx_q][lane];
+        if (LayerCountWidth'(lane) >= rows_q[cur_ctx_q]) begin
+          grp_rc_q[lane] <= '0;
+        end else if (fresh && (ld_row_q[RecipLatency] == LayerIndexWidth'(lane))) begin
+          grp_rc_q[lane] <= fresh_rc;
+        end else begin
+          grp_rc_q[lane] <= rc_q[cur_ctx_q][lane];
+        end
+        if (fresh && (ld_row_q[RecipLatency] == LayerIndexWidth'(lane))) begin
+          grp_msb_q[lane] <= fresh_msb;
+        end else begin
+          grp_msb_q[lane] <= msb_q[cur_ctx_q][lane];
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid_i && check_ready_o) begin
+      grp_check_q <= check_i;
     end
   end
 
@@ -666,11 +700,16 @@ module mtn_neumann
   assign last_push = push && (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
 
   always_comb begin
-    push_row       = '0;
-    push_row.tag   = grp_tag_q;
-    push_row.flags = grp_flags_q;
-    push_row.row   = gain_row;
-    push_row.last  = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
+    push_row                 = '0;
+    push_row.tag             = grp_tag_q;
+    push_row.tag.divergent   = grp_check_q.divergent;
+    push_row.tag.fallback    = grp_check_q.fallback;
+    push_row.tag.phi         = grp_check_q.phi;
+    push_row.flags           = grp_flags_q;
+    push_row.flags.divergent = grp_check_q.divergent;
+    push_row.flags.fallback  = grp_check_q.fallback;
+    push_row.row             = gain_row;
+    push_row.last            = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
     if (!grp_failed_q) begin
       push_row.y     = gain_y;
       push_row.k     = gain_k;
@@ -702,6 +741,7 @@ module mtn_neumann
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
+  `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
   `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i, inv_o)
   `MTN_ASSERT_KNOWN(neumann_inv_valid_known, inv_valid_o)
   `MTN_ASSERT_KNOWN(neumann_a_ready_known, a_ready_o)

@@ -18,7 +18,6 @@ module tb_neumann;
   // Double-precision limits for groups that are not divergent
   localparam real YLimit = 1.0 / 256.0;
   localparam real KLimit = 1.0 / 256.0;
-  localparam real PhiLimit = 1.0 / 64.0;
 
   import "DPI-C" function void nm_seed(input int seed);
   import "DPI-C" function int nm_rand(input int bound);
@@ -173,9 +172,12 @@ module tb_neumann;
   int     case_count;
   int     case_m;
   int     case_n;
-  longint first_in_cycle   [MaxCases];
-  longint last_in_cycle    [MaxCases];
-  longint last_out_cycle   [MaxCases];
+  longint first_in_cycle    [MaxCases];
+  longint last_in_cycle     [MaxCases];
+  longint last_out_cycle    [MaxCases];
+  longint row_in_cycle      [MaxCases] [Dim];
+  longint worst_neumann_row;
+  longint worst_chol_last;
 
   int     mode;
   int     terms;
@@ -281,6 +283,7 @@ module tb_neumann;
         do begin
           @(posedge clk);
         end while (!a_ready);
+        row_in_cycle[c][r] = cycle;
         if (r == 0) begin
           first_in_cycle[c] = cycle;
         end
@@ -522,14 +525,16 @@ module tb_neumann;
         auto_cholesky++;
       end
     end
+    // Each row term is rounded to 2^-9 at worst, and the reciprocal and the
+    // truncated squares add well under 2^-8 of phi
     if (nm_failed(c) == 0 && nm_phi(c) < 16'hffff) begin
       phi_error = nm_phi_double(c) - real'(nm_phi(c)) / 256.0;
       phi_error = (phi_error < 0.0) ? -phi_error : phi_error;
-      phi_error = phi_error / ((nm_phi_double(c) > 1.0) ? nm_phi_double(c) : 1.0);
+      phi_error = phi_error / (real'(case_m) / 512.0 + nm_phi_double(c) / 256.0);
       if (phi_error > worst_phi) begin
         worst_phi = phi_error;
       end
-      if (phi_error > PhiLimit) begin
+      if (phi_error > 1.0) begin
         error($sformatf("case %0d: phi %0d against %g", c, nm_phi(c), nm_phi_double(c)));
       end
     end
@@ -577,6 +582,9 @@ module tb_neumann;
           error("chol: row after the last Cholesky group");
         end else begin
           check_a_row(chol_row, chol_case, chol_r, "chol");
+          if (chol_r == case_m - 1 && cycle - row_in_cycle[chol_case][chol_r] > worst_chol_last) begin
+            worst_chol_last = cycle - row_in_cycle[chol_case][chol_r];
+          end
           if (chol_r == case_m - 1) begin
             chol_r    = 0;
             chol_case = next_route(chol_case + 1, 0);
@@ -634,6 +642,15 @@ module tb_neumann;
     former_ready <= 1'b0;
     inv_ready    <= 1'b0;
   endtask
+
+  // Rows of a fixed route on their way to the Neumann unit
+  always @(posedge clk) begin
+    if (neu_a_valid && neu_a_ready && int'(neu_a.tag.seq) < case_count) begin
+      if (cycle - row_in_cycle[neu_a.tag.seq][neu_a.row] > worst_neumann_row) begin
+        worst_neumann_row <= cycle - row_in_cycle[neu_a.tag.seq][neu_a.row];
+      end
+    end
+  end
 
   // ===========================================================================
   // Jobs
@@ -698,36 +715,38 @@ module tb_neumann;
     end
     nm_seed(seed);
     nm_clear_cases();
-    errors           = 0;
-    rows_checked     = 0;
-    groups_neumann   = 0;
-    groups_cholesky  = 0;
-    groups_failed    = 0;
-    groups_fallback  = 0;
-    groups_divergent = 0;
-    groups_calm      = 0;
-    auto_neumann     = 0;
-    auto_cholesky    = 0;
-    worst_y          = 0.0;
-    worst_k          = 0.0;
-    worst_phi        = 0.0;
-    case_count       = 0;
-    cycle            = 0;
-    pace_cycles      = 0;
-    job_ctx          = '0;
-    job_clear        = 1'b0;
-    a_valid          = 1'b0;
-    g_valid          = 1'b0;
-    a_row            = '0;
-    g_row            = '0;
-    chol_ready       = 1'b0;
-    former_ready     = 1'b0;
-    inv_ready        = 1'b0;
-    es               = 32768;
-    noise            = 4096;
-    tau              = 0;
-    level            = 256;
-    rst_n            = 1'b0;
+    errors            = 0;
+    rows_checked      = 0;
+    groups_neumann    = 0;
+    groups_cholesky   = 0;
+    groups_failed     = 0;
+    groups_fallback   = 0;
+    groups_divergent  = 0;
+    groups_calm       = 0;
+    auto_neumann      = 0;
+    auto_cholesky     = 0;
+    worst_y           = 0.0;
+    worst_k           = 0.0;
+    worst_phi         = 0.0;
+    worst_neumann_row = 0;
+    worst_chol_last   = 0;
+    case_count        = 0;
+    cycle             = 0;
+    pace_cycles       = 0;
+    job_ctx           = '0;
+    job_clear         = 1'b0;
+    a_valid           = 1'b0;
+    g_valid           = 1'b0;
+    a_row             = '0;
+    g_row             = '0;
+    chol_ready        = 1'b0;
+    former_ready      = 1'b0;
+    inv_ready         = 1'b0;
+    es                = 32768;
+    noise             = 4096;
+    tau               = 0;
+    level             = 256;
+    rst_n             = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -745,6 +764,11 @@ module tb_neumann;
     repeat (8) @(posedge clk);
     run_job("latency");
     latency = worst_latency(count);
+    $display("monitor: A row accepted to the same row at the Neumann unit, fixed route, %0d cycles",
+             worst_neumann_row);
+    if (worst_neumann_row > 1) begin
+      error($sformatf("fixed-route row latency %0d above 1", worst_neumann_row));
+    end
     $display("latency N=64 M=16 k=2: first A row to last inverse row %0d cycles", latency);
     if (latency > LatencyLimit) begin
       error($sformatf("latency %0d above %0d", latency, LatencyLimit));
@@ -768,7 +792,14 @@ module tb_neumann;
       for (int c = 0; c < count; c++) begin
         neumann_groups += nm_route_neumann(c);
       end
+      worst_chol_last = 0;
       run_job($sformatf("interval-%0d", step));
+      if (mode == int'(INV_CHOLESKY)) begin
+        $display("monitor: last A row accepted to last Cholesky row, %0d cycles", worst_chol_last);
+        if (worst_chol_last > 17) begin
+          error($sformatf("Cholesky last-row latency %0d above 17", worst_chol_last));
+        end
+      end
       if (neumann_groups == count) begin
         interval = mean_interval(count);
         $display("interval M=16 mode %0d k %0d: %0d cycles per group", mode, terms, interval);
@@ -843,7 +874,8 @@ module tb_neumann;
              rows_checked, groups_neumann, groups_cholesky, groups_failed);
     $display("%0d divergent, %0d not, %0d fallback, auto %0d Neumann and %0d Cholesky",
              groups_divergent, groups_calm, groups_fallback, auto_neumann, auto_cholesky);
-    $display("worst Y error %g, worst K error %g, worst phi error %g", worst_y, worst_k, worst_phi);
+    $display("worst Y error %g, worst K error %g, worst phi error %g of its limit", worst_y,
+             worst_k, worst_phi);
     if (groups_failed == 0 || groups_fallback == 0 || groups_divergent == 0 || groups_calm == 0 ||
         auto_neumann == 0 || auto_cholesky == 0) begin
       error("a route or a special case was not exercised");
