@@ -422,6 +422,7 @@ module mtn_neumann
   matrix18_t                       f_bank_q;
   logic                            square_active_q;
   logic      [LayerIndexWidth-1:0] square_row_q;
+  row18_t                          square_u_q;
   logic                            square_issue;
   logic                            gain_issue;
   logic                            y2_valid_q;
@@ -454,9 +455,16 @@ module mtn_neumann
     end
   end
 
+  // The row of F for the next issue is looked up a cycle ahead, so that the
+  // multipliers see only a two-way select in front of them
   always_ff @(posedge clk_i) begin
     if (fr3_valid_q && (grp_terms_q == 2'd3)) begin
       f_bank_q[fr3_row_q] <= fr3_f_q;
+    end
+    if (fr3_valid_q && (grp_terms_q == 2'd3) && (fr3_row_q == '0)) begin
+      square_u_q <= fr3_f_q;
+    end else if (square_issue) begin
+      square_u_q <= f_bank_q[square_row_q+1'b1];
     end
   end
 
@@ -474,7 +482,7 @@ module mtn_neumann
   always_comb begin
     issue_tag.pass = gain_issue ? PassGain : PassSquare;
     issue_tag.row  = gain_issue ? y2_row_q : square_row_q;
-    issue_u        = gain_issue ? y2_y_q : f_bank_q[square_row_q];
+    issue_u        = gain_issue ? y2_y_q : square_u_q;
     for (int term = 0; term < MaxLayers; term++) begin
       if (!grp_mask_q[term]) begin
         issue_v[term] = '0;
@@ -514,8 +522,13 @@ module mtn_neumann
   logic signed [    AmountWidth-1:0] s2_xs_q;
   logic                              s3_valid_q;
   logic        [LayerIndexWidth-1:0] s3_row_q;
-  row18_t                            s3_s_q;
+  acc_row_t                          s3_aligned_q;
   logic signed [    AmountWidth-1:0] s3_xs_q;
+  logic                              s4_valid_q;
+  logic        [LayerIndexWidth-1:0] s4_row_q;
+  row18_t                            s4_s_q;
+  logic signed [    AmountWidth-1:0] s4_xs_q;
+  logic        [     RecipWidth-1:0] s4_rc_q;
   logic        [       AccWidth-1:0] s1_or;
 
   always_comb begin
@@ -562,12 +575,17 @@ module mtn_neumann
     s3_row_q <= s2_row_q;
     s3_xs_q  <= s2_xs_q;
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      s3_s_q[lane].i <= sat18(
-          round_half(align(WideWidth'(s2_sum_q[lane].i), s2_xs_q), (s2_xs_q >= AmountWidth'(1)))
-      );
-      s3_s_q[lane].q <= sat18(
-          round_half(align(WideWidth'(s2_sum_q[lane].q), s2_xs_q), (s2_xs_q >= AmountWidth'(1)))
-      );
+      s3_aligned_q[lane].i <= AccWidth'(align(WideWidth'(s2_sum_q[lane].i), s2_xs_q));
+      s3_aligned_q[lane].q <= AccWidth'(align(WideWidth'(s2_sum_q[lane].q), s2_xs_q));
+    end
+
+    // Row normalization rounding, and the reciprocal of the row for X
+    s4_row_q <= s3_row_q;
+    s4_xs_q  <= s3_xs_q;
+    s4_rc_q  <= grp_rc_q[s3_row_q];
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      s4_s_q[lane].i <= sat18(round_half(WideWidth'(s3_aligned_q[lane].i), 1'b1));
+      s4_s_q[lane].q <= sat18(round_half(WideWidth'(s3_aligned_q[lane].q), 1'b1));
     end
   end
 
@@ -598,6 +616,7 @@ module mtn_neumann
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
       x1_valid_q <= 1'b0;
       x2_valid_q <= 1'b0;
       y1_valid_q <= 1'b0;
@@ -606,6 +625,7 @@ module mtn_neumann
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
       x1_valid_q <= 1'b0;
       x2_valid_q <= 1'b0;
       y1_valid_q <= 1'b0;
@@ -614,7 +634,8 @@ module mtn_neumann
       s1_valid_q <= s_in_valid;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      x1_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid_q;
+      x1_valid_q <= s4_valid_q;
       x2_valid_q <= x1_valid_q;
       y1_valid_q <= x2_valid_q;
       y2_valid_q <= y1_valid_q;
@@ -625,11 +646,11 @@ module mtn_neumann
       ExpSumWidth'(DiagShift) - ExpSumWidth'(grp_ea_q);
 
   always_ff @(posedge clk_i) begin
-    x1_row_q <= s3_row_q;
-    x1_xs_q  <= s3_xs_q;
+    x1_row_q <= s4_row_q;
+    x1_xs_q  <= s4_xs_q;
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      x1_i_q[lane] <= s3_s_q[lane].i * $signed({1'b0, grp_rc_q[s3_row_q]});
-      x1_q_q[lane] <= s3_s_q[lane].q * $signed({1'b0, grp_rc_q[s3_row_q]});
+      x1_i_q[lane] <= s4_s_q[lane].i * $signed({1'b0, s4_rc_q});
+      x1_q_q[lane] <= s4_s_q[lane].q * $signed({1'b0, s4_rc_q});
     end
 
     x2_row_q <= x1_row_q;
@@ -741,6 +762,7 @@ module mtn_neumann
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
+  `MTN_ASSERT(neumann_row_shift_right, s3_valid_q |-> (s3_xs_q >= AmountWidth'(RowTarget)))
   `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
   `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i, inv_o)
   `MTN_ASSERT_KNOWN(neumann_inv_valid_known, inv_valid_o)
