@@ -228,7 +228,7 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         63
+   First A row at the monitor to last output row,     70         64
    N = 64, k = 2, fixed route, one group per 64
    Interval between groups, k = 1 or 2, back to back  256        42
    Interval between groups, k = 3, back to back       256        77
