@@ -200,6 +200,7 @@ module tb_neumann;
   int     groups_calm;
   int     auto_neumann;
   int     auto_cholesky;
+  int     auto_above_level;
   real    worst_y;
   real    worst_k;
   real    worst_phi;
@@ -524,6 +525,9 @@ module tb_neumann;
       end else begin
         auto_cholesky++;
       end
+      if (nm_bound_ok(case_m) != 0 && nm_phi(c) > level) begin
+        auto_above_level++;
+      end
     end
     // Each row term is rounded to 2^-9 at worst, and the reciprocal and the
     // truncated squares add well under 2^-8 of phi
@@ -725,6 +729,7 @@ module tb_neumann;
     groups_calm       = 0;
     auto_neumann      = 0;
     auto_cholesky     = 0;
+    auto_above_level  = 0;
     worst_y           = 0.0;
     worst_k           = 0.0;
     worst_phi         = 0.0;
@@ -874,10 +879,11 @@ module tb_neumann;
              rows_checked, groups_neumann, groups_cholesky, groups_failed);
     $display("%0d divergent, %0d not, %0d fallback, auto %0d Neumann and %0d Cholesky",
              groups_divergent, groups_calm, groups_fallback, auto_neumann, auto_cholesky);
+    $display("auto with the bound met and phi above a: %0d groups", auto_above_level);
     $display("worst Y error %g, worst K error %g, worst phi error %g of its limit", worst_y,
              worst_k, worst_phi);
     if (groups_failed == 0 || groups_fallback == 0 || groups_divergent == 0 || groups_calm == 0 ||
-        auto_neumann == 0 || auto_cholesky == 0) begin
+        auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0) begin
       error("a route or a special case was not exercised");
     end
     if (errors != 0) begin
