@@ -430,7 +430,7 @@ module mtn_monitor
   // ===========================================================================
 
   `MTN_ASSERT(monitor_rows_in_order,
-              accept |-> (RowCountWidth'(a_i.row) == written_q[write_slot_q]))
+              accept && !job_clear_i |-> (RowCountWidth'(a_i.row) == written_q[write_slot_q]))
   `MTN_ASSERT(monitor_check_room, (phi_valid && dec_neumann) |-> check_in_ready)
   `MTN_ASSERT(monitor_route_room, (phi_valid && !static_q) |-> route_in_ready)
   `MTN_ASSERT(monitor_out_room, (read_valid_q || bypass) |-> out_in_ready)
@@ -439,11 +439,13 @@ module mtn_monitor
               (phi_valid && !(static_q && static_neumann_q)) |-> !decided_q[dec_slot_q])
   `MTN_ASSERT(monitor_pending, phi_valid |-> (pending_q != '0))
   `MTN_ASSERT(monitor_static_route, (phi_valid && static_q) |-> (dec_neumann == static_neumann_q))
-  `MTN_ASSERT_HANDSHAKE(monitor_chol, chol_valid_o, chol_ready_i, chol_o)
-  `MTN_ASSERT_HANDSHAKE(monitor_neu_a, neu_a_valid_o, neu_a_ready_i, neu_a_o)
-  `MTN_ASSERT_HANDSHAKE(monitor_neu_g, neu_g_valid_o, neu_g_ready_i, neu_g_o)
-  `MTN_ASSERT_HANDSHAKE(monitor_former_g, former_g_valid_o, former_g_ready_i, former_g_o)
-  `MTN_ASSERT_HANDSHAKE(monitor_check, neu_check_valid_o, neu_check_ready_i, neu_check_o)
+  `MTN_ASSERT_HANDSHAKE(monitor_chol, chol_valid_o, chol_ready_i || job_clear_i, chol_o)
+  `MTN_ASSERT_HANDSHAKE(monitor_neu_a, neu_a_valid_o, neu_a_ready_i || job_clear_i, neu_a_o)
+  `MTN_ASSERT_HANDSHAKE(monitor_neu_g, neu_g_valid_o, neu_g_ready_i || job_clear_i, neu_g_o)
+  `MTN_ASSERT_HANDSHAKE(monitor_former_g, former_g_valid_o, former_g_ready_i || job_clear_i,
+                        former_g_o)
+  `MTN_ASSERT_HANDSHAKE(monitor_check, neu_check_valid_o, neu_check_ready_i || job_clear_i,
+                        neu_check_o)
   `MTN_ASSERT_KNOWN(monitor_a_ready_known, a_ready_o)
   `MTN_ASSERT_KNOWN(monitor_g_ready_known, g_ready_o)
 

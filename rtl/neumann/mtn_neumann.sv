@@ -757,14 +757,14 @@ module mtn_neumann
   // ===========================================================================
 
 
-  `MTN_ASSERT(neumann_rows_in_order, a_accept |-> (a_i.row == load_row_q))
+  `MTN_ASSERT(neumann_rows_in_order, a_accept && !job_clear_i |-> (a_i.row == load_row_q))
   `MTN_ASSERT(neumann_g_held, gain_issue |-> g_full_q)
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
   `MTN_ASSERT(neumann_row_shift_right, s3_valid_q |-> (s3_xs_q >= AmountWidth'(RowTarget)))
   `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
-  `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i, inv_o)
+  `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i || job_clear_i, inv_o)
   `MTN_ASSERT_KNOWN(neumann_inv_valid_known, inv_valid_o)
   `MTN_ASSERT_KNOWN(neumann_a_ready_known, a_ready_o)
 

@@ -660,6 +660,34 @@ module tb_neumann;
   // Jobs
   // ===========================================================================
 
+  // Clears both units with rows queued, a group in work and results held
+  task automatic abort_job(string name, int hold_cycles);
+    chol_ready   <= 1'b0;
+    former_ready <= 1'b0;
+    inv_ready    <= 1'b0;
+    repeat (4) @(posedge clk);
+    job_start = cycle;
+    fork
+      drive_a();
+      drive_g();
+    join_none
+    repeat (hold_cycles) @(posedge clk);
+    // The Gram array holds its outputs through the clear cycle
+    disable fork;
+    job_clear <= 1'b1;
+    @(posedge clk);
+    a_valid   <= 1'b0;
+    g_valid   <= 1'b0;
+    job_clear <= 1'b0;
+    @(posedge clk);
+    if (chol_valid || neu_a_valid || inv_valid || check_valid || !a_ready) begin
+      error($sformatf("job %s: state left after the clear", name));
+    end
+    $display("job %-14s groups %2d cleared after %0d cycles", name, case_count, hold_cycles);
+    case_count = 0;
+    nm_clear_cases();
+  endtask
+
   task automatic run_job(string name);
     longint start;
     repeat (4) @(posedge clk);
@@ -866,6 +894,23 @@ module tb_neumann;
         add_case(t % 4, (t % 4 == 1) ? nm_rand(8) : 4 + 8 * t);
       end
       run_job("auto");
+    end
+
+    // Clears in the middle of input, of the series and of the output
+    ready_percent = 100;
+    gap_percent   = 0;
+    for (int hold = 0; hold < 3; hold++) begin
+      mode     = (hold == 1) ? int'(INV_AUTO) : int'(INV_NEUMANN);
+      terms    = 2 + (hold % 2);
+      fallback = 0;
+      tau      = 65535;
+      level    = 1024;
+      set_job(64, 16);
+      repeat (4) add_case(0, 0);
+      abort_job("abort", (hold == 0) ? 10 : ((hold == 1) ? 40 : 90));
+      set_job(32, 4 + hold);
+      repeat (3) add_case(0, 0);
+      run_job("after-abort");
     end
 
     // N = M = 16 in auto mode with the largest tau a
