@@ -202,7 +202,10 @@ The unit holds the A rows of two groups in a RAM and the G rows of one
 group in registers. The diagonal reciprocals are formed as the A rows
 arrive. Once the last reciprocal of a group is known, the rows of F are
 formed one per cycle from the A RAM. For k <= 2 each row of F goes
-straight on to S, X and Y. For k = 3 the rows of F are first collected in
+straight on to S, X and Y. Its row shift xs_i is always 17, because the
+diagonal 2^32 sets bit 32 and no other entry reaches 2^33, so the unit
+forms s_ij = 2^15 delta_ij + rnd(-f_ij, 1) (k = 2) without the search for
+the largest entry. For k = 3 the rows of F are first collected in
 registers and then multiplied by F, one row per cycle.
 
 A product array of 256 complex multipliers forms one row of a
@@ -228,7 +231,7 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         64
+   First A row at the monitor to last output row,     70         61
    N = 64, k = 2, fixed route, one group per 64
    Interval between groups, k = 1 or 2, back to back  256        42
    Interval between groups, k = 3, back to back       256        77

@@ -530,31 +530,24 @@ module mtn_neumann
   logic signed [    AmountWidth-1:0] s4_xs_q;
   logic        [     RecipWidth-1:0] s4_rc_q;
   logic        [       AccWidth-1:0] s1_or;
+  logic                              s_short;
 
-  always_comb begin
-    if (grp_terms_q == 2'd3) begin
-      s_in_valid = array_valid && (array_tag.pass == PassSquare);
-      s_in_row   = array_tag.row;
-      s_in_f     = f_bank_q[array_tag.row];
-      s_in_p     = array_p;
-    end else begin
-      s_in_valid = fr3_valid_q;
-      s_in_row   = fr3_row_q;
-      s_in_f     = fr3_f_q;
-      s_in_p     = '0;
-    end
-  end
+  // The full row normalization serves k = 3 only. For k <= 2 the diagonal
+  // 2^32 sets bit 32 and no other entry reaches 2^33, so xs_i is always 17 and
+  // the rows of s are formed straight from the rows of F.
+  assign s_in_valid = array_valid && (array_tag.pass == PassSquare);
+  assign s_in_row   = array_tag.row;
+  assign s_in_f     = f_bank_q[array_tag.row];
+  assign s_in_p     = array_p;
+  assign s_short    = fr3_valid_q && (grp_terms_q != 2'd3);
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
       logic signed [AccWidth-1:0] base_i;
       logic signed [AccWidth-1:0] base_q;
       base_i = (LayerIndexWidth'(lane) == s_in_row) ? (AccWidth'(1) <<< DiagShift) : '0;
-      base_q = '0;
-      if (grp_terms_q != 2'd1) begin
-        base_i = base_i - (AccWidth'(s_in_f[lane].i) <<< OffShift);
-        base_q = base_q - (AccWidth'(s_in_f[lane].q) <<< OffShift);
-      end
+      base_i = base_i - (AccWidth'(s_in_f[lane].i) <<< OffShift);
+      base_q = -(AccWidth'(s_in_f[lane].q) <<< OffShift);
       s1_sum_q[lane].i <= AccWidth'(select_add(SelectWidth'(base_i), SelectWidth'(s_in_p[lane].i)));
       s1_sum_q[lane].q <= AccWidth'(select_add(SelectWidth'(base_q), SelectWidth'(s_in_p[lane].q)));
     end
@@ -580,12 +573,29 @@ module mtn_neumann
     end
 
     // Row normalization rounding, and the reciprocal of the row for X
-    s4_row_q <= s3_row_q;
-    s4_xs_q  <= s3_xs_q;
-    s4_rc_q  <= grp_rc_q[s3_row_q];
-    for (int lane = 0; lane < MaxLayers; lane++) begin
-      s4_s_q[lane].i <= sat18(round_half(WideWidth'(s3_aligned_q[lane].i), 1'b1));
-      s4_s_q[lane].q <= sat18(round_half(WideWidth'(s3_aligned_q[lane].q), 1'b1));
+    if (s_short) begin
+      s4_row_q <= fr3_row_q;
+      s4_xs_q  <= AmountWidth'(DiagShift - RowTarget + 1);
+      s4_rc_q  <= grp_rc_q[fr3_row_q];
+      for (int lane = 0; lane < MaxLayers; lane++) begin
+        if (LayerIndexWidth'(lane) == fr3_row_q) begin
+          s4_s_q[lane].i <= MantWidth'(1 << (DiagShift - XShift));
+          s4_s_q[lane].q <= '0;
+        end else if (grp_terms_q == 2'd1) begin
+          s4_s_q[lane] <= '0;
+        end else begin
+          s4_s_q[lane].i <= MantWidth'(round_half(-WideWidth'(fr3_f_q[lane].i), 1'b1));
+          s4_s_q[lane].q <= MantWidth'(round_half(-WideWidth'(fr3_f_q[lane].q), 1'b1));
+        end
+      end
+    end else begin
+      s4_row_q <= s3_row_q;
+      s4_xs_q  <= s3_xs_q;
+      s4_rc_q  <= grp_rc_q[s3_row_q];
+      for (int lane = 0; lane < MaxLayers; lane++) begin
+        s4_s_q[lane].i <= sat18(round_half(WideWidth'(s3_aligned_q[lane].i), 1'b1));
+        s4_s_q[lane].q <= sat18(round_half(WideWidth'(s3_aligned_q[lane].q), 1'b1));
+      end
     end
   end
 
@@ -634,7 +644,7 @@ module mtn_neumann
       s1_valid_q <= s_in_valid;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid_q || s_short;
       x1_valid_q <= s4_valid_q;
       x2_valid_q <= x1_valid_q;
       y1_valid_q <= x2_valid_q;
@@ -762,6 +772,7 @@ module mtn_neumann
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
+  `MTN_ASSERT(neumann_one_series_source, !(s3_valid_q && s_short))
   `MTN_ASSERT(neumann_row_shift_right, s3_valid_q |-> (s3_xs_q >= AmountWidth'(RowTarget)))
   `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
   `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i || job_clear_i, inv_o)
