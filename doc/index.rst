@@ -13,6 +13,7 @@ Matane-MIMO
    arithmetic/former
    arithmetic/apply
    arithmetic/demapper
+   arithmetic/normalizer
 
 .. toctree::
    :maxdepth: 1

@@ -72,10 +72,14 @@ address and every stride must be a multiple of 64 bytes.
    Descriptor              the pushed descriptor address (one 64-byte beat)
    Uplink sample           sample_base + t * sample_stride + k * 4N + 4n,
                            antenna n of RE (t, k)
+   Downlink layer symbol   sample_base + t * sample_stride + 64k + 4m,
+                           layer m of RE (t, k)
    Channel estimate        estimate_base + g * group_stride + 64n + 4m,
                            antenna n and layer m of group g
    LLR record              output_base + t * output_stride + k * R,
                            R bytes for RE (t, k)
+   Downlink antenna sample output_base + t * output_stride + k * 4N + 4n,
+                           antenna n of RE (t, k)
    Group report            report_base + 64g
    ======================= =================================================
 
@@ -88,6 +92,15 @@ boundary. Bytes outside requested records and reports are never written.
 
 The channel estimate of a group is an N x 16 matrix stored as N rows of
 64 bytes. Layers m at or above M are ignored.
+
+A downlink job reads one 64-byte beat of layer symbols per RE and writes
+N/16 beats of antenna samples per RE, every strobe set. A layer symbol is a
+complex word whose parts are signed Q2.14, so a symbol of unit energy has
+I^2 + Q^2 = 2^28 in integer units. Words of layers m at or above M are
+ignored and count as zero. An antenna sample is a complex word in the
+integer units of the 16-bit parts. The channel estimate of a downlink
+group is the uplink estimate of the same antennas and users, and the
+precoder of section 7.2 is formed from it by reciprocity.
 
 4. Jobs
 =======
@@ -163,7 +176,7 @@ fails ends at once with status DESC_ERROR. The checks are:
 
 A job whose direction or inverse mode is not available in this release ends
 with status UNSUPPORTED before any data moves. The current release runs
-uplink jobs in Cholesky mode.
+uplink jobs in Cholesky mode and downlink jobs in every inverse mode.
 
 A job completes when every LLR beat and group report has its write response.
 Its completion record then enters the completion FIFO, the counters are
@@ -344,18 +357,29 @@ copy to the live copy. Words 8 to 14 are unmapped.
    0      18     deadline_flag_only
    1      31:0   modulation          layer m in bits 2m+1:2m, 0 QPSK,
                                      1 16-QAM, 2 64-QAM, 3 256-QAM
-   2      15:0   es                  Es, unsigned Q1.15
+   2      15:0   es                  Es, unsigned Q1.15, uplink only
    3      31:0   noise               N0 in squared sample units, unsigned
-                                     Q24.8 (alpha for downlink)
+                                     Q24.8, or alpha for downlink
    4      15:0   load_step           delta_0, unsigned Q0.16 of the
                                      normalized matrix
    4      31:16  mu_min              unsigned Q1.15
    5      15:0   neumann_level       a, unsigned Q8.8
    5      31:16  neumann_tau         tau, unsigned Q0.16
    6      15:0   llr_scale           unsigned Q8.8
-   7      31:0   power_target        downlink power target
+   7      31:0   power_target        downlink power target T, unsigned
+                                     integer in squared output units
    15            COMMIT              write only
    ====== ====== =================== ========================================
+
+A downlink job reads direction, antennas, layers, group_size,
+inverse_mode, the Neumann fields, fallback_enable, load_step, noise and
+power_target. For a downlink job the block uses Es = 1.0 whatever word 2
+holds, and noise is the regularization alpha of section 7.2 in the units
+of N0. power_target is the sum over the N antennas of the expected
+I^2 + Q^2 of one RE's antenna samples, in integer output units, when
+every layer symbol has unit energy. The block does not keep headroom for
+the peaks of the signal, so T must leave it below the full scale of
+N x 2 x 32,767^2. T = 0 gives zero antenna samples.
 
 6. Group Report
 ===============
@@ -374,8 +398,8 @@ all strobes set.
    3       block exponent of A, signed
    4-5     erased-layer mask, bit m for layer m
    6-7     phi, zero in this release
-   8-15    zero (downlink fields)
-   16-47   SINR of layers 0 to 15, 16 bits each
+   8-15    downlink fields, zero for uplink
+   16-47   SINR of layers 0 to 15, 16 bits each, zero for downlink
    48-63   zero
    ======= ===========================================================
 
@@ -383,8 +407,33 @@ A SINR word holds exponent e in bits 15:11 and fraction f in bits 10:0. It
 stands for (1 + f/2048) x 2^(e-16) when e is at least 1, and for zero when
 e is 0. Layers at or above M report zero.
 
-7. Detection
-============
+A downlink report has a zero erased-layer mask and zero SINR words. Its
+bytes 8 to 15 hold two little-endian 32-bit words, listed below, which give
+the group's precoder scale and power (Precoder Normalizer Arithmetic,
+sections 4 and 7).
+
+.. table:: Downlink report words
+
+   ======= ====== ==========================================================
+   Bytes   Bits   Field
+   ======= ====== ==========================================================
+   8-11    16:0   beta_mant, unsigned, zero for a failed group
+   8-11    23:17  layer exponent e, signed (w_exp of every layer)
+   8-11    31:24  beta_shift, signed, zero for a failed group
+   12-15   26:0   power mantissa pm = F >> fs
+   12-15   31:27  power shift fs = max(0, msb(F) - 26), zero for F = 0
+   ======= ====== ==========================================================
+
+F is the sum of the layer norms of the stored precoder, so the Frobenius
+power of the precoder is ||P||_F^2 ~= pm x 2^(fs + 2e) in inverse squared
+sample units. Bit 6 of byte 2 (failed) is also set for a group whose F is
+zero.
+
+7. Detection and Precoding
+==========================
+
+7.1 Detection
+-------------
 
 The received samples follow y = Hx + n, with x on the unit-energy NR
 constellation of each layer. The detector forms A = Es G + N0 I with
@@ -395,6 +444,50 @@ template's llr_scale. A layer whose mu is below mu_min, and every layer of a
 group whose factorization failed, gets LLRs of zero (erasures). The exact
 arithmetic is given in the arithmetic documents, which the reference model
 follows bit for bit.
+
+7.2 Precoding
+-------------
+
+A downlink job sends the layer symbols s (M x 1) of every RE through the
+regularized zero-forcing precoder of its group and writes the antenna
+samples x = beta P s. The downlink channel is H^T by reciprocity, so the
+precoder is
+
+.. code-block:: none
+
+   P    = conj(H) A_dl^-1           (N x M)
+   A_dl = H^T conj(H) + alpha I = conj(G) + alpha I
+
+and beta = sqrt(T / ||P||_F^2) with T the template's power_target. With
+unit-energy layer symbols the expected power of x summed over the antennas
+is then T.
+
+The block forms P with the uplink matrix stream and no further matrix
+unit. A_dl is Hermitian, so (A_dl^-1)^T = conj(A_dl^-1) = (G + alpha I)^-1,
+and therefore
+
+.. code-block:: none
+
+   P^T = (G + alpha I)^-1 H^H
+
+This is the uplink filter W = Es A^-1 H^H with Es = 1 and N0 = alpha. A
+downlink job therefore runs the Gram array, the inverse (Cholesky or
+Neumann, as the template selects) and the filter former exactly as an
+uplink job with es = 1.0 (0x8000) and noise = alpha, and the filter bank
+holds P^T in the uplink layout (coefficient 64m + n holds P_nm). Every
+layer of a downlink group carries the same exponent, so a sum over layers
+needs no alignment. The filter application forms, for every antenna n < N,
+
+.. code-block:: none
+
+   x_n = beta * sum over m < M of P_nm s_m
+
+in place of the uplink sum over antennas, and the precoder normalizer finds
+beta from the layer norms that the former hands over with the filter and
+scales and rounds every antenna sample to 16 bits (Filter Application
+Arithmetic, section 4, and Precoder Normalizer Arithmetic). A group whose
+factorization failed, or whose precoder is zero, writes zero samples and
+sets the failed bit of its report.
 
 8. Reset
 ========

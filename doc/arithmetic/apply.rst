@@ -6,9 +6,11 @@ Filter Application Arithmetic (mtn_apply)
 =========
 
 The filter application multiplies each received resource element (RE) by
-the filter of its subcarrier group. The arithmetic is exact: no rounding
-and no saturation take place anywhere in the unit, so the output depends
-only on the coefficients, the samples and the job geometry.
+the filter of its subcarrier group. In a downlink job it multiplies the
+layer symbols of each RE by the precoder of the group instead. The
+arithmetic is exact, because no rounding and no saturation take place
+anywhere in the unit, so the output depends only on the coefficients, the
+samples and the job geometry.
 
 2. Inputs
 =========
@@ -22,11 +24,12 @@ low half and Q in the high half, each two's complement.
    Operand      Source                           Range
    ============ ================================ =============================
    y_n          sample beat, antenna n < N       I, Q in [-2^15, 2^15 - 1]
+   s_m          layer-symbol beat, layer m < M   I, Q in [-2^15, 2^15 - 1]
    W_in         filter bank, layer i, antenna n  I, Q in [-2^15, 2^15 - 1]
    ============ ================================ =============================
 
-3. Output
-=========
+3. Uplink Output
+================
 
 For every layer i < M the unit forms
 
@@ -54,3 +57,22 @@ The following table gives the word length at each step.
 
 No sum can overflow, because each complex product part lies within
 [-2^31, 2^31] and a sum of 64 of them stays within 2^37 in magnitude.
+
+4. Downlink Output
+==================
+
+In a downlink job the bank holds P^T, so W_mn = P_nm up to the common
+layer exponent of the group. Lanes m >= M of the layer-symbol beat are
+replaced by zero as the beat enters, so stale coefficients of layers at or
+above M never contribute. For every antenna n < N the unit forms
+
+   acc_n = sum_{m < 16} W_mn s'_m,    s'_m = s_m for m < M, 0 otherwise
+
+with the same complex product, the same word lengths and the same 40-bit
+output as section 3. The sum has 16 terms, so it stays within 2^35 in
+magnitude and needs 37 bits.
+
+The antennas leave in blocks of 16. Block b of an RE holds acc_n for
+n = 16b to 16b + 15 in output lanes 0 to 15, and the N/16 blocks of an RE
+leave in order b = 0, 1, ... Every block carries the tag of its RE and its
+block index b.

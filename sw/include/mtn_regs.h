@@ -90,6 +90,8 @@
 #define MTN_TMPL_ES_WORD            2u
 #define MTN_TMPL_ES_MASK            0x0000FFFFu
 #define MTN_TMPL_NOISE_WORD         3u
+#define MTN_TMPL_ALPHA_WORD         3u
+#define MTN_TMPL_NOISE_FRAC_BITS    8u
 #define MTN_TMPL_LOAD_WORD          4u
 #define MTN_TMPL_LOAD_STEP_SHIFT    0u
 #define MTN_TMPL_LOAD_STEP_MASK     0x0000FFFFu
@@ -103,6 +105,11 @@
 #define MTN_TMPL_LLR_SCALE_WORD     6u
 #define MTN_TMPL_LLR_SCALE_MASK     0x0000FFFFu
 #define MTN_TMPL_POWER_WORD         7u
+
+/* Downlink: Es is taken as 1.0, word 3 is alpha in Q24.8 and word 7 is the
+ * power target in squared output units, unsigned 32-bit */
+#define MTN_TMPL_ES_ONE             0x8000u
+#define MTN_TMPL_POWER_MASK         0xFFFFFFFFu
 
 /* =============================================================================
  * Control, status and interrupts

@@ -1,0 +1,222 @@
+================================================
+Precoder Normalizer Arithmetic (mtn_normalizer)
+================================================
+
+1. Design
+=========
+
+The precoder normalizer takes the place of the demapper in a downlink job.
+For every group it finds the power scale beta of the precoder held in the
+group's filter bank and commits it with the bank. For every RE it scales the
+16 antenna sums of each block handed over by the filter application, rounds
+them to 16-bit complex samples and writes one 64-byte beat per block. It also
+writes the downlink group report.
+
+The precoder in the bank is P^T with P_true,nm = Wm_mn * 2^e, where Wm are
+the 16-bit coefficients and e is the common layer exponent of the group
+(Filter Former Arithmetic, section 5). The application sums over layers with
+the raw coefficients and the raw layer-symbol words, so the sample of
+antenna n is
+
+.. code-block:: none
+
+   x_n = beta * sum over m of P_nm s_m
+       = sqrt(T / F) * acc_n * 2^-14
+
+where acc_n = sum over m < M of Wm_mn * s_m is the exact sum of the
+application, T is the power target and F is the sum of the layer norms of
+the stored coefficients. The exponent e cancels, because
+||P||_F^2 = F * 2^(2e) and beta = sqrt(T / ||P||_F^2). The factor 2^-14
+is the scale of the Q2.14 layer symbols.
+
+Every sum is an exact integer sum. Rounding, truncation and saturation
+happen only where this document names them.
+
+2. Notation
+===========
+
+The operators are those of the SINR and Demapper Arithmetic (rnd, msb,
+clamp, nrm and recip, sections 1 to 3) and the Cholesky Array Arithmetic
+(the root of section 5). In addition:
+
+.. code-block:: none
+
+   sat27(x)   clamp(x, -2^26 + 1, 2^26 - 1)
+   sat16(x)   clamp(x, -2^15 + 1, 2^15 - 1)
+
+Both saturations are symmetric. Shifts of signed values are arithmetic.
+
+3. Inputs
+=========
+
+The inputs are listed below.
+
+.. table:: Inputs
+
+   ============ ===================================== =========================
+   Input        Source                                Format
+   ============ ===================================== =========================
+   T            template power_target                 unsigned 32-bit
+   M            template layers                       1 to 16
+   w_norm_m     filter information, layer m < M       unsigned 40-bit
+   e            filter information, w_exp of layer 0  signed 7-bit
+   failed       filter information, flags.failed      1 bit
+   acc_n        application output, antenna n         signed 40-bit, I and Q
+   ============ ===================================== =========================
+
+Every layer m < M of a downlink group carries the same w_exp, so e is that
+of layer 0. Norms of layers m >= M are not read.
+
+4. Group Scale
+==============
+
+4.1 Job Constant
+----------------
+
+At job start the reciprocal of the power target is formed once:
+
+.. code-block:: none
+
+   (tm, te) = nrm(T)
+   R        = recip(tm)
+
+so 1 / T ~= R * 2^(-te - 34), with R in [2^16, 2^17 + 1]. For T = 0 the
+pair is zero and R is not used.
+
+4.2 Precoder Power
+------------------
+
+.. code-block:: none
+
+   F = sum over m < M of w_norm_m
+
+F is exact and below 2^44. It is the squared Frobenius norm of the
+stored coefficients, so beta normalizes exactly the precoder that is
+applied.
+
+4.3 Scale
+---------
+
+For a group that is not zero (section 6):
+
+.. code-block:: none
+
+   (fm, fe) = nrm(F)
+   Z        = fm * R                       exact, 2^33 <= Z < 2^36
+   d        = fe - te - 34
+   S        = Z * 2^(d mod 2)              d mod 2 in {0, 1}
+   h        = (d - (d mod 2)) / 2          floor(d / 2)
+
+so that F / T ~= S * 2^(2h). S goes through the square-root unit of the
+Cholesky Array Arithmetic, section 5, as the pivot sum S_j:
+
+.. code-block:: none
+
+   p  = msb(S)                             33 <= p <= 36
+   k  = floor((p - 16) / 2)                8 <= k <= 10
+   y  = S >> 2k
+   rr = inverse square root of y, as there
+
+with rr ~= 2^17 / sqrt(y * 2^-16), so 1 / sqrt(S) ~= rr * 2^(-25 - k).
+The group constants are
+
+.. code-block:: none
+
+   beta_mant  = min(rr, 2^17 - 1)
+   beta_shift = 12 + k + h
+
+beta_shift lies in [-13, 26]. The true scale is
+
+.. code-block:: none
+
+   beta = sqrt(T / F) * 2^-e ~= beta_mant * 2^(-25 - k - h - e)
+
+and x_n ~= acc_n * beta_mant * 2^(-beta_shift - 27).
+
+5. Antenna Samples
+==================
+
+The I and Q parts of acc_n are handled alike and independently. For one
+part a:
+
+.. code-block:: none
+
+   v = sat27( rnd(a, beta_shift) )
+   x = sat16( rnd(v * beta_mant, 27) )
+
+The first step keeps 27 bits, so it adds at most 2^-11 of an output unit
+of rounding error. Its saturation is exact, because |v| = 2^26 - 1 with
+beta_mant >= 2^16 - 2 already saturates x. x is the part of the antenna
+sample, I in bits 15:0 and Q in bits 31:16 of the sample word.
+
+The 16 samples of antennas 16b to 16b + 15 of RE (t, k) form one beat,
+antenna 16b + j in bytes 4j to 4j + 3, written with every strobe set at
+
+.. code-block:: none
+
+   output_base + t * output_stride + k * 4N + 64b
+
+6. Special Cases
+================
+
+A group is zero when its flags.failed is set, when F = 0, or when T = 0.
+A zero group has beta_mant = 0 and beta_shift = 0, so every one of its
+samples is exactly zero, and it still commits its bank and writes its
+report. A group with F = 0 that was not failed is reported as failed (bit 6
+of report byte 2 and the failed flag of its group event), because its
+precoder carries no power. T = 0 sets no flag.
+
+7. Group Report
+===============
+
+The downlink report words of the Matane-MIMO Interface, section 6, are
+filled as follows:
+
+.. code-block:: none
+
+   word at bytes 8-11    beta_mant | (e & 0x7F) << 17 | (beta_shift & 0xFF) << 24
+   word at bytes 12-15   pm | fs << 27
+                         fs = max(0, msb(F) - 26),  pm = F >> fs,  both zero for F = 0
+
+Bytes 0 to 7 are filled as for an uplink group, with the erased-layer
+mask zero. Bytes 16 to 63 are zero. Note that pm and fs come from F even
+for a failed or zero group, so a report shows the power that was found.
+
+8. Accuracy
+===========
+
+The relative error of beta_mant * 2^(-25 - k - h) against sqrt(T / F) is
+the sum of the truncations of nrm(F), nrm(T) and y (at most 2^-17,
+2^-17 and 2^-16 relative on F / T), the error of the reciprocal and of the
+inverse square root after their Newton steps, and the clamp of rr. The
+bound below holds for every F > 0 and T > 0, and the unit testbench's
+check measures it against double precision over random and edge values of
+F and T.
+
+.. table:: Accuracy limit
+
+   ================================================ ==========
+   Quantity                                         Limit
+   ================================================ ==========
+   Relative error of beta                           2^-13
+   Power of beta^2 ||P||_F^2 against T              0.001 dB
+   ================================================ ==========
+
+The written samples add the rounding of section 5, below one output unit
+per part, and the saturation of section 5 when T leaves no headroom. The
+precoder itself carries the 16-bit rounding of its coefficients.
+
+9. Structure and Timing
+=======================
+
+The group part takes the filter information of one group, sums its M layer
+norms in M cycles with a split accumulator, normalizes F, multiplies by R in
+two partial products and hands S to a square-root unit of the Cholesky
+array design. Groups follow each other through these stages, so a new group
+is taken every M + 1 cycles when reports can be queued. A group is committed
+to its bank about 20 cycles after its last layer norm.
+
+The RE part takes one block per cycle. It reads the bank constants once,
+as the block enters, and carries them with the block through the shift,
+the multiply and the final rounding. The bank of a group is released when
+the last block of the group's last RE has entered the RE part.
