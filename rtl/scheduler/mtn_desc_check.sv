@@ -56,8 +56,8 @@ module mtn_desc_check
                        (inverse_mode_i inside {INV_MATCHED, INV_NEUMANN,
                                                     INV_CHOLESKY, INV_AUTO});
 
-  // Only the uplink Cholesky path exists in this release
-  assign supported = (direction_i == DIR_UPLINK) && (inverse_mode_i == INV_CHOLESKY);
+  // Uplink runs only the Cholesky path in this release, downlink every mode
+  assign supported = (direction_i == DIR_DOWNLINK) || (inverse_mode_i == INV_CHOLESKY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -268,6 +268,10 @@ module mtn_scheduler
       job_ctx_q.group_count     <= group_count;
       job_ctx_q.last_group_size <= last_group_size;
       job_ctx_q.record_bytes    <= record_bytes;
+      // Downlink runs the uplink matrix stream with Es = 1.0 and N0 = alpha
+      if (job_q.tmpl.direction == DIR_DOWNLINK) begin
+        job_ctx_q.tmpl.es <= 16'h8000;
+      end
     end
   end
 
