@@ -9,20 +9,20 @@ module mtn_sample_walker
   import mtn_pkg::*;
   import mtn_dma_pkg::*;
 (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input logic     job_start_i,
-  input logic     job_clear_i,
-  // Each walker reads only its own fields of the shared structures
-  /* verilator lint_off UNUSEDSIGNAL */
-  input job_ctx_t job_ctx_i,
-  input ctrl_t    ctrl_i,
-  input pace_t    pace_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     job_start_i,
+    input logic     job_clear_i,
+    // Each walker reads only its own fields of the shared structures
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_ctx_t job_ctx_i,
+    input ctrl_t    ctrl_i,
+    input pace_t    pace_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic      req_valid_o,
-  output read_req_t req_o,
-  input  logic      req_ready_i
+    output logic      req_valid_o,
+    output read_req_t req_o,
+    input  logic      req_ready_i
 );
 
   // ===========================================================================
@@ -43,6 +43,7 @@ module mtn_sample_walker
   logic [ChunkBeatsWidth-1:0] full_chunk_beats_q;
   logic [ChunkBeatsWidth-1:0] short_chunk_beats_q;
   logic [ BeatIndexWidth-1:0] beat_index_q;
+  logic [                1:0] beat_weight_q;
 
   // Pacing limits, one cycle behind the application, which only delays issue
   logic [   BeatIndexWidth:0] beat_limit_q;
@@ -50,28 +51,37 @@ module mtn_sample_walker
 
   logic [ChunkBeatsWidth-1:0] start_full_beats;
   logic [ChunkBeatsWidth-1:0] start_short_beats;
+  logic [                1:0] start_weight;
   logic [BurstBeatsWidth-1:0] beats;
   logic                       chunk_end;
   logic                       group_end;
   logic                       accept;
   logic [   AxiAddrWidth-1:0] next_group_addr;
 
-  // Chunk beats per group: subcarriers times N/16
+  // Chunk beats per group: subcarriers times N/16 in uplink, one beat per
+  // subcarrier in downlink
   always_comb begin
     case (job_ctx_i.antenna_count)
       Antennas32: begin
-        start_full_beats  = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size) << 1;
-        start_short_beats = ChunkBeatsWidth'(job_ctx_i.last_group_size) << 1;
+        start_weight = 2'd1;
       end
       Antennas64: begin
-        start_full_beats  = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size) << 2;
-        start_short_beats = ChunkBeatsWidth'(job_ctx_i.last_group_size) << 2;
+        start_weight = 2'd2;
       end
       default: begin
-        start_full_beats  = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size);
-        start_short_beats = ChunkBeatsWidth'(job_ctx_i.last_group_size);
+        start_weight = 2'd0;
       end
     endcase
+  end
+
+  always_comb begin
+    if (job_ctx_i.tmpl.direction == DIR_DOWNLINK) begin
+      start_full_beats  = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size);
+      start_short_beats = ChunkBeatsWidth'(job_ctx_i.last_group_size);
+    end else begin
+      start_full_beats  = ChunkBeatsWidth'(job_ctx_i.tmpl.group_size) << start_weight;
+      start_short_beats = ChunkBeatsWidth'(job_ctx_i.last_group_size) << start_weight;
+    end
   end
 
   assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], remain_q);
@@ -125,6 +135,7 @@ module mtn_sample_walker
       full_chunk_beats_q  <= '0;
       short_chunk_beats_q <= '0;
       beat_index_q        <= '0;
+      beat_weight_q       <= '0;
     end else if (job_clear_i) begin
       active_q            <= 1'b0;
       group_q             <= '0;
@@ -140,6 +151,7 @@ module mtn_sample_walker
       full_chunk_beats_q  <= '0;
       short_chunk_beats_q <= '0;
       beat_index_q        <= '0;
+      beat_weight_q       <= '0;
     end else if (job_start_i) begin
       active_q            <= (job_ctx_i.group_count != '0);
       group_q             <= '0;
@@ -160,8 +172,15 @@ module mtn_sample_walker
         chunk_beats_q <= start_full_beats;
       end
       beat_index_q <= '0;
+      // The application counts a downlink beat as N/16 positions, one per
+      // cycle of its RE, so the leads keep their meaning in cycles
+      if (job_ctx_i.tmpl.direction == DIR_DOWNLINK) begin
+        beat_weight_q <= start_weight;
+      end else begin
+        beat_weight_q <= '0;
+      end
     end else if (accept) begin
-      beat_index_q <= beat_index_q + BeatIndexWidth'(beats);
+      beat_index_q <= beat_index_q + (BeatIndexWidth'(beats) << beat_weight_q);
       if (group_end) begin
         // Next group starts one chunk further on, at symbol 0
         group_q       <= group_q + 1'b1;
@@ -198,11 +217,11 @@ module mtn_sample_walker
   `MTN_ASSERT_KNOWN(sample_req_valid_known, req_valid_o)
   `MTN_ASSERT(sample_burst_nonzero, req_valid_o |-> (req_o.beats != '0))
   `MTN_ASSERT(
-    sample_burst_in_page,
-    req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
+      sample_burst_in_page,
+      req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(sample_start_idle, job_start_i |-> !active_q)
   `MTN_COVER(
-    sample_page_split,
-    accept && !chunk_end && (ChunkBeatsWidth'(beats) < remain_q) && (beats < BurstBeatsWidth'(AxiMaxBurst)))
+      sample_page_split,
+      accept && !chunk_end && (ChunkBeatsWidth'(beats) < remain_q) && (beats < BurstBeatsWidth'(AxiMaxBurst)))
 
 endmodule
