@@ -32,6 +32,8 @@ module mtn_apply_formal
   group_const_t         bank_const [FilterBanks];
   logic                 re_valid;
   re_out_t              re;
+  logic [1:0]           re_block;
+  logic                 re_last_block;
   pace_t                pace;
 
   mtn_apply #(
@@ -58,6 +60,8 @@ module mtn_apply_formal
     .bank_release_i       (bank_release_i),
     .re_valid_o           (re_valid),
     .re_o                 (re),
+    .re_block_o           (re_block),
+    .re_last_block_o      (re_last_block),
     .re_ready_i           (re_ready_i),
     .pace_o               (pace)
   );
@@ -102,7 +106,7 @@ module mtn_apply_formal
         former_owned_q[commit_i.bank] <= 1'b0;
         commits_q                     <= commits_q + 1'b1;
       end
-      if (re_valid && re_ready_i && re.tag.last_of_group) begin
+      if (re_valid && re_ready_i && re.tag.last_of_group && re_last_block) begin
         last_taken_q[re.tag.bank] <= 1'b1;
       end
       if (bank_release_valid_i) begin
@@ -148,7 +152,8 @@ module mtn_apply_formal
   commit_after_writes : assume property (@(posedge clk_i) !commit_valid_i || !coef_write_valid_i ||
                                          coef_write_i.bank != commit_i.bank);
 
-  // The demapper releases a bank after its group's last RE, with any delay
+  // The demapper or normalizer releases a bank after the last output of its
+  // group's last RE, with any delay
   release_after_last : assume property (@(posedge clk_i) !bank_release_valid_i ||
                                         (32'(bank_release_i) < FilterBanks &&
                                          last_taken_q[bank_release_i]));

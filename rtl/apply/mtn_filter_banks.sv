@@ -9,63 +9,65 @@ module mtn_filter_banks
   import mtn_pkg::*;
   import mtn_apply_pkg::*;
 #(
-  parameter int unsigned MaxN      = MaxAntennas,
-  parameter int unsigned MaxM      = MaxLayers,
-  parameter int unsigned LaneCount = Lanes,
-  parameter int unsigned MaxMode   = 2,
-  localparam int unsigned MacCount = MaxM * LaneCount
+    parameter  int unsigned MaxN      = MaxAntennas,
+    parameter  int unsigned MaxM      = MaxLayers,
+    parameter  int unsigned LaneCount = Lanes,
+    parameter  int unsigned MaxMode   = 2,
+    localparam int unsigned MacCount  = MaxM * LaneCount
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // Former side
-  output logic                 free_bank_valid_o,
-  output logic [BankWidth-1:0] free_bank_o,
-  input  logic                 bank_claim_i,
-  input  logic                 coef_write_valid_i,
-  input  coef_write_t          coef_write_i,
+    // Former side
+    output logic                        free_bank_valid_o,
+    output logic        [BankWidth-1:0] free_bank_o,
+    input  logic                        bank_claim_i,
+    input  logic                        coef_write_valid_i,
+    input  coef_write_t                 coef_write_i,
 
-  // Demapper side
-  input  logic                 commit_valid_i,
-  input  commit_t              commit_i,
-  output group_const_t         bank_const_o [FilterBanks],
-  input  logic                 bank_release_valid_i,
-  input  logic [BankWidth-1:0] bank_release_i,
+    // Demapper side
+    input  logic                         commit_valid_i,
+    input  commit_t                      commit_i,
+    output group_const_t                 bank_const_o        [FilterBanks],
+    input  logic                         bank_release_valid_i,
+    input  logic         [BankWidth-1:0] bank_release_i,
 
-  // Oldest committed bank
-  output logic                 head_valid_o,
-  output logic [BankWidth-1:0] head_bank_o,
-  input  logic                 issue_i,
-  input  logic                 issue_last_of_group_i,
+    // Oldest committed bank
+    output logic                 head_valid_o,
+    output logic [BankWidth-1:0] head_bank_o,
+    input  logic                 issue_i,
+    input  logic                 issue_last_of_group_i,
 
-  // Operand read, one slice per cycle
-  input  logic [ModeWidth-1:0]  mode_i,
-  input  logic [SliceWidth-1:0] read_slice_i,
-  input  logic [BankWidth-1:0]  read_bank_i,
-  output cplx16_t               coef_o [MacCount],
+    // Operand read, one slice per cycle
+    input  logic                     downlink_i,
+    input  logic    [ ModeWidth-1:0] mode_i,
+    input  logic    [SliceWidth-1:0] read_slice_i,
+    input  logic    [ BankWidth-1:0] read_bank_i,
+    output cplx16_t                  coef_o      [MacCount],
 
-  output logic [FilterBanks-1:0] bank_in_use_o
+    output logic [FilterBanks-1:0] bank_in_use_o
 );
 
   localparam int unsigned BankSize = MaxM * MaxN;
   localparam int unsigned MaxNLog = $clog2(MaxN);
   localparam int unsigned MaxMLog = $clog2(MaxM);
   localparam int unsigned LaneLog = $clog2(LaneCount);
+  localparam int unsigned DownlinkSlices = MaxN / MaxM;
   // A power of two, so the queue's read pointer never passes its last entry
   localparam int unsigned CommitSlots = 4;
   localparam int unsigned QueueCount = $clog2(CommitSlots + 1);
 
-  bank_state_e                 state_q [FilterBanks];
-  bank_state_e                 state_d [FilterBanks];
-  cplx16_t [FilterBanks-1:0][BankSize-1:0] coef_q;
-  group_const_t                const_q [FilterBanks];
-  logic                        write_valid_q;
-  coef_write_t                 write_q;
-  cplx16_t                     coef_select [MacCount];
-  logic                        queue_ready;
-  logic                        queue_pop;
-  logic [QueueCount-1:0]       queue_count;
+  bank_state_e                                  state_q       [FilterBanks];
+  bank_state_e                                  state_d       [FilterBanks];
+  cplx16_t      [FilterBanks-1:0][BankSize-1:0] coef_q;
+  group_const_t                                 const_q       [FilterBanks];
+  logic                                         write_valid_q;
+  coef_write_t                                  write_q;
+  cplx16_t                                      coef_select   [   MacCount];
+  logic                                         queue_ready;
+  logic                                         queue_pop;
+  logic         [ QueueCount-1:0]               queue_count;
 
   // Coefficient c of a write is layer c / 64, antenna c mod 64
   function automatic int unsigned write_address(int unsigned layer, int unsigned antenna);
@@ -86,6 +88,21 @@ module mtn_filter_banks
     layer    = (slice << (MaxMLog - mode)) + (mac >> span_log);
     antenna  = mac & ((1 << span_log) - 1);
     return (layer << MaxNLog) + antenna;
+  endfunction
+
+  // In downlink, MAC mac of slice slice reads layer mac mod LaneCount of
+  // antenna slice * MaxM + mac / LaneCount, so each tree of LaneCount inputs
+  // sums over the layers of one antenna
+  function automatic int unsigned downlink_index(int unsigned slice, int unsigned mac);
+    int unsigned layer;
+    int unsigned antenna;
+    layer   = mac & (LaneCount - 1);
+    antenna = (slice << MaxMLog) + (mac >> LaneLog);
+    return (layer << MaxNLog) + antenna;
+  endfunction
+
+  function automatic bit downlink_layer(int unsigned mac);
+    return (mac & (LaneCount - 1)) < MaxM;
   endfunction
 
   // ===========================================================================
@@ -148,19 +165,19 @@ module mtn_filter_banks
   assign queue_pop = issue_i && issue_last_of_group_i;
 
   mtn_fifo #(
-    .Width (BankWidth),
-    .Depth (CommitSlots)
+      .Width(BankWidth),
+      .Depth(CommitSlots)
   ) u_commit_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (clear_i),
-    .in_valid_i  (commit_valid_i),
-    .in_ready_o  (queue_ready),
-    .in_data_i   (commit_i.bank),
-    .out_valid_o (head_valid_o),
-    .out_ready_i (queue_pop),
-    .out_data_o  (head_bank_o),
-    .count_o     (queue_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (commit_valid_i),
+      .in_ready_o (queue_ready),
+      .in_data_i  (commit_i.bank),
+      .out_valid_o(head_valid_o),
+      .out_ready_i(queue_pop),
+      .out_data_o (head_bank_o),
+      .count_o    (queue_count)
   );
 
   // ===========================================================================
@@ -189,8 +206,8 @@ module mtn_filter_banks
         for (int unsigned layer = 0; layer < MaxM; layer++) begin
           for (int unsigned antenna = 0; antenna < MaxN; antenna++) begin
             if (write_q.bank == BankWidth'(bank) && write_q.addr == CoefAddrWidth'(write_address(
-                layer, antenna
-              ))) begin
+                    layer, antenna
+                ))) begin
               coef_q[bank][(layer<<MaxNLog)+antenna] <= write_q.data[write_lane(layer, antenna)];
             end
           end
@@ -219,9 +236,19 @@ module mtn_filter_banks
       for (int unsigned mode = 0; mode <= MaxMode; mode++) begin
         for (int unsigned slice = 0; slice < (1 << mode); slice++) begin
           for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
-            if (mode_i == ModeWidth'(mode) && read_slice_i == SliceWidth'(slice) &&
+            if (!downlink_i && mode_i == ModeWidth'(mode) && read_slice_i == SliceWidth'(slice) &&
                 read_bank_i == BankWidth'(bank)) begin
               coef_select[mac] = coef_q[bank][coef_index(mode, slice, mac)];
+            end
+          end
+        end
+      end
+      if (downlink_layer(mac)) begin
+        for (int unsigned slice = 0; slice < DownlinkSlices; slice++) begin
+          for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+            if (downlink_i && read_slice_i == SliceWidth'(slice) &&
+                read_bank_i == BankWidth'(bank)) begin
+              coef_select[mac] = coef_q[bank][downlink_index(slice, mac)];
             end
           end
         end
@@ -290,15 +317,15 @@ module mtn_filter_banks
   // The formal proof asserts these flags as they are, so each check stays a
   // single expression without sequence operators.
 `ifndef SYNTHESIS
-  logic [FilterBanks-1:0] port_claimed_q;
-  logic [FilterBanks-1:0] port_held_q;
-  logic [FilterBanks-1:0] port_free;
-  int unsigned            pool_count;
-  logic                   states_match_ports;
-  logic                   published_bank_free;
-  logic                   free_bank_published;
-  logic                   write_into_claimed;
-  logic                   pool_conserved;
+  logic        [FilterBanks-1:0] port_claimed_q;
+  logic        [FilterBanks-1:0] port_held_q;
+  logic        [FilterBanks-1:0] port_free;
+  int unsigned                   pool_count;
+  logic                          states_match_ports;
+  logic                          published_bank_free;
+  logic                          free_bank_published;
+  logic                          write_into_claimed;
+  logic                          pool_conserved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,7 +370,7 @@ module mtn_filter_banks
   assign free_bank_published = free_bank_valid_o || !(|port_free);
   assign write_into_claimed  = !write_valid_q ||
                                (32'(write_q.bank) < FilterBanks && port_claimed_q[write_q.bank]);
-  assign pool_conserved      = (pool_count == FilterBanks);
+  assign pool_conserved = (pool_count == FilterBanks);
 `endif
 
   // Free, claimed, queued and draining banks add up to all banks

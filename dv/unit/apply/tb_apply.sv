@@ -14,11 +14,13 @@ module tb_apply;
   localparam int unsigned RandomJobs = 60;
   localparam int unsigned MaxGroups = 64;
   localparam int unsigned JobTimeout = 40000;
-  localparam int unsigned ThroughputN[3] = '{16, 32, 64};
-  localparam int unsigned ThroughputM[3] = '{16, 8, 16};
-  localparam int unsigned ThroughputS[3] = '{12, 4, 6};
-  localparam int unsigned ThroughputT[3] = '{14, 7, 7};
-  localparam int unsigned ThroughputK[3] = '{60, 18, 30};
+  localparam int unsigned ThroughputJobs = 6;
+  localparam int unsigned ThroughputN[ThroughputJobs] = '{16, 32, 64, 16, 32, 64};
+  localparam int unsigned ThroughputM[ThroughputJobs] = '{16, 8, 16, 16, 8, 8};
+  localparam int unsigned ThroughputS[ThroughputJobs] = '{12, 4, 6, 6, 4, 6};
+  localparam int unsigned ThroughputT[ThroughputJobs] = '{14, 7, 7, 7, 7, 14};
+  localparam int unsigned ThroughputK[ThroughputJobs] = '{60, 18, 30, 30, 18, 30};
+  localparam bit ThroughputDownlink[ThroughputJobs] = '{0, 0, 0, 1, 1, 1};
 
   typedef enum logic [1:0] {
     TB_FREE,
@@ -46,6 +48,8 @@ module tb_apply;
 
   typedef struct packed {
     re_out_t     re;
+    logic [1:0]  block;
+    logic        last_block;
     logic [31:0] last_beat_cycle;
   } expect_t;
 
@@ -78,6 +82,8 @@ module tb_apply;
   logic [BankWidth-1:0]    bank_release;
   logic                    re_valid;
   re_out_t                 re;
+  logic [1:0]              re_block;
+  logic                    re_last_block;
   logic                    re_ready;
   pace_t                   pace;
 
@@ -102,6 +108,8 @@ module tb_apply;
     .bank_release_i       (bank_release),
     .re_valid_o           (re_valid),
     .re_o                 (re),
+    .re_block_o           (re_block),
+    .re_last_block_o      (re_last_block),
     .re_ready_i           (re_ready),
     .pace_o               (pace)
   );
@@ -126,7 +134,10 @@ module tb_apply;
   int unsigned  groups;
   int unsigned  last_size;
   int unsigned  beats_per_re;
+  int unsigned  blocks_per_re;
   int unsigned  total_res;
+  int unsigned  total_outputs;
+  bit           downlink;
   bit           throughput_job;
   bit           full_write;
   int unsigned  valid_pct;
@@ -146,7 +157,8 @@ module tb_apply;
   int unsigned  aborted_jobs;
   int unsigned  reset_jobs;
   int unsigned  throughput_checks;
-  int unsigned  max_latency [3];
+  int unsigned  downlink_blocks;
+  int unsigned  max_latency [2][3];
 
   // Bank model
   tb_bank_e     bank_model [FilterBanks];
@@ -155,7 +167,7 @@ module tb_apply;
   int unsigned  group_bank [MaxGroups];
   group_const_t group_consts [MaxGroups];
   int unsigned  commits;
-  int unsigned  beats;
+  int unsigned  positions;
   int unsigned  finished;
 
   // Former
@@ -242,8 +254,9 @@ module tb_apply;
 
   task automatic choose_job(int unsigned index);
     int unsigned pick;
-    if (index < 3) begin
+    if (index < ThroughputJobs) begin
       throughput_job    = 1'b1;
+      downlink          = ThroughputDownlink[index];
       ant_n             = ThroughputN[index];
       lay_m             = ThroughputM[index];
       size_s            = ThroughputS[index];
@@ -259,6 +272,7 @@ module tb_apply;
       reset_at          = 0;
     end else begin
       throughput_job    = 1'b0;
+      downlink          = chance(40);
       pick              = $urandom % 3;
       ant_n             = 16 << pick;
       lay_m             = random_range(1, 16);
@@ -276,20 +290,22 @@ module tb_apply;
     end
     groups       = (sub_k + size_s - 1) / size_s;
     last_size    = sub_k - (groups - 1) * size_s;
-    beats_per_re = ant_n / 16;
-    total_res    = sub_k * sym_t;
+    beats_per_re  = downlink ? 1 : ant_n / 16;
+    blocks_per_re = downlink ? ant_n / 16 : 1;
+    total_res     = sub_k * sym_t;
+    total_outputs = total_res * blocks_per_re;
     if (abort_at != 0) begin
-      abort_at = random_range(20, int'(total_res * beats_per_re) + 300);
+      abort_at = random_range(20, int'(total_res * ant_n / 16) + 300);
     end
     if (reset_at != 0) begin
-      reset_at = random_range(20, int'(total_res * beats_per_re) + 300);
+      reset_at = random_range(20, int'(total_res * ant_n / 16) + 300);
     end
   endtask
 
   task automatic load_context();
     job_ctx                       = '0;
     job_ctx.job_id                = JobIdWidth'(job_index);
-    job_ctx.tmpl.direction        = DIR_UPLINK;
+    job_ctx.tmpl.direction        = downlink ? DIR_DOWNLINK : DIR_UPLINK;
     job_ctx.tmpl.antennas         = (ant_n == 64) ? ANT_64 : (ant_n == 32) ? ANT_32 : ANT_16;
     job_ctx.tmpl.layers           = LayerCountWidth'(lay_m);
     job_ctx.tmpl.group_size       = GroupSizeWidth'(size_s);
@@ -305,7 +321,7 @@ module tb_apply;
       bank_model[bank] = TB_FREE;
     end
     commits        = 0;
-    beats          = 0;
+    positions      = 0;
     finished       = 0;
     form_phase     = FORM_IDLE;
     form_group     = 0;
@@ -359,6 +375,32 @@ module tb_apply;
     return out;
   endfunction
 
+  // Antenna block of a downlink RE: 16 antennas, each a sum over the layers
+  // below M. Lanes at or above M carry random words that must not count.
+  function automatic re_out_t reference_block(int unsigned block);
+    re_out_t     out;
+    int unsigned bank;
+    longint      sum_i;
+    longint      sum_q;
+    int unsigned coef;
+    out = reference_re();
+    bank = group_bank[drive_group];
+    for (int unsigned row = 0; row < MaxLayers; row++) begin
+      sum_i = 0;
+      sum_q = 0;
+      for (int unsigned layer = 0; layer < lay_m; layer++) begin
+        coef = layer * 64 + block * 16 + row;
+        sum_i += longint'(shadow_i[bank][coef]) * longint'(drive_y_i[layer]) -
+                 longint'(shadow_q[bank][coef]) * longint'(drive_y_q[layer]);
+        sum_q += longint'(shadow_i[bank][coef]) * longint'(drive_y_q[layer]) +
+                 longint'(shadow_q[bank][coef]) * longint'(drive_y_i[layer]);
+      end
+      out.z[row].i = ZWidth'(sum_i);
+      out.z[row].q = ZWidth'(sum_q);
+    end
+    return out;
+  endfunction
+
   // ===========================================================================
   // Cycle checks and events
   // ===========================================================================
@@ -371,8 +413,8 @@ module tb_apply;
     end else if (free >= 0 && int'(free_bank) != free) begin
       fail($sformatf("free bank %0d, expected %0d", free_bank, free));
     end
-    if (32'(pace.beat_position) != beats) begin
-      fail($sformatf("beat_position %0d, expected %0d", pace.beat_position, beats));
+    if (32'(pace.beat_position) != positions) begin
+      fail($sformatf("beat_position %0d, expected %0d", pace.beat_position, positions));
     end
     if (32'(pace.committed_groups) != commits) begin
       fail($sformatf("committed_groups %0d, expected %0d", pace.committed_groups, commits));
@@ -412,11 +454,20 @@ module tb_apply;
       bank_model[bank_release] = TB_FREE;
     end
 
-    // Sample beat taken
+    // Sample beat taken, a downlink beat counting as N/16 positions
     if (smp_valid && smp_ready) begin
-      beats++;
+      positions += downlink ? ant_n / 16 : 1;
       if (drive_beat == beats_per_re - 1) begin
-        expected.push_back('{re: reference_re(), last_beat_cycle: cycle});
+        if (downlink) begin
+          for (int unsigned block = 0; block < blocks_per_re; block++) begin
+            expected.push_back('{re: reference_block(block), block: 2'(block),
+                                 last_block: (block == blocks_per_re - 1),
+                                 last_beat_cycle: cycle});
+          end
+        end else begin
+          expected.push_back('{re: reference_re(), block: 2'd0, last_block: 1'b1,
+                               last_beat_cycle: cycle});
+        end
         drive_beat = 0;
         if (drive_sub != group_size_of(drive_group) - 1) begin
           drive_sub++;
@@ -444,13 +495,20 @@ module tb_apply;
         if (re.tag !== head.re.tag) begin
           fail($sformatf("tag %p, expected %p", re.tag, head.re.tag));
         end
+        if (re_block !== head.block || re_last_block !== head.last_block) begin
+          fail($sformatf("block %0d last %0b, expected %0d last %0b", re_block, re_last_block,
+                         head.block, head.last_block));
+        end
+        if (downlink) begin
+          downlink_blocks++;
+        end
         for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
           if (re.z[layer] !== head.re.z[layer]) begin
             got_i  = 64'(re.z[layer].i);
             got_q  = 64'(re.z[layer].q);
             want_i = 64'(head.re.z[layer].i);
             want_q = 64'(head.re.z[layer].q);
-            text = $sformatf("RE %0d layer %0d z (%0d, %0d)", received, layer, got_i, got_q);
+            text = $sformatf("output %0d row %0d z (%0d, %0d)", received, layer, got_i, got_q);
             fail($sformatf("%s, expected (%0d, %0d)", text, want_i, want_q));
           end
         end
@@ -459,12 +517,12 @@ module tb_apply;
         end
         latency = cycle - head.last_beat_cycle;
         mode    = (ant_n == 64) ? 2 : (ant_n == 32) ? 1 : 0;
-        if (throughput_job && latency > max_latency[mode]) begin
-          max_latency[mode] = latency;
+        if (throughput_job && head.last_block && latency > max_latency[downlink][mode]) begin
+          max_latency[downlink][mode] = latency;
         end
         gap = cycle - last_out_cycle;
         if (throughput_job && seen_output && gap != beats_per_re) begin
-          text = $sformatf("RE %0d left %0d cycles after the previous one", received, gap);
+          text = $sformatf("output %0d left %0d cycles after the previous one", received, gap);
           fail($sformatf("%s, expected %0d", text, beats_per_re));
         end
         if (throughput_job && seen_output) begin
@@ -474,7 +532,7 @@ module tb_apply;
         last_out_cycle = cycle;
         received++;
         checked_res++;
-        if (re.tag.last_of_group) begin
+        if (re.tag.last_of_group && re_last_block) begin
           finished++;
           entry.bank = re.tag.bank;
           entry.due  = cycle + 32'(random_range(0, int'(release_delay_max)));
@@ -551,7 +609,7 @@ module tb_apply;
       gate = throughput_job && groups > 3 && commits < 3 ? 0 : 32'(pace.committed_groups);
       if (!drive_done && drive_group < gate && chance(valid_pct)) begin
         if (drive_beat == 0) begin
-          for (int unsigned antenna = 0; antenna < ant_n; antenna++) begin
+          for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
             drive_y_i[antenna] = random_word();
             drive_y_q[antenna] = random_word();
           end
@@ -607,14 +665,15 @@ module tb_apply;
     phase              = JOB_GAP;
     phase_cycles       = 0;
     job_index          = 0;
-    job_count          = 3 + RandomJobs;
+    job_count          = ThroughputJobs + RandomJobs;
     cycle              = 0;
     errors             = 0;
     checked_res        = 0;
     aborted_jobs       = 0;
     reset_jobs         = 0;
     throughput_checks  = 0;
-    max_latency        = '{0, 0, 0};
+    downlink_blocks    = 0;
+    max_latency        = '{'{0, 0, 0}, '{0, 0, 0}};
     reset_job_state();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -678,7 +737,7 @@ module tb_apply;
             aborted_jobs++;
             phase        = JOB_CLEAR;
             phase_cycles = 0;
-          end else if (received == total_res && releases.size() == 0 && !bank_release_valid &&
+          end else if (received == total_outputs && releases.size() == 0 && !bank_release_valid &&
                        lowest_free() == 0 && bank_model[1] == TB_FREE &&
                        bank_model[2] == TB_FREE) begin
             if (expected.size() != 0 || commits != groups) begin
@@ -689,7 +748,7 @@ module tb_apply;
             phase        = JOB_CLEAR;
             phase_cycles = 0;
           end else if (job_cycles > JobTimeout) begin
-            fail($sformatf("job timed out with %0d of %0d REs", received, total_res));
+            fail($sformatf("job timed out with %0d of %0d outputs", received, total_outputs));
             clear_drives();
             job_clear <= 1'b1;
             phase        = JOB_CLEAR;
@@ -714,11 +773,15 @@ module tb_apply;
           phase_cycles = 0;
         end
         default: begin
-          $display("tb_apply: %0d jobs, %0d aborted, %0d reset, %0d REs, %0d spacing checks",
+          $display("tb_apply: %0d jobs, %0d aborted, %0d reset, %0d outputs, %0d spacing checks",
                    job_count, aborted_jobs, reset_jobs, checked_res, throughput_checks);
-          $display("tb_apply: latency at full rate %0d, %0d, %0d cycles at N = 16, 32, 64",
-                   max_latency[0], max_latency[1], max_latency[2]);
-          if (errors != 0 || checked_res == 0 || throughput_checks == 0) begin
+          $display("tb_apply: %0d downlink blocks checked", downlink_blocks);
+          $display("tb_apply: uplink latency at full rate %0d, %0d, %0d cycles at N = 16, 32, 64",
+                   max_latency[0][0], max_latency[0][1], max_latency[0][2]);
+          $display("tb_apply: downlink latency to the last block %0d, %0d, %0d cycles",
+                   max_latency[1][0], max_latency[1][1], max_latency[1][2]);
+          if (errors != 0 || checked_res == 0 || throughput_checks == 0 || downlink_blocks == 0)
+          begin
             $fatal(1, "tb_apply: FAIL with %0d errors", errors);
           end
           $display("tb_apply: PASS");
