@@ -76,8 +76,11 @@ apply_TOP   := tb_apply
 demap_F     := dv/unit/demapper/tb.f
 demap_TOP   := tb_demapper
 demap_C     := dv/unit/demapper/demap_model.c
+normalizer_F   := dv/unit/normalizer/tb.f
+normalizer_TOP := tb_normalizer
+normalizer_C   := dv/unit/normalizer/norm_check.c
 
-UNITS      := regs dma gram chol former apply demap
+UNITS      := regs dma gram chol former apply demap normalizer
 UNIT_SEEDS ?= 1 2
 
 # Verilator: build once, run every seed
