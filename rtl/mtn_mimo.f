@@ -12,4 +12,5 @@ rtl/common/mtn_ram_1r1w.sv
 -f rtl/former/former.f
 -f rtl/apply/apply.f
 -f rtl/demapper/demapper.f
+-f rtl/normalizer/normalizer.f
 rtl/top/mtn_mimo.sv
