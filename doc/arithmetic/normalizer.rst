@@ -145,9 +145,10 @@ part a:
    x = sat16( rnd(v * beta_mant, 27) )
 
 The first step keeps 27 bits, so it adds at most 2^-11 of an output unit
-of rounding error. Its saturation is exact, because |v| = 2^26 - 1 with
-beta_mant >= 2^16 - 2 already saturates x. x is the part of the antenna
-sample, I in bits 15:0 and Q in bits 31:16 of the sample word.
+of rounding error. Its saturation changes no sample, because v at its limit
+of 2^26 - 1 in magnitude saturates x for any beta_mant of at least
+2^16 - 2. x is the part of the antenna sample, I in bits 15:0 and Q in bits
+31:16 of the sample word.
 
 The 16 samples of antennas 16b to 16b + 15 of RE (t, k) form one beat,
 antenna 16b + j in bytes 4j to 4j + 3, written with every strobe set at
@@ -210,13 +211,65 @@ precoder itself carries the 16-bit rounding of its coefficients.
 =======================
 
 The group part takes the filter information of one group, sums its M layer
-norms in M cycles with a split accumulator, normalizes F, multiplies by R in
-two partial products and hands S to a square-root unit of the Cholesky
-array design. Groups follow each other through these stages, so a new group
-is taken every M + 1 cycles when reports can be queued. A group is committed
-to its bank about 20 cycles after its last layer norm.
+norms in M cycles, normalizes F, multiplies it by R in two partial products
+and hands S to a square-root unit of the Cholesky array design. The sum is
+split at bit 21, with the low part and the high part accumulated apart and
+joined once, so no carry crosses the split inside the loop. Groups follow
+each other through the later stages, so a new group is taken every M + 1
+cycles. A group enters only when its report has a reserved place in the
+four-entry report queue, so the commit never waits. The reciprocal of T is
+formed during the first 12 cycles of the job, and no group enters before.
 
-The RE part takes one block per cycle. It reads the bank constants once,
-as the block enters, and carries them with the block through the shift,
-the multiply and the final rounding. The bank of a group is released when
-the last block of the group's last RE has entered the RE part.
+The RE part takes one block per cycle through six stages: the block with
+its bank constants, the shift, the rounding and sat27, the two partial
+products, the carry of the low product, and sat16 into the write beat. It
+reads the bank constants once, as the block enters, and carries them with
+the block, so the bank of a group is released the cycle after the last
+block of the group's last RE has entered. The whole pipe stops while the
+write port holds its beat.
+
+The figures below were measured by the unit testbench (make
+unit-normalizer).
+
+.. table:: Measured timing
+
+   ======================================================= ==============
+   Interval                                                Cycles
+   ======================================================= ==============
+   filter information taken to commit                      M + 16
+   block taken to its beat at the write port, port ready   6
+   ======================================================= ==============
+
+10. Verification
+================
+
+The unit testbench (dv/unit/normalizer) drives the normalizer with models
+of the former, the filter application and the write engine. Its checks are
+computed by a C reference written from this document
+(dv/unit/normalizer/norm_check.c). It runs one full-rate job at N = 64,
+M = 8, S = 6, T = 14 and 40 random jobs with random N, M, S, T, K, power
+targets (zero in one job of twenty), report bases, failed groups, groups of
+zero power, random layer norms and exponents above M, random gaps and
+random readiness of the write ports. One job in seven is cleared at a
+random cycle.
+
+.. table:: Testbench checks
+
+   ================================ ==========================================
+   Check                            Method
+   ================================ ==========================================
+   beta_mant, beta_shift, exponents C reference, at every commit
+   group event flags                failed bit from the flags and F = 0
+   every sample beat                address, 16 samples, strobes, flush and
+                                    last against the C reference
+   every report                     all 64 bytes and the address
+   bank release                     once per group, in group order, after
+                                    its last block
+   output done                      one pulse after the last beat and report
+   full rate                        one block taken every cycle
+   beta accuracy                    200,048 random and edge values of F and
+                                    T against double precision
+   ================================ ==========================================
+
+The largest relative error of beta found by the accuracy check is
+2.1 x 10^-5 (2^-15.5), inside the limit of section 8.

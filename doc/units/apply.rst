@@ -9,8 +9,11 @@ The filter application multiplies every uplink resource element (RE) by the
 filter of its subcarrier group. It holds three filter banks of 1,024 complex
 16-bit coefficients in flops next to 256 complex multipliers, assembles REs
 from the sample stream, tags each RE with its position in the job, and hands
-one RE of 16 layer outputs at a time to the demapper. The arithmetic is exact
-and is given in the Filter Application Arithmetic document.
+one RE of 16 layer outputs at a time to the demapper. In a downlink job it
+multiplies the layer symbols of each RE by the precoder in the bank and hands
+one block of 16 antenna sums at a time to the precoder normalizer. The
+arithmetic is exact and is given in the Filter Application Arithmetic
+document.
 
 The unit has four parts, each in its own file.
 
@@ -29,8 +32,9 @@ The unit has four parts, each in its own file.
                          inputs
    ===================== =====================================================
 
-The top module collects the layer outputs of each RE, masks layers at and
-beyond M, and writes the RE into a 10-entry output FIFO.
+The top module collects the layer outputs of each uplink RE, masks layers at
+and beyond M, and writes the RE into a 10-entry output FIFO. A downlink block
+goes into the same FIFO as it leaves the 16-input tap.
 
 2. Ports
 ========
@@ -61,7 +65,11 @@ The ports are those used by the top level and are listed below.
    bank_release_valid_i  in     logic          demapper is done with a bank
    bank_release_i        in     2 bits         released bank
    re_valid_o            out    logic          RE output valid
-   re_o                  out    re_out_t       tag and 16 layer outputs
+   re_o                  out    re_out_t       tag and 16 layer outputs, or
+                                               16 antenna sums in downlink
+   re_block_o            out    2 bits         antenna block b, zero in uplink
+   re_last_block_o       out    logic          last block of the RE, always
+                                               high in uplink
    re_ready_i            in     logic          RE output accepted
    pace_o                out    pace_t         position for the DMA walkers
    ===================== ====== ============== ===============================
@@ -119,6 +127,10 @@ popped when the group's last RE is admitted. The commit sequence number in
 commit_i.consts.seq must equal the number of groups committed so far in the
 job.
 
+The rules are the same in both directions. In downlink the commit and the
+release come from the precoder normalizer, which releases a bank once the
+last block of the group's last RE has entered it.
+
 4.2 Storage
 -----------
 
@@ -149,7 +161,11 @@ symbol, subcarrier, N/16 beats per RE). Each RE carries the tag below.
    last_of_job    last_of_group and g = G-1
    ============== =========================================================
 
-The first N/16 - 1 beats of an RE go into a fill buffer and are always
+In downlink an RE is a single beat of 16 layer symbols. Lanes of layers at
+or above M are replaced by zero as the beat is taken, because the former
+writes no coefficients for them and the bank keeps those of earlier groups.
+
+The first N/16 - 1 beats of an uplink RE go into a fill buffer and are always
 accepted. The last beat goes straight into the issue register together with
 the fill buffer, so it is accepted only when all of the following hold:
 
@@ -159,7 +175,8 @@ the fill buffer, so it is accepted only when all of the following hold:
 
 The ready therefore never waits on the beat itself, and an RE of group g
 enters the array only after group g's bank is committed. After the job's last
-RE the port stays not ready until the next job.
+RE the port stays not ready until the next job. A downlink beat needs no
+credit to be taken, because its slices wait for theirs (section 7).
 
 6. MAC Array
 ============
@@ -178,6 +195,12 @@ tapped at the level whose sums span N inputs.
    32   2                8                32 inputs      8c to 8c + 7
    64   4                4                64 inputs      4c to 4c + 3
    ==== ================ ================ ============== =====================
+
+A downlink RE also occupies the array for N/16 slices, one per block of 16
+antennas. MAC p of slice b multiplies layer symbol p mod 16 by the coefficient
+of layer p mod 16 and antenna 16b + p / 16, so each 16-input tree sums over
+the layers of one antenna. The sample select and the tap are those of the
+N = 16 uplink, and only the coefficient select differs.
 
 The pipeline stages are listed below. The coefficient select is registered
 inside the bank module in the same cycle as the sample select.
@@ -202,25 +225,32 @@ slice, so no stage is added.
 7. Flow Control and Latency
 ===========================
 
-The array never stalls. An RE is admitted only when the output FIFO can take
-it whatever re_ready_i does. The credit loop is ten cycles at N = 16, where
-one RE enters every cycle, so the FIFO has ten entries. Back-pressure on
-re_ready_i fills the FIFO and then holds the last beat of the next RE at the
-sample port.
+The array never stalls. An uplink RE is admitted only when the output FIFO
+can take it whatever re_ready_i does. The credit loop is ten cycles at
+N = 16, where one RE enters every cycle, so the FIFO has ten entries.
+Back-pressure on re_ready_i fills the FIFO and then holds the last beat of
+the next RE at the sample port.
+
+A downlink RE leaves one output per slice, so each slice takes its own
+credit as it leaves the issue register and waits there while none is free.
+The issue register holds the layer symbols for all slices of the RE, so a
+held slice loses nothing. One block then leaves per cycle at full rate in
+every antenna count.
 
 The latency from the handshake of an RE's last sample beat to the cycle in
-which the RE is taken, with re_ready_i high, is given below. These are the
-values measured by the unit testbench.
+which the RE is taken, with re_ready_i high, is given below. For downlink it
+is counted to the RE's last block. These are the values measured by the unit
+testbench (make unit-apply).
 
 .. table:: Latency
 
-   ==== ===============
-   N    Cycles
-   ==== ===============
-   16   9
-   32   11
-   64   14
-   ==== ===============
+   ==== =============== ===============
+   N    Uplink cycles   Downlink cycles
+   ==== =============== ===============
+   16   9               9
+   32   11              10
+   64   14              12
+   ==== =============== ===============
 
 In steady state the unit takes one RE every N/16 cycles with no idle cycle
 at group boundaries, provided the next group is committed and its samples
@@ -236,10 +266,15 @@ pace_o holds three counters, each cleared at job start and at job_clear_i.
    ================== ========================================================
    Field              Counts
    ================== ========================================================
-   beat_position      sample beats taken at the port in this job
+   beat_position      sample beats taken at the port in this job, a
+                      downlink beat counting N/16
    committed_groups   commits received in this job
-   finished_groups    REs with last_of_group taken at the output
+   finished_groups    last outputs of groups taken at the output
    ================== ========================================================
+
+A downlink beat counts N/16 positions, one per cycle that it holds the
+array, so the sample and estimate leads of the DMA keep their meaning in
+cycles in both directions.
 
 9. Clear
 ========
@@ -253,10 +288,11 @@ Coefficients and constants are data and keep their values.
 ================
 
 The unit testbench (dv/unit/apply) drives the unit with models of the
-former, the DMA and the demapper. It runs three full-rate jobs, one for each
-N, followed by 60 random jobs with random N, M, S, T and K, random gaps on
-the sample port, random coefficient-write and commit timing, random release
-delays and random re_ready_i. A quarter of the random jobs get a clear at a
+former, the DMA and the demapper or normalizer. It runs six full-rate jobs,
+one for each N in each direction, followed by 60 random jobs with random
+direction, N, M, S, T and K, random gaps on the sample port, random
+coefficient-write and commit timing, random release delays and random
+re_ready_i. Downlink beats carry random words in the lanes at and above M. A quarter of the random jobs get a clear at a
 random cycle, which aborts those still running, and one in ten of the others
 gets a three-cycle reset at a random cycle.
 
@@ -265,14 +301,17 @@ gets a three-cycle reset at a random cycle.
    ================================ ==========================================
    Check                            Method
    ================================ ==========================================
-   z of every layer of every RE     integer reference over the testbench's own
-                                    copy of the banks
-   RE tag                           recomputed from the beat order
+   z of every layer of every RE,    integer reference over the testbench's own
+   and of every antenna of every    copy of the banks
+   downlink block
+   RE tag, block index, last block  recomputed from the beat order
    bank constants                   bank_const_o against the group's commit
    published bank                   lowest free bank of the testbench's model
    pacing counters                  counted at the ports every cycle
-   throughput                       RE spacing of exactly N/16 cycles in the
-                                    full-rate jobs, across group boundaries
+   throughput                       uplink RE spacing of exactly N/16 cycles
+                                    and downlink block spacing of one cycle in
+                                    the full-rate jobs, across group
+                                    boundaries
    idle after clear or reset        free bank 0, no RE, zero pacing, not ready
    ================================ ==========================================
 
@@ -304,8 +343,9 @@ the default mode (Matane-MIMO Synthesis Results, section 3).
 12. Limitations
 ===============
 
-The downlink is not built. The trees already provide the 16-input tap that
-it will use for antenna outputs. The bank invariant is checked formally at
-MaxN = 4 and MaxM = 2 (Formal Proof of the Filter Banks). Two of its
+The downlink coefficient select adds a fourth set of inputs to the operand
+multiplexer of every MAC, and its timing has not been synthesized. The bank
+invariant is checked formally at MaxN = 4 and MaxM = 2, in both directions
+(Formal Proof of the Filter Banks). Two of its
 properties are proved without bound and six only to a depth of 20 cycles.
 The unit has not been simulated at that size.
