@@ -62,9 +62,10 @@ No sum can overflow, because each complex product part lies within
 ==================
 
 In a downlink job the bank holds P^T, so W_mn = P_nm up to the common
-layer exponent of the group. Lanes m >= M of the layer-symbol beat are
-replaced by zero as the beat enters, so stale coefficients of layers at or
-above M never contribute. For every antenna n < N the unit forms
+layer exponent of the group. Lanes m >= M of the layer-symbol beat and the
+coefficients of layers m >= M are replaced by zero as they enter the
+multipliers, so neither a stale coefficient nor a word of an unused lane
+contributes. For every antenna n < N the unit forms
 
    acc_n = sum_{m < 16} W_mn s'_m,    s'_m = s_m for m < M, 0 otherwise
 

@@ -75,6 +75,7 @@ module mtn_apply
 
   logic        [LayerCountWidth-1:0] layers_q;
   logic                              downlink;
+  logic        [      LaneCount-1:0] lane_mask;
   logic        [      ModeWidth-1:0] mode;
   logic        [      ModeWidth-1:0] array_mode;
   logic                              credit_take;
@@ -132,6 +133,7 @@ module mtn_apply
       .issue_i              (issue),
       .issue_last_of_group_i(issue_last_of_group),
       .downlink_i           (downlink),
+      .lane_mask_i          (lane_mask),
       .mode_i               (mode),
       .read_slice_i         (issue_meta.slice),
       .read_bank_i          (issue_meta.tag.bank),
@@ -163,6 +165,7 @@ module mtn_apply
       .issue_o              (issue),
       .issue_last_of_group_o(issue_last_of_group),
       .downlink_o           (downlink),
+      .lane_mask_o          (lane_mask),
       .mode_o               (mode),
       .meta_o               (issue_meta),
       .samples_o            (samples)

@@ -41,6 +41,7 @@ module mtn_filter_banks
 
     // Operand read, one slice per cycle
     input  logic                     downlink_i,
+    input  logic    [ LaneCount-1:0] lane_mask_i,
     input  logic    [ ModeWidth-1:0] mode_i,
     input  logic    [SliceWidth-1:0] read_slice_i,
     input  logic    [ BankWidth-1:0] read_bank_i,
@@ -243,7 +244,7 @@ module mtn_filter_banks
           end
         end
       end
-      if (downlink_layer(mac)) begin
+      if (downlink_layer(mac) && lane_mask_i[mac&(LaneCount-1)]) begin
         for (int unsigned slice = 0; slice < DownlinkSlices; slice++) begin
           for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
             if (downlink_i && read_slice_i == SliceWidth'(slice) &&

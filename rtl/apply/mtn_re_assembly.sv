@@ -36,9 +36,10 @@ module mtn_re_assembly
 
     // Current slice
     output logic                        downlink_o,
+    output logic        [LaneCount-1:0] lane_mask_o,
     output logic        [ModeWidth-1:0] mode_o,
     output slice_meta_t                 meta_o,
-    output cplx16_t                     samples_o [MaxN]
+    output cplx16_t                     samples_o  [MaxN]
 );
 
   localparam int unsigned MaxBeats = MaxN / LaneCount;
@@ -110,8 +111,9 @@ module mtn_re_assembly
   end
 
   // A downlink RE is one beat of layer symbols, held for one slice per
-  // block of MaxM antennas. Lanes of layers at or above M are zeroed here,
-  // because the bank keeps stale coefficients for them.
+  // block of MaxM antennas. Lanes of layers at or above M are zeroed here
+  // and in the coefficient select, because memory may hold any words there
+  // and the bank keeps stale coefficients for those layers.
   always_comb begin
     if (job_ctx_i.tmpl.direction == DIR_DOWNLINK) begin
       start_last_beat  = '0;
@@ -154,6 +156,7 @@ module mtn_re_assembly
 
   assign mode_o = mode_q;
   assign downlink_o = downlink_q;
+  assign lane_mask_o = lane_mask_q;
 
   // ===========================================================================
   // Beat position
