@@ -162,8 +162,10 @@ symbol, subcarrier, N/16 beats per RE). Each RE carries the tag below.
    ============== =========================================================
 
 In downlink an RE is a single beat of 16 layer symbols. Lanes of layers at
-or above M are replaced by zero as the beat is taken, because the former
-writes no coefficients for them and the bank keeps those of earlier groups.
+or above M are replaced by zero as the beat is taken, and the coefficient
+select gives zero for those layers too. The memory may hold any words in
+those lanes, and the former writes no coefficients for those layers, so the
+bank keeps those of earlier groups or none at all after reset.
 
 The first N/16 - 1 beats of an uplink RE go into a fill buffer and are always
 accepted. The last beat goes straight into the issue register together with
@@ -274,7 +276,13 @@ pace_o holds three counters, each cleared at job start and at job_clear_i.
 
 A downlink beat counts N/16 positions, one per cycle that it holds the
 array, so the sample and estimate leads of the DMA keep their meaning in
-cycles in both directions.
+cycles in both directions. At N = 32 and 64 the sample walker also cuts
+downlink bursts to 16 positions (8 or 4 beats) and spends a position budget
+that refills by one each cycle and holds at most 24. Bursts then land at
+about the rate that the array takes their beats. Without the budget, the
+bursts released together at job start land at one beat per cycle and wait
+in the reorder buffer for up to the whole lead, far beyond the 64-cycle RE
+latency bound.
 
 9. Clear
 ========

@@ -25,6 +25,9 @@ module mtn_sample_walker
     input  logic      req_ready_i
 );
 
+  localparam int unsigned TokenCap = 24;
+  localparam int unsigned TokenWidth = $clog2(TokenCap + 1);
+
   // ===========================================================================
   // Walk state
   // ===========================================================================
@@ -44,6 +47,8 @@ module mtn_sample_walker
   logic [ChunkBeatsWidth-1:0] short_chunk_beats_q;
   logic [ BeatIndexWidth-1:0] beat_index_q;
   logic [                1:0] beat_weight_q;
+  logic [ChunkBeatsWidth-1:0] burst_cap_q;
+  logic [     TokenWidth-1:0] tokens_q;
 
   // Pacing limits, one cycle behind the application, which only delays issue
   logic [   BeatIndexWidth:0] beat_limit_q;
@@ -52,6 +57,9 @@ module mtn_sample_walker
   logic [ChunkBeatsWidth-1:0] start_full_beats;
   logic [ChunkBeatsWidth-1:0] start_short_beats;
   logic [                1:0] start_weight;
+  logic [ChunkBeatsWidth-1:0] capped_remain;
+  logic [     TokenWidth-1:0] cost;
+  logic                       paced;
   logic [BurstBeatsWidth-1:0] beats;
   logic                       chunk_end;
   logic                       group_end;
@@ -84,12 +92,20 @@ module mtn_sample_walker
     end
   end
 
-  assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], remain_q);
+  // A downlink beat is taken only every N/16 cycles. Its bursts are cut to
+  // 16 positions, and they are issued no faster than the application takes
+  // beats, plus a bucket of TokenCap positions. Otherwise a burst that lands
+  // at one beat a cycle waits in the reorder buffer for most of its own
+  // length, and the RE latency grows with it.
+  assign capped_remain = (remain_q < burst_cap_q) ? remain_q : burst_cap_q;
+  assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], capped_remain);
+  assign cost = TokenWidth'(beats) << beat_weight_q;
+  assign paced = (beat_weight_q == '0) || (tokens_q >= cost);
   assign chunk_end = (ChunkBeatsWidth'(beats) == remain_q);
   assign group_end = chunk_end && (symbol_q == last_symbol_q);
   assign next_group_addr = group_addr_q + (AxiAddrWidth'(chunk_beats_q) << BeatShift);
 
-  assign req_valid_o = active_q &&
+  assign req_valid_o = active_q && paced &&
                        ({1'b0, beat_index_q} < beat_limit_q) &&
                        ({1'b0, group_q} < committed_q);
   assign req_o.addr = burst_addr_q;
@@ -115,6 +131,17 @@ module mtn_sample_walker
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_q <= '0;
+    end else if (job_clear_i || job_start_i) begin
+      tokens_q <= TokenWidth'(TokenCap);
+    end else begin
+      tokens_q <= ((tokens_q < TokenWidth'(TokenCap)) ? tokens_q + 1'b1 : tokens_q) -
+                  (accept ? cost : '0);
+    end
+  end
+
   // ===========================================================================
   // Walk
   // ===========================================================================
@@ -136,6 +163,7 @@ module mtn_sample_walker
       short_chunk_beats_q <= '0;
       beat_index_q        <= '0;
       beat_weight_q       <= '0;
+      burst_cap_q         <= '0;
     end else if (job_clear_i) begin
       active_q            <= 1'b0;
       group_q             <= '0;
@@ -152,6 +180,7 @@ module mtn_sample_walker
       short_chunk_beats_q <= '0;
       beat_index_q        <= '0;
       beat_weight_q       <= '0;
+      burst_cap_q         <= '0;
     end else if (job_start_i) begin
       active_q            <= (job_ctx_i.group_count != '0);
       group_q             <= '0;
@@ -176,8 +205,10 @@ module mtn_sample_walker
       // cycle of its RE, so the leads keep their meaning in cycles
       if (job_ctx_i.tmpl.direction == DIR_DOWNLINK) begin
         beat_weight_q <= start_weight;
+        burst_cap_q   <= ChunkBeatsWidth'(AxiMaxBurst) >> start_weight;
       end else begin
         beat_weight_q <= '0;
+        burst_cap_q   <= ChunkBeatsWidth'(AxiMaxBurst);
       end
     end else if (accept) begin
       beat_index_q <= beat_index_q + (BeatIndexWidth'(beats) << beat_weight_q);
@@ -220,6 +251,7 @@ module mtn_sample_walker
       sample_burst_in_page,
       req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(sample_start_idle, job_start_i |-> !active_q)
+  `MTN_ASSERT(sample_tokens_cover, accept && beat_weight_q != '0 |-> tokens_q >= cost)
   `MTN_COVER(
       sample_page_split,
       accept && !chunk_end && (ChunkBeatsWidth'(beats) < remain_q) && (beats < BurstBeatsWidth'(AxiMaxBurst)))
