@@ -272,4 +272,4 @@ random cycle.
    ================================ ==========================================
 
 The largest relative error of beta found by the accuracy check is
-2.1 x 10^-5 (2^-15.5), inside the limit of section 8.
+2.2 x 10^-5 (2^-15.5), inside the limit of section 8.

@@ -6,7 +6,7 @@
 #include <math.h>
 #include <stdint.h>
 
-#include "mtn_lut.h"
+#include "../../model/mtn_lut.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -185,6 +185,7 @@ double nc_beta_error(int seed, int count, int *range_faults)
     double   exact;
     double   error;
 
+    /* One draw per statement, so the order of the draws is fixed */
     if (i < 48) {
       f = ends_f[i / 6];
       t = ends_t[i % 6];
@@ -192,8 +193,14 @@ double nc_beta_error(int seed, int count, int *range_faults)
       f = (rng_next() >> 20) | 1;
       t = (uint32_t)(rng_next() >> 32) | 1;
     } else {
-      f = (1ULL << (rng_next() % 44)) | ((rng_next() >> 20) >> (rng_next() % 44));
-      t = (uint32_t)((1ULL << (rng_next() % 32)) | ((rng_next() >> 32) >> (rng_next() % 32)));
+      uint64_t top_f = rng_next() % 44;
+      uint64_t low_f = rng_next() >> 20;
+      uint64_t cut_f = rng_next() % 44;
+      uint64_t top_t = rng_next() % 32;
+      uint64_t low_t = rng_next() >> 32;
+      uint64_t cut_t = rng_next() % 32;
+      f = (1ULL << top_f) | (low_f >> cut_f);
+      t = (uint32_t)((1ULL << top_t) | (low_t >> cut_t));
     }
     if (f >= (1ULL << 44)) {
       f = (1ULL << 44) - 1;
