@@ -220,9 +220,10 @@ cycles. A group enters only when its report has a reserved place in the
 four-entry report queue, so the commit never waits. The reciprocal of T is
 formed during the first 12 cycles of the job, and no group enters before.
 
-The RE part takes one block per cycle through six stages: the block with
-its bank constants, the shift, the rounding and sat27, the two partial
-products, the carry of the low product, and sat16 into the write beat. It
+The RE part takes one block per cycle through seven stages: the block with
+its bank constants, the shift, the rounding and sat27, three partial
+products of at most 18 x 9 bits, the sum of the two upper ones, the carry
+of the low product, and sat16 into the write beat. It
 reads the bank constants once, as the block enters, and carries them with
 the block, so the bank of a group is released the cycle after the last
 block of the group's last RE has entered. The whole pipe stops while the
@@ -237,7 +238,7 @@ unit-normalizer).
    Interval                                                Cycles
    ======================================================= ==============
    filter information taken to commit                      M + 16
-   block taken to its beat at the write port, port ready   6
+   block taken to its beat at the write port, port ready   7
    ======================================================= ==============
 
 10. Verification

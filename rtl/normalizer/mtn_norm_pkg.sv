@@ -24,6 +24,7 @@ package mtn_norm_pkg;
   localparam int unsigned HighWidth = ScaledWidth - SplitLow;
   localparam int unsigned HighProd = HighWidth + BetaWidth + 1;
   localparam int unsigned LowProd = SplitLow + BetaWidth;
+  localparam int unsigned MantHigh = BetaWidth - SplitLow;
   localparam int unsigned CarryBits = 18;
   localparam int unsigned ReportMant = 27;
   localparam int unsigned BlockWidth = 2;

@@ -9,7 +9,7 @@ module mtn_norm_samples
   import mtn_pkg::*;
   import mtn_norm_pkg::*;
 #(
-    localparam int unsigned Stages = 6
+    localparam int unsigned Stages = 7
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -61,6 +61,17 @@ module mtn_norm_samples
     logic [LowProd-1:0] q;
     logic [LowProd-1:0] i;
   } low_prod_t;
+
+  // v_high * beta_mant in two partial products, at bit 9 of the mantissa
+  typedef struct packed {
+    logic signed [HighWidth+MantHigh:0] q;
+    logic signed [HighWidth+MantHigh:0] i;
+  } part_high_t;
+
+  typedef struct packed {
+    logic signed [HighWidth+SplitLow:0] q;
+    logic signed [HighWidth+SplitLow:0] i;
+  } part_low_t;
 
   typedef struct packed {
     logic signed [HighWidth-1:0] q;
@@ -166,7 +177,7 @@ module mtn_norm_samples
   // the bank is free once the group's last block is in
   logic         [ BetaWidth-1:0] mant0_q;
   logic         [ BetaWidth-1:0] mant1_q;
-  logic         [ BetaWidth-1:0] mant2_q;
+  logic         [ BetaWidth-1:0] mant2_q         [Lanes];
   logic signed  [ShiftWidth-1:0] shift0_q;
   group_const_t                  entry_const;
   logic                          release_valid_q;
@@ -185,7 +196,9 @@ module mtn_norm_samples
       mant0_q  <= BetaWidth'(entry_const.beta_mant);
       shift0_q <= entry_const.beta_shift;
       mant1_q  <= mant0_q;
-      mant2_q  <= mant1_q;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        mant2_q[lane] <= mant1_q;
+      end
     end
   end
 
@@ -211,12 +224,15 @@ module mtn_norm_samples
   cplx40_t    [Lanes-1:0] acc0_q;
   shifted_t   [Lanes-1:0] shifted1_q;
   scaled_t    [Lanes-1:0] scaled2_q;
-  high_prod_t [Lanes-1:0] high3_q;
+  part_high_t [Lanes-1:0] part_high3_q;
+  part_low_t  [Lanes-1:0] part_low3_q;
   low_prod_t  [Lanes-1:0] low3_q;
-  upper_t     [Lanes-1:0] upper4_q;
-  logic       [Lanes-1:0] carry_i4_q;
-  logic       [Lanes-1:0] carry_q4_q;
-  cplx16_t    [Lanes-1:0] sample5_q;
+  high_prod_t [Lanes-1:0] high4_q;
+  low_prod_t  [Lanes-1:0] low4_q;
+  upper_t     [Lanes-1:0] upper5_q;
+  logic       [Lanes-1:0] carry_i5_q;
+  logic       [Lanes-1:0] carry_q5_q;
+  cplx16_t    [Lanes-1:0] sample6_q;
 
   // Stage 0, the block
   always_ff @(posedge clk_i) begin
@@ -245,52 +261,76 @@ module mtn_norm_samples
     end
   end
 
-  // Stage 3, v * beta_mant as an 18 x 18 and a 9 x 17 product
+  // Stage 3, v * beta_mant in 18 x 9 partial products. The mantissa has a
+  // register per lane, because one copy would drive 96 multipliers.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        high3_q[lane].i <= $signed(
+        part_high3_q[lane].i <= $signed(
             scaled2_q[lane].i[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q}
+            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
         );
-        high3_q[lane].q <= $signed(
+        part_high3_q[lane].q <= $signed(
             scaled2_q[lane].q[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q}
+            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
         );
-        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q;
-        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q;
+        part_low3_q[lane].i <= $signed(
+            scaled2_q[lane].i[ScaledWidth-1:SplitLow]
+        ) * $signed(
+            {1'b0, mant2_q[lane][SplitLow-1:0]}
+        );
+        part_low3_q[lane].q <= $signed(
+            scaled2_q[lane].q[ScaledWidth-1:SplitLow]
+        ) * $signed(
+            {1'b0, mant2_q[lane][SplitLow-1:0]}
+        );
+        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q[lane];
+        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q[lane];
       end
     end
   end
 
-  // Stage 4, the carry of the low 18 bits into the rounded result. With
+  // Stage 4, v_high * beta_mant
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        high4_q[lane].i <= (HighProd'(part_high3_q[lane].i) <<< SplitLow) +
+                           HighProd'(part_low3_q[lane].i);
+        high4_q[lane].q <= (HighProd'(part_high3_q[lane].q) <<< SplitLow) +
+                           HighProd'(part_low3_q[lane].q);
+        low4_q[lane] <= low3_q[lane];
+      end
+    end
+  end
+
+  // Stage 5, the carry of the low 18 bits into the rounded result. With
   // the rounding constant 2^26 the low addend is (low >> 9) | 2^17.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        upper4_q[lane].i <= HighWidth'($signed(high3_q[lane].i) >>> CarryBits);
-        upper4_q[lane].q <= HighWidth'($signed(high3_q[lane].q) >>> CarryBits);
-        carry_i4_q[lane] <= carry_out(
-            high3_q[lane].i[CarryBits-1:0], low3_q[lane].i[LowProd-1:SplitLow]
+        upper5_q[lane].i <= HighWidth'($signed(high4_q[lane].i) >>> CarryBits);
+        upper5_q[lane].q <= HighWidth'($signed(high4_q[lane].q) >>> CarryBits);
+        carry_i5_q[lane] <= carry_out(
+            high4_q[lane].i[CarryBits-1:0], low4_q[lane].i[LowProd-1:SplitLow]
         );
-        carry_q4_q[lane] <= carry_out(
-            high3_q[lane].q[CarryBits-1:0], low3_q[lane].q[LowProd-1:SplitLow]
+        carry_q5_q[lane] <= carry_out(
+            high4_q[lane].q[CarryBits-1:0], low4_q[lane].q[LowProd-1:SplitLow]
         );
       end
     end
   end
 
-  // Stage 5, sat16 into the write beat
+  // Stage 6, sat16 into the write beat
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        sample5_q[lane].i <= sat_sample(
-            (HighWidth + 1)'(upper4_q[lane].i) + (HighWidth + 1)'(carry_i4_q[lane])
+        sample6_q[lane].i <= sat_sample(
+            (HighWidth + 1)'(upper5_q[lane].i) + (HighWidth + 1)'(carry_i5_q[lane])
         );
-        sample5_q[lane].q <= sat_sample(
-            (HighWidth + 1)'(upper4_q[lane].q) + (HighWidth + 1)'(carry_q4_q[lane])
+        sample6_q[lane].q <= sat_sample(
+            (HighWidth + 1)'(upper5_q[lane].q) + (HighWidth + 1)'(carry_q5_q[lane])
         );
       end
     end
@@ -305,7 +345,7 @@ module mtn_norm_samples
 
   assign wr_valid_o = valid_q[Stages-1];
   assign wr_o.addr  = beat_tag_q[Stages-1].addr;
-  assign wr_o.data  = AxiDataWidth'(sample5_q);
+  assign wr_o.data  = AxiDataWidth'(sample6_q);
   assign wr_o.strb  = '1;
   assign wr_o.flush = beat_tag_q[Stages-1].flush;
   assign wr_o.last  = beat_tag_q[Stages-1].last;

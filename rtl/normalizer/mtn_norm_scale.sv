@@ -77,6 +77,8 @@ module mtn_norm_scale
   logic        [LayerCountWidth-1:0] layers_q;
   logic                              report_enable_q;
   logic        [      TargetMsb-1:0] target_top;
+  logic        [      TargetMsb-1:0] target_top_q;
+  logic        [                1:0] recip_delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,8 +87,10 @@ module mtn_norm_scale
       report_enable_q <= 1'b0;
       settle_q        <= '0;
       recip_start_q   <= 1'b0;
+      recip_delay_q   <= '0;
     end else begin
-      recip_start_q <= start_i;
+      recip_delay_q <= {recip_delay_q[0], start_i};
+      recip_start_q <= recip_delay_q[1];
       if (start_i) begin
         target_q        <= power_target_i;
         layers_q        <= layers_i;
@@ -107,18 +111,19 @@ module mtn_norm_scale
     end
   end
 
-  // nrm(T), truncating
+  // nrm(T), truncating, over two stages
   always_ff @(posedge clk_i) begin
     target_zero_q <= (target_q == '0);
-    target_exp_q  <= ExpWidth'(target_top) - ExpWidth'(17);
-    if (target_top >= TargetMsb'(17)) begin
-      target_mant_q <= MantWidth'(target_q >> (target_top - TargetMsb'(17)));
+    target_top_q  <= target_top;
+    target_exp_q  <= ExpWidth'(target_top_q) - ExpWidth'(17);
+    if (target_top_q >= TargetMsb'(17)) begin
+      target_mant_q <= MantWidth'(target_q >> (target_top_q - TargetMsb'(17)));
     end else begin
-      target_mant_q <= MantWidth'(target_q << (TargetMsb'(17) - target_top));
+      target_mant_q <= MantWidth'(target_q << (TargetMsb'(17) - target_top_q));
     end
   end
 
-  // The target mantissa is stable from two cycles after the start, long
+  // The target mantissa is stable from three cycles after the start, long
   // before the settle count lets the first group in
   mtn_recip u_recip (
       .clk_i  (clk_i),
