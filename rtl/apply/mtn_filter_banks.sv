@@ -91,9 +91,9 @@ module mtn_filter_banks
     return (layer << MaxNLog) + antenna;
   endfunction
 
-  // In downlink, MAC mac of slice slice reads layer mac mod LaneCount of
-  // antenna slice * MaxM + mac / LaneCount, so each tree of LaneCount inputs
-  // sums over the layers of one antenna
+  // In downlink, MAC p of slice b reads layer p mod LaneCount of antenna
+  // b * MaxM + p / LaneCount, so each tree of LaneCount inputs sums over the
+  // layers of one antenna
   function automatic int unsigned downlink_index(int unsigned slice, int unsigned mac);
     int unsigned layer;
     int unsigned antenna;

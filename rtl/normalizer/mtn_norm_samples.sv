@@ -177,7 +177,7 @@ module mtn_norm_samples
   // the bank is free once the group's last block is in
   logic         [ BetaWidth-1:0] mant0_q;
   logic         [ BetaWidth-1:0] mant1_q;
-  logic         [ BetaWidth-1:0] mant2_q         [Lanes];
+  logic         [ BetaWidth-1:0] mant2_q;
   logic signed  [ShiftWidth-1:0] shift0_q;
   group_const_t                  entry_const;
   logic                          release_valid_q;
@@ -196,9 +196,7 @@ module mtn_norm_samples
       mant0_q  <= BetaWidth'(entry_const.beta_mant);
       shift0_q <= entry_const.beta_shift;
       mant1_q  <= mant0_q;
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        mant2_q[lane] <= mant1_q;
-      end
+      mant2_q  <= mant1_q;
     end
   end
 
@@ -261,33 +259,32 @@ module mtn_norm_samples
     end
   end
 
-  // Stage 3, v * beta_mant in 18 x 9 partial products. The mantissa has a
-  // register per lane, because one copy would drive 96 multipliers.
+  // Stage 3, v * beta_mant in 18 x 9 partial products
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         part_high3_q[lane].i <= $signed(
             scaled2_q[lane].i[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
+            {1'b0, mant2_q[BetaWidth-1:SplitLow]}
         );
         part_high3_q[lane].q <= $signed(
             scaled2_q[lane].q[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
+            {1'b0, mant2_q[BetaWidth-1:SplitLow]}
         );
         part_low3_q[lane].i <= $signed(
             scaled2_q[lane].i[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[lane][SplitLow-1:0]}
+            {1'b0, mant2_q[SplitLow-1:0]}
         );
         part_low3_q[lane].q <= $signed(
             scaled2_q[lane].q[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[lane][SplitLow-1:0]}
+            {1'b0, mant2_q[SplitLow-1:0]}
         );
-        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q[lane];
-        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q[lane];
+        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q;
+        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q;
       end
     end
   end
