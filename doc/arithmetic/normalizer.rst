@@ -207,8 +207,45 @@ The written samples add the rounding of section 5, below one output unit
 per part, and the saturation of section 5 when T leaves no headroom. The
 precoder itself carries the 16-bit rounding of its coefficients.
 
-9. Structure and Timing
-=======================
+9. Ports
+========
+
+The ports of mtn_normalizer are listed below. Each handshake port follows
+the valid and ready rules of the matrix stream.
+
+.. table:: Ports
+
+   ===================== ====== ============== ================================
+   Port                  Dir    Type           Description
+   ===================== ====== ============== ================================
+   clk_i                 in     logic          clock
+   rst_ni                in     logic          asynchronous reset, active low
+   job_ctx_i             in     job_ctx_t      job context, read at job_start_i
+   job_start_i           in     logic          job start pulse
+   job_clear_i           in     logic          return to idle
+   info_*                in     filter_info_t  filter information of a group,
+                                               with valid and ready
+   commit_*              out    commit_t       bank and group constants, with
+                                               valid
+   re_*                  in     re_out_t       one block of 16 antenna sums,
+                                               with valid and ready
+   re_block_i            in     2 bits         antenna block b
+   re_last_block_i       in     logic          last block of the RE
+   bank_const_i          in     group_const_t  constants of each bank
+   bank_release_*        out    2 bits         bank freed after the group's
+                                               last block, with valid
+   wr_smp_*              out    wr_beat_t      antenna sample beat to the
+                                               write engine's LLR port, with
+                                               valid and ready
+   wr_rep_*              out    wr_beat_t      group report beat, with valid
+                                               and ready
+   output_done_o         out    logic          every beat and report taken
+   group_event_*         out    group_flags_t  flags of each committed group,
+                                               with valid
+   ===================== ====== ============== ================================
+
+10. Structure and Timing
+========================
 
 The group part takes the filter information of one group, sums its M layer
 norms in M cycles, normalizes F, multiplies it by R in two partial products
@@ -241,7 +278,7 @@ unit-normalizer).
    block taken to its beat at the write port, port ready   7
    ======================================================= ==============
 
-10. Verification
+11. Verification
 ================
 
 The unit testbench (dv/unit/normalizer) drives the normalizer with models
