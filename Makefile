@@ -79,8 +79,11 @@ demap_C     := dv/unit/demapper/demap_model.c
 neumann_F   := dv/unit/neumann/tb.f
 neumann_TOP := tb_neumann
 neumann_C   := dv/unit/neumann/neumann_check.c
+normalizer_F   := dv/unit/normalizer/tb.f
+normalizer_TOP := tb_normalizer
+normalizer_C   := dv/unit/normalizer/norm_check.c
 
-UNITS      := regs dma gram chol former apply demap neumann
+UNITS      := regs dma gram chol former apply demap neumann normalizer
 UNIT_SEEDS ?= 1 2
 
 # Verilator: build once, run every seed

@@ -151,17 +151,17 @@ given by the rules below.
 
 .. table:: Route of a group
 
-   ============ ================================ ============ ============ ========
-   Mode         Condition                        Route        Mode used    fallback
-   ============ ================================ ============ ============ ========
-   Cholesky     always                           Cholesky     Cholesky     0
-   Neumann      fallback_enable and divergent    Cholesky     Cholesky     1
-   Neumann      otherwise                        Neumann      Neumann      0
-   matched      fallback_enable and divergent    Cholesky     Cholesky     1
-   matched      otherwise                        Neumann      matched      0
-   auto         bound_ok and phi <= a            Neumann      Neumann      0
-   auto         otherwise                        Cholesky     Cholesky     0
-   ============ ================================ ============ ============ ========
+   ============ ================================== ============ ============ ========
+   Mode         Condition                          Route        Mode used    fallback
+   ============ ================================== ============ ============ ========
+   Cholesky     always                             Cholesky     Cholesky     0
+   Neumann      fallback_enable and divergent      Cholesky     Cholesky     1
+   Neumann      otherwise                          Neumann      Neumann      0
+   matched      fallback_enable and divergent      Cholesky     Cholesky     1
+   matched      otherwise                          Neumann      matched      0
+   auto         bound_ok, phi <= a, not divergent  Neumann      Neumann      0
+   auto         otherwise                          Cholesky     Cholesky     0
+   ============ ================================== ============ ============ ========
 
 phi and a are compared as unsigned Q8.8 integers. The Neumann unit uses
 k = 1 in matched filter mode and k = neumann_terms otherwise, where the

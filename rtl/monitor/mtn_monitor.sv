@@ -365,7 +365,7 @@ module mtn_monitor
           dec_neumann = 1'b1;
         end
       end
-      INV_AUTO: dec_neumann = bound_ok_q && (phi_q <= job_ctx_i.tmpl.neumann_level);
+      INV_AUTO: dec_neumann = bound_ok_q && !divergent && (phi_q <= job_ctx_i.tmpl.neumann_level);
       default:  dec_neumann = 1'b0;
     endcase
   end

@@ -13,7 +13,6 @@ module mtn_desc_check
     input  logic                                rst_ni,
     input  logic                                load_i,
     input  descriptor_t                         desc_i,
-    input  direction_e                          direction_i,
     input  antennas_e                           antennas_i,
     input  logic          [LayerCountWidth-1:0] layers_i,
     input  logic          [ GroupSizeWidth-1:0] group_size_i,
@@ -25,7 +24,6 @@ module mtn_desc_check
   logic                       symbols_ok;
   logic                       align_ok;
   logic                       template_ok;
-  logic                       supported;
   logic [  SubcarrierWidth:0] subcarrier_end;
   logic [AntennaIndexWidth:0] antenna_count;
 
@@ -56,23 +54,18 @@ module mtn_desc_check
                        (inverse_mode_i inside {INV_MATCHED, INV_NEUMANN,
                                                     INV_CHOLESKY, INV_AUTO});
 
-  // Only the uplink exists in this release, in every inverse mode
-  assign supported = (direction_i == DIR_UPLINK);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_o <= JOB_OK;
     end else if (load_i) begin
       if (!(range_ok && symbols_ok && align_ok && template_ok)) begin
         status_o <= JOB_DESC_ERROR;
-      end else if (!supported) begin
-        status_o <= JOB_UNSUPPORTED;
       end else begin
         status_o <= JOB_OK;
       end
     end
   end
 
-  `MTN_ASSERT(check_status_range, status_o inside {JOB_OK, JOB_DESC_ERROR, JOB_UNSUPPORTED})
+  `MTN_ASSERT(check_status_range, status_o inside {JOB_OK, JOB_DESC_ERROR})
 
 endmodule

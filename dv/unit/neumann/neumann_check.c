@@ -260,7 +260,7 @@ static void monitor(nm_case_t *cs)
     }
     break;
   case 3: /* auto */
-    cs->neumann = nm_bound_ok(m) && (cs->phi <= job_level);
+    cs->neumann = nm_bound_ok(m) && !cs->divergent && (cs->phi <= job_level);
     break;
   default:
     break;
