@@ -108,7 +108,7 @@ void mtn_fixed_monitor(const mtn_job_t *job, mtn_group_fixed_t *group)
     }
     break;
   case MTN_INV_AUTO:
-    if (mtn_fixed_bound_ok(job) && group->phi <= job->neumann_level) {
+    if (mtn_fixed_bound_ok(job) && !group->divergent && group->phi <= job->neumann_level) {
       group->mode = MTN_INV_NEUMANN;
       group->terms = terms;
     } else {

@@ -148,7 +148,7 @@ def expected_route(a, antennas, layers, mode, terms, fallback, level, tau):
         used, used_terms = MATCHED, 1
     elif mode == NEUMANN:
         used, used_terms = NEUMANN, max(terms, 2)
-    elif mode == AUTO and bound <= tau / 2**16 * level / 2**8 and phi <= level / 2**8:
+    elif mode == AUTO and bound <= tau / 2**16 * level / 2**8 and phi < 1 and phi <= level / 2**8:
         used, used_terms = NEUMANN, max(terms, 2)
     else:
         used, used_terms = CHOLESKY, 0

@@ -228,7 +228,6 @@ module mtn_scheduler
       .rst_ni        (rst_ni),
       .load_i        (desc_load),
       .desc_i        (decode_descriptor(desc_rsp_data_i)),
-      .direction_i   (job_q.tmpl.direction),
       .antennas_i    (job_q.tmpl.antennas),
       .layers_i      (job_q.tmpl.layers),
       .group_size_i  (job_q.tmpl.group_size),
@@ -268,6 +267,10 @@ module mtn_scheduler
       job_ctx_q.group_count     <= group_count;
       job_ctx_q.last_group_size <= last_group_size;
       job_ctx_q.record_bytes    <= record_bytes;
+      // Downlink runs the uplink matrix stream with Es = 1.0 and N0 = alpha
+      if (job_q.tmpl.direction == DIR_DOWNLINK) begin
+        job_ctx_q.tmpl.es <= 16'h8000;
+      end
     end
   end
 
