@@ -73,6 +73,7 @@ function automatic mode_counts_t check_group_modes(mtn_job job);
     bit          expect_divergent = phi >= PhiOne;
     int unsigned expect_mode;
     bit          expect_fallback = 1'b0;
+    bit          auto_series = bound && phi <= job.neumann_level && !expect_divergent;
 
     case (job.inverse_mode)
       INV_CHOLESKY: expect_mode = INV_CHOLESKY;
@@ -80,7 +81,7 @@ function automatic mode_counts_t check_group_modes(mtn_job job);
         expect_fallback = job.fallback_enable && expect_divergent;
         expect_mode     = expect_fallback ? INV_CHOLESKY : job.inverse_mode;
       end
-      default:      expect_mode = bound && phi <= job.neumann_level ? INV_NEUMANN : INV_CHOLESKY;
+      default:      expect_mode = auto_series ? INV_NEUMANN : INV_CHOLESKY;
     endcase
 
     if (used != expect_mode || fallback != expect_fallback || divergent != expect_divergent)
