@@ -64,17 +64,19 @@ apply_operator() {
 declare -A share=(
   [registers]=3 [scheduler]=3 [dma]=5 [gram]=3
   [cholesky]=4 [former]=4 [apply]=4 [demapper]=4
+  [monitor]=2 [neumann]=2 [normalizer]=2
 )
 declare -A unit_test=(
   [registers]=unit-regs [scheduler]=unit-regs [dma]=unit-dma [gram]=unit-gram
   [cholesky]=unit-chol [former]=unit-former [apply]=unit-apply [demapper]=unit-demap
+  [monitor]=unit-neumann [neumann]=unit-neumann [normalizer]=unit-normalizer
 )
 
 [ -f "$table" ] || printf '# Deliberate test bugs: one-line faults planted in copies of the RTL\nid\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
 next_id=$(($(grep -cP "^\\d+\\t" "$table" || true) + 1))
 
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(registers scheduler dma gram cholesky former apply demapper)
+[ ${#units[@]} -gt 0 ] || units=(registers scheduler dma gram cholesky former apply demapper monitor neumann normalizer)
 
 for unit in "${units[@]}"; do
   if grep -qP "^\d+\t$unit\t" "$table"; then
