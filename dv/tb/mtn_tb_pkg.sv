@@ -50,6 +50,15 @@ package mtn_tb_pkg;
     output int flags
   );
 
+  // Downlink figures from the written antenna samples, testbench C
+  import "DPI-C" function int mtn_tb_downlink_quality(
+    input  int unsigned geometry[12],
+    output int          leakage_centi_db,
+    output int          power_centi_db,
+    output int          residual_centi_db,
+    output int          skipped
+  );
+
   // Channel kinds of the model
   localparam int ChannelRayleigh = 0;
   localparam int ChannelCollinear = 1;
@@ -74,6 +83,7 @@ package mtn_tb_pkg;
   localparam logic [11:0] RegPushConfig = 12'h020;
   localparam logic [11:0] RegPushDeadline = 12'h024;
   localparam logic [11:0] RegPushDescriptor = 12'h028;
+  localparam logic [11:0] RegAbort = 12'h02C;
   localparam logic [11:0] RegCompletionCount = 12'h030;
   localparam logic [11:0] RegCompletionWord0 = 12'h034;
   localparam logic [11:0] RegCompletionWord1 = 12'h038;
@@ -83,6 +93,8 @@ package mtn_tb_pkg;
   localparam logic [11:0] RegErrorCount = 12'h048;
   localparam logic [11:0] RegRetryCount = 12'h04C;
   localparam logic [11:0] RegFailureCount = 12'h050;
+  localparam logic [11:0] RegFallbackCount = 12'h054;
+  localparam logic [11:0] RegDeadlineMissCount = 12'h058;
   localparam logic [11:0] RegTemplateBase = 12'h100;
   localparam int unsigned TemplateBytes = 64;
   localparam int unsigned TemplateCommitWord = 15;
@@ -93,6 +105,7 @@ package mtn_tb_pkg;
   // CTRL bits
   localparam int unsigned CtrlDrain = 0;
   localparam int unsigned CtrlQuiesce = 1;
+  localparam int unsigned CtrlFlush = 2;
 
   // STATUS fields
   localparam int unsigned StatusBusy = 0;
@@ -110,6 +123,8 @@ package mtn_tb_pkg;
   localparam int unsigned IrqWriteError = 5;
   localparam int unsigned IrqDrained = 6;
   localparam int unsigned IrqQuiesced = 7;
+  localparam int unsigned IrqAbortIgnored = 8;
+  localparam int unsigned IrqDeadlineMiss = 9;
 
   // Group report bytes
   localparam int unsigned ReportFlagsByte = 2;
@@ -138,6 +153,18 @@ package mtn_tb_pkg;
     $display("MEASURE %s %0.1f %0.1f %s", name, value, limit, pass ? "PASS" : "FAIL");
     if (!pass) error_count++;
     return pass;
+  endfunction
+
+  function automatic bit measure_at_least(string name, real value, real limit);
+    bit pass = value >= limit;
+    $display("MEASURE %s %0.2f %0.2f %s", name, value, limit, pass ? "PASS" : "FAIL");
+    if (!pass) error_count++;
+    return pass;
+  endfunction
+
+  // A figure printed against a target that does not apply to its case
+  function automatic void measure_info(string name, real value, real limit);
+    $display("MEASURE %s %0.1f %0.1f INFO", name, value, limit);
   endfunction
 
   // ===========================================================================
@@ -176,6 +203,11 @@ package mtn_tb_pkg;
   endfunction
 
   `include "mtn_job.sv"
+
+  // Jobs by descriptor address, so the tracker can tell which job a
+  // descriptor fetch starts
+  mtn_job jobs_by_descriptor[int unsigned];
+
   `include "mtn_scoreboard.sv"
 
 endpackage

@@ -54,6 +54,8 @@ module mtn_tracker
   // ===========================================================================
 
   int unsigned rd0_bursts = 0;
+  int unsigned rd0_last_addr = 0;
+  int unsigned rd0_last_span = 0;
   int unsigned rd1_bursts = 0;
   int unsigned rd0_beats = 0;
   int unsigned rd1_beats = 0;
@@ -95,7 +97,7 @@ module mtn_tracker
   // Maps the last sample beat and the last LLR byte of every RE, and the
   // last estimate beat of every group, back to the RE or group.
   function automatic void arm(mtn_job armed_job, bit with_res);
-    int unsigned re_bytes = 4 * armed_job.antennas();
+    int unsigned re_bytes = armed_job.input_bytes();
     int unsigned rows = armed_job.antennas();
 
     job         = armed_job;
@@ -153,6 +155,7 @@ module mtn_tracker
       int unsigned addr = write_open[0].addr + AxiBeatBytes * write_open[0].beat;
       write_open[0].beat++;
       if (write_open[0].beat > write_open[0].len) void'(write_open.pop_front());
+      check_owner(addr, beat.strb);
       if (armed && measure_res)
         for (int b = 0; b < AxiStrbWidth; b++)
         if (beat.strb[b] && record_last.exists(addr + b)) begin
@@ -160,6 +163,137 @@ module mtn_tracker
           if (!record_cycle.exists(re)) record_cycle[re] = beat.cycle;
         end
     end
+  endfunction
+
+  // ===========================================================================
+  // Running job, outstanding bursts and the abort watch
+  // ===========================================================================
+
+  mtn_job          running_job;
+  int unsigned     descriptor_fetches = 0;
+  int unsigned     empty_write_beats = 0;
+  int unsigned     foreign_bytes = 0;
+  int unsigned     write_outstanding = 0;
+  bit              abort_watch = 1'b0;
+  longint unsigned abort_cycle = 0;
+  int unsigned     requests_after_abort = 0;
+  bit              rd0_ar_waiting = 1'b0;
+  bit              rd1_ar_waiting = 1'b0;
+  bit              wr_aw_waiting = 1'b0;
+
+  bit              wr_w_waiting = 1'b0;
+  int unsigned     abort_beats_owed = 0;
+  longint          abort_to_fetch = -1;
+
+  // The abort sequence starts at most this many cycles after the abort cycle
+  localparam int unsigned AbortStartCycles = 3;
+
+  function automatic int unsigned read_outstanding(ref burst_t open[64][$]);
+    int unsigned total = 0;
+    foreach (open[i]) total += open[i].size();
+    return total;
+  endfunction
+
+  function automatic int unsigned rd0_outstanding();
+    return read_outstanding(rd0_open);
+  endfunction
+
+  function automatic int unsigned rd1_outstanding();
+    return read_outstanding(rd1_open);
+  endfunction
+
+  // Beats still owed on each port, for the time bound of the abort sequence
+  function automatic int unsigned read_beats_owed(ref burst_t open[64][$]);
+    int unsigned total = 0;
+    foreach (open[i])
+    for (int j = 0; j < open[i].size(); j++) total += open[i][j].len + 1 - open[i][j].beat;
+    return total;
+  endfunction
+
+  function automatic int unsigned write_beats_owed();
+    int unsigned total = 0;
+    foreach (write_open[i]) total += write_open[i].len + 1 - write_open[i].beat;
+    return total;
+  endfunction
+
+  // Watches for new AR, AW or strobed W from the start of the abort
+  // sequence until the next descriptor fetch. The abort cycle is the
+  // current one unless given.
+  function automatic void watch_abort(longint unsigned at = 0);
+    int unsigned rd0 = read_beats_owed(rd0_open);
+    int unsigned rd1 = read_beats_owed(rd1_open);
+    int unsigned wr = write_beats_owed();
+
+    abort_watch          = 1'b1;
+    abort_cycle          = at != 0 ? at : cycle;
+    abort_beats_owed     = rd0 > rd1 ? rd0 : rd1;
+    abort_beats_owed     = wr > abort_beats_owed ? wr : abort_beats_owed;
+    abort_to_fetch       = -1;
+    requests_after_abort = 0;
+  endfunction
+
+  function automatic bit in_abort_sequence(int unsigned margin);
+    return abort_watch && cycle >= abort_cycle + margin;
+  endfunction
+
+  function automatic void new_request(string port, int unsigned addr);
+    if (!in_abort_sequence(AbortStartCycles)) return;
+    requests_after_abort++;
+    tb_error($sformatf(
+             "%s request at 0x%08x %0d cycles after the abort", port, addr, cycle - abort_cycle));
+  endfunction
+
+  // A W beat first presented after the sequence started carries no strobe
+  function automatic void new_write_beat(logic [AxiStrbWidth-1:0] strb);
+    if (!in_abort_sequence(AbortStartCycles + 1) || strb == '0) return;
+    tb_error($sformatf("W beat with strobes presented %0d cycles after the abort",
+                       cycle - abort_cycle));
+  endfunction
+
+  // Every byte a job writes must lie in its own records or reports
+  function automatic void check_owner(int unsigned addr, logic [AxiStrbWidth-1:0] strb);
+    int first = -1;
+    int last = -1;
+
+    if (strb == '0) begin
+      empty_write_beats++;
+      return;
+    end
+    for (int b = 0; b < AxiStrbWidth; b++)
+    if (strb[b]) begin
+      if (first < 0) first = b;
+      last = b;
+    end
+    if (running_job != null && running_job.owns_span(addr + first, addr + last)) return;
+    for (int b = first; b <= last; b++)
+    if (strb[b] && (running_job == null || !running_job.owns_output(addr + b))) begin
+      foreign_bytes++;
+      if (foreign_bytes <= 8)
+        tb_error($sformatf(
+                 "byte 0x%08x written outside the records and reports of %s",
+                 addr + b,
+                 running_job == null ? "any fetched job" : running_job.describe()
+                 ));
+    end
+  endfunction
+
+  // Descriptor fetch: the previous job must have no burst left open
+  function automatic void descriptor_fetch(int unsigned addr);
+    int unsigned rd0 = rd0_outstanding();
+    int unsigned rd1 = rd1_outstanding();
+
+    descriptor_fetches++;
+    running_job = jobs_by_descriptor[addr];
+    if (abort_watch) abort_to_fetch = cycle - abort_cycle;
+    abort_watch = 1'b0;
+    if (rd0 != 0 || rd1 != 0 || write_outstanding != 0 || write_data.size() != 0)
+      tb_error($sformatf(
+               "descriptor of %s fetched with %0d sample, %0d estimate and %0d write bursts open",
+               running_job.describe(),
+               rd0,
+               rd1,
+               write_outstanding
+               ));
   endfunction
 
   // ===========================================================================
@@ -174,10 +308,36 @@ module mtn_tracker
       foreach (rd1_open[i]) rd1_open[i].delete();
       write_open.delete();
       write_data.delete();
+      running_job       = null;
+      write_outstanding = 0;
+      abort_watch       = 1'b0;
+      rd0_ar_waiting    = 1'b0;
+      rd1_ar_waiting    = 1'b0;
+      wr_aw_waiting     = 1'b0;
+      wr_w_waiting      = 1'b0;
     end else if (reset_seen) begin
+      // New requests, a valid that was not waiting in the cycle before
+      if (rd0_arvalid_i && !rd0_ar_waiting) new_request("rd0 AR", rd0_ar_i.addr);
+      if (rd1_arvalid_i && !rd1_ar_waiting && !jobs_by_descriptor.exists(rd1_ar_i.addr))
+        new_request("rd1 AR", rd1_ar_i.addr);
+      if (wr_awvalid_i && !wr_aw_waiting) new_request("AW", wr_aw_i.addr);
+      if (wr_wvalid_i && !wr_w_waiting) new_write_beat(wr_w_i.strb);
+      rd0_ar_waiting = rd0_arvalid_i && !rd0_arready_i;
+      rd1_ar_waiting = rd1_arvalid_i && !rd1_arready_i;
+      wr_aw_waiting  = wr_awvalid_i && !wr_awready_i;
+      wr_w_waiting   = wr_wvalid_i && !wr_wready_i;
+
+      // An error response starts the abort sequence of its job
+      if (!abort_watch && ((rd0_rvalid_i && rd0_rready_i && rd0_r_i.resp != AxiRespOkay) ||
+                           (rd1_rvalid_i && rd1_rready_i && rd1_r_i.resp != AxiRespOkay) ||
+                           (wr_bvalid_i && wr_bready_i && wr_b_i.resp != AxiRespOkay)))
+        watch_abort();
+
       // Read master 0, samples
       if (rd0_arvalid_i && rd0_arready_i) begin
         rd0_bursts++;
+        rd0_last_addr = rd0_ar_i.addr;
+        rd0_last_span = (rd0_ar_i.len + 1) * AxiBeatBytes;
         rd0_open[rd0_ar_i.id].push_back('{addr: rd0_ar_i.addr, len: rd0_ar_i.len, beat: 0});
       end
       if (rd0_rvalid_i && rd0_rready_i) begin
@@ -189,6 +349,7 @@ module mtn_tracker
 
       // Read master 1, descriptors and estimates
       if (rd1_arvalid_i && rd1_arready_i) begin
+        if (jobs_by_descriptor.exists(rd1_ar_i.addr)) descriptor_fetch(rd1_ar_i.addr);
         rd1_bursts++;
         rd1_open[rd1_ar_i.id].push_back('{addr: rd1_ar_i.addr, len: rd1_ar_i.len, beat: 0});
         if (armed && !job_started && rd1_ar_i.addr == job.descriptor_addr) begin
@@ -204,6 +365,7 @@ module mtn_tracker
 
       // Write master
       if (wr_awvalid_i && wr_awready_i) begin
+        write_outstanding++;
         write_bursts++;
         write_open.push_back('{addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0});
       end
@@ -212,7 +374,11 @@ module mtn_tracker
         write_data.push_back('{cycle: cycle, strb: wr_w_i.strb});
       end
       pair_writes();
-      if (wr_bvalid_i && wr_bready_i) write_answers++;
+      if (wr_bvalid_i && wr_bready_i) begin
+        write_answers++;
+        if (write_outstanding == 0) tb_error("B response with no write burst outstanding");
+        else write_outstanding--;
+      end
 
       // Filter commits, in group order
       if (commit_valid_i) begin
@@ -241,7 +407,7 @@ module mtn_tracker
     void'(measure("job_cycles", real'(job_end - job_start), limit));
   endfunction
 
-  function automatic void report_filter_ready(real limit);
+  function automatic void report_filter_ready(real limit, bit judged = 1'b1);
     longint unsigned worst = 0;
     real             total = 0.0;
     int unsigned     missing = 0;
@@ -263,8 +429,13 @@ module mtn_tracker
     tb_info($sformatf("filter-ready latency worst at group %0d", worst_group));
     if (missing != 0)
       tb_error($sformatf("filter-ready latency missing for %0d of %0d groups", missing, groups));
-    void'(measure("filter_ready_max", real'(worst), limit));
-    void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
+    if (judged) begin
+      void'(measure("filter_ready_max", real'(worst), limit));
+      void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
+    end else begin
+      measure_info("filter_ready_max", real'(worst), limit);
+      measure_info("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit);
+    end
   endfunction
 
   function automatic void report_re_latency(real limit);

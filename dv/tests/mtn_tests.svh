@@ -398,21 +398,6 @@ task automatic test_desc_errors();
     refused_jobs++;
   end
 
-  // Modes this release does not run
-  job          = new_job("downlink", Ant16, 2, 4, ModQpsk, 1, 8);
-  job.downlink = 1'b1;
-  job.place();
-  void'(job.build());
-  run_refused_job(job, JOB_UNSUPPORTED, IrqJobError);
-  refused_jobs++;
-
-  job              = new_job("neumann", Ant16, 2, 4, ModQpsk, 1, 8);
-  job.inverse_mode = INV_NEUMANN;
-  job.place();
-  void'(job.build());
-  run_refused_job(job, JOB_UNSUPPORTED, IrqJobError);
-  refused_jobs++;
-
   // Read error on the descriptor itself
   job = new_job("descriptor_read_error", Ant16, 2, 4, ModQpsk, 1, 8);
   prepare(job);
@@ -593,27 +578,57 @@ task automatic test_random_init();
   test_smoke();
 endtask
 
+`include "mtn_tests_control.svh"
+`include "mtn_tests_inverse.svh"
+`include "mtn_tests_downlink.svh"
+
 // ===========================================================================
 // Selection
 // ===========================================================================
 
 task automatic run_test(string name);
   case (name)
-    "smoke":             test_smoke();
-    "use_case_1":        test_use_case_1();
-    "random":            test_random();
-    "es_half":           test_es_half();
-    "m1_qpsk_s12":       test_m1_qpsk_s12();
-    "collinear":         test_collinear();
-    "zero_column":       test_zero_column();
-    "saturate_256qam":   test_saturate_256qam();
-    "template_commit":   test_template_commit();
-    "queue_full":        test_queue_full();
-    "desc_errors":       test_desc_errors();
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "apb_after_reset":   test_apb_after_reset();
-    "random_init":       test_random_init();
-    "bus_errors":        test_bus_errors();
-    default:             tb_error($sformatf("unknown test %s", name));
+    "smoke":                  test_smoke();
+    "use_case_1":             test_use_case_1();
+    "random":                 test_random();
+    "es_half":                test_es_half();
+    "m1_qpsk_s12":            test_m1_qpsk_s12();
+    "collinear":              test_collinear();
+    "zero_column":            test_zero_column();
+    "saturate_256qam":        test_saturate_256qam();
+    "template_commit":        test_template_commit();
+    "queue_full":             test_queue_full();
+    "desc_errors":            test_desc_errors();
+    "reset_mid_traffic":      test_reset_mid_traffic();
+    "apb_after_reset":        test_apb_after_reset();
+    "random_init":            test_random_init();
+    "bus_errors":             test_bus_errors();
+    "abort_outstanding":      test_abort_outstanding();
+    "abort_random":           test_abort_random();
+    "abort_late":             test_abort_late();
+    "flush_full":             test_flush_full();
+    "drain_pushes":           test_drain_pushes();
+    "deadline_queued":        test_deadline_queued();
+    "deadline_running":       test_deadline_running();
+    "bus_errors_outstanding": test_bus_errors_outstanding();
+    "abort_meets_error":      test_abort_meets_error();
+    "reset_abort_flush":      test_reset_abort_flush();
+    "auto_rule":              test_auto_rule();
+    "auto_mixed":             test_auto_mixed();
+    "auto_n16_m16":           test_auto_n16_m16();
+    "neumann_fallback_slot":  test_neumann_fallback_slot();
+    "neumann_zero_diag":      test_neumann_zero_diag();
+    "neumann_k3":             test_neumann_k3();
+    "matched_filter":         test_matched_filter();
+    "use_case_2":             test_use_case_2();
+    "use_case_2_k3":          test_use_case_2_k3();
+    "use_case_2_matched":     test_use_case_2_matched();
+    "use_case_4":             test_use_case_4();
+    "downlink_slot":          test_downlink_slot();
+    "downlink_modes":         test_downlink_modes();
+    "downlink_singular":      test_downlink_singular();
+    "downlink_saturate":      test_downlink_saturate();
+    "mixed_random":           test_mixed_random();
+    default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
