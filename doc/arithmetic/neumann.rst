@@ -205,15 +205,18 @@ formed one per cycle from the A RAM. For k <= 2 each row of F goes
 straight on to S, X and Y. Its row shift xs_i is always 17, because the
 diagonal 2^32 sets bit 32 and no other entry reaches 2^33, so the unit
 forms s_ij = 2^15 delta_ij + rnd(-f_ij, 1) (k = 2) without the search for
-the largest entry. For k = 3 the rows of F are first collected in
-registers and then multiplied by F, one row per cycle.
+the largest entry. Because rnd(-f, 1) = -(f >> 1), the row of s is formed
+negated in the same stage as the row of F and multiplied by -rc_i, so it
+enters X one cycle after F. For k = 3 the rows of F are first collected
+in registers and then multiplied by F, one row per cycle.
 
 A product array of 256 complex multipliers forms one row of a
-row-times-matrix product per cycle, with a 4-level registered adder tree
-per output lane. It serves F^2 (k = 3) and K. A row of Y enters the array
-in the cycle after it is formed, and takes priority over a row of F^2, so
-no row waits in a buffer. The row energy R_i and the layer shift follow
-on each K row, through a 5-level tree.
+row-times-matrix product per cycle. It serves F^2 (k = 3) and K. A row of
+Y enters the array in the cycle after it is formed, and takes priority
+over a row of F^2, so no row waits in a buffer. The row energy R_i and
+the layer shift follow on each K row. Both adder trees sum four addends
+per registered level, two carry-save rows ahead of the segmented add, so
+the 32 products summed for an array lane or for R_i take three levels.
 
 Groups are processed one at a time. A group starts when its A rows,
 reciprocals and G rows are in and the output queue (two groups) has room
@@ -231,8 +234,10 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         61
+   First A row at the monitor to last output row,     70         56
    N = 64, k = 2, fixed route, one group per 64
-   Interval between groups, k = 1 or 2, back to back  256        42
-   Interval between groups, k = 3, back to back       256        77
+   First A row at the monitor to output row 7,        none       48
+   same conditions
+   Interval between groups, k = 1 or 2, back to back  256        39
+   Interval between groups, k = 3, back to back       256        75
    ================================================== ========== ==========

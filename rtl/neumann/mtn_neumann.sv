@@ -271,7 +271,7 @@ module mtn_neumann
 
   // The monitor fields are needed only at the first output row. They reach
   // the unit at most 15 cycles after the group's last A row, while the first
-  // output row leaves at least 25 cycles after the start, so the start does
+  // output row leaves at least 18 cycles after the start, so the start does
   // not wait for them.
   assign start = !busy_q && (ready_q[cur_ctx_q] || fresh_ready) && g_full_q &&
                  (32'(reserved_q) + 32'(rows_q[cur_ctx_q]) <= OutRows);
@@ -359,6 +359,8 @@ module mtn_neumann
   logic                              fr3_valid_q;
   logic        [LayerIndexWidth-1:0] fr3_row_q;
   row18_t                            fr3_f_q;
+  row18_t                            fr3_s_q;
+  logic signed [      MantWidth-1:0] fr3_rc_q;
 
   // Row 0 is read in the cycle of the start, row r from the row counter
   assign f_read      = start || f_active_q;
@@ -405,14 +407,28 @@ module mtn_neumann
     end
     for (int lane = 0; lane < MaxLayers; lane++) begin
       logic signed [AmountWidth-1:0] amount;
+      cplx18_t                       f;
       amount = AmountWidth'(grp_msb_q[lane]) + AmountWidth'(1);
+      f.i    = sat18(round_half(align(WideWidth'(fr2_i_q[lane]), amount), 1'b1));
+      f.q    = sat18(round_half(align(WideWidth'(fr2_q_q[lane]), amount), 1'b1));
       if ((LayerIndexWidth'(lane) == fr2_row_q) || !grp_mask_q[lane]) begin
-        fr3_f_q[lane] <= '0;
+        f = '0;
+      end
+      fr3_f_q[lane] <= f;
+
+      // Row of S for k <= 2, negated, so that X takes it times -rc_i. The
+      // diagonal is 2^15, and rnd(-f, 1) equals -(f >> 1).
+      if (LayerIndexWidth'(lane) == fr2_row_q) begin
+        fr3_s_q[lane].i <= -MantWidth'(1 << (DiagShift - XShift));
+        fr3_s_q[lane].q <= '0;
+      end else if (grp_terms_q == 2'd1) begin
+        fr3_s_q[lane] <= '0;
       end else begin
-        fr3_f_q[lane].i <= sat18(round_half(align(WideWidth'(fr2_i_q[lane]), amount), 1'b1));
-        fr3_f_q[lane].q <= sat18(round_half(align(WideWidth'(fr2_q_q[lane]), amount), 1'b1));
+        fr3_s_q[lane].i <= f.i >>> 1;
+        fr3_s_q[lane].q <= f.q >>> 1;
       end
     end
+    fr3_rc_q <= -$signed({1'b0, grp_rc_q[fr2_row_q]});
   end
 
   // ===========================================================================
@@ -528,7 +544,7 @@ module mtn_neumann
   logic        [LayerIndexWidth-1:0] s4_row_q;
   row18_t                            s4_s_q;
   logic signed [    AmountWidth-1:0] s4_xs_q;
-  logic        [     RecipWidth-1:0] s4_rc_q;
+  logic signed [      MantWidth-1:0] s4_rc_q;
   logic        [       AccWidth-1:0] s1_or;
   logic                              s_short;
 
@@ -573,29 +589,12 @@ module mtn_neumann
     end
 
     // Row normalization rounding, and the reciprocal of the row for X
-    if (s_short) begin
-      s4_row_q <= fr3_row_q;
-      s4_xs_q  <= AmountWidth'(DiagShift - RowTarget + 1);
-      s4_rc_q  <= grp_rc_q[fr3_row_q];
-      for (int lane = 0; lane < MaxLayers; lane++) begin
-        if (LayerIndexWidth'(lane) == fr3_row_q) begin
-          s4_s_q[lane].i <= MantWidth'(1 << (DiagShift - XShift));
-          s4_s_q[lane].q <= '0;
-        end else if (grp_terms_q == 2'd1) begin
-          s4_s_q[lane] <= '0;
-        end else begin
-          s4_s_q[lane].i <= MantWidth'(round_half(-WideWidth'(fr3_f_q[lane].i), 1'b1));
-          s4_s_q[lane].q <= MantWidth'(round_half(-WideWidth'(fr3_f_q[lane].q), 1'b1));
-        end
-      end
-    end else begin
-      s4_row_q <= s3_row_q;
-      s4_xs_q  <= s3_xs_q;
-      s4_rc_q  <= grp_rc_q[s3_row_q];
-      for (int lane = 0; lane < MaxLayers; lane++) begin
-        s4_s_q[lane].i <= sat18(round_half(WideWidth'(s3_aligned_q[lane].i), 1'b1));
-        s4_s_q[lane].q <= sat18(round_half(WideWidth'(s3_aligned_q[lane].q), 1'b1));
-      end
+    s4_row_q <= s3_row_q;
+    s4_xs_q  <= s3_xs_q;
+    s4_rc_q  <= $signed({1'b0, grp_rc_q[s3_row_q]});
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      s4_s_q[lane].i <= sat18(round_half(WideWidth'(s3_aligned_q[lane].i), 1'b1));
+      s4_s_q[lane].q <= sat18(round_half(WideWidth'(s3_aligned_q[lane].q), 1'b1));
     end
   end
 
@@ -618,6 +617,10 @@ module mtn_neumann
   logic signed [   ProductWidth-1:0] y1_i_q     [MaxLayers];
   logic signed [   ProductWidth-1:0] y1_q_q     [MaxLayers];
   logic signed [    ExpSumWidth-1:0] row_c;
+  logic        [LayerIndexWidth-1:0] x_row;
+  logic signed [    AmountWidth-1:0] x_xs;
+  logic signed [      MantWidth-1:0] x_rc;
+  row18_t                            x_s_row;
   logic signed [    ExpSumWidth-1:0] c_q        [MaxLayers];
   logic signed [    AmountWidth-1:0] k_amount_q [MaxLayers];
 
@@ -644,8 +647,8 @@ module mtn_neumann
       s1_valid_q <= s_in_valid;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q || s_short;
-      x1_valid_q <= s4_valid_q;
+      s4_valid_q <= s3_valid_q;
+      x1_valid_q <= s4_valid_q || s_short;
       x2_valid_q <= x1_valid_q;
       y1_valid_q <= x2_valid_q;
       y2_valid_q <= y1_valid_q;
@@ -655,12 +658,28 @@ module mtn_neumann
   assign row_c = ExpSumWidth'(y1_xs_q) - ExpSumWidth'(grp_msb_q[y1_row_q]) -
       ExpSumWidth'(DiagShift) - ExpSumWidth'(grp_ea_q);
 
+  // For k <= 2 the row shift is always 17, and the rows of S come straight
+  // from the rows of F
+  always_comb begin
+    if (s_short) begin
+      x_row   = fr3_row_q;
+      x_xs    = AmountWidth'(DiagShift - RowTarget + 1);
+      x_rc    = fr3_rc_q;
+      x_s_row = fr3_s_q;
+    end else begin
+      x_row   = s4_row_q;
+      x_xs    = s4_xs_q;
+      x_rc    = s4_rc_q;
+      x_s_row = s4_s_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    x1_row_q <= s4_row_q;
-    x1_xs_q  <= s4_xs_q;
+    x1_row_q <= x_row;
+    x1_xs_q  <= x_xs;
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      x1_i_q[lane] <= s4_s_q[lane].i * $signed({1'b0, s4_rc_q});
-      x1_q_q[lane] <= s4_s_q[lane].q * $signed({1'b0, s4_rc_q});
+      x1_i_q[lane] <= x_s_row[lane].i * x_rc;
+      x1_q_q[lane] <= x_s_row[lane].q * x_rc;
     end
 
     x2_row_q <= x1_row_q;
@@ -772,7 +791,7 @@ module mtn_neumann
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
-  `MTN_ASSERT(neumann_one_series_source, !(s3_valid_q && s_short))
+  `MTN_ASSERT(neumann_one_series_source, !(s4_valid_q && s_short))
   `MTN_ASSERT(neumann_row_shift_right, s3_valid_q |-> (s3_xs_q >= AmountWidth'(RowTarget)))
   `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
   `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i || job_clear_i, inv_o)

@@ -23,20 +23,20 @@ module mtn_neumann_array
     output acc_row_t   out_o
 );
 
-  localparam int unsigned Stages = TermLevels + 2;
+  localparam int unsigned Stages = ArrayStages;
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [AccWidth-1:0] sum_t;
 
   logic       [Stages-1:0] valid_q;
-  array_tag_t              tag_q       [      Stages];
+  array_tag_t              tag_q       [     Stages];
 
-  product_t                product_rr_q[   MaxLayers] [MaxLayers];
-  product_t                product_qq_q[   MaxLayers] [MaxLayers];
-  product_t                product_rq_q[   MaxLayers] [MaxLayers];
-  product_t                product_qr_q[   MaxLayers] [MaxLayers];
-  sum_t                    tree_i_q    [TermLevels+1] [MaxLayers] [MaxLayers];
-  sum_t                    tree_q_q    [TermLevels+1] [MaxLayers] [MaxLayers];
+  product_t                product_rr_q[  MaxLayers] [MaxLayers];
+  product_t                product_qq_q[  MaxLayers] [MaxLayers];
+  product_t                product_rq_q[  MaxLayers] [MaxLayers];
+  product_t                product_qr_q[  MaxLayers] [MaxLayers];
+  sum_t                    tree_i_q    [ArrayLevels] [MaxLayers] [ArrayAddends/4];
+  sum_t                    tree_q_q    [ArrayLevels] [MaxLayers] [ArrayAddends/4];
 
   // ===========================================================================
   // Control
@@ -78,25 +78,49 @@ module mtn_neumann_array
   // Complex combine and adder tree
   // ===========================================================================
 
+  // The first level takes the four partial products of two terms, with the
+  // subtracted products inverted and their carries entered below
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
-        tree_i_q[0][lane][term] <= AccWidth'(select_add(
-            SelectWidth'(product_rr_q[lane][term]), SelectWidth'(-product_qq_q[lane][term])
+      for (int node = 0; node < ArrayAddends / 4; node++) begin
+        tree_i_q[0][lane][node] <= AccWidth'(select_add4(
+            SelectWidth'(product_rr_q[lane][2*node]),
+            ~SelectWidth'(product_qq_q[lane][2*node]),
+            SelectWidth'(product_rr_q[lane][2*node+1]),
+            ~SelectWidth'(product_qq_q[lane][2*node+1]),
+            2'b11
         ));
-        tree_q_q[0][lane][term] <= AccWidth'(select_add(
-            SelectWidth'(product_rq_q[lane][term]), SelectWidth'(product_qr_q[lane][term])
+        tree_q_q[0][lane][node] <= AccWidth'(select_add4(
+            SelectWidth'(product_rq_q[lane][2*node]),
+            SelectWidth'(product_qr_q[lane][2*node]),
+            SelectWidth'(product_rq_q[lane][2*node+1]),
+            SelectWidth'(product_qr_q[lane][2*node+1]),
+            2'b00
         ));
       end
-      for (int level = 1; level <= TermLevels; level++) begin
-        for (int term = 0; term < (MaxLayers >> level); term++) begin
-          tree_i_q[level][lane][term] <= AccWidth'(select_add(
-              SelectWidth'(tree_i_q[level-1][lane][2*term]),
-              SelectWidth'(tree_i_q[level-1][lane][2*term+1])
+      for (int level = 1; level < ArrayLevels; level++) begin
+        for (int node = 0; node < (ArrayAddends >> (2 * level + 2)); node++) begin
+          tree_i_q[level][lane][node] <= AccWidth'(select_add4(
+              SelectWidth'(tree_i_q[level-1][lane][4*node]),
+              SelectWidth'(tree_i_q[level-1][lane][4*node+1]),
+              SelectWidth'(tree_i_q[level-1][lane][4*node+2]),
+              SelectWidth'(tree_i_q[level-1][lane][4*node+3]),
+              2'b00
           ));
-          tree_q_q[level][lane][term] <= AccWidth'(select_add(
-              SelectWidth'(tree_q_q[level-1][lane][2*term]),
-              SelectWidth'(tree_q_q[level-1][lane][2*term+1])
+          tree_q_q[level][lane][node] <= AccWidth'(select_add4(
+              SelectWidth'(tree_q_q[level-1][lane][4*node]),
+              SelectWidth'(tree_q_q[level-1][lane][4*node+1]),
+              SelectWidth'(tree_q_q[level-1][lane][4*node+2]),
+              SelectWidth'(tree_q_q[level-1][lane][4*node+3]),
+              2'b00
+          ));
+        end
+        if ((ArrayAddends >> (2 * level)) == 2) begin
+          tree_i_q[level][lane][0] <= AccWidth'(select_add(
+              SelectWidth'(tree_i_q[level-1][lane][0]), SelectWidth'(tree_i_q[level-1][lane][1])
+          ));
+          tree_q_q[level][lane][0] <= AccWidth'(select_add(
+              SelectWidth'(tree_q_q[level-1][lane][0]), SelectWidth'(tree_q_q[level-1][lane][1])
           ));
         end
       end
@@ -112,8 +136,8 @@ module mtn_neumann_array
 
   always_comb begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      out_o[lane].i = tree_i_q[TermLevels][lane][0];
-      out_o[lane].q = tree_q_q[TermLevels][lane][0];
+      out_o[lane].i = tree_i_q[ArrayLevels-1][lane][0];
+      out_o[lane].q = tree_q_q[ArrayLevels-1][lane][0];
     end
   end
 

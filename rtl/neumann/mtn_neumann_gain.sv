@@ -31,9 +31,8 @@ module mtn_neumann_gain
 );
 
   localparam int unsigned KStages = 2;
-  localparam int unsigned ArrayStages = TermLevels + 2;
   localparam int unsigned YDelay = ArrayStages + KStages;
-  localparam int unsigned RStages = EnergyLevels + 2;
+  localparam int unsigned RStages = EnergyTreeLevels + 2;
 
   // ===========================================================================
   // K
@@ -92,11 +91,11 @@ module mtn_neumann_gain
   // ===========================================================================
 
   logic        [        RStages-1:0] r_valid_q;
-  logic signed [    ExpSumWidth-1:0] r_c_q       [       RStages];
-  logic        [LayerIndexWidth-1:0] r_row_q     [       RStages];
-  row18_t                            r_y_q       [       RStages];
-  row18_t                            r_k_q       [       RStages];
-  logic signed [         RWidth-1:0] r_tree_q    [EnergyLevels+1] [2*MaxLayers];
+  logic signed [    ExpSumWidth-1:0] r_c_q       [           RStages];
+  logic        [LayerIndexWidth-1:0] r_row_q     [           RStages];
+  row18_t                            r_y_q       [           RStages];
+  row18_t                            r_k_q       [           RStages];
+  logic signed [         RWidth-1:0] r_tree_q    [EnergyTreeLevels+1] [EnergyAddends];
   logic        [    BitlenWidth-1:0] r_length;
   logic signed [    ExpSumWidth-1:0] level_c;
   logic signed [    ExpSumWidth-1:0] level_value;
@@ -132,10 +131,19 @@ module mtn_neumann_gain
       r_tree_q[0][2*lane]   <= RWidth'(k2_k_q[lane].i * y_delay_q[YDelay-1][lane].i);
       r_tree_q[0][2*lane+1] <= RWidth'(k2_k_q[lane].q * y_delay_q[YDelay-1][lane].q);
     end
-    for (int level = 1; level <= EnergyLevels; level++) begin
-      for (int lane = 0; lane < ((2 * MaxLayers) >> level); lane++) begin
-        r_tree_q[level][lane] <= RWidth'(select_add(SelectWidth'(r_tree_q[level-1][2*lane]),
-                                                    SelectWidth'(r_tree_q[level-1][2*lane+1])));
+    for (int level = 1; level <= EnergyTreeLevels; level++) begin
+      for (int node = 0; node < (EnergyAddends >> (2 * level)); node++) begin
+        r_tree_q[level][node] <= RWidth'(select_add4(
+            SelectWidth'(r_tree_q[level-1][4*node]),
+            SelectWidth'(r_tree_q[level-1][4*node+1]),
+            SelectWidth'(r_tree_q[level-1][4*node+2]),
+            SelectWidth'(r_tree_q[level-1][4*node+3]),
+            2'b00
+        ));
+      end
+      if ((EnergyAddends >> (2 * level - 2)) == 2) begin
+        r_tree_q[level][0] <= RWidth
+            '(select_add(SelectWidth'(r_tree_q[level-1][0]), SelectWidth'(r_tree_q[level-1][1])));
       end
     end
 
@@ -143,7 +151,7 @@ module mtn_neumann_gain
     out_shift_q <= clamp_amount(level_exp - level_c);
   end
 
-  assign r_length = bitlen_energy(r_tree_q[EnergyLevels][0]);
+  assign r_length = bitlen_energy(r_tree_q[EnergyTreeLevels][0]);
 
   always_comb begin
     level_c     = r_c_q[RStages-2];

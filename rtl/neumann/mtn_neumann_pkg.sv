@@ -23,6 +23,14 @@ package mtn_neumann_pkg;
   localparam int unsigned TermLevels = $clog2(MaxLayers);
   localparam int unsigned EnergyLevels = $clog2(2 * MaxLayers);
 
+  // Adder trees take four addends per level, and two at the last level
+  // where only two are left
+  localparam int unsigned ArrayAddends = 2 * MaxLayers;
+  localparam int unsigned ArrayLevels = (TermLevels + 2) / 2;
+  localparam int unsigned ArrayStages = ArrayLevels + 1;
+  localparam int unsigned EnergyAddends = 2 * MaxLayers;
+  localparam int unsigned EnergyTreeLevels = (EnergyLevels + 1) / 2;
+
   // ===========================================================================
   // Constants of the arithmetic description
   // ===========================================================================
@@ -86,6 +94,29 @@ package mtn_neumann_pkg;
     high_set = a[SelectWidth-1:SelectSplit] + b[SelectWidth-1:SelectSplit] +
         (SelectWidth - SelectSplit)'(1);
     return {low[SelectSplit] ? high_set : high_clear, low[SelectSplit-1:0]};
+  endfunction
+
+  // Four addends in one stage: two carry-save rows, then the split add. Each
+  // carry row has a free low bit, which takes one carry-in.
+  function automatic logic [SelectWidth-1:0] select_add4(
+      logic [SelectWidth-1:0] a, logic [SelectWidth-1:0] b, logic [SelectWidth-1:0] c,
+      logic [SelectWidth-1:0] d, logic [1:0] carry_in);
+    localparam int unsigned Top = SelectWidth - 2;
+    logic [SelectWidth-1:0] sum_first;
+    logic [SelectWidth-1:0] carry_first;
+    logic [SelectWidth-1:0] sum_second;
+    logic [SelectWidth-1:0] carry_second;
+    sum_first = a ^ b ^ c;
+    carry_first = {
+      (a[Top:0] & b[Top:0]) | (a[Top:0] & c[Top:0]) | (b[Top:0] & c[Top:0]), carry_in[0]
+    };
+    sum_second = sum_first ^ carry_first ^ d;
+    carry_second = {
+      (sum_first[Top:0] & carry_first[Top:0]) | (sum_first[Top:0] & d[Top:0]) |
+          (carry_first[Top:0] & d[Top:0]),
+      carry_in[1]
+    };
+    return select_add(sum_second, carry_second);
   endfunction
 
   function automatic logic signed [MantWidth-1:0] sat18(logic signed [WideWidth-1:0] value);

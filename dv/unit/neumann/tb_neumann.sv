@@ -14,6 +14,7 @@ module tb_neumann;
   // First A row at the monitor to last inverse row, N = 64, M = 16, k = 2
   localparam int LatencyLimit = 70;
   localparam int IntervalLimit = 256;
+  localparam int FirstPassRows = 8;
 
   // Double-precision limits for groups that are not divergent
   localparam real YLimit = 1.0 / 256.0;
@@ -175,6 +176,7 @@ module tb_neumann;
   longint first_in_cycle    [MaxCases];
   longint last_in_cycle     [MaxCases];
   longint last_out_cycle    [MaxCases];
+  longint head_out_cycle    [MaxCases];
   longint row_in_cycle      [MaxCases] [Dim];
   longint worst_neumann_row;
   longint worst_chol_last;
@@ -630,6 +632,9 @@ module tb_neumann;
           error("inv: row after the last Neumann group");
         end else begin
           check_inv_row(inv_case, inv_r);
+          if (inv_r == FirstPassRows - 1) begin
+            head_out_cycle[inv_case] = cycle;
+          end
           if (inv_r == case_m - 1) begin
             last_out_cycle[inv_case] = cycle;
             check_group(inv_case);
@@ -733,6 +738,17 @@ module tb_neumann;
     return worst;
   endfunction
 
+  function automatic longint worst_head_latency(int count);
+    longint worst;
+    worst = 0;
+    for (int c = 0; c < count; c++) begin
+      if (head_out_cycle[c] - first_in_cycle[c] > worst) begin
+        worst = head_out_cycle[c] - first_in_cycle[c];
+      end
+    end
+    return worst;
+  endfunction
+
   function automatic longint mean_interval(int count);
     return (last_out_cycle[count-1] - last_out_cycle[1]) / (count - 2);
   endfunction
@@ -802,6 +818,8 @@ module tb_neumann;
     if (worst_neumann_row > 1) begin
       error($sformatf("fixed-route row latency %0d above 1", worst_neumann_row));
     end
+    $display("latency N=64 M=16 k=2: first A row to inverse row 7 %0d cycles", worst_head_latency(
+             count));
     $display("latency N=64 M=16 k=2: first A row to last inverse row %0d cycles", latency);
     if (latency > LatencyLimit) begin
       error($sformatf("latency %0d above %0d", latency, LatencyLimit));
