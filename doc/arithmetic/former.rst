@@ -240,10 +240,16 @@ and K in a RAM of one row per word.
 The triangular stage writes the rows of Y and K as the rows of X leave its
 pipeline, and the group is complete when the shift of its last layer is
 written. An inverse row is written in the cycle it is accepted, and the
-group is complete with its last row, so the product stage can start on a
-Neumann group in the next cycle. An inverse row is refused only while its
-slot still holds group s - 2 or while the triangular stage writes a row of
-K in the same cycle.
+group is complete with its last row. An inverse row is refused only while
+its slot still holds group s - 2 or while the triangular stage writes a row
+of K in the same cycle.
+
+The product stage can start on an uplink inverse group in the cycle after
+row 7 is accepted (or the last row, for M <= 8), because its first pass
+reads only rows 0 to 7. The second pass starts only once the group is
+complete, and the layer data of the group is taken again at that point.
+Cholesky groups and downlink groups start when they are complete, since
+the downlink exponent of section 7 depends on every layer.
 
 The gain rows of a complete group are read from the RAM in row order as
 soon as the group is the oldest one with gain rows left. A slot is freed
@@ -362,8 +368,10 @@ end of the current group's X pipeline.
 
 The product stage reads one H row per cycle and forms eight layers of that
 antenna with 128 complex multipliers and a 16-input adder tree per layer,
-in one pass for M <= 8 and two passes otherwise. An 8 x 8 transpose buffer
-turns the results into bank writes of eight antennas of one layer.
+in one pass for M <= 8 and two passes otherwise. The first H row is read
+in the cycle the bank is claimed. An 8 x 8 transpose buffer turns the
+results into bank writes of eight antennas of one layer, and the filter
+information is valid in the cycle after the last write.
 
 Both stages, the diagonal of K and the row energy build their complex
 products from one multiply-and-sum block, which the triangular engine uses
@@ -374,7 +382,9 @@ is registered. The complex combines, the adder trees, the engine
 accumulator and the energy sum cut their adds into segments of 16 bits,
 and each upper segment is formed for a carry of 0 and of 1 and chosen by
 the carry below it, because one carry chain of 37 bits or more misses the
-clock at the slow corner.
+clock at the slow corner. The product stage sums four addends per tree
+level, two carry-save rows ahead of the segmented add, so the 32 partial
+products of a layer take three levels.
 
 The memories of the former are listed below. Arrays of more than 4,096
 bits that are read one word at a time sit behind the RAM wrapper.
@@ -391,8 +401,8 @@ bits that are read one word at a time sit behind the RAM wrapper.
    Gain FIFO        4 x 619        registers                    output buffer of the gain rows
    ================ ============== ============================ ======================================
 
-The cycle counts measured in the unit testbench at N = 64 and M = 16 are
-listed below.
+The cycle counts measured in the unit testbench (make unit-former) at
+N = 64 and M = 16 are listed below.
 
 .. table:: Measured timing, N = 64, M = 16
 
@@ -400,7 +410,8 @@ listed below.
    Interval                                            Cycles
    =================================================== ========
    Last Cholesky row accepted to bank claim            216
-   Bank claim to filter information valid              148
+   Row 7 of an uplink inverse group to bank claim      1
+   Bank claim to filter information valid              144
    Interval between groups with inputs always ready    206
    =================================================== ========
 

@@ -14,6 +14,7 @@ module mtn_cmac
     parameter  int unsigned BWidth       = 18,
     parameter  bit          ConjB        = 1'b0,
     parameter  bit          SharedB      = 1'b0,
+    parameter  bit          WideLevels   = 1'b0,
     localparam int unsigned PartialWidth = AWidth + BWidth,
     localparam int unsigned Levels       = $clog2(SumTerms),
     localparam int unsigned SumWidth     = PartialWidth + 1 + Levels
@@ -89,50 +90,137 @@ module mtn_cmac
   // Complex combine and adder tree
   // ===========================================================================
 
-  cplx_sum_t tree_q[Levels+1][Outputs][SumTerms];
+  localparam int unsigned Addends = 2 * SumTerms;
+  localparam int unsigned Stages = cmac_stages(SumTerms, WideLevels);
 
-  // One process writes every level, because the levels share one array
-  always_ff @(posedge clk_i) begin
-    for (int out = 0; out < Outputs; out++) begin
-      for (int term = 0; term < SumTerms; term++) begin
-        if (ConjB) begin
-          tree_q[0][out][term].i <= SumWidth'(select_add(
-              SelectWidth'(partial_q[out][term].rr), SelectWidth'(partial_q[out][term].qq), 1'b0
-          ));
-          tree_q[0][out][term].q <= SumWidth'(select_add(
-              SelectWidth'(partial_q[out][term].qr), ~SelectWidth'(partial_q[out][term].rq), 1'b1
-          ));
-        end else begin
-          tree_q[0][out][term].i <= SumWidth'(select_add(
-              SelectWidth'(partial_q[out][term].rr), ~SelectWidth'(partial_q[out][term].qq), 1'b1
-          ));
-          tree_q[0][out][term].q <= SumWidth'(select_add(
-              SelectWidth'(partial_q[out][term].rq), SelectWidth'(partial_q[out][term].qr), 1'b0
-          ));
-        end
-      end
-    end
-    for (int level = 1; level <= Levels; level++) begin
+  if (WideLevels) begin : g_wide
+    cplx_sum_t wide_q[Stages][Outputs][Addends/4];
+
+    // Four addends per level. The first level takes the four partial
+    // products of two terms, and a subtracted product enters inverted with
+    // a carry-in.
+    always_ff @(posedge clk_i) begin
       for (int out = 0; out < Outputs; out++) begin
-        for (int node = 0; node < (SumTerms >> level); node++) begin
-          tree_q[level][out][node].i <= SumWidth'(select_add(
-              SelectWidth'(tree_q[level-1][out][2*node].i),
-              SelectWidth'(tree_q[level-1][out][2*node+1].i),
-              1'b0
-          ));
-          tree_q[level][out][node].q <= SumWidth'(select_add(
-              SelectWidth'(tree_q[level-1][out][2*node].q),
-              SelectWidth'(tree_q[level-1][out][2*node+1].q),
-              1'b0
-          ));
+        for (int node = 0; node < Addends / 4; node++) begin
+          if (ConjB) begin
+            wide_q[0][out][node].i <= SumWidth'(select_add4(
+                SelectWidth'(partial_q[out][2*node].rr),
+                SelectWidth'(partial_q[out][2*node].qq),
+                SelectWidth'(partial_q[out][2*node+1].rr),
+                SelectWidth'(partial_q[out][2*node+1].qq),
+                2'b00
+            ));
+            wide_q[0][out][node].q <= SumWidth'(select_add4(
+                SelectWidth'(partial_q[out][2*node].qr),
+                ~SelectWidth'(partial_q[out][2*node].rq),
+                SelectWidth'(partial_q[out][2*node+1].qr),
+                ~SelectWidth'(partial_q[out][2*node+1].rq),
+                2'b11
+            ));
+          end else begin
+            wide_q[0][out][node].i <= SumWidth'(select_add4(
+                SelectWidth'(partial_q[out][2*node].rr),
+                ~SelectWidth'(partial_q[out][2*node].qq),
+                SelectWidth'(partial_q[out][2*node+1].rr),
+                ~SelectWidth'(partial_q[out][2*node+1].qq),
+                2'b11
+            ));
+            wide_q[0][out][node].q <= SumWidth'(select_add4(
+                SelectWidth'(partial_q[out][2*node].rq),
+                SelectWidth'(partial_q[out][2*node].qr),
+                SelectWidth'(partial_q[out][2*node+1].rq),
+                SelectWidth'(partial_q[out][2*node+1].qr),
+                2'b00
+            ));
+          end
+        end
+      end
+      for (int stage = 1; stage < Stages; stage++) begin
+        for (int out = 0; out < Outputs; out++) begin
+          for (int node = 0; node < (Addends >> (2 * stage + 2)); node++) begin
+            wide_q[stage][out][node].i <= SumWidth'(select_add4(
+                SelectWidth'(wide_q[stage-1][out][4*node].i),
+                SelectWidth'(wide_q[stage-1][out][4*node+1].i),
+                SelectWidth'(wide_q[stage-1][out][4*node+2].i),
+                SelectWidth'(wide_q[stage-1][out][4*node+3].i),
+                2'b00
+            ));
+            wide_q[stage][out][node].q <= SumWidth'(select_add4(
+                SelectWidth'(wide_q[stage-1][out][4*node].q),
+                SelectWidth'(wide_q[stage-1][out][4*node+1].q),
+                SelectWidth'(wide_q[stage-1][out][4*node+2].q),
+                SelectWidth'(wide_q[stage-1][out][4*node+3].q),
+                2'b00
+            ));
+          end
+          // Two nodes left over end the tree with a plain add
+          if ((Addends >> (2 * stage)) == 2) begin
+            wide_q[stage][out][0].i <= SumWidth'(select_add(
+                SelectWidth'(wide_q[stage-1][out][0].i),
+                SelectWidth'(wide_q[stage-1][out][1].i),
+                1'b0
+            ));
+            wide_q[stage][out][0].q <= SumWidth'(select_add(
+                SelectWidth'(wide_q[stage-1][out][0].q),
+                SelectWidth'(wide_q[stage-1][out][1].q),
+                1'b0
+            ));
+          end
         end
       end
     end
-  end
 
-  always_comb begin
-    for (int out = 0; out < Outputs; out++) begin
-      sum_o[out] = tree_q[Levels][out][0];
+    always_comb begin
+      for (int out = 0; out < Outputs; out++) begin
+        sum_o[out] = wide_q[Stages-1][out][0];
+      end
+    end
+  end else begin : g_pairs
+    cplx_sum_t tree_q[Levels+1][Outputs][SumTerms];
+
+    // One process writes every level, because the levels share one array
+    always_ff @(posedge clk_i) begin
+      for (int out = 0; out < Outputs; out++) begin
+        for (int term = 0; term < SumTerms; term++) begin
+          if (ConjB) begin
+            tree_q[0][out][term].i <= SumWidth'(select_add(
+                SelectWidth'(partial_q[out][term].rr), SelectWidth'(partial_q[out][term].qq), 1'b0
+            ));
+            tree_q[0][out][term].q <= SumWidth'(select_add(
+                SelectWidth'(partial_q[out][term].qr), ~SelectWidth'(partial_q[out][term].rq), 1'b1
+            ));
+          end else begin
+            tree_q[0][out][term].i <= SumWidth'(select_add(
+                SelectWidth'(partial_q[out][term].rr), ~SelectWidth'(partial_q[out][term].qq), 1'b1
+            ));
+            tree_q[0][out][term].q <= SumWidth'(select_add(
+                SelectWidth'(partial_q[out][term].rq), SelectWidth'(partial_q[out][term].qr), 1'b0
+            ));
+          end
+        end
+      end
+      for (int level = 1; level <= Levels; level++) begin
+        for (int out = 0; out < Outputs; out++) begin
+          for (int node = 0; node < (SumTerms >> level); node++) begin
+            tree_q[level][out][node].i <= SumWidth'(select_add(
+                SelectWidth'(tree_q[level-1][out][2*node].i),
+                SelectWidth'(tree_q[level-1][out][2*node+1].i),
+                1'b0
+            ));
+            tree_q[level][out][node].q <= SumWidth'(select_add(
+                SelectWidth'(tree_q[level-1][out][2*node].q),
+                SelectWidth'(tree_q[level-1][out][2*node+1].q),
+                1'b0
+            ));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int out = 0; out < Outputs; out++) begin
+        sum_o[out] = tree_q[Levels][out][0];
+      end
     end
   end
 

@@ -138,6 +138,7 @@ module mtn_former
   // Group slots
   // ===========================================================================
 
+  logic       slot_read_head;
   logic       slot_read_valid;
   matrix18_t  slot_read_matrix;
   slot_meta_t slot_read_meta;
@@ -169,6 +170,7 @@ module mtn_former
       .inv_valid_i       (inv_valid_i),
       .inv_i             (inv_i),
       .inv_ready_o       (inv_ready_o),
+      .read_head_o       (slot_read_head),
       .read_valid_o      (slot_read_valid),
       .read_matrix_o     (slot_read_matrix),
       .read_meta_o       (slot_read_meta),
@@ -188,6 +190,7 @@ module mtn_former
       .clear_i           (job_clear_i),
       .antennas_i        (antennas),
       .layers_i          (layers),
+      .slot_head_i       (slot_read_head),
       .slot_valid_i      (slot_read_valid),
       .slot_matrix_i     (slot_read_matrix),
       .slot_meta_i       (slot_read_meta),

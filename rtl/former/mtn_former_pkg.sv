@@ -204,6 +204,45 @@ package mtn_former_pkg;
     };
   endfunction
 
+  // Four addends in one stage: two carry-save rows, then the split add. Each
+  // carry row has a free low bit, which takes one carry-in.
+  function automatic logic [SelectWidth-1:0] select_add4(
+      logic [SelectWidth-1:0] a, logic [SelectWidth-1:0] b, logic [SelectWidth-1:0] c,
+      logic [SelectWidth-1:0] d, logic [1:0] carry_in);
+    localparam int unsigned Top = SelectWidth - 2;
+    logic [SelectWidth-1:0] sum_first;
+    logic [SelectWidth-1:0] carry_first;
+    logic [SelectWidth-1:0] sum_second;
+    logic [SelectWidth-1:0] carry_second;
+    sum_first = a ^ b ^ c;
+    carry_first = {
+      (a[Top:0] & b[Top:0]) | (a[Top:0] & c[Top:0]) | (b[Top:0] & c[Top:0]), carry_in[0]
+    };
+    sum_second = sum_first ^ carry_first ^ d;
+    carry_second = {
+      (sum_first[Top:0] & carry_first[Top:0]) | (sum_first[Top:0] & d[Top:0]) |
+          (carry_first[Top:0] & d[Top:0]),
+      carry_in[1]
+    };
+    return select_add(sum_second, carry_second, 1'b0);
+  endfunction
+
+  // Register stages of mtn_cmac after its products
+  function automatic int unsigned cmac_stages(int unsigned sum_terms, bit wide_levels);
+    int unsigned nodes;
+    int unsigned stages;
+    if (!wide_levels) begin
+      return $clog2(sum_terms) + 1;
+    end
+    nodes  = 2 * sum_terms;
+    stages = 0;
+    while (nodes > 1) begin
+      nodes  = (nodes >= 4) ? nodes / 4 : 1;
+      stages = stages + 1;
+    end
+    return stages;
+  endfunction
+
   function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);
     logic [BitlenWidth-1:0] length;
     length = '0;

@@ -37,6 +37,7 @@ module mtn_group_slots
     input  inv_row_t                           inv_i,
     output logic                               inv_ready_o,
     // Product stage
+    output logic                               read_head_o,
     output logic                               read_valid_o,
     output matrix18_t                          read_matrix_o,
     output slot_meta_t                         read_meta_o,
@@ -54,6 +55,7 @@ module mtn_group_slots
   typedef logic [SlotWidth-1:0] slot_t;
 
   logic        [    YSlots-1:0]                valid_q;
+  logic        [    YSlots-1:0]                head_q;
   logic        [    YSlots-1:0]                read_done_q;
   logic        [    YSlots-1:0]                gain_done_q;
   logic        [  SeqWidth-1:0]                expected_q  [YSlots];
@@ -75,6 +77,7 @@ module mtn_group_slots
   slot_t                                       inv_slot;
   logic                                        inv_accept;
   logic                                        inv_first;
+  logic                                        inv_head;
 
   assign tri_slot = slot_t'(tri_seq_i);
   assign inv_slot = slot_t'(inv_i.tag.seq);
@@ -85,6 +88,12 @@ module mtn_group_slots
       (expected_q[inv_slot] == inv_i.tag.seq) && !tri_row_valid_i;
   assign inv_accept = inv_valid_i && inv_ready_o;
   assign inv_first = inv_accept && (inv_i.row == '0);
+
+  // An uplink inverse group may enter the product stage once the rows of its
+  // first pass are in, because its later rows arrive one per cycle and are
+  // read only in the second pass
+  assign inv_head = inv_accept &&
+      (inv_i.last || (!downlink_i && (inv_i.row == LayerIndexWidth'(BlockLayers - 1))));
 
   // ===========================================================================
   // Slot state
@@ -112,6 +121,7 @@ module mtn_group_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q     <= '0;
+      head_q      <= '0;
       read_done_q <= '0;
       gain_done_q <= '0;
       tri_slot_q  <= '0;
@@ -121,6 +131,7 @@ module mtn_group_slots
       end
     end else if (clear_i) begin
       valid_q     <= '0;
+      head_q      <= '0;
       read_done_q <= '0;
       gain_done_q <= '0;
       tri_slot_q  <= '0;
@@ -132,6 +143,7 @@ module mtn_group_slots
       for (int slot = 0; slot < YSlots; slot++) begin
         if (slot_leaving[slot]) begin
           valid_q[slot]     <= 1'b0;
+          head_q[slot]      <= 1'b0;
           read_done_q[slot] <= 1'b0;
           gain_done_q[slot] <= 1'b0;
           expected_q[slot]  <= expected_q[slot] + SeqWidth'(YSlots);
@@ -142,9 +154,13 @@ module mtn_group_slots
       end
       if (tri_commit_i) begin
         valid_q[tri_slot_q] <= 1'b1;
+        head_q[tri_slot_q]  <= 1'b1;
       end
       if (inv_accept && inv_i.last) begin
         valid_q[inv_slot] <= 1'b1;
+      end
+      if (inv_head) begin
+        head_q[inv_slot] <= 1'b1;
       end
       if (release_i) begin
         read_done_q[read_ptr_q] <= 1'b1;
@@ -255,6 +271,7 @@ module mtn_group_slots
   slot_meta_t                   stored_meta;
   logic signed [ShiftWidth-1:0] read_w_max;
 
+  assign read_head_o   = head_q[read_ptr_q] && !read_done_q[read_ptr_q];
   assign read_valid_o  = valid_q[read_ptr_q] && !read_done_q[read_ptr_q];
   assign read_matrix_o = matrix_q[read_ptr_q];
   assign stored_meta   = meta_q[read_ptr_q];
@@ -372,9 +389,11 @@ module mtn_group_slots
   `MTN_ASSERT(slots_sources_apart,
               (inv_accept && (tri_row_valid_i || tri_layer_valid_i)) |-> (inv_slot != tri_slot_q))
   `MTN_ASSERT(slots_release_owned, release_i |-> read_valid_o)
+  `MTN_ASSERT(slots_head_before_valid, read_valid_o |-> read_head_o)
   `MTN_ASSERT(slots_gain_no_overflow, gain_pending_q |-> gain_in_ready)
   `MTN_COVER(slots_inv_after_tri, inv_accept && !valid_q[tri_slot_q] && (inv_slot != tri_slot_q))
   `MTN_COVER(slots_both_full, &valid_q)
   `MTN_COVER(slots_inv_refused_for_k, inv_valid_i && tri_row_valid_i)
+  `MTN_COVER(slots_head_only, read_head_o && !read_valid_o)
 
 endmodule

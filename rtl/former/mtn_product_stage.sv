@@ -15,6 +15,7 @@ module mtn_product_stage
     input  logic         [  AntennaIndexWidth:0] antennas_i,
     input  logic         [  LayerCountWidth-1:0] layers_i,
     // Y slots
+    input  logic                                 slot_head_i,
     input  logic                                 slot_valid_i,
     input  matrix18_t                            slot_matrix_i,
     input  slot_meta_t                           slot_meta_i,
@@ -44,7 +45,10 @@ module mtn_product_stage
     StInfo  = 2'd3
   } state_e;
 
-  localparam int unsigned PipeStages = 10;
+  // H read and operand registers, the products and tree, then the shift and
+  // the rounding
+  localparam int unsigned SumStage = 2 + cmac_stages(MaxLayers, 1'b1);
+  localparam int unsigned PipeStages = SumStage + 3;
   localparam int unsigned TreeLevels = $clog2(MaxLayers);
   localparam int unsigned PassWidth = $clog2(Passes);
   localparam int unsigned BlockWidth = AntennaIndexWidth - BlockIndexWidth;
@@ -70,14 +74,19 @@ module mtn_product_stage
   logic       [AntennaIndexWidth-1:0] last_antenna;
   logic                               issue;
   logic                               issue_last;
+  logic                               pass_start;
   logic                               start;
   logic                               pipe_busy;
+  logic                               last_write;
 
+  // A group may start on its first pass alone. Its second pass waits until
+  // the slot holds the whole group.
   assign last_pass    = PassWidth'(layers_i > LayerCountWidth'(BlockLayers));
   assign last_antenna = AntennaIndexWidth'(antennas_i - 1'b1);
-  assign start        = (state_q == StIdle) && slot_valid_i && free_bank_valid_i;
-  assign issue        = (state_q == StRun);
+  assign start        = (state_q == StIdle) && slot_head_i && free_bank_valid_i;
+  assign issue        = start || ((state_q == StRun) && ((pass_q == '0) || slot_valid_i));
   assign issue_last   = issue && (pass_q == last_pass) && (antenna_q == last_antenna);
+  assign pass_start   = issue && (antenna_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,30 +107,42 @@ module mtn_product_stage
       if (hslot_release_o) begin
         hslot_q <= (hslot_q == HSlotWidth'(HSlots - 1)) ? '0 : hslot_q + 1'b1;
       end
+      // Layer data of the second pass is complete when that pass starts.
+      // Rows of the first pass are written once, so taking the slot again
+      // leaves their shifts unchanged.
+      if (pass_start) begin
+        meta_q <= slot_meta_i;
+      end
+      if (start) begin
+        bank_q <= free_bank_i;
+      end
+
+      if (issue) begin
+        if (antenna_q == last_antenna) begin
+          antenna_q <= '0;
+          if (pass_q == last_pass) begin
+            pass_q <= '0;
+          end else begin
+            pass_q <= pass_q + 1'b1;
+          end
+        end else begin
+          antenna_q <= antenna_q + 1'b1;
+        end
+      end
+
       unique case (state_q)
         StIdle: begin
           if (start) begin
-            state_q   <= StRun;
-            bank_q    <= free_bank_i;
-            meta_q    <= slot_meta_i;
-            pass_q    <= '0;
-            antenna_q <= '0;
+            state_q <= StRun;
           end
         end
         StRun: begin
-          if (antenna_q == last_antenna) begin
-            antenna_q <= '0;
-            if (pass_q == last_pass) begin
-              state_q <= StDrain;
-            end else begin
-              pass_q <= pass_q + 1'b1;
-            end
-          end else begin
-            antenna_q <= antenna_q + 1'b1;
+          if (issue_last) begin
+            state_q <= StDrain;
           end
         end
         StDrain: begin
-          if (!pipe_busy) begin
+          if (!pipe_busy || last_write) begin
             state_q <= StInfo;
           end
         end
@@ -206,7 +227,8 @@ module mtn_product_stage
       .AWidth(MantWidth),
       .BWidth(SampleWidth),
       .ConjB(1'b1),
-      .SharedB(1'b1)
+      .SharedB(1'b1),
+      .WideLevels(1'b1)
   ) u_cmac (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -228,7 +250,7 @@ module mtn_product_stage
 
   always_comb begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
-      layer_amount[layer] = meta_q.shift[{pipe_tag_q[7].pass, BlockIndexWidth'(layer)}];
+      layer_amount[layer] = meta_q.shift[{pipe_tag_q[SumStage].pass, BlockIndexWidth'(layer)}];
     end
   end
 
@@ -374,7 +396,11 @@ module mtn_product_stage
     end
   end
 
-  assign pipe_busy    = (|pipe_valid_q) || drain_valid_q || square_valid_q || sum_valid_q;
+  assign pipe_busy = (|pipe_valid_q) || drain_valid_q || square_valid_q || sum_valid_q;
+
+  // The filter information follows the last coefficient write at once
+  assign last_write = drain_valid_q && (drain_layer_q == '1) && !(|pipe_valid_q) &&
+      !square_valid_q && !sum_valid_q;
 
   // ===========================================================================
   // Filter information
@@ -408,10 +434,14 @@ module mtn_product_stage
   `MTN_ASSERT(product_info_hold, info_stall |=> info_valid_o && $stable(info_o))
   `MTN_ASSERT(product_claim_free, bank_claim_o |-> free_bank_valid_i)
   `MTN_ASSERT(product_write_owned, coef_write_valid_o |-> (state_q inside {StRun, StDrain}))
+  `MTN_ASSERT(product_idle_counters, (state_q == StIdle) |-> (antenna_q == '0) && (pass_q == '0))
+  `MTN_ASSERT(product_second_pass_whole, issue && (pass_q != '0) |-> slot_valid_i)
   `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q || (drain_layer_q == '1))
   `MTN_ASSERT(product_antennas, (state_q != StIdle) |-> antennas_legal)
   `MTN_ASSERT(product_release_owned, slot_release_o |-> slot_valid_i)
   `MTN_COVER(product_two_passes, issue_last && (pass_q != '0))
+  `MTN_COVER(product_early_start, start && !slot_valid_i)
+  `MTN_COVER(product_second_pass_wait, (state_q == StRun) && !issue)
   `MTN_COVER(product_info_stall, info_valid_o && !info_ready_i)
 
 endmodule

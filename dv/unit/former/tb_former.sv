@@ -97,6 +97,7 @@ module tb_former;
   localparam int LoadStep = 16;
   localparam int SourceTri = 0;
   localparam int SourceInv = 1;
+  localparam int FirstPassRows = mtn_former_pkg::BlockLayers;
 
   // Double-precision tolerances, applied where N >= 2M
   localparam real Tolerance = 1.0 / 256.0;
@@ -185,6 +186,8 @@ module tb_former;
   int  job_source [MaxGroups];
   bit  job_downlink;
   int  inv_last_cycle [MaxGroups];
+  int  inv_head_cycle [MaxGroups];
+  int  inv_gap;
   int  overtakes;
   int  group_exponent [MaxGroups];
   bit  backpressure;
@@ -453,7 +456,7 @@ module tb_former;
       end
 
       release_at[bank] <= cycle + (backpressure ? $urandom_range(1, 60) : 1);
-      infos_seen <= infos_seen + 1;
+      infos_seen       <= infos_seen + 1;
     end
     if (job_clear) begin
       infos_seen <= 0;
@@ -581,10 +584,18 @@ module tb_former;
           inv_valid <= 1'b0;
           @(posedge clk_i);
         end
+        // A gap after the first pass's rows holds the second pass back
+        if (row == FirstPassRows) begin
+          inv_valid <= 1'b0;
+          repeat (inv_gap) @(posedge clk_i);
+        end
         inv_valid <= 1'b1;
         inv_row   <= beat;
         @(posedge clk_i);
         while (!inv_ready) @(posedge clk_i);
+        if (row == ((job_m < FirstPassRows) ? job_m : FirstPassRows) - 1) begin
+          inv_head_cycle[group] = cycle;
+        end
         if (row == job_m - 1) begin
           inv_last_cycle[group] = cycle;
         end
@@ -628,9 +639,9 @@ module tb_former;
     job_downlink              = downlink;
     h_written                 = 0;
     former_set_downlink(int'(downlink));
-    job_ctx.tmpl.noise        = 32'(noise_field(es));
-    job_ctx.tmpl.load_step    = 16'(LoadStep);
-    job_ctx.group_count       = SeqWidth'(groups);
+    job_ctx.tmpl.noise     = 32'(noise_field(es));
+    job_ctx.tmpl.load_step = 16'(LoadStep);
+    job_ctx.group_count    = SeqWidth'(groups);
     for (int group = 0; group < groups; group++) begin
       int kind;
       int roll;
@@ -638,8 +649,8 @@ module tb_former;
       kind = (roll == 0) ? KindFailed : (roll == 1) ? KindRetry : (roll == 2) ? KindZero :
              KindNormal;
       if (forced_kind >= 0) kind = forced_kind;
-      job_kind[group]       = kind;
-      job_source[group]     = ($urandom_range(1, 4) <= inv_share) ? SourceInv : SourceTri;
+      job_kind[group]   = kind;
+      job_source[group] = ($urandom_range(1, 4) <= inv_share) ? SourceInv : SourceTri;
       // A retried group can only come from the Cholesky array
       if (kind == KindRetry) job_source[group] = SourceTri;
       group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind,
@@ -732,6 +743,7 @@ module tb_former;
     inv_row          = '0;
     job_downlink     = 1'b0;
     overtakes        = 0;
+    inv_gap          = 0;
     backpressure     = 1'b0;
     job_ctx          = '0;
     repeat (4) @(posedge clk_i);
@@ -751,15 +763,23 @@ module tb_former;
     $display("group interval N 64 M 16: %0d cycles between bank claims",
              (claim_cycle[5] - claim_cycle[1]) / 4);
 
-    // An inverse group reaches the product stage right after its last row
+    // An uplink inverse group reaches the product stage right after row 7
     run_job(64, 16, 1, 32768, seed + 2, 1'b0, KindNormal, 4);
-    inv_claim_cycles = claim_cycle[0] - inv_last_cycle[0];
-    $display("latency N 64 M 16: inverse group %0d cycles (last inverse row to bank claim)",
-             inv_claim_cycles);
-    if (inv_claim_cycles > 2) begin
+    inv_claim_cycles = claim_cycle[0] - inv_head_cycle[0];
+    product_cycles   = info_cycle[0] - claim_cycle[0];
+    $display(
+        "latency N 64 M 16: inverse group %0d cycles (row 7 to bank claim), %0d cycles (last row to bank claim), product %0d cycles",
+        inv_claim_cycles, claim_cycle[0] - inv_last_cycle[0], product_cycles);
+    if (inv_claim_cycles > 1) begin
       $error("inverse group waited %0d cycles for the product stage", inv_claim_cycles);
       errors++;
     end
+
+    // Rows of the second pass held back well beyond the first pass
+    inv_gap = 100;
+    run_job(64, 16, 4, 32768, seed + 15, 1'b0, KindNormal, 4);
+    run_job(32, 12, 4, 32768, seed + 16, 1'b1, -1, 4);
+    inv_gap = 0;
 
     // Cholesky and inverse groups mixed, the inverse ones overtaking
     for (int n = 16; n <= 64; n *= 2) begin
