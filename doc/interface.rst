@@ -313,7 +313,12 @@ irq_o is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
    15:0   CHOLESKY     lead for jobs that can reach the Cholesky array,
                        reset 1,400
    31:16  NEUMANN      lead for Neumann and matched-filter jobs without
-                       fallback, reset 700
+                       fallback, reset 736. The reset covers the
+                       estimate fetch (up to 266 beats in use case 2),
+                       the filter-ready limit of 250 cycles and the
+                       SAMPLE_LEAD reset, with 12 beats to spare, so
+                       that a group's filter is committed before its
+                       first sample burst is due.
    ====== ============ ===================================================
 
 A lead is counted in sample beats of the filter application, one beat per

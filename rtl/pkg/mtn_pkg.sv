@@ -252,7 +252,7 @@ package mtn_pkg;
 
   localparam logic [LeadWidth-1:0] SampleLeadDefault           = 16'd208;
   localparam logic [LeadWidth-1:0] EstimateLeadCholeskyDefault = 16'd1400;
-  localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault  = 16'd700;
+  localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault  = 16'd736;
 
   typedef struct packed {
     logic                   busy;
