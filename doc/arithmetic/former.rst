@@ -370,7 +370,8 @@ The product stage reads one H row per cycle and forms eight layers of that
 antenna with 128 complex multipliers and a 16-input adder tree per layer,
 in one pass for M <= 8 and two passes otherwise. The first H row is read
 in the cycle the bank is claimed. An 8 x 8 transpose buffer turns the
-results into bank writes of eight antennas of one layer, and the filter
+results into bank writes of eight antennas of one layer. The first write of
+a block goes out in the cycle its last antenna is rounded, and the filter
 information is valid in the cycle after the last write.
 
 Both stages, the diagonal of K and the row energy build their complex
@@ -411,7 +412,7 @@ N = 64 and M = 16 are listed below.
    =================================================== ========
    Last Cholesky row accepted to bank claim            216
    Row 7 of an uplink inverse group to bank claim      1
-   Bank claim to filter information valid              144
+   Bank claim to filter information valid              143
    Interval between groups with inputs always ready    206
    =================================================== ========
 

@@ -326,22 +326,34 @@ module mtn_product_stage
         fill_sel_q    <= !fill_sel_q;
         drain_valid_q <= 1'b1;
         drain_sel_q   <= fill_sel_q;
-        drain_layer_q <= '0;
+        drain_layer_q <= BlockIndexWidth'(1);
         drain_pass_q  <= coef_tag.pass;
         drain_block_q <= coef_tag.antenna[AntennaIndexWidth-1:BlockIndexWidth];
       end
     end
   end
 
+  // Layer 0 of a block is written in the cycle the block completes, with its
+  // last antenna taken from the rounding register
   always_comb begin
     coef_write_o.bank = bank_q;
-    coef_write_o.addr = {drain_pass_q, drain_layer_q, drain_block_q};
-    for (int antenna = 0; antenna < CoefPerWrite; antenna++) begin
-      coef_write_o.data[antenna] = block_q[drain_sel_q][antenna][drain_layer_q];
+    if (block_done) begin
+      coef_write_o.addr = {
+        coef_tag.pass, BlockIndexWidth'(0), coef_tag.antenna[AntennaIndexWidth-1:BlockIndexWidth]
+      };
+      for (int antenna = 0; antenna < CoefPerWrite - 1; antenna++) begin
+        coef_write_o.data[antenna] = block_q[fill_sel_q][antenna][0];
+      end
+      coef_write_o.data[CoefPerWrite-1] = coef_q[0];
+    end else begin
+      coef_write_o.addr = {drain_pass_q, drain_layer_q, drain_block_q};
+      for (int antenna = 0; antenna < CoefPerWrite; antenna++) begin
+        coef_write_o.data[antenna] = block_q[drain_sel_q][antenna][drain_layer_q];
+      end
     end
   end
 
-  assign coef_write_valid_o = drain_valid_q;
+  assign coef_write_valid_o = drain_valid_q || block_done;
 
   // ===========================================================================
   // Row energy
@@ -436,7 +448,7 @@ module mtn_product_stage
   `MTN_ASSERT(product_write_owned, coef_write_valid_o |-> (state_q inside {StRun, StDrain}))
   `MTN_ASSERT(product_idle_counters, (state_q == StIdle) |-> (antenna_q == '0) && (pass_q == '0))
   `MTN_ASSERT(product_second_pass_whole, issue && (pass_q != '0) |-> slot_valid_i)
-  `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q || (drain_layer_q == '1))
+  `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q)
   `MTN_ASSERT(product_antennas, (state_q != StIdle) |-> antennas_legal)
   `MTN_ASSERT(product_release_owned, slot_release_o |-> slot_valid_i)
   `MTN_COVER(product_two_passes, issue_last && (pass_q != '0))

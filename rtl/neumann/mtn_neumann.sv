@@ -658,8 +658,7 @@ module mtn_neumann
   assign row_c = ExpSumWidth'(y1_xs_q) - ExpSumWidth'(grp_msb_q[y1_row_q]) -
       ExpSumWidth'(DiagShift) - ExpSumWidth'(grp_ea_q);
 
-  // For k <= 2 the row shift is always 17, and the rows of S come straight
-  // from the rows of F
+  // Series row for X
   always_comb begin
     if (s_short) begin
       x_row   = fr3_row_q;
