@@ -51,8 +51,10 @@ class mtn_job;
   int unsigned     seed                   = 1;
   int              channel_kind           = ChannelRayleigh;
   int              snr_centi_db           = 2500;
+  bit              noise_given            = 1'b0;
   int              handle                 = -1;
   int              expected_status        = -1;
+  int unsigned     allowed_statuses       = 0;
   bit              writes_on_error        = 1'b0;
   int unsigned     tag                    = 0;
   int unsigned     template_index         = 0;
@@ -68,10 +70,17 @@ class mtn_job;
     return 16 << antenna_code;
   endfunction
 
+  // LLR record of an uplink RE, or antenna samples of a downlink RE
   function int unsigned record_bytes();
     int unsigned total = 0;
+    if (downlink) return 4 * antennas();
     for (int m = 0; m < int'(layers) && m < 16; m++) total += 2 + 2 * modulation[m];
     return total;
+  endfunction
+
+  // Samples of an uplink RE, or the layer-symbol beat of a downlink RE
+  function int unsigned input_bytes();
+    return downlink ? AxiBeatBytes : 4 * antennas();
   endfunction
 
   function int unsigned group_count();
@@ -92,9 +101,11 @@ class mtn_job;
 
   function string describe();
     return $sformatf(
-        "%s tag %0d: N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
+        "%s tag %0d: %s mode %0d N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
         name,
         tag,
+        downlink ? "DL" : "UL",
+        inverse_mode,
         antennas(),
         layers,
         group_size,
@@ -112,7 +123,7 @@ class mtn_job;
   // Lays the job out from the next free region. A nonzero skew moves every
   // base by a multiple of 64 bytes so that chunks cross 4 KB boundaries.
   function void place(int unsigned skew_beats = 0, int unsigned pad_beats = 0);
-    int unsigned bytes_n = 4 * antennas();
+    int unsigned bytes_n = input_bytes();
     int unsigned groups = group_count();
     int unsigned cursor = next_region;
     int unsigned min_beat = 64;
@@ -200,7 +211,60 @@ class mtn_job;
   endfunction
 
   function int unsigned sample_addr(int unsigned symbol, int unsigned subcarrier);
-    return sample_base + symbol * sample_stride + subcarrier * 4 * antennas();
+    return sample_base + symbol * sample_stride + subcarrier * input_bytes();
+  endfunction
+
+  // ===========================================================================
+  // Output regions
+  // ===========================================================================
+
+  // Region of a byte among the requested records and reports: the symbol
+  // row of a record byte, ReportRegion for a report byte, or NoRegion
+  localparam int NoRegion = -1;
+  localparam int ReportRegion = -2;
+
+  function int output_region(int unsigned addr);
+    longint offset;
+    longint row;
+
+    if (report_base != 0) begin
+      offset = longint'(addr) - longint'(report_base);
+      if (offset >= 0 && offset < 64 * longint'(group_count())) return ReportRegion;
+    end
+    offset = longint'(addr) - longint'(output_base);
+    if (offset < 0 || output_stride == 0) return NoRegion;
+    row = offset / output_stride;
+    if (row < symbol_count && offset % output_stride < subcarrier_count * record_bytes())
+      return int'(row);
+    return NoRegion;
+  endfunction
+
+  function bit owns_output(int unsigned addr);
+    return output_region(addr) != NoRegion;
+  endfunction
+
+  // Regions are contiguous, so both ends in one region cover the span
+  function bit owns_span(int unsigned first, int unsigned last);
+    int region = output_region(first);
+    return region != NoRegion && region == output_region(last);
+  endfunction
+
+  // Bytes of the records and reports written at least once
+  function int unsigned written_output_bytes();
+    int unsigned total = 0;
+    int unsigned bytes = subcarrier_count * record_bytes();
+
+    for (int unsigned t = 0; t < symbol_count && t < MaxSymbols; t++)
+    for (int unsigned b = 0; b < bytes && b < MaxSubcarriers * 128; b++)
+    if (mtn_mem_write_count(output_base + t * output_stride + b) != 0) total++;
+    if (report_base != 0 && group_size != 0)
+      for (int unsigned b = 0; b < 64 * group_count() && b < 64 * MaxSubcarriers; b++)
+      if (mtn_mem_write_count(report_base + b) != 0) total++;
+    return total;
+  endfunction
+
+  function void allow_status(int unsigned status);
+    allowed_statuses |= 1 << status;
   endfunction
 
   function int unsigned layer_offset(int unsigned layer);
