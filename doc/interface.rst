@@ -123,6 +123,10 @@ entries.
 The tag is chosen by software and is copied into the job's completion
 record. Tags should be unique among jobs that are queued or unread.
 
+PUSH_DEADLINE holds the job's deadline in clock cycles, counted from the
+cycle of the PUSH_DESCRIPTOR access phase. A deadline of zero means that the
+job has none. Section 10.3 gives the rules of expiry.
+
 4.3 Descriptor
 --------------
 
@@ -165,10 +169,10 @@ A job whose direction or inverse mode is not available in this release ends
 with status UNSUPPORTED before any data moves. The current release runs
 uplink jobs in Cholesky mode.
 
-A job completes when every LLR beat and group report has its write response.
-Its completion record then enters the completion FIFO, the counters are
-updated, and IRQ_STATUS.JOB_DONE is set (and JOB_ERROR for any status other
-than OK).
+A job completes when every LLR beat and group report has its write response,
+or when the abort sequence of section 10.4 has ended it. Its completion
+record then enters the completion FIFO, the counters are updated, and
+IRQ_STATUS.JOB_DONE is set (and JOB_ERROR for any status other than OK).
 
 4.5 Job status
 --------------
@@ -183,16 +187,23 @@ The status codes of the completion record are listed below.
    0     OK             every output written
    1     DESC_ERROR     descriptor failed a check, nothing written
    2     BUS_ERROR      an AXI response was not OKAY
-   3     ABORTED        ended by an abort
-   4     DEADLINE_MISS  deadline expired
-   5     FLUSHED        retired from the queue by a flush
+   3     ABORTED        ended by a write to ABORT
+   4     DEADLINE_MISS  deadline expired, section 10.3
+   5     FLUSHED        ended or retired from the queue by a flush
    6     UNSUPPORTED    direction or mode not available, nothing written
    ===== ============== =================================================
 
-A read error on a descriptor ends the job with BUS_ERROR before any data
-moves. A read or write error during a job sets READ_ERROR or WRITE_ERROR in
-IRQ_STATUS and the job's status becomes BUS_ERROR. In this release the job
-runs to its end after a bus error.
+A read response other than OKAY on the descriptor ends the job with
+BUS_ERROR before any data moves. A read response other than OKAY on samples
+or estimates sets IRQ_STATUS.READ_ERROR, and a write response other than
+OKAY sets IRQ_STATUS.WRITE_ERROR. Either ends the job with BUS_ERROR through
+the abort sequence of section 10.4, as soon as the response is taken and
+whatever other bursts are outstanding.
+
+When several causes end the same job, the first one decides the status.
+Causes that arrive in the same cycle rank in the order BUS_ERROR, FLUSHED,
+ABORTED, DEADLINE_MISS. An error response taken during the abort sequence
+still sets its IRQ_STATUS bit but does not change the status.
 
 5. Registers
 ============
@@ -205,35 +216,39 @@ PSLVERR and has no effect. Every access completes with no wait state
 
 .. table:: Register map
 
-   ======== ================= ==== =======================================
-   Offset   Name              Type Description
-   ======== ================= ==== =======================================
-   0x000    ID                RO   0x4D544E31
-   0x004    VERSION           RO   0x00010000
-   0x008    CTRL              RW   control
-   0x00C    STATUS            RO   status
-   0x010    IRQ_ENABLE        RW   interrupt enables, as IRQ_STATUS
-   0x014    IRQ_STATUS        W1C  sticky events
-   0x018    SAMPLE_LEAD       RW   sample lead in beats, reset 208
-   0x01C    ESTIMATE_LEAD     RW   estimate leads in beats
-   0x020    PUSH_CONFIG       RW   template index and tag of the next push
-   0x024    PUSH_DEADLINE     RW   deadline of the next push, in cycles
-   0x028    PUSH_DESCRIPTOR   RW   descriptor address, a write pushes
-   0x030    COMPLETION_COUNT  RO   records in the completion FIFO
-   0x034    COMPLETION_WORD0  RO   head record, tag and status
-   0x038    COMPLETION_WORD1  RO   head record, groups
-   0x03C    COMPLETION_WORD2  RO   head record, retries and failures
-   0x040    COMPLETION_POP    WO   any write removes the head record
-   0x044    JOB_COUNT         RO   jobs completed since reset
-   0x048    ERROR_COUNT       RO   jobs completed with a status other than OK
-   0x04C    RETRY_COUNT       RO   Cholesky retries since reset
-   0x050    FAILURE_COUNT     RO   failed groups since reset
-   0x100    TEMPLATE0         RW   template 0, 16 words
+   ======== =================== ==== =======================================
+   Offset   Name                Type Description
+   ======== =================== ==== =======================================
+   0x000    ID                  RO   0x4D544E31
+   0x004    VERSION             RO   0x00010000
+   0x008    CTRL                RW   control
+   0x00C    STATUS              RO   status
+   0x010    IRQ_ENABLE          RW   interrupt enables, as IRQ_STATUS
+   0x014    IRQ_STATUS          W1C  sticky events
+   0x018    SAMPLE_LEAD         RW   sample lead in beats, reset 208
+   0x01C    ESTIMATE_LEAD       RW   estimate leads in beats
+   0x020    PUSH_CONFIG         RW   template index and tag of the next push
+   0x024    PUSH_DEADLINE       RW   deadline of the next push, in cycles
+   0x028    PUSH_DESCRIPTOR     RW   descriptor address, a write pushes
+   0x02C    ABORT               WO   tag of the running job to end
+   0x030    COMPLETION_COUNT    RO   records in the completion FIFO
+   0x034    COMPLETION_WORD0    RO   head record, tag and status
+   0x038    COMPLETION_WORD1    RO   head record, groups
+   0x03C    COMPLETION_WORD2    RO   head record, retries and failures
+   0x040    COMPLETION_POP      WO   any write removes the head record
+   0x044    JOB_COUNT           RO   jobs completed since reset
+   0x048    ERROR_COUNT         RO   jobs completed with a status other than OK
+   0x04C    RETRY_COUNT         RO   Cholesky retries since reset
+   0x050    FAILURE_COUNT       RO   failed groups since reset
+   0x054    FALLBACK_COUNT      RO   groups that fell back since reset
+   0x058    DEADLINE_MISS_COUNT RO   expired jobs since reset
+   0x100    TEMPLATE0           RW   template 0, 16 words
    ...
-   0x2C0    TEMPLATE7         RW   template 7, 16 words
-   ======== ================= ==== =======================================
+   0x2C0    TEMPLATE7           RW   template 7, 16 words
+   ======== =================== ==== =======================================
 
-The CTRL, STATUS and IRQ bits are below. Counters saturate at their maximum.
+The CTRL, STATUS and IRQ bits are below. Every counter is cleared by reset
+only and saturates at 2^32 - 1.
 
 .. table:: CTRL (0x008)
 
@@ -243,6 +258,8 @@ The CTRL, STATUS and IRQ bits are below. Counters saturate at their maximum.
    0     DRAIN        refuse pushes, run the queued jobs, then set DRAINED
    1     QUIESCE      start no new job; STATUS.QUIESCED once the running
                       job has completed and no AXI transfer is outstanding
+   2     FLUSH        writing 1 flushes the queue and the running job
+                      (section 10.2), reads as 0
    ===== ============ ====================================================
 
 .. table:: STATUS (0x00C)
@@ -271,6 +288,8 @@ The CTRL, STATUS and IRQ bits are below. Counters saturate at their maximum.
    5     WRITE_ERROR    an AXI write response was not OKAY
    6     DRAINED        STATUS.DRAINED rose
    7     QUIESCED       STATUS.QUIESCED rose
+   8     ABORT_IGNORED  an ABORT write named no running job
+   9     DEADLINE_MISS  a record of an expired job is written
    ===== ============== ==================================================
 
 irq_o is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
@@ -312,7 +331,7 @@ at job start would otherwise queue in front of the Cholesky array.
    0      15:0   tag
    0      19:16  status
    0      31:20  flags: 0 retry, 1 failed group, 2 erased layer,
-                 3 divergence, 4 fallback, 5 deadline flagged
+                 3 divergence, 4 fallback, 5 ran on after its deadline
    1      12:0   groups processed
    2      15:0   Cholesky retries in the job
    2      31:16  failed groups in the job
@@ -320,6 +339,22 @@ at job start would otherwise queue in front of the Cholesky array.
 
 Reading the completion words with the FIFO empty returns zero. A pop of an
 empty FIFO ends with PSLVERR.
+
+The events counted by the counters are listed below.
+
+.. table:: Counters
+
+   ==================== ===================================================
+   Counter              Increment
+   ==================== ===================================================
+   JOB_COUNT            1 for every record written
+   ERROR_COUNT          1 for every record with a status other than OK
+   RETRY_COUNT          the record's Cholesky retries
+   FAILURE_COUNT        the record's failed groups
+   FALLBACK_COUNT       1 for every group whose report has the fallback bit
+   DEADLINE_MISS_COUNT  1 for every record with status DEADLINE_MISS or
+                        flag 5 set
+   ==================== ===================================================
 
 5.1 Template words
 ------------------
@@ -429,20 +464,125 @@ byte is written last is not defined.
 10. Abort, Flush and Deadlines
 ==============================
 
-The rules below are fixed for the next release. In this release the ABORT
-and FLUSH registers are not mapped, and deadlines are stored with each job
-but not enforced.
+A job is running from the cycle it leaves the queue until the cycle its
+completion record is written, which is the time STATUS.BUSY is set. A
+running job can end early for four causes: a write to ABORT, a flush, an
+expired deadline and a bus error. All four end it through the same abort
+sequence (section 10.4). A job that has not started to move data when the
+cause arrives finishes its descriptor read, if one is in flight, and then
+ends with nothing written. Queued jobs end only by a flush or by their own
+deadline, and never start.
 
-* ABORT (0x02C, write only) carries the tag of the job to end in bits 15:0.
-  The abort takes effect only if the running job has that tag. Otherwise it
-  is ignored and IRQ_STATUS.ABORT_IGNORED is set, so an abort that meets the
-  completion of its job never ends the next job.
-* FLUSH (CTRL bit 2, self-clearing) aborts the running job and retires every
-  queued job with status FLUSHED. Every retired job gets a completion record
-  with its pushed tag, into its reserved FIFO entry.
-* The deadline of a job counts down from its push. On expiry a queued job is
-  retired with DEADLINE_MISS, and a running job is aborted with that status,
-  unless the template's deadline_flag_only bit asks only for the flag.
-* An abort issues no new AR or AW, absorbs outstanding read data, finishes
-  open write bursts with WSTRB = 0, collects every B response and clears
-  every pipeline and filter bank before the next job starts.
+The cycle in which a cause arrives is the abort cycle. It is the access
+phase of the ABORT or CTRL write, the cycle in which the deadline expires,
+or the cycle in which the failing R beat or B response is taken.
+
+10.1 Abort
+----------
+
+A write to ABORT (0x02C, write only) carries a job tag in bits 15:0. Bits
+31:16 are ignored. The abort ends the running job with status ABORTED when
+that job has the tag. Otherwise it has no effect and sets
+IRQ_STATUS.ABORT_IGNORED. This holds when no job is running and in the cycle
+the record is written, so an abort that meets the completion of its job
+never ends the next job. An abort whose tag matches a job that is already
+in the abort sequence leaves the job's status unchanged and is not counted
+as ignored.
+
+10.2 Flush
+----------
+
+A write to CTRL with FLUSH (bit 2) set flushes. The bit reads as zero, and
+the same write sets DRAIN and QUIESCE from bits 0 and 1 as usual. The flush
+ends the running job with status FLUSHED through the abort sequence. Every
+job that is in the queue at the flush is retired with status FLUSHED. Each
+retired job gets its own record with its pushed tag, written into the
+completion entry reserved at its push, so no record is lost when the FIFO
+holds unread records. The queued jobs are retired at one per cycle within
+20 cycles of the flush, and their records may come before the record of
+the running job. Jobs pushed after the flush are not affected and start
+when the running job has ended.
+
+10.3 Deadlines
+--------------
+
+Every job with a deadline d other than zero counts it from the cycle P of
+its PUSH_DESCRIPTOR access phase, whether it is queued or running. A job
+whose record is written no later than cycle P + d never expires. A job
+whose record has not been written by then expires in cycle P + d + 1, with
+the effect below.
+
+* A queued job is retired with status DEADLINE_MISS and its pushed tag into
+  its reserved completion entry, whatever its place in the queue. Its
+  record is written no later than cycle P + d + 20.
+* A running job ends with status DEADLINE_MISS through the abort sequence.
+* A running job whose template has deadline_flag_only set runs on to its
+  end. Its record has flag 5 set and status DEADLINE_MISS, unless a bus
+  error or another cause gives it its own status.
+
+A record with status OK was therefore written within its job's deadline.
+DEADLINE_MISS_COUNT and IRQ_STATUS.DEADLINE_MISS count and signal the
+records of expired jobs when they are written.
+
+10.4 Abort Sequence
+-------------------
+
+The abort sequence starts no later than three cycles after the abort cycle.
+From then on the block presents no new AR or AW. An AR or AW that is
+already presented stays valid until its handshake, as AXI requires. The
+sequence then proceeds as listed below.
+
+* Every outstanding R beat is taken and discarded. RREADY stays high.
+* Every burst whose AW has been presented is completed with its full number
+  of W beats. Beats that had not been presented on W at the start of the
+  sequence carry WSTRB = 0. Bursts whose AW had not been presented are
+  dropped.
+* Every B response is taken. BREADY stays high.
+* When no R beat, W beat or B response is outstanding, every pipeline,
+  slot, reorder buffer, staging buffer and filter bank is cleared, the
+  completion record is written, and the next queued job starts at once.
+
+Templates, registers, the queue, the completion FIFO and the counters are
+not affected. The next job runs as if the ended job had not been.
+
+10.5 Time Bound
+---------------
+
+The bound below holds for a memory that keeps ARREADY, AWREADY and WREADY
+high, returns R beats on each master at up to one per cycle, returns the
+first R beat of a burst at most L cycles after its AR handshake and returns
+a B response at most L cycles after the last W beat of its burst. Let B_R
+be the larger number of R beats outstanding on one read master in the abort
+cycle, and B_W the number of W beats still owed for bursts whose AW has
+been presented. The next job's descriptor AR is presented on read master 1
+at most L + max(B_R, B_W) + 16 cycles after the abort cycle. B_R is at most
+256 (the reorder buffer of master 0) and B_W at most 128 (eight bursts of
+16 beats), so the bound is never more than L + 272 cycles. When no job is
+queued, the record of the ended job is written within the same bound. A
+memory that lowers a ready or delays a response adds its delay to the
+bound.
+
+10.6 Output Memory
+------------------
+
+No write of an ended job reaches memory after its record is written, and
+no byte outside the job's LLR records and group reports is ever written,
+as for any job. Within the job's records and reports the state depends on
+the status.
+
+.. table:: Output memory after an early end
+
+   ================= ======================================================
+   Status            Bytes of the job's LLR records and group reports
+   ================= ======================================================
+   ABORTED, FLUSHED, each byte holds either its value from before the job
+   DEADLINE_MISS     or the value the job computes for it, in any mix,
+                     and a record or report may be partly written
+   BUS_ERROR         undefined, because a read error hands wrong data to
+                     the datapath and a failed write leaves its burst to
+                     the memory
+   ================= ======================================================
+
+A job that ends before it starts to move data (DESC_ERROR, UNSUPPORTED, or
+any cause during its descriptor read) writes nothing. A job that runs on
+under deadline_flag_only writes all of its output.
