@@ -21,6 +21,7 @@
 #define MTN_PUSH_CONFIG             0x020u
 #define MTN_PUSH_DEADLINE           0x024u
 #define MTN_PUSH_DESCRIPTOR         0x028u
+#define MTN_ABORT                   0x02Cu
 #define MTN_COMPLETION_COUNT        0x030u
 #define MTN_COMPLETION_WORD0        0x034u
 #define MTN_COMPLETION_WORD1        0x038u
@@ -30,6 +31,8 @@
 #define MTN_ERROR_COUNT             0x048u
 #define MTN_RETRY_COUNT             0x04Cu
 #define MTN_FAILURE_COUNT           0x050u
+#define MTN_FALLBACK_COUNT          0x054u
+#define MTN_DEADLINE_MISS_COUNT     0x058u
 
 #define MTN_ID_VALUE                0x4D544E31u
 #define MTN_VERSION_VALUE           0x00010000u
@@ -110,6 +113,7 @@
 
 #define MTN_CTRL_DRAIN              0x00000001u
 #define MTN_CTRL_QUIESCE            0x00000002u
+#define MTN_CTRL_FLUSH              0x00000004u
 
 #define MTN_STATUS_BUSY             0x00000001u
 #define MTN_STATUS_DRAINED          0x00000002u
@@ -127,7 +131,9 @@
 #define MTN_IRQ_WRITE_ERROR         0x00000020u
 #define MTN_IRQ_DRAINED             0x00000040u
 #define MTN_IRQ_QUIESCED            0x00000080u
-#define MTN_IRQ_ALL                 0x000000FFu
+#define MTN_IRQ_ABORT_IGNORED       0x00000100u
+#define MTN_IRQ_DEADLINE_MISS       0x00000200u
+#define MTN_IRQ_ALL                 0x000003FFu
 
 #define MTN_SAMPLE_LEAD_MASK        0x0000FFFFu
 #define MTN_SAMPLE_LEAD_RESET       208u
@@ -146,6 +152,8 @@
 #define MTN_PUSH_TEMPLATE_MASK      0x00000007u
 #define MTN_PUSH_TAG_SHIFT          16u
 #define MTN_PUSH_TAG_MASK           0xFFFF0000u
+#define MTN_PUSH_NO_DEADLINE        0u
+#define MTN_ABORT_TAG_MASK          0x0000FFFFu
 
 #define MTN_QUEUE_DEPTH             16u
 #define MTN_COMPLETION_DEPTH        32u
