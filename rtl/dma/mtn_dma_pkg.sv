@@ -28,6 +28,7 @@ package mtn_dma_pkg;
   localparam int unsigned ReadBursts = 64;
   localparam int unsigned StageDepth = 64;
   localparam int unsigned WriteBursts = 64;
+  localparam int unsigned WriteIds = 4;
 
   // Oldest open beat age at which the write engine closes its burst
   localparam int unsigned CloseAge = 4;

@@ -9,35 +9,38 @@ module mtn_read_engine
   import mtn_pkg::*;
   import mtn_dma_pkg::*;
 #(
-  parameter int unsigned RobDepth = 256,
-  parameter int unsigned Bursts   = 64
+    parameter int unsigned RobDepth = 256,
+    parameter int unsigned Bursts   = 64
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic abort_i,
 
-  // Burst requests
-  input  logic      req_valid_i,
-  input  read_req_t req_i,
-  output logic      req_ready_o,
+    // Burst requests
+    input  logic      req_valid_i,
+    input  read_req_t req_i,
+    output logic      req_ready_o,
 
-  // AXI4 read channels
-  output axi_ax_t ar_o,
-  output logic    arvalid_o,
-  input  logic    arready_i,
-  input  axi_r_t  r_i,
-  input  logic    rvalid_i,
-  output logic    rready_o,
+    // AXI4 read channels
+    output axi_ax_t ar_o,
+    output logic    arvalid_o,
+    input  logic    arready_i,
+    input  axi_r_t  r_i,
+    input  logic    rvalid_i,
+    output logic    rready_o,
 
-  // Beats in issue order
-  output logic                          out_valid_o,
-  output logic       [AxiDataWidth-1:0] out_data_o,
-  output logic                          out_error_o,
-  output read_kind_e                    out_kind_o,
-  input  logic                          out_ready_i,
+    // Beats in issue order
+    output logic                          out_valid_o,
+    output logic       [AxiDataWidth-1:0] out_data_o,
+    output logic                          out_error_o,
+    output read_kind_e                    out_kind_o,
+    input  logic                          out_ready_i,
 
-  output logic idle_o,
-  output logic outstanding_o
+    output logic idle_o,
+    output logic outstanding_o,
+    output logic quiet_o,
+    output logic error_o
 );
 
   localparam int unsigned RobAddrWidth = $clog2(RobDepth);
@@ -98,12 +101,13 @@ module mtn_read_engine
 
   // A burst is admitted only with a free ID and its beats reserved in the
   // buffer, so R can always be taken. rready_q also keeps requests out until
-  // the first edge after reset.
+  // the first edge after reset. During an abort every request is taken and
+  // dropped, so no walker is left holding one when the job is cleared.
   assign ar_free = !arvalid_q || arready_i;
-  assign req_ready_o = rready_q && ar_free &&
+  assign req_ready_o = rready_q && (abort_i || (ar_free &&
                        (slots_used_q != (SlotWidth + 1)'(Bursts)) &&
-                       (rob_free_q >= (RobAddrWidth + 1)'(req_i.beats));
-  assign accept = req_valid_i && req_ready_o;
+                       (rob_free_q >= (RobAddrWidth + 1)'(req_i.beats))));
+  assign accept = req_valid_i && req_ready_o && !abort_i;
 
   assign ar_o = ar_q;
   assign arvalid_o = arvalid_q;
@@ -224,10 +228,10 @@ module mtn_read_engine
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      r_data_q       <= r_i.data;
-      r_error_q      <= (r_i.resp != AxiRespOkay);
-      r_slot_q       <= r_slot;
-      r_last_q       <= r_i.last;
+      r_data_q  <= r_i.data;
+      r_error_q <= (r_i.resp != AxiRespOkay);
+      r_slot_q  <= r_slot;
+      r_last_q  <= r_i.last;
     end
   end
 
@@ -252,17 +256,17 @@ module mtn_read_engine
   end
 
   mtn_ram_1r1w #(
-    .Width(AxiDataWidth),
-    .Depth(RobDepth)
+      .Width(AxiDataWidth),
+      .Depth(RobDepth)
   ) u_rob_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .write_en_i  (r_valid_q),
-    .write_addr_i(r_write_addr),
-    .write_data_i(r_data_q),
-    .read_en_i   (release_read),
-    .read_addr_i (release_ptr_q),
-    .read_data_o (rob_read_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (r_valid_q),
+      .write_addr_i(r_write_addr),
+      .write_data_i(r_data_q),
+      .read_en_i   (release_read),
+      .read_addr_i (release_ptr_q),
+      .read_data_o (rob_read_data)
   );
 
   // ===========================================================================
@@ -296,19 +300,19 @@ module mtn_read_engine
   logic                out_fifo_ready;
 
   mtn_fifo #(
-    .Width(OutWidth),
-    .Depth(OutDepth)
+      .Width(OutWidth),
+      .Depth(OutDepth)
   ) u_out_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (read_pending_q),
-    .in_ready_o (out_fifo_ready),
-    .in_data_i  ({read_kind_q, read_error_q, rob_read_data}),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i),
-    .out_data_o (out_word),
-    .count_o    (out_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (read_pending_q),
+      .in_ready_o (out_fifo_ready),
+      .in_data_i  ({read_kind_q, read_error_q, rob_read_data}),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_word),
+      .count_o    (out_count)
   );
 
   assign out_data_o    = out_word[AxiDataWidth-1:0];
@@ -317,6 +321,32 @@ module mtn_read_engine
 
   assign outstanding_o = (slots_used_q != '0) || arvalid_q;
   assign idle_o        = !outstanding_o && !out_valid_o && !read_pending_q && !r_valid_q;
+
+  // ===========================================================================
+  // Bus state for the abort sequence
+  // ===========================================================================
+
+  // Beats still due on R. The abort waits for this count rather than for
+  // the release, which can stall behind a consumer that no longer reads.
+  logic [RobAddrWidth:0] beats_due_q;
+  logic                  error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_due_q <= '0;
+      error_q     <= 1'b0;
+    end else if (clear_i) begin
+      beats_due_q <= '0;
+      error_q     <= 1'b0;
+    end else begin
+      beats_due_q <= beats_due_q + (accept ? (RobAddrWidth + 1)'(req_i.beats) : '0)
+                   - (RobAddrWidth + 1)'(r_fire);
+      error_q <= r_valid_q && r_error_q && (slot_kind_q[r_slot_q] == READ_DATA);
+    end
+  end
+
+  assign quiet_o = !arvalid_q && (beats_due_q == '0) && !r_valid_q && !error_q;
+  assign error_o = error_q;
 
   // ===========================================================================
   // Assertions
@@ -329,20 +359,22 @@ module mtn_read_engine
 
   `MTN_ASSERT_HANDSHAKE(read_ar, arvalid_o, arready_i, ar_o)
   `MTN_ASSERT_HANDSHAKE(read_r, rvalid_i, rready_o, r_i)
-  `MTN_ASSERT_HANDSHAKE(read_out, out_valid_o, out_ready_i, {out_kind_o, out_error_o, out_data_o})
+  `MTN_ASSERT_HANDSHAKE(read_out, out_valid_o, out_ready_i || clear_i, {out_kind_o, out_error_o,
+                                                                        out_data_o})
   `MTN_ASSERT_KNOWN(read_arvalid_known, arvalid_o)
   `MTN_ASSERT_KNOWN(read_out_valid_known, out_valid_o)
   `MTN_ASSERT(read_ar_len, arvalid_o |-> (ar_o.len < AxiLenWidth'(AxiMaxBurst)))
   `MTN_ASSERT(read_ar_aligned, arvalid_o |-> (ar_o.addr[BeatShift-1:0] == '0))
   `MTN_ASSERT(
-    read_ar_page,
-    arvalid_o |-> ({1'b0, ar_o.addr[BeatShift+:PageBeatWidth]} + ar_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
+      read_ar_page,
+      arvalid_o |-> ({1'b0, ar_o.addr[BeatShift+:PageBeatWidth]} + ar_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(read_req_beats,
               req_valid_i |-> (req_i.beats != '0) && (req_i.beats <= BurstBeatsWidth'(AxiMaxBurst)))
   `MTN_ASSERT(read_r_id_range, rvalid_i |-> (32'(r_i.id) < Bursts))
   `MTN_ASSERT(read_r_outstanding, rvalid_i |-> ((SlotWidth + 1)'(r_slot_age) < slots_used_q))
-  `MTN_ASSERT(read_r_last,
-              r_valid_q |-> (r_last_q == ((slot_recv_q[r_slot_q] + 1'b1) == slot_beats_q[r_slot_q])))
+  `MTN_ASSERT(
+      read_r_last,
+      r_valid_q |-> (r_last_q == ((slot_recv_q[r_slot_q] + 1'b1) == slot_beats_q[r_slot_q])))
   `MTN_ASSERT(read_r_overrun, r_valid_q |-> (slot_recv_q[r_slot_q] < slot_beats_q[r_slot_q]))
   `MTN_ASSERT(read_rob_no_overwrite, r_valid_q |-> !beat_valid_q[r_write_addr])
   `MTN_ASSERT(read_rob_release_valid, release_read |-> beat_valid_q[release_ptr_q])
@@ -350,6 +382,10 @@ module mtn_read_engine
   `MTN_ASSERT(read_slots_range, slots_used_q <= (SlotWidth + 1)'(Bursts))
   `MTN_ASSERT(read_out_no_overflow, read_pending_q |-> out_fifo_ready)
   `MTN_ASSERT(read_release_in_window, release_read |-> (slots_used_q != '0))
+  `MTN_ASSERT(read_due_range, beats_due_q <= (RobAddrWidth + 1)'(RobDepth))
+  `MTN_ASSERT(read_r_due, rvalid_i |-> (beats_due_q != '0))
+  `MTN_ASSERT(read_no_ar_in_abort, abort_i && $past(abort_i) |-> !(arvalid_o && !$past(arvalid_o)))
+  `MTN_COVER(read_abort_with_due, abort_i && !$past(abort_i) && (beats_due_q != '0))
   `MTN_COVER(read_slots_full, slots_used_q == (SlotWidth + 1)'(Bursts))
   `MTN_COVER(read_rob_full, rob_free_q == '0)
 

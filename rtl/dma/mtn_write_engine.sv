@@ -9,32 +9,34 @@ module mtn_write_engine
   import mtn_pkg::*;
   import mtn_dma_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic abort_i,
 
-  // LLR beats and group reports
-  input  logic     llr_valid_i,
-  input  wr_beat_t llr_i,
-  output logic     llr_ready_o,
-  input  logic     rep_valid_i,
-  input  wr_beat_t rep_i,
-  output logic     rep_ready_o,
+    // LLR beats and group reports
+    input  logic     llr_valid_i,
+    input  wr_beat_t llr_i,
+    output logic     llr_ready_o,
+    input  logic     rep_valid_i,
+    input  wr_beat_t rep_i,
+    output logic     rep_ready_o,
 
-  // AXI4 write channels
-  output axi_ax_t aw_o,
-  output logic    awvalid_o,
-  input  logic    awready_i,
-  output axi_w_t  w_o,
-  output logic    wvalid_o,
-  input  logic    wready_i,
-  input  axi_b_t  b_i,
-  input  logic    bvalid_i,
-  output logic    bready_o,
+    // AXI4 write channels
+    output axi_ax_t aw_o,
+    output logic    awvalid_o,
+    input  logic    awready_i,
+    output axi_w_t  w_o,
+    output logic    wvalid_o,
+    input  logic    wready_i,
+    input  axi_b_t  b_i,
+    input  logic    bvalid_i,
+    output logic    bready_o,
 
-  output logic idle_o,
-  output logic outstanding_o,
-  output logic error_o
+    output logic idle_o,
+    output logic outstanding_o,
+    output logic quiet_o,
+    output logic error_o
 );
 
   localparam int unsigned BeatWidth = $bits(wr_beat_t);
@@ -47,6 +49,7 @@ module mtn_write_engine
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned AgeWidth = 4;
   localparam int unsigned ReportWait = 2;
+  localparam int unsigned IdWidth = $clog2(WriteIds);
 
   // ===========================================================================
   // Input skids and port choice
@@ -76,31 +79,31 @@ module mtn_write_engine
   logic     rep_ready;
 
   mtn_skid #(
-    .Width(BeatWidth)
+      .Width(BeatWidth)
   ) u_llr_skid (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (llr_valid_i && live_q),
-    .in_ready_o (llr_in_ready),
-    .in_data_i  (llr_i),
-    .out_valid_o(llr_valid),
-    .out_ready_i(llr_ready),
-    .out_data_o (llr_beat)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (llr_valid_i && live_q),
+      .in_ready_o (llr_in_ready),
+      .in_data_i  (llr_i),
+      .out_valid_o(llr_valid),
+      .out_ready_i(llr_ready),
+      .out_data_o (llr_beat)
   );
 
   mtn_skid #(
-    .Width(BeatWidth)
+      .Width(BeatWidth)
   ) u_rep_skid (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (rep_valid_i && live_q),
-    .in_ready_o (rep_in_ready),
-    .in_data_i  (rep_i),
-    .out_valid_o(rep_valid),
-    .out_ready_i(rep_ready),
-    .out_data_o (rep_beat)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (rep_valid_i && live_q),
+      .in_ready_o (rep_in_ready),
+      .in_data_i  (rep_i),
+      .out_valid_o(rep_valid),
+      .out_ready_i(rep_ready),
+      .out_data_o (rep_beat)
   );
 
   // Open burst
@@ -165,9 +168,11 @@ module mtn_write_engine
   assign close_want    = open_valid_q &&
                          (open_sealed_q || (open_age_q >= AgeWidth'(CloseAge)) || (beat_valid && !joinable));
   assign close_ok = close_want && burst_ready;
-  assign accept = beat_valid && stage_room && (joinable || !open_valid_q || close_ok);
-  assign llr_ready = accept && !take_rep;
-  assign rep_ready = accept && take_rep;
+  assign accept = beat_valid && stage_room && (joinable || !open_valid_q || close_ok) && !abort_i;
+
+  // An abort empties the skids and drops their beats
+  assign llr_ready = abort_i || (accept && !take_rep);
+  assign rep_ready = abort_i || (accept && take_rep);
 
   // Sealed bursts close next cycle, so at most one burst closes per cycle
   assign seal = beat.flush || beat.last || beat_page_end ||
@@ -209,19 +214,19 @@ module mtn_write_engine
   end
 
   mtn_fifo #(
-    .Width($bits(write_burst_t)),
-    .Depth(BurstQueueDepth)
+      .Width($bits(write_burst_t)),
+      .Depth(BurstQueueDepth)
   ) u_burst_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (close_ok && !aw_bypass),
-    .in_ready_o (burst_ready),
-    .in_data_i  ({open_addr_q, open_beats_q}),
-    .out_valid_o(burst_valid),
-    .out_ready_i(aw_load && burst_valid),
-    .out_data_o (burst_head),
-    .count_o    (burst_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (close_ok && !aw_bypass),
+      .in_ready_o (burst_ready),
+      .in_data_i  ({open_addr_q, open_beats_q}),
+      .out_valid_o(burst_valid),
+      .out_ready_i(aw_load && burst_valid),
+      .out_data_o (burst_head),
+      .count_o    (burst_count)
   );
 
   // ===========================================================================
@@ -231,17 +236,17 @@ module mtn_write_engine
   logic [StageWidth-1:0] stage_read_data;
 
   mtn_ram_1r1w #(
-    .Width(StageWidth),
-    .Depth(StageDepth)
+      .Width(StageWidth),
+      .Depth(StageDepth)
   ) u_stage_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .write_en_i  (accept),
-    .write_addr_i(stage_write_ptr_q),
-    .write_data_i({beat.strb, beat.data}),
-    .read_en_i   (stage_read),
-    .read_addr_i (stage_read_ptr_q),
-    .read_data_o (stage_read_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (accept),
+      .write_addr_i(stage_write_ptr_q),
+      .write_data_i({beat.strb, beat.data}),
+      .read_en_i   (stage_read),
+      .read_addr_i (stage_read_ptr_q),
+      .read_data_o (stage_read_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,13 +289,14 @@ module mtn_write_engine
 
   // A burst enters the AW register only if the W length queue will still
   // have room when it leaves, because the queue is pushed on the bus handshake.
+  // An abort loads no burst, so the bursts already queued are dropped.
   assign aw_free = (!awvalid_q || awready_i) &&
                    (wq_count < QueueCountWidth'(BurstQueueDepth - 1)) &&
-                   (b_pending_q != PendingWidth'(WriteBursts));
+                   (b_pending_q != PendingWidth'(WriteBursts)) && !abort_i;
 
   // A closing burst skips the empty queue to keep the beat hold time
   assign aw_bypass = close_ok && !burst_valid && aw_free;
-  assign aw_load   = aw_free && (burst_valid || close_ok);
+  assign aw_load = aw_free && (burst_valid || close_ok);
   assign aw_fire = awvalid_q && awready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,15 +309,30 @@ module mtn_write_engine
     end
   end
 
+  // Bursts take the write IDs in turn
+  logic [IdWidth-1:0] next_id_q;
+  logic [IdWidth-1:0] aw_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_id_q <= '0;
+    end else if (clear_i) begin
+      next_id_q <= '0;
+    end else if (aw_load) begin
+      next_id_q <= next_id_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       aw_addr_q  <= burst_valid ? burst_head.addr : open_addr_q;
       aw_beats_q <= burst_valid ? burst_head.beats : open_beats_q;
+      aw_id_q    <= next_id_q;
     end
   end
 
   assign awvalid_o  = awvalid_q;
-  assign aw_o.id    = '0;
+  assign aw_o.id    = AxiIdWidth'(aw_id_q);
   assign aw_o.addr  = aw_addr_q;
   assign aw_o.len   = AxiLenWidth'(aw_beats_q - 1'b1);
   assign aw_o.size  = AxiSize64;
@@ -321,19 +342,19 @@ module mtn_write_engine
   assign b_fire     = bvalid_i && bready_o;
 
   mtn_fifo #(
-    .Width(BurstBeatsWidth),
-    .Depth(BurstQueueDepth)
+      .Width(BurstBeatsWidth),
+      .Depth(BurstQueueDepth)
   ) u_wlen_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (aw_fire),
-    .in_ready_o (wq_ready),
-    .in_data_i  (aw_beats_q),
-    .out_valid_o(wq_valid),
-    .out_ready_i(stage_read && w_last),
-    .out_data_o (wq_beats),
-    .count_o    (wq_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (aw_fire),
+      .in_ready_o (wq_ready),
+      .in_data_i  (aw_beats_q),
+      .out_valid_o(wq_valid),
+      .out_ready_i(stage_read && w_last),
+      .out_data_o (wq_beats),
+      .count_o    (wq_count)
   );
 
   // ===========================================================================
@@ -373,19 +394,19 @@ module mtn_write_engine
   end
 
   mtn_fifo #(
-    .Width(StageWidth + 1),
-    .Depth(OutDepth)
+      .Width(StageWidth + 1),
+      .Depth(OutDepth)
   ) u_w_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (read_pending_q),
-    .in_ready_o (w_out_ready),
-    .in_data_i  ({read_last_q, stage_read_data}),
-    .out_valid_o(w_fifo_valid),
-    .out_ready_i(w_load),
-    .out_data_o (w_word),
-    .count_o    (w_out_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (read_pending_q),
+      .in_ready_o (w_out_ready),
+      .in_data_i  ({read_last_q, stage_read_data}),
+      .out_valid_o(w_fifo_valid),
+      .out_ready_i(w_load),
+      .out_data_o (w_word),
+      .count_o    (w_out_count)
   );
 
   // W output register
@@ -401,9 +422,13 @@ module mtn_write_engine
     end
   end
 
+  // Beats loaded during an abort finish their burst with no strobe set
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       w_word_q <= w_word;
+      if (abort_i) begin
+        w_word_q[AxiDataWidth+:AxiStrbWidth] <= '0;
+      end
     end
   end
 
@@ -446,6 +471,8 @@ module mtn_write_engine
   end
 
   assign outstanding_o = (b_pending_q != '0) || (stage_count_q != '0) || open_valid_q;
+  assign quiet_o = !awvalid_q && !wq_valid && !read_pending_q && !w_fifo_valid && !wvalid_q &&
+                   (b_pending_q == '0);
 
   // ===========================================================================
   // Assertions
@@ -454,26 +481,30 @@ module mtn_write_engine
   `MTN_ASSERT_HANDSHAKE(write_aw, awvalid_o, awready_i, aw_o)
   `MTN_ASSERT_HANDSHAKE(write_w, wvalid_o, wready_i, w_o)
   `MTN_ASSERT_HANDSHAKE(write_b, bvalid_i, bready_o, b_i)
-  `MTN_ASSERT_HANDSHAKE(write_llr_in, llr_valid_i, llr_ready_o, llr_i)
-  `MTN_ASSERT_HANDSHAKE(write_rep_in, rep_valid_i, rep_ready_o, rep_i)
+  `MTN_ASSERT_HANDSHAKE(write_llr_in, llr_valid_i, llr_ready_o || clear_i, llr_i)
+  `MTN_ASSERT_HANDSHAKE(write_rep_in, rep_valid_i, rep_ready_o || clear_i, rep_i)
   `MTN_ASSERT_KNOWN(write_awvalid_known, awvalid_o)
   `MTN_ASSERT_KNOWN(write_wvalid_known, wvalid_o)
   `MTN_ASSERT(write_beat_aligned, beat_valid |-> (beat.addr[BeatShift-1:0] == '0))
   `MTN_ASSERT(write_aw_len, awvalid_o |-> (aw_o.len < AxiLenWidth'(AxiMaxBurst)))
   `MTN_ASSERT(
-    write_aw_page,
-    awvalid_o |-> ({1'b0, aw_o.addr[BeatShift+:PageBeatWidth]} + aw_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
+      write_aw_page,
+      awvalid_o |-> ({1'b0, aw_o.addr[BeatShift+:PageBeatWidth]} + aw_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(
-    write_open_len,
-    open_valid_q |-> (open_beats_q != '0) && (open_beats_q <= BurstBeatsWidth'(AxiMaxBurst)))
+      write_open_len,
+      open_valid_q |-> (open_beats_q != '0) && (open_beats_q <= BurstBeatsWidth'(AxiMaxBurst)))
   `MTN_ASSERT(write_stage_range, stage_count_q <= (StageAddrWidth + 1)'(StageDepth))
-  `MTN_ASSERT(write_b_expected, bvalid_i |-> (b_pending_q != '0) && (b_i.id == '0))
+  `MTN_ASSERT(write_b_expected, bvalid_i |-> (b_pending_q != '0) && (32'(b_i.id) < WriteIds))
+  `MTN_ASSERT(write_no_aw_in_abort, abort_i |-> !aw_load)
+  `MTN_ASSERT(write_abort_strobes, abort_i && $past(abort_i && w_load) |-> (w_o.strb == '0))
+  `MTN_COVER(write_abort_open_burst, abort_i && !$past(abort_i) && wq_valid)
+  `MTN_COVER(write_abort_b_pending, abort_i && !$past(abort_i) && (b_pending_q > PendingWidth'(1)))
   `MTN_ASSERT(write_queues_bound, (32'(burst_count) + 32'(wq_count)) <= 32'(StageDepth))
   `MTN_ASSERT(write_out_no_overflow, read_pending_q |-> w_out_ready)
   `MTN_ASSERT(write_wlen_room, aw_fire |-> wq_ready)
   `MTN_ASSERT(
-    write_hold_bound,
-    open_valid_q && (open_age_q >= AgeWidth'(CloseAge)) && burst_ready |=> !open_valid_q || (open_age_q == '0))
+      write_hold_bound,
+      open_valid_q && (open_age_q >= AgeWidth'(CloseAge)) && burst_ready |=> !open_valid_q || (open_age_q == '0))
   `MTN_COVER(write_close_on_age, close_ok && !open_sealed_q && (open_age_q >= AgeWidth'(CloseAge)))
   `MTN_COVER(write_full_burst, aw_fire && (aw_o.len == AxiLenWidth'(AxiMaxBurst - 1)))
   `MTN_COVER(write_stage_full, stage_count_q == (StageAddrWidth + 1)'(StageDepth))

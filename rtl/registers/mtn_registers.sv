@@ -87,26 +87,29 @@ module mtn_registers
     template_word_d  = paddr_i[TemplateWordWidth+1:2];
 
     unique case (paddr_i)
-      RegId:              sel_d = SEL_ID;
-      RegVersion:         sel_d = SEL_VERSION;
-      RegCtrl:            sel_d = SEL_CTRL;
-      RegStatus:          sel_d = SEL_STATUS;
-      RegIrqEnable:       sel_d = SEL_IRQ_ENABLE;
-      RegIrqStatus:       sel_d = SEL_IRQ_STATUS;
-      RegSampleLead:      sel_d = SEL_SAMPLE_LEAD;
-      RegEstimateLead:    sel_d = SEL_ESTIMATE_LEAD;
-      RegPushConfig:      sel_d = SEL_PUSH_CONFIG;
-      RegPushDeadline:    sel_d = SEL_PUSH_DEADLINE;
-      RegPushDescriptor:  sel_d = SEL_PUSH_DESCRIPTOR;
-      RegCompletionCount: sel_d = SEL_COMPLETION_COUNT;
-      RegCompletionWord0: sel_d = SEL_COMPLETION_WORD0;
-      RegCompletionWord1: sel_d = SEL_COMPLETION_WORD1;
-      RegCompletionWord2: sel_d = SEL_COMPLETION_WORD2;
-      RegCompletionPop:   sel_d = SEL_COMPLETION_POP;
-      RegJobCount:        sel_d = SEL_JOB_COUNT;
-      RegErrorCount:      sel_d = SEL_ERROR_COUNT;
-      RegRetryCount:      sel_d = SEL_RETRY_COUNT;
-      RegFailureCount:    sel_d = SEL_FAILURE_COUNT;
+      RegId:                sel_d = SEL_ID;
+      RegVersion:           sel_d = SEL_VERSION;
+      RegCtrl:              sel_d = SEL_CTRL;
+      RegStatus:            sel_d = SEL_STATUS;
+      RegIrqEnable:         sel_d = SEL_IRQ_ENABLE;
+      RegIrqStatus:         sel_d = SEL_IRQ_STATUS;
+      RegSampleLead:        sel_d = SEL_SAMPLE_LEAD;
+      RegEstimateLead:      sel_d = SEL_ESTIMATE_LEAD;
+      RegPushConfig:        sel_d = SEL_PUSH_CONFIG;
+      RegPushDeadline:      sel_d = SEL_PUSH_DEADLINE;
+      RegPushDescriptor:    sel_d = SEL_PUSH_DESCRIPTOR;
+      RegAbort:             sel_d = SEL_ABORT;
+      RegCompletionCount:   sel_d = SEL_COMPLETION_COUNT;
+      RegCompletionWord0:   sel_d = SEL_COMPLETION_WORD0;
+      RegCompletionWord1:   sel_d = SEL_COMPLETION_WORD1;
+      RegCompletionWord2:   sel_d = SEL_COMPLETION_WORD2;
+      RegCompletionPop:     sel_d = SEL_COMPLETION_POP;
+      RegJobCount:          sel_d = SEL_JOB_COUNT;
+      RegErrorCount:        sel_d = SEL_ERROR_COUNT;
+      RegRetryCount:        sel_d = SEL_RETRY_COUNT;
+      RegFailureCount:      sel_d = SEL_FAILURE_COUNT;
+      RegFallbackCount:     sel_d = SEL_FALLBACK_COUNT;
+      RegDeadlineMissCount: sel_d = SEL_DEADLINE_MISS_COUNT;
       default: begin
         // Templates occupy 0x100 to 0x2FF, 64 bytes each
         if ((paddr_i[11:10] == 2'b00) && (paddr_i[9] != paddr_i[8]) &&
@@ -133,7 +136,7 @@ module mtn_registers
       SEL_PUSH_DESCRIPTOR, SEL_TEMPLATE_WORD: begin
         writable = 1'b1;
       end
-      SEL_COMPLETION_POP, SEL_TEMPLATE_COMMIT: begin
+      SEL_COMPLETION_POP, SEL_TEMPLATE_COMMIT, SEL_ABORT: begin
         readable = 1'b0;
         writable = 1'b1;
       end
@@ -212,10 +215,28 @@ module mtn_registers
     ctrl_o.quiesce                = quiesce_q;
   end
 
-  // Abort and flush are not in the register map yet
-  assign abort_valid_o = 1'b0;
-  assign abort_tag_o   = '0;
-  assign flush_o       = 1'b0;
+  // Abort and flush reach the scheduler one cycle after the access
+  logic                abort_valid_q;
+  logic [TagWidth-1:0] abort_tag_q;
+  logic                flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+      abort_tag_q   <= '0;
+      flush_q       <= 1'b0;
+    end else begin
+      abort_valid_q <= write && (sel_q == SEL_ABORT);
+      flush_q       <= write && (sel_q == SEL_CTRL) && pwdata_i[CtrlFlushBit];
+      if (write && (sel_q == SEL_ABORT)) begin
+        abort_tag_q <= pwdata_i[TagWidth-1:0];
+      end
+    end
+  end
+
+  assign abort_valid_o = abort_valid_q;
+  assign abort_tag_o   = abort_tag_q;
+  assign flush_o       = flush_q;
 
   // ===========================================================================
   // Templates
@@ -375,15 +396,17 @@ module mtn_registers
   logic               quiesced_q;
 
   always_comb begin
-    irq_set                 = '0;
-    irq_set[IrqJobDone]     = events_i.job_done;
-    irq_set[IrqJobError]    = events_i.job_error;
-    irq_set[IrqPushRefused] = push_refuse;
-    irq_set[IrqDescError]   = events_i.desc_error;
-    irq_set[IrqReadError]   = events_i.read_error;
-    irq_set[IrqWriteError]  = events_i.write_error;
-    irq_set[IrqDrained]     = status_i.drained && !drained_q;
-    irq_set[IrqQuiesced]    = status_i.quiesced && !quiesced_q;
+    irq_set                  = '0;
+    irq_set[IrqJobDone]      = events_i.job_done;
+    irq_set[IrqJobError]     = events_i.job_error;
+    irq_set[IrqPushRefused]  = push_refuse;
+    irq_set[IrqDescError]    = events_i.desc_error;
+    irq_set[IrqReadError]    = events_i.read_error;
+    irq_set[IrqWriteError]   = events_i.write_error;
+    irq_set[IrqDrained]      = status_i.drained && !drained_q;
+    irq_set[IrqQuiesced]     = status_i.quiesced && !quiesced_q;
+    irq_set[IrqAbortIgnored] = events_i.abort_ignored;
+    irq_set[IrqDeadlineMiss] = events_i.deadline_miss;
   end
 
   assign irq_clear = (write && (sel_q == SEL_IRQ_STATUS)) ? pwdata_i[IrqBits-1:0] : '0;
@@ -407,11 +430,10 @@ module mtn_registers
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
-  // Events kept for interrupt bits of a later release. The FIFO ready is
-  // never low by construction and only feeds the check below.
+  // The FIFO ready is never low by construction and only feeds the check
+  // below. Retries and failures are counted from the record instead.
   logic unused_events;
-  assign unused_events = ^{completion_ready, events_i.deadline_miss, events_i.abort_ignored,
-                           events_i.fallback, events_i.retry, events_i.failure,
+  assign unused_events = ^{completion_ready, events_i.retry, events_i.failure,
                            status_i.outstanding, status_i.running_tag};
 
   // ===========================================================================
@@ -422,6 +444,8 @@ module mtn_registers
   logic [CounterWidth-1:0] error_count_q;
   logic [CounterWidth-1:0] retry_count_q;
   logic [CounterWidth-1:0] failure_count_q;
+  logic [CounterWidth-1:0] fallback_count_q;
+  logic [CounterWidth-1:0] deadline_miss_count_q;
 
   function automatic logic [CounterWidth-1:0] saturate_add(logic [CounterWidth-1:0] count,
                                                            logic [15:0] step);
@@ -444,6 +468,17 @@ module mtn_registers
     end
   end
 
+  // Group fallbacks arrive apart from the records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_count_q      <= '0;
+      deadline_miss_count_q <= '0;
+    end else begin
+      fallback_count_q      <= saturate_add(fallback_count_q, 16'(events_i.fallback));
+      deadline_miss_count_q <= saturate_add(deadline_miss_count_q, 16'(events_i.deadline_miss));
+    end
+  end
+
   // ===========================================================================
   // Read data
   // ===========================================================================
@@ -453,8 +488,8 @@ module mtn_registers
   always_comb begin
     read_data = '0;
     unique case (sel_q)
-      SEL_ID:               read_data = IdValue;
-      SEL_VERSION:          read_data = VersionValue;
+      SEL_ID:                  read_data = IdValue;
+      SEL_VERSION:             read_data = VersionValue;
       SEL_CTRL: begin
         read_data[CtrlDrainBit]   = drain_q;
         read_data[CtrlQuiesceBit] = quiesce_q;
@@ -466,25 +501,27 @@ module mtn_registers
         read_data[StatusQueuedLsb+:$bits(status_i.queue_count)] = status_i.queue_count;
         read_data[StatusReservedLsb+:ReservedWidth]             = reserved;
       end
-      SEL_IRQ_ENABLE:       read_data = ApbDataWidth'(irq_enable_q);
-      SEL_IRQ_STATUS:       read_data = ApbDataWidth'(irq_status_q);
-      SEL_SAMPLE_LEAD:      read_data = ApbDataWidth'(sample_lead_q);
-      SEL_ESTIMATE_LEAD:    read_data = {lead_neumann_q, lead_cholesky_q};
+      SEL_IRQ_ENABLE:          read_data = ApbDataWidth'(irq_enable_q);
+      SEL_IRQ_STATUS:          read_data = ApbDataWidth'(irq_status_q);
+      SEL_SAMPLE_LEAD:         read_data = ApbDataWidth'(sample_lead_q);
+      SEL_ESTIMATE_LEAD:       read_data = {lead_neumann_q, lead_cholesky_q};
       SEL_PUSH_CONFIG: begin
         read_data[TemplateIndexWidth-1:0] = push_template_q;
         read_data[PushTagLsb+:TagWidth]   = push_tag_q;
       end
-      SEL_PUSH_DEADLINE:    read_data = push_deadline_q;
-      SEL_PUSH_DESCRIPTOR:  read_data = push_descriptor_q;
-      SEL_COMPLETION_COUNT: read_data = ApbDataWidth'(completion_count);
-      SEL_COMPLETION_WORD0: read_data = {head_q.flags, head_q.status, head_q.tag};
-      SEL_COMPLETION_WORD1: read_data = ApbDataWidth'(head_q.groups);
-      SEL_COMPLETION_WORD2: read_data = {head_q.failures, head_q.retries};
-      SEL_JOB_COUNT:        read_data = job_count_q;
-      SEL_ERROR_COUNT:      read_data = error_count_q;
-      SEL_RETRY_COUNT:      read_data = retry_count_q;
-      SEL_FAILURE_COUNT:    read_data = failure_count_q;
-      SEL_TEMPLATE_WORD:    read_data = template_read_q;
+      SEL_PUSH_DEADLINE:       read_data = push_deadline_q;
+      SEL_PUSH_DESCRIPTOR:     read_data = push_descriptor_q;
+      SEL_COMPLETION_COUNT:    read_data = ApbDataWidth'(completion_count);
+      SEL_COMPLETION_WORD0:    read_data = {head_q.flags, head_q.status, head_q.tag};
+      SEL_COMPLETION_WORD1:    read_data = ApbDataWidth'(head_q.groups);
+      SEL_COMPLETION_WORD2:    read_data = {head_q.failures, head_q.retries};
+      SEL_JOB_COUNT:           read_data = job_count_q;
+      SEL_ERROR_COUNT:         read_data = error_count_q;
+      SEL_RETRY_COUNT:         read_data = retry_count_q;
+      SEL_FAILURE_COUNT:       read_data = failure_count_q;
+      SEL_FALLBACK_COUNT:      read_data = fallback_count_q;
+      SEL_DEADLINE_MISS_COUNT: read_data = deadline_miss_count_q;
+      SEL_TEMPLATE_WORD:       read_data = template_read_q;
       default: begin
       end
     endcase
@@ -513,6 +550,9 @@ module mtn_registers
   `MTN_ASSERT_KNOWN(irq_known, irq_o)
   `MTN_COVER(cover_push_refused, push_refuse)
   `MTN_COVER(cover_pop_empty, pop_request && !head_valid)
+  `MTN_ASSERT(deadline_miss_with_record, events_i.deadline_miss |-> completion_valid_i)
   `MTN_COVER(cover_reserved_full, reserved == ReservedWidth'(CompletionDepth))
+  `MTN_COVER(cover_abort_ignored, events_i.abort_ignored)
+  `MTN_COVER(cover_flush, flush_o)
 
 endmodule

@@ -22,6 +22,7 @@ package mtn_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegPushConfig = 12'h020;
   localparam logic [ApbAddrWidth-1:0] RegPushDeadline = 12'h024;
   localparam logic [ApbAddrWidth-1:0] RegPushDescriptor = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] RegAbort = 12'h02C;
   localparam logic [ApbAddrWidth-1:0] RegCompletionCount = 12'h030;
   localparam logic [ApbAddrWidth-1:0] RegCompletionWord0 = 12'h034;
   localparam logic [ApbAddrWidth-1:0] RegCompletionWord1 = 12'h038;
@@ -31,6 +32,8 @@ package mtn_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegErrorCount = 12'h048;
   localparam logic [ApbAddrWidth-1:0] RegRetryCount = 12'h04C;
   localparam logic [ApbAddrWidth-1:0] RegFailureCount = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegFallbackCount = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegDeadlineMissCount = 12'h058;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4D54_4E31;
   localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
@@ -57,6 +60,7 @@ package mtn_regs_pkg;
     SEL_PUSH_CONFIG,
     SEL_PUSH_DEADLINE,
     SEL_PUSH_DESCRIPTOR,
+    SEL_ABORT,
     SEL_COMPLETION_COUNT,
     SEL_COMPLETION_WORD0,
     SEL_COMPLETION_WORD1,
@@ -66,6 +70,8 @@ package mtn_regs_pkg;
     SEL_ERROR_COUNT,
     SEL_RETRY_COUNT,
     SEL_FAILURE_COUNT,
+    SEL_FALLBACK_COUNT,
+    SEL_DEADLINE_MISS_COUNT,
     SEL_TEMPLATE_WORD,
     SEL_TEMPLATE_COMMIT
   } reg_sel_e;
@@ -77,6 +83,7 @@ package mtn_regs_pkg;
   // CTRL
   localparam int unsigned CtrlDrainBit = 0;
   localparam int unsigned CtrlQuiesceBit = 1;
+  localparam int unsigned CtrlFlushBit = 2;
 
   // STATUS
   localparam int unsigned StatusBusyBit = 0;
@@ -86,7 +93,7 @@ package mtn_regs_pkg;
   localparam int unsigned StatusReservedLsb = 16;
 
   // IRQ_STATUS and IRQ_ENABLE
-  localparam int unsigned IrqBits = 8;
+  localparam int unsigned IrqBits = 10;
   localparam int unsigned IrqJobDone = 0;
   localparam int unsigned IrqJobError = 1;
   localparam int unsigned IrqPushRefused = 2;
@@ -95,6 +102,8 @@ package mtn_regs_pkg;
   localparam int unsigned IrqWriteError = 5;
   localparam int unsigned IrqDrained = 6;
   localparam int unsigned IrqQuiesced = 7;
+  localparam int unsigned IrqAbortIgnored = 8;
+  localparam int unsigned IrqDeadlineMiss = 9;
 
   // ESTIMATE_LEAD and PUSH_CONFIG
   localparam int unsigned LeadNeumannLsb = 16;

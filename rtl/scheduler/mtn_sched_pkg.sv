@@ -7,7 +7,7 @@ package mtn_sched_pkg;
 
   import mtn_pkg::*;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SCHED_IDLE,
     SCHED_FETCH,
     SCHED_WAIT,
@@ -15,6 +15,7 @@ package mtn_sched_pkg;
     SCHED_GEOMETRY,
     SCHED_START,
     SCHED_RUN,
+    SCHED_ABORT,
     SCHED_FINISH
   } sched_state_e;
 

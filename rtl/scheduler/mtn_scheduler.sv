@@ -33,11 +33,13 @@ module mtn_scheduler
     // Job control
     output logic     job_start_o,
     output logic     job_active_o,
+    output logic     job_abort_o,
     output logic     job_clear_o,
     output job_ctx_t job_ctx_o,
 
     // Datapath status
     input logic         dma_idle_i,
+    input logic         abort_done_i,
     input logic         write_idle_i,
     input logic         read_error_i,
     input logic         write_error_i,
@@ -55,25 +57,52 @@ module mtn_scheduler
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   // ===========================================================================
-  // Job queue
+  // Time base and job queue
   // ===========================================================================
 
-  logic                        queue_ready;
-  logic                        queue_valid;
-  logic                        queue_pop;
-  push_t                       queue_head;
-  logic  [QueueCountWidth-1:0] queue_count;
+  logic [DeadlineWidth-1:0] now_q;
+
+  // Expiry times are compared for equality, so wrapping is harmless
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  logic                              queue_ready;
+  logic                              queue_valid;
+  logic                              queue_pop;
+  push_t                             queue_head;
+  logic                              queue_head_timed;
+  logic        [  DeadlineWidth-1:0] queue_head_expiry;
+  logic                              queue_head_due;
+  logic        [QueueCountWidth-1:0] queue_count;
+  logic                              retire_valid;
+  logic        [       TagWidth-1:0] retire_tag;
+  job_status_e                       retire_status;
+  logic                              retire_ready;
 
   mtn_job_queue u_job_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push_valid_i),
-      .push_i      (push_i),
-      .push_ready_o(queue_ready),
-      .pop_i       (queue_pop),
-      .head_valid_o(queue_valid),
-      .head_o      (queue_head),
-      .count_o     (queue_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_q),
+      .push_valid_i   (push_valid_i),
+      .push_i         (push_i),
+      .push_ready_o   (queue_ready),
+      .pop_i          (queue_pop),
+      .head_valid_o   (queue_valid),
+      .head_o         (queue_head),
+      .head_timed_o   (queue_head_timed),
+      .head_expiry_o  (queue_head_expiry),
+      .head_due_o     (queue_head_due),
+      .count_o        (queue_count),
+      .flush_i        (flush_i),
+      .retire_valid_o (retire_valid),
+      .retire_tag_o   (retire_tag),
+      .retire_status_o(retire_status),
+      .retire_ready_i (retire_ready)
   );
 
   assign push_ready_o = queue_ready && !ctrl_i.drain;
@@ -91,7 +120,6 @@ module mtn_scheduler
   job_status_e                        check_status;
   logic                               started_q;
   logic                               done_seen_q;
-  logic                               bus_error_q;
   logic                               geometry_start;
   logic                               geometry_done;
 
@@ -103,17 +131,90 @@ module mtn_scheduler
   logic         [     JobIdWidth-1:0] job_id_q;
   job_ctx_t                           job_ctx_q;
 
+  logic                               job_taken;
+  logic                               job_open;
   logic                               job_running;
   logic                               job_end;
   logic                               desc_load;
+  logic                               finish;
 
-  assign job_running = (state_q == SCHED_START) || (state_q == SCHED_RUN);
+  assign job_taken = (state_q != SCHED_IDLE);
+  assign job_open = job_taken && (state_q != SCHED_FINISH);
+  assign job_running = (state_q == SCHED_START) || (state_q == SCHED_RUN) ||
+                       (state_q == SCHED_ABORT);
   assign job_end     = (state_q == SCHED_RUN) && (done_seen_q || output_done_i) &&
                        write_idle_i && dma_idle_i;
   assign queue_pop = (state_q == SCHED_IDLE) && queue_valid && !ctrl_i.quiesce;
   assign desc_load = (state_q == SCHED_WAIT) && desc_rsp_valid_i && !desc_rsp_error_i;
+  assign finish = (state_q == SCHED_FINISH);
 
-  // Next state
+  // ===========================================================================
+  // Deadline of the running job
+  // ===========================================================================
+
+  logic                     run_timed_q;
+  logic [DeadlineWidth-1:0] run_expiry_q;
+  logic                     late_q;
+
+  // The head's own compare covers the cycle of the pop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_timed_q  <= 1'b0;
+      run_expiry_q <= '0;
+      late_q       <= 1'b0;
+    end else if (queue_pop) begin
+      run_timed_q  <= queue_head_timed;
+      run_expiry_q <= queue_head_expiry;
+      late_q       <= queue_head_due;
+    end else if (job_taken && run_timed_q && (now_q == run_expiry_q)) begin
+      late_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Early end
+  // ===========================================================================
+
+  logic        abort_match;
+  logic        flush_hit;
+  logic        error_hit;
+  logic        late_hit;
+  logic        cause_now;
+  job_status_e cause_status;
+  logic        end_q;
+  job_status_e end_status_q;
+  logic        ending;
+  job_status_e end_status;
+
+  // The first cause decides the status, and causes of one cycle are ranked
+  assign abort_match = abort_valid_i && job_open && (abort_tag_i == job_q.tag);
+  assign flush_hit = flush_i && job_open;
+  assign error_hit = job_open && (read_error_i || write_error_i);
+  assign late_hit = job_open && late_q && !job_q.tmpl.deadline_flag_only;
+  assign cause_now = abort_match || flush_hit || error_hit || late_hit;
+  assign cause_status = error_hit ? JOB_BUS_ERROR :
+                        flush_hit ? JOB_FLUSHED :
+                        abort_match ? JOB_ABORTED : JOB_DEADLINE_MISS;
+  assign ending = end_q || cause_now;
+  assign end_status = end_q ? end_status_q : cause_status;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q        <= 1'b0;
+      end_status_q <= JOB_OK;
+    end else if (queue_pop) begin
+      end_q        <= 1'b0;
+      end_status_q <= JOB_OK;
+    end else if (cause_now && !end_q) begin
+      end_q        <= 1'b1;
+      end_status_q <= cause_status;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
   always_comb begin
     state_d        = state_q;
     status_d       = status_q;
@@ -140,14 +241,17 @@ module mtn_scheduler
         if (desc_rsp_valid_i) begin
           if (desc_rsp_error_i) begin
             state_d  = SCHED_FINISH;
-            status_d = JOB_BUS_ERROR;
+            status_d = end_q ? end_status_q : JOB_BUS_ERROR;
           end else begin
             state_d = SCHED_CHECK;
           end
         end
       end
       SCHED_CHECK: begin
-        if (check_status != JOB_OK) begin
+        if (ending) begin
+          state_d  = SCHED_FINISH;
+          status_d = end_status;
+        end else if (check_status != JOB_OK) begin
           state_d  = SCHED_FINISH;
           status_d = check_status;
         end else begin
@@ -157,19 +261,35 @@ module mtn_scheduler
       end
       SCHED_GEOMETRY: begin
         if (geometry_done) begin
-          state_d = SCHED_START;
+          if (ending) begin
+            state_d  = SCHED_FINISH;
+            status_d = end_status;
+          end else begin
+            state_d = SCHED_START;
+          end
         end
       end
       SCHED_START: begin
         state_d = SCHED_RUN;
       end
       SCHED_RUN: begin
-        if (job_end) begin
+        if (ending) begin
+          state_d  = SCHED_ABORT;
+          status_d = end_status;
+        end else if (job_end) begin
           state_d  = SCHED_FINISH;
-          status_d = (bus_error_q || read_error_i || write_error_i) ? JOB_BUS_ERROR : JOB_OK;
+          status_d = JOB_OK;
+        end
+      end
+      SCHED_ABORT: begin
+        if (abort_done_i) begin
+          state_d = SCHED_FINISH;
         end
       end
       SCHED_FINISH: begin
+        state_d = SCHED_IDLE;
+      end
+      default: begin
         state_d = SCHED_IDLE;
       end
     endcase
@@ -181,17 +301,15 @@ module mtn_scheduler
       status_q    <= JOB_OK;
       started_q   <= 1'b0;
       done_seen_q <= 1'b0;
-      bus_error_q <= 1'b0;
       job_id_q    <= '0;
     end else begin
       state_q  <= state_d;
       status_q <= status_d;
-      if (state_q == SCHED_FINISH) begin
+      if (finish) begin
         started_q <= 1'b0;
       end
       if (queue_pop) begin
         done_seen_q <= 1'b0;
-        bus_error_q <= 1'b0;
       end
       if (state_q == SCHED_START) begin
         started_q <= 1'b1;
@@ -199,7 +317,6 @@ module mtn_scheduler
       end
       if (job_running) begin
         done_seen_q <= done_seen_q || output_done_i;
-        bus_error_q <= bus_error_q || read_error_i || write_error_i;
       end
     end
   end
@@ -271,10 +388,11 @@ module mtn_scheduler
     end
   end
 
-  assign job_start_o  = (state_q == SCHED_START);
-  assign job_active_o = job_running;
-  assign job_clear_o  = (state_q == SCHED_FINISH) && started_q;
-  assign job_ctx_o    = job_ctx_q;
+  assign job_start_o      = (state_q == SCHED_START);
+  assign job_active_o     = job_running;
+  assign job_abort_o      = (state_q == SCHED_ABORT);
+  assign job_clear_o      = finish && started_q;
+  assign job_ctx_o        = job_ctx_q;
 
   assign desc_req_valid_o = (state_q == SCHED_FETCH);
   assign desc_req_addr_o  = job_q.descriptor_addr;
@@ -327,52 +445,70 @@ module mtn_scheduler
   // Completion, events and status
   // ===========================================================================
 
+  completion_t job_record;
+  completion_t retire_record;
+
+  // A job that ran on under deadline_flag_only, or whose record comes one
+  // cycle after its expiry, is reported as late
   always_comb begin
-    completion_o                       = '0;
-    completion_o.tag                   = job_q.tag;
-    completion_o.status                = status_q;
-    completion_o.flags[FlagRetry]      = flag_retry_q;
-    completion_o.flags[FlagFailed]     = flag_failed_q;
-    completion_o.flags[FlagLowMu]      = flag_erased_q;
-    completion_o.flags[FlagDivergence] = flag_divergent_q;
-    completion_o.flags[FlagFallback]   = flag_fallback_q;
-    completion_o.groups                = groups_q;
-    completion_o.retries               = retries_q;
-    completion_o.failures              = failures_q;
+    job_record = '0;
+    job_record.tag = job_q.tag;
+    job_record.status = ((status_q == JOB_OK) && late_q) ? JOB_DEADLINE_MISS : status_q;
+    job_record.flags[FlagRetry] = flag_retry_q;
+    job_record.flags[FlagFailed] = flag_failed_q;
+    job_record.flags[FlagLowMu] = flag_erased_q;
+    job_record.flags[FlagDivergence] = flag_divergent_q;
+    job_record.flags[FlagFallback] = flag_fallback_q;
+    job_record.flags[FlagDeadlineLate] = late_q && job_q.tmpl.deadline_flag_only;
+    job_record.groups = groups_q;
+    job_record.retries = retries_q;
+    job_record.failures = failures_q;
+
+    retire_record = '0;
+    retire_record.tag = retire_tag;
+    retire_record.status = retire_status;
   end
 
-  assign completion_valid_o = (state_q == SCHED_FINISH);
+  // The running job's record goes first and a queue retirement waits a cycle
+  assign retire_ready       = !finish;
+  assign completion_valid_o = finish || retire_valid;
+  assign completion_o       = finish ? job_record : retire_record;
 
   always_comb begin
     events_o = '0;
     events_o.job_done = completion_valid_o;
-    events_o.job_error = completion_valid_o && (status_q != JOB_OK);
-    events_o.desc_error = completion_valid_o && (status_q == JOB_DESC_ERROR);
-    events_o.read_error  = read_error_i ||
-                           ((state_q == SCHED_WAIT) && desc_rsp_valid_i && desc_rsp_error_i);
+    events_o.job_error = completion_valid_o && (completion_o.status != JOB_OK);
+    events_o.desc_error = finish && (status_q == JOB_DESC_ERROR);
+    events_o.read_error    = read_error_i ||
+                             ((state_q == SCHED_WAIT) && desc_rsp_valid_i && desc_rsp_error_i);
     events_o.write_error = write_error_i;
+    events_o.deadline_miss = completion_valid_o &&
+                             ((completion_o.status == JOB_DEADLINE_MISS) ||
+                              completion_o.flags[FlagDeadlineLate]);
+    events_o.abort_ignored = abort_valid_i && !abort_match;
     events_o.retry = group_event_valid_i && (group_event_flags_i.retries != '0);
     events_o.failure = group_event_valid_i && group_event_flags_i.failed;
     events_o.fallback = group_event_valid_i && group_event_flags_i.fallback;
   end
 
-  assign jobs_outstanding_o = 6'(queue_count) + 6'(state_q != SCHED_IDLE);
+  // A retired job waiting for the completion port still holds its entry
+  assign jobs_outstanding_o = 6'(queue_count) + 6'(job_taken) + 6'(retire_valid);
 
   always_comb begin
     status_o             = '0;
-    status_o.busy        = (state_q != SCHED_IDLE);
-    status_o.drained     = ctrl_i.drain && (queue_count == '0) && (state_q == SCHED_IDLE);
-    status_o.quiesced    = ctrl_i.quiesce && (state_q == SCHED_IDLE) && dma_idle_i;
+    status_o.busy        = job_taken;
+    status_o.drained     = ctrl_i.drain && (queue_count == '0) && !job_taken && !retire_valid;
+    status_o.quiesced    = ctrl_i.quiesce && !job_taken && dma_idle_i;
     status_o.queue_count = 5'(queue_count);
     status_o.outstanding = jobs_outstanding_o;
     status_o.running_tag = job_q.tag;
   end
 
-  // Abort, flush and deadlines are not acted on in this release
+  // Leads go to the walkers and the group mode is not recorded
   logic unused_inputs;
-  assign unused_inputs = ^{abort_valid_i, abort_tag_i, flush_i, ctrl_i.sample_lead,
-                           ctrl_i.estimate_lead_cholesky, ctrl_i.estimate_lead_neumann,
-                           job_q.template_index, job_q.deadline, group_event_flags_i.mode};
+  assign unused_inputs = ^{ctrl_i.sample_lead, ctrl_i.estimate_lead_cholesky,
+                           ctrl_i.estimate_lead_neumann, job_q.template_index, job_q.deadline,
+                           group_event_flags_i.mode};
 
   // ===========================================================================
   // Checks
@@ -383,19 +519,28 @@ module mtn_scheduler
   `MTN_ASSERT(one_job_at_a_time, job_start_o |-> !started_q)
   `MTN_ASSERT(job_ctx_stable, (job_active_o && !job_start_o) |-> $stable(job_ctx_o))
   `MTN_ASSERT(clear_with_completion, job_clear_o |-> completion_valid_o)
-  `MTN_ASSERT(started_completes, (started_q && !job_active_o) |-> completion_valid_o)
-  `MTN_ASSERT(completion_once, completion_valid_o |=> !completion_valid_o)
+  `MTN_ASSERT(started_completes, (started_q && !job_active_o) |-> finish)
+  `MTN_ASSERT(finish_once, finish |=> !finish)
   `MTN_ASSERT(pop_only_when_idle, queue_pop |-> !started_q && !job_running)
   `MTN_ASSERT(desc_rsp_expected, desc_rsp_valid_i |-> (state_q == SCHED_WAIT))
   `MTN_ASSERT(group_event_in_job, group_event_valid_i |-> job_active_o)
   `MTN_ASSERT(output_done_in_job, output_done_i |-> job_active_o)
   `MTN_ASSERT(outstanding_range, jobs_outstanding_o <= 6'(QueueDepth + 1))
+  `MTN_ASSERT(abort_has_cause, job_abort_o |-> end_q)
+  `MTN_ASSERT(abort_after_start, job_abort_o |-> started_q)
+  `MTN_ASSERT(clear_quiet, job_clear_o |-> abort_done_i)
+  `MTN_ASSERT(ok_not_late, finish && (completion_o.status == JOB_OK) |-> !late_q)
+  `MTN_ASSERT(error_in_job, (read_error_i || write_error_i) |-> job_running)
   `MTN_ASSERT_HANDSHAKE(desc_req, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
   `MTN_ASSERT_KNOWN(job_start_known, job_start_o)
   `MTN_ASSERT_KNOWN(completion_valid_known, completion_valid_o)
   `MTN_COVER(cover_job_start, job_start_o)
-  `MTN_COVER(cover_desc_error, completion_valid_o && (status_q == JOB_DESC_ERROR))
+  `MTN_COVER(cover_desc_error, finish && (status_q == JOB_DESC_ERROR))
   `MTN_COVER(cover_queue_full, queue_count == QueueCountWidth'(QueueDepth))
+  `MTN_COVER(cover_abort, job_abort_o && !$past(job_abort_o))
+  `MTN_COVER(cover_abort_before_start, finish && end_q && !started_q)
+  `MTN_COVER(cover_retire_at_finish, finish && retire_valid)
+  `MTN_COVER(cover_late_flag, finish && job_record.flags[FlagDeadlineLate])
 
 `ifndef SYNTHESIS
   // Every job taken from the queue writes exactly one completion record
@@ -408,11 +553,11 @@ module mtn_scheduler
       records_written_q <= 0;
     end else begin
       jobs_taken_q      <= jobs_taken_q + 32'(queue_pop);
-      records_written_q <= records_written_q + 32'(completion_valid_o);
+      records_written_q <= records_written_q + 32'(finish);
     end
   end
 
-  `MTN_ASSERT(record_per_job, completion_valid_o |-> (jobs_taken_q == records_written_q + 1))
+  `MTN_ASSERT(record_per_job, finish |-> (jobs_taken_q == records_written_q + 1))
   `MTN_ASSERT(record_balance, (jobs_taken_q - records_written_q) <= 1)
 `endif
 

@@ -74,6 +74,7 @@ module mtn_mimo
   // Job control
   logic           job_start;
   logic           job_active;
+  logic           job_abort;
   logic           job_clear;
   job_ctx_t       job_ctx;
 
@@ -88,6 +89,7 @@ module mtn_mimo
   // DMA status
   logic           dma_idle;
   logic           write_idle;
+  logic           abort_done;
   logic           read_error;
   logic           write_error;
 
@@ -209,9 +211,11 @@ module mtn_mimo
     .desc_rsp_error_i    (desc_rsp_error),
     .job_start_o         (job_start),
     .job_active_o        (job_active),
+    .job_abort_o         (job_abort),
     .job_clear_o         (job_clear),
     .job_ctx_o           (job_ctx),
     .dma_idle_i          (dma_idle),
+    .abort_done_i        (abort_done),
     .write_idle_i        (write_idle),
     .read_error_i        (read_error),
     .write_error_i       (write_error),
@@ -233,6 +237,7 @@ module mtn_mimo
     .rst_ni           (rst_ni),
     .job_start_i      (job_start),
     .job_active_i     (job_active),
+    .job_abort_i      (job_abort),
     .job_clear_i      (job_clear),
     .job_ctx_i        (job_ctx),
     .ctrl_i           (ctrl),
@@ -279,6 +284,7 @@ module mtn_mimo
     .wr_rep_ready_o   (wr_rep_ready),
     .idle_o           (dma_idle),
     .write_idle_o     (write_idle),
+    .abort_done_o     (abort_done),
     .read_error_o     (read_error),
     .write_error_o    (write_error)
   );
