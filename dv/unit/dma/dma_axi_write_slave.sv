@@ -22,14 +22,22 @@ module dma_axi_write_slave
 
   typedef struct {
     logic [31:0] addr;
+    int unsigned id;
     int unsigned beats;
     int unsigned done;
     longint      shown;
   } burst_s;
 
+  typedef struct {
+    int unsigned id;
+    longint      due;
+    logic [1:0]  resp;
+  } response_s;
+
   // Settings, written by the testbench between jobs
   int unsigned       ready_pct = 100;
   int unsigned       error_one_in = 0;
+  bit                reorder = 1'b0;
 
   // Byte image of the job
   int unsigned       written          [longint];
@@ -40,10 +48,12 @@ module dma_axi_write_slave
   int unsigned       max_pending = 0;
   int unsigned       errors = 0;
   int unsigned       bad_bytes = 0;
+  int unsigned       overtaking = 0;
+  int unsigned       ids_seen         [int unsigned];
 
   burst_s            aw_q             [$];
-  longint            b_due_q          [$];
-  logic        [1:0] b_resp_q         [$];
+  response_s         b_q              [$];
+  int                b_shown = -1;
   longint            cycle = 0;
   longint            aw_first = -1;
 
@@ -65,8 +75,8 @@ module dma_axi_write_slave
       bvalid_o  <= 1'b0;
       b_o       <= '0;
       aw_q.delete();
-      b_due_q.delete();
-      b_resp_q.delete();
+      b_q.delete();
+      b_shown  = -1;
       aw_first = -1;
     end else begin
       cycle++;
@@ -84,7 +94,9 @@ module dma_axi_write_slave
           $error("write: burst at %h of %0d beats crosses 4 KB", aw_i.addr, aw_i.len + 1);
         end
         burst.addr  = aw_i.addr;
+        burst.id    = int'(aw_i.id);
         burst.beats = int'(aw_i.len) + 1;
+        ids_seen[burst.id] = 1;
         burst.done  = 0;
         burst.shown = aw_first;
         aw_q.push_back(burst);
@@ -114,27 +126,47 @@ module dma_axi_write_slave
             $error("write: WLAST %0b on beat %0d of %0d", w_i.last, aw_q[0].done, aw_q[0].beats);
           end
           if (aw_q[0].done == aw_q[0].beats) begin
-            b_due_q.push_back(cycle + longint'(Latency));
-            b_resp_q.push_back(((error_one_in != 0) && ($urandom_range(1, error_one_in
-                               ) == 1)) ? AxiRespSlverr : AxiRespOkay);
+            response_s response;
+            response.id   = aw_q[0].id;
+            response.due  = cycle + longint'(Latency);
+            response.resp = ((error_one_in != 0) && ($urandom_range(1, error_one_in) == 1)) ?
+                AxiRespSlverr : AxiRespOkay;
+            b_q.push_back(response);
             void'(aw_q.pop_front());
-            if (b_due_q.size() > max_pending) max_pending = b_due_q.size();
           end
         end
       end
       wready_o <= (aw_q.size() != 0) && ($urandom_range(0, 99) < ready_pct);
 
+      // Bursts awaiting B, counted from their AW
+      if (aw_q.size() + b_q.size() > max_pending) max_pending = aw_q.size() + b_q.size();
+
+      // With reorder set, any response that is due and the oldest of its ID
+      // may overtake the others
       if (bvalid_o && bready_i) begin
         if (b_o.resp != AxiRespOkay) errors++;
-        void'(b_due_q.pop_front());
-        void'(b_resp_q.pop_front());
+        if (b_shown != 0) overtaking++;
+        b_q.delete(b_shown);
+        b_shown = -1;
         bvalid_o <= 1'b0;
-      end else if (!bvalid_o && (b_due_q.size() != 0) && (b_due_q[0] <= cycle) && ($urandom_range(
-          0, 99
-        ) < ready_pct)) begin
-        bvalid_o <= 1'b1;
-        b_o.id   <= '0;
-        b_o.resp <= b_resp_q[0];
+      end else if (!bvalid_o && ($urandom_range(0, 99) < ready_pct)) begin
+        int candidates[$];
+        candidates.delete();
+        foreach (b_q[index]) begin
+          bit oldest;
+          oldest = 1'b1;
+          for (int older = 0; older < index; older++) begin
+            if (b_q[older].id == b_q[index].id) oldest = 1'b0;
+          end
+          if (oldest && (b_q[index].due <= cycle)) candidates.push_back(index);
+          if (!reorder && (index == 0)) break;
+        end
+        if (candidates.size() != 0) begin
+          b_shown = reorder ? candidates[$urandom_range(0, candidates.size() - 1)] : candidates[0];
+          bvalid_o <= 1'b1;
+          b_o.id   <= AxiIdWidth'(b_q[b_shown].id);
+          b_o.resp <= b_q[b_shown].resp;
+        end
       end
     end
   end

@@ -9,7 +9,8 @@ package dma_tb_pkg;
 
   localparam int unsigned Latency = 200;
   localparam int unsigned HoldLimit = 8;
-  localparam longint Watchdog = 200_000;
+  localparam int unsigned AbortSlack = 9;
+  localparam longint Watchdog = 400_000;
 
   // ===========================================================================
   // Memory patterns

@@ -19,6 +19,7 @@ module tb;
 
   logic                         job_start = 1'b0;
   logic                         job_active = 1'b0;
+  logic                         job_abort = 1'b0;
   logic                         job_clear = 1'b0;
   job_ctx_t                     job_ctx = '0;
   ctrl_t                        ctrl = '0;
@@ -78,6 +79,7 @@ module tb;
 
   logic     dma_idle;
   logic     write_idle;
+  logic     abort_done;
   logic     read_error;
   logic     write_error;
 
@@ -86,6 +88,7 @@ module tb;
     .rst_ni          (rst_ni),
     .job_start_i     (job_start),
     .job_active_i    (job_active),
+    .job_abort_i     (job_abort),
     .job_clear_i     (job_clear),
     .job_ctx_i       (job_ctx),
     .ctrl_i          (ctrl),
@@ -132,6 +135,7 @@ module tb;
     .wr_rep_ready_o  (wr_rep_ready),
     .idle_o          (dma_idle),
     .write_idle_o    (write_idle),
+    .abort_done_o    (abort_done),
     .read_error_o    (read_error),
     .write_error_o   (write_error)
   );
@@ -207,6 +211,19 @@ module tb;
   int unsigned        read_page_splits = 0;
   int unsigned        write_page_splits = 0;
   int unsigned        write_chunk_splits = 0;
+
+  // W beats of the current job
+  int unsigned        w_rate_beats;
+  longint             w_rate_first;
+  longint             w_rate_cycles;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && wr_wvalid && wr_wready) begin
+      if (w_rate_beats == 0) w_rate_first = cycle;
+      w_rate_beats++;
+      w_rate_cycles = cycle - w_rate_first + 1;
+    end
+  end
 
   always @(posedge clk_i) begin
     cycle++;
@@ -597,6 +614,7 @@ module tb;
     u_rd1.error_salt   = cfg.error_salt;
     u_rd1.max_inflight = 0;
     u_wr.ready_pct     = cfg.strict ? 100 : cfg.ready_pct;
+    u_wr.reorder       = cfg.reorder;
     u_wr.error_one_in  = cfg.write_error ? 23 : 0;
     u_wr.written.delete();
     u_wr.beat_shown.delete();
@@ -745,6 +763,8 @@ module tb;
     finished_groups  = 0;
     committed_groups = 0;
     estimate_beats   = 0;
+    w_rate_beats     = 0;
+    w_rate_cycles    = 0;
     ctrl.sample_lead            <= LeadWidth'(cfg.sample_lead);
     ctrl.estimate_lead_cholesky <= LeadWidth'(cfg.estimate_lead);
     ctrl.estimate_lead_neumann  <= LeadWidth'(cfg.estimate_lead / 2);
@@ -778,6 +798,142 @@ module tb;
     while (desc_busy) @(posedge clk_i);
     $display("%s: reset after %0d sample beats, descriptor fetched after reset", cfg.name,
              sample_index);
+  endtask
+
+  // ===========================================================================
+  // Abort sequence
+  // ===========================================================================
+
+  // Transfers seen while job_abort is high. An AR, AW or W that was already
+  // presented when the abort began may complete, nothing may start.
+  bit          abort_prev = 1'b0;
+  bit          rd0_ar_held = 1'b0;
+  bit          rd1_ar_held = 1'b0;
+  bit          aw_held = 1'b0;
+  bit          w_held = 1'b0;
+  int unsigned abort_new_ar;
+  int unsigned abort_new_aw;
+  int unsigned abort_strobed_w;
+  int unsigned abort_rd0_beats;
+  int unsigned abort_rd1_beats;
+  int unsigned abort_w_beats;
+  int unsigned abort_b_responses;
+  int unsigned aborts_all_ports = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_abort) begin
+      if (abort_prev) begin
+        if (rd0_arvalid && !rd0_ar_held) abort_new_ar++;
+        if (rd1_arvalid && !rd1_ar_held) abort_new_ar++;
+        if (wr_awvalid && !aw_held) abort_new_aw++;
+        if (wr_wvalid && !w_held && (wr_w.strb != '0)) abort_strobed_w++;
+      end
+      if (rd0_rvalid && rd0_rready) abort_rd0_beats++;
+      if (rd1_rvalid && rd1_rready) abort_rd1_beats++;
+      if (wr_wvalid && wr_wready) abort_w_beats++;
+      if (wr_bvalid && wr_bready) abort_b_responses++;
+    end
+    abort_prev  = rst_ni && job_abort;
+    rd0_ar_held = rd0_arvalid && !rd0_arready;
+    rd1_ar_held = rd1_arvalid && !rd1_arready;
+    aw_held     = wr_awvalid && !wr_awready;
+    w_held      = wr_wvalid && !wr_wready;
+  end
+
+  // Abort a job in mid-traffic, check that every burst completes and that
+  // the bus is quiet within the bound of the specification
+  task automatic run_abort(job_cfg_t cfg, int unsigned abort_after);
+    longint      abort_start;
+    longint      quiet;
+    int unsigned owed;
+    int unsigned bound;
+
+    u_rd0.ready_pct    = cfg.ready_pct;
+    u_rd0.valid_pct    = cfg.ready_pct;
+    u_rd0.reorder      = cfg.reorder;
+    u_rd0.error_salt   = cfg.error_salt;
+    u_rd1.ready_pct    = cfg.ready_pct;
+    u_rd1.valid_pct    = cfg.ready_pct;
+    u_rd1.reorder      = cfg.reorder;
+    u_rd1.error_salt   = cfg.error_salt;
+    u_wr.ready_pct     = cfg.ready_pct;
+    u_wr.reorder       = cfg.reorder;
+    u_wr.error_one_in  = 0;
+    u_wr.written.delete();
+    u_wr.beat_shown.delete();
+    u_wr.bad_bytes = 0;
+
+    start_job(cfg);
+    repeat (abort_after) @(posedge clk_i);
+
+    abort_new_ar      = 0;
+    abort_new_aw      = 0;
+    abort_strobed_w   = 0;
+    abort_rd0_beats   = 0;
+    abort_rd1_beats   = 0;
+    abort_w_beats     = 0;
+    abort_b_responses = 0;
+    job_abort <= 1'b1;
+    @(posedge clk_i);
+    abort_start = cycle;
+    job_running = 1'b0;
+
+    while (!abort_done && (cycle - abort_start < 5000)) @(posedge clk_i);
+    quiet = cycle;
+    if (!abort_done) fail($sformatf("%s: bus not quiet after the abort", cfg.name));
+
+    // Every burst complete: reads drained, writes finished and answered
+    if ((u_rd0.table_q.num() != 0) || (u_rd1.table_q.num() != 0))
+      fail($sformatf("%s: read bursts outstanding at the end of the abort", cfg.name));
+    if ((u_wr.aw_q.size() != 0) || (u_wr.b_q.size() != 0))
+      fail($sformatf("%s: write bursts open or unanswered after the abort", cfg.name));
+    if (abort_new_ar != 0) fail($sformatf("%s: %0d new AR in the abort", cfg.name, abort_new_ar));
+    if (abort_new_aw != 0) fail($sformatf("%s: %0d new AW in the abort", cfg.name, abort_new_aw));
+    if (abort_strobed_w != 0)
+      fail($sformatf("%s: %0d W beats with strobes in the abort", cfg.name, abort_strobed_w));
+
+    // Bound of the specification, less the 7 cycles that the scheduler adds
+    // before the sequence starts and after the bus is quiet
+    owed  = abort_rd0_beats;
+    if (abort_rd1_beats > owed) owed = abort_rd1_beats;
+    if (abort_w_beats > owed) owed = abort_w_beats;
+    bound = Latency + owed + AbortSlack;
+    if (cfg.strict && (quiet - abort_start > longint'(bound))) begin
+      fail($sformatf("%s: quiet %0d cycles after the abort, bound %0d", cfg.name,
+                     quiet - abort_start, bound));
+    end
+    if ((abort_rd0_beats != 0) && (abort_rd1_beats != 0) && (abort_w_beats != 0) &&
+        (abort_b_responses > 1)) begin
+      aborts_all_ports++;
+    end
+
+    job_abort  <= 1'b0;
+    job_active <= 1'b0;
+    job_clear  <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    @(posedge clk_i);
+    @(posedge clk_i);
+    if (!(dma_idle && write_idle)) fail($sformatf("%s: DMA not idle after the clear", cfg.name));
+
+    // Bytes written before the abort are correct and inside the records
+    foreach (u_wr.written[addr]) begin
+      if (!expected_bytes.exists(addr)) begin
+        fail($sformatf("%s: byte %h written outside the records", cfg.name, addr));
+        break;
+      end else if (u_wr.written[addr] != 1) begin
+        fail($sformatf("%s: byte %h written %0d times", cfg.name, addr, u_wr.written[addr]));
+        break;
+      end
+    end
+    if (u_wr.bad_bytes != 0)
+      fail($sformatf("%s: %0d bytes with wrong data", cfg.name, u_wr.bad_bytes));
+    u_wr.bad_bytes = 0;
+
+    $display(
+      "%s: abort after %0d cycles, quiet after %0d, owed rd0 %0d rd1 %0d W %0d, B %0d, %0d bytes written",
+      cfg.name, abort_after, quiet - abort_start, abort_rd0_beats, abort_rd1_beats, abort_w_beats,
+      abort_b_responses, u_wr.written.num());
   endtask
 
   // ===========================================================================
@@ -903,6 +1059,53 @@ module tb;
     cfg.strict        = 1'b1;
     cfg.write_pct     = 30;
     run_job(cfg);
+
+    // Aborts with bursts in flight on every port, then a full job
+    for (int job = 0; job < 3; job++) begin
+      cfg               = base_cfg($sformatf("abort%0d", job), 64, 6, 14, 48);
+      cfg.reorder       = 1'b0;
+      cfg.ready_pct     = 100;
+      cfg.consume_pct   = 100;
+      cfg.write_pct     = 100;
+      cfg.sample_lead   = 4000;
+      cfg.estimate_lead = 32'hffff;
+      cfg.strict        = 1'b1;
+      run_abort(cfg, $urandom_range(300, 1500));
+    end
+    for (int job = 0; job < 3; job++) begin
+      cfg = base_cfg($sformatf("abort_random%0d", job), 16 << $urandom_range(0, 2), 4, 6, 30);
+      cfg.ready_pct = $urandom_range(30, 100);
+      cfg.consume_pct = $urandom_range(20, 100);
+      cfg.write_pct = $urandom_range(20, 100);
+      run_abort(cfg, $urandom_range(200, 2000));
+    end
+    if (aborts_all_ports == 0) fail("no abort with bursts owed on every port");
+    cfg = base_cfg("after_abort", 32, 7, 5, 19);
+    run_job(cfg);
+
+    // Writes at one beat per cycle with many bursts awaiting B
+    cfg              = base_cfg("write_rate", 64, 12, 14, 48);
+    cfg.record_bytes = 128;
+    cfg.output_stride = 48 * 128;
+    cfg.reorder      = 1'b0;
+    cfg.ready_pct    = 100;
+    cfg.consume_pct  = 100;
+    cfg.write_pct    = 100;
+    cfg.flush_pct    = 0;
+    cfg.report_base  = 0;
+    cfg.sample_lead  = 4000;
+    cfg.strict       = 1'b1;
+    run_job(cfg);
+    if (w_rate_beats * 100 < 97 * w_rate_cycles)
+      fail($sformatf("write rate %0d beats in %0d cycles", w_rate_beats, w_rate_cycles));
+    if (u_wr.max_pending < 16) fail($sformatf("only %0d write bursts in flight", u_wr.max_pending));
+    $display("write rate: %0d W beats in %0d cycles, %0d bursts in flight", w_rate_beats,
+             w_rate_cycles, u_wr.max_pending);
+
+    // Write IDs and responses out of ID order
+    if (u_wr.ids_seen.num() < 2) fail("one write ID only");
+    if (u_wr.overtaking == 0) fail("no write response overtook another");
+    $display("write IDs %0d, overtaking responses %0d", u_wr.ids_seen.num(), u_wr.overtaking);
 
     // Coverage of the job list
     foreach (seen_antennas[value]) $display("covered N = %0d", value);

@@ -25,6 +25,7 @@ module tb;
   localparam bit [11:0] AddrPushConfig = 12'h020;
   localparam bit [11:0] AddrPushDead = 12'h024;
   localparam bit [11:0] AddrPushDesc = 12'h028;
+  localparam bit [11:0] AddrAbort = 12'h02C;
   localparam bit [11:0] AddrCplCount = 12'h030;
   localparam bit [11:0] AddrCplWord0 = 12'h034;
   localparam bit [11:0] AddrCplWord1 = 12'h038;
@@ -34,6 +35,8 @@ module tb;
   localparam bit [11:0] AddrErrorCount = 12'h048;
   localparam bit [11:0] AddrRetryCount = 12'h04C;
   localparam bit [11:0] AddrFailCount = 12'h050;
+  localparam bit [11:0] AddrFallbackCount = 12'h054;
+  localparam bit [11:0] AddrDeadlineCount = 12'h058;
 
   localparam int IrqJobDone = 0;
   localparam int IrqJobError = 1;
@@ -43,6 +46,18 @@ module tb;
   localparam int IrqWriteError = 5;
   localparam int IrqDrained = 6;
   localparam int IrqQuiesced = 7;
+  localparam int IrqAbortIgnored = 8;
+  localparam int IrqDeadlineMiss = 9;
+  localparam bit [31:0] IrqAll = 32'h3FF;
+
+  localparam bit [3:0] StatusOk = 4'd0;
+  localparam bit [3:0] StatusDescError = 4'd1;
+  localparam bit [3:0] StatusBusError = 4'd2;
+  localparam bit [3:0] StatusAborted = 4'd3;
+  localparam bit [3:0] StatusDeadline = 4'd4;
+  localparam bit [3:0] StatusFlushed = 4'd5;
+  localparam bit [3:0] StatusUnsupported = 4'd6;
+  localparam int RetireBound = 20;
 
   typedef bit [7:0][31:0] words_t;
 
@@ -59,10 +74,16 @@ module tb;
     bit [31:0] report_base;
   } desc_fields_t;
 
+  // A record may have any status in allowed. runs is checked unless
+  // runs_any is set, and late_flag is the expected flag 5.
   typedef struct {
     bit [15:0]    tag;
-    bit [3:0]     status;
+    bit [15:0]    allowed;
     bit           runs;
+    bit           runs_any;
+    bit           late_flag;
+    bit [31:0]    deadline;
+    longint       push_cycle;
     words_t       tmpl;
     desc_fields_t desc;
   } expect_t;
@@ -107,9 +128,11 @@ module tb;
   logic                             desc_rsp_error;
   logic                             job_start;
   logic                             job_active;
+  logic                             job_abort;
   logic                             job_clear;
   job_ctx_t                         job_ctx;
   logic                             dma_idle;
+  logic                             abort_done;
   logic                             write_idle;
   logic                             read_error;
   logic                             write_error;
@@ -164,9 +187,11 @@ module tb;
       .desc_rsp_error_i   (desc_rsp_error),
       .job_start_o        (job_start),
       .job_active_o       (job_active),
+      .job_abort_o        (job_abort),
       .job_clear_o        (job_clear),
       .job_ctx_o          (job_ctx),
       .dma_idle_i         (dma_idle),
+      .abort_done_i       (abort_done),
       .write_idle_i       (write_idle),
       .read_error_i       (read_error),
       .write_error_i      (write_error),
@@ -256,6 +281,7 @@ module tb;
   bit         desc_pending;
   int         desc_delay;
   bit         force_dma_busy = 1'b0;
+  bit         desc_hold = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +294,7 @@ module tb;
     end else begin
       desc_rsp_valid <= 1'b0;
       desc_rsp_error <= 1'b0;
-      desc_req_ready <= !desc_pending && ($urandom_range(0, 3) != 0);
+      desc_req_ready <= !desc_pending && !desc_hold && ($urandom_range(0, 3) != 0);
       if (desc_req_valid && desc_req_ready) begin
         desc_pending   <= 1'b1;
         desc_req_ready <= 1'b0;
@@ -301,6 +327,13 @@ module tb;
   int        groups_sent;
   int        tail;
   bit        done_sent;
+  bit        aborting;
+  int        abort_wait;
+  int        abort_delay_max = 40;
+
+  // The bus is quiet once the job has stopped, and an abort takes a random
+  // time to collect its outstanding bursts
+  assign abort_done = !running;
 
   function automatic group_flags_t group_pattern(int group);
     group_flags_t flags;
@@ -326,6 +359,8 @@ module tb;
       dma_idle          <= 1'b1;
       read_error        <= 1'b0;
       write_error       <= 1'b0;
+      aborting          <= 1'b0;
+      abort_wait        <= 0;
     end else begin
       group_event_valid <= 1'b0;
       output_done <= 1'b0;
@@ -340,6 +375,18 @@ module tb;
         tail        <= 4;
         write_idle  <= 1'b0;
         dma_idle    <= 1'b0;
+      end else if (running && job_abort) begin
+        dma_idle <= 1'b0;
+        if (!aborting) begin
+          aborting   <= 1'b1;
+          abort_wait <= $urandom_range(0, abort_delay_max);
+        end else if (abort_wait == 0) begin
+          aborting   <= 1'b0;
+          running    <= 1'b0;
+          write_idle <= 1'b1;
+        end else begin
+          abort_wait <= abort_wait - 1;
+        end
       end else if (running) begin
         dma_idle <= 1'b0;
         if (groups_sent < int'(job_ctx.group_count)) begin
@@ -460,7 +507,7 @@ module tb;
   // Job monitor and scoreboard
   // ===========================================================================
 
-  expect_t        expect_q                    [$];
+  expect_t        expect_q                    [ $];
   job_ctx_t       last_ctx;
   bit             started_since_record = 1'b0;
   int             starts = 0;
@@ -471,6 +518,25 @@ module tb;
   longint         model_errors = 0;
   longint         model_retries = 0;
   longint         model_failures = 0;
+  longint         model_fallbacks = 0;
+  longint         model_deadline_misses = 0;
+  longint         cycle = 0;
+  longint         abort_access_cycle = -1;
+  longint         abort_start_cycle = -1;
+  longint         abort_done_cycle = -1;
+  longint         last_fetch_cycle = -1;
+  int             status_seen                 [16];
+  longint         flush_access_cycle = -1;
+  longint         fetch_request_cycle = -1;
+  longint         record_cycle                [bit  [15:0]];
+  bit       [3:0] record_status               [bit  [15:0]];
+  bit             taken                       [bit  [15:0]];
+
+  // Group events seen for the running job
+  int             seen_groups;
+  int             seen_retries;
+  int             seen_failures;
+  bit       [4:0] seen_flags;
 
   task automatic check_ctx(expect_t exp, job_ctx_t ctx);
     int groups;
@@ -528,11 +594,47 @@ module tb;
           "ctx record bytes %0d exp %0d", ctx.record_bytes, bytes));
   endtask
 
+  longint push_cycles[bit [15:0]];
+
+  function automatic longint expect_push_cycle(bit [15:0] tag);
+    return push_cycles.exists(tag) ? push_cycles[tag] : -1;
+  endfunction
+
+  function automatic int find_expect(bit [15:0] tag);
+    foreach (expect_q[i]) begin
+      if (expect_q[i].tag == tag) return i;
+    end
+    return -1;
+  endfunction
+
+  // Cycles are counted at the rising edge that samples them
   always @(posedge clk) begin
+    cycle++;
     if (rst_n) begin
+      // Push and abort accesses
+      if (psel && penable && pready && pwrite && !pslverr && (paddr == AddrPushDesc)) begin
+        if (expect_q.size() != 0) begin
+          expect_q[$].push_cycle       = cycle;
+          push_cycles[expect_q[$].tag] = cycle;
+        end
+      end
+      if (psel && penable && pready && pwrite && (paddr == AddrAbort)) abort_access_cycle = cycle;
+      if (job_abort && (abort_start_cycle < abort_access_cycle)) abort_start_cycle = cycle;
+      if (job_abort && abort_done) abort_done_cycle = cycle;
+      if (desc_req_valid && desc_req_ready) last_fetch_cycle = cycle;
+      if (psel && penable && pready && pwrite && (paddr == AddrCtrl) && pwdata[2]) begin
+        flush_access_cycle = cycle;
+      end
+      if (desc_req_valid && (fetch_request_cycle < abort_done_cycle)) fetch_request_cycle = cycle;
+      if (sched_status.busy) taken[sched_status.running_tag] = 1'b1;
+
       if (job_start) begin
         starts++;
         started_since_record = 1'b1;
+        seen_groups          = 0;
+        seen_retries         = 0;
+        seen_failures        = 0;
+        seen_flags           = '0;
         check(desc_last_addr[5:0] == 0, "job started after a fetch");
         if (have_job_id) begin
           check(job_ctx.job_id == last_job_id + 8'd1, "job id increments");
@@ -541,54 +643,101 @@ module tb;
         have_job_id = 1'b1;
         last_ctx    = job_ctx;
       end
+      if (group_event_valid) begin
+        seen_groups++;
+        seen_retries += int'(group_event_flags.retries);
+        seen_failures += int'(group_event_flags.failed);
+        seen_flags[0] |= (group_event_flags.retries != 0);
+        seen_flags[1] |= group_event_flags.failed;
+        seen_flags[2] |= group_event_flags.failed;
+        seen_flags[3] |= group_event_flags.divergent;
+        seen_flags[4] |= group_event_flags.fallback;
+        model_fallbacks += longint'(group_event_flags.fallback);
+      end
       if (completion_valid) begin
         expect_t        exp;
+        int             index;
         int             groups;
         int             retries;
         int             failures;
+        bit             own;
         bit      [11:0] flags;
         records++;
-        check(expect_q.size() != 0, "record without an expected job");
-        if (expect_q.size() != 0) begin
-          exp = expect_q.pop_front();
-          check(completion.tag == exp.tag, $sformatf("record tag %h exp %h", completion.tag, exp.tag
-                ));
-          check(completion.status == job_status_e'(exp.status), $sformatf(
-                "tag %h status %0d exp %0d", exp.tag, completion.status, exp.status));
-          check(job_clear == exp.runs, "job_clear with the record of a started job");
+        status_seen[completion.status]++;
+        record_cycle[completion.tag]  = cycle;
+        record_status[completion.tag] = completion.status;
+        index                         = find_expect(completion.tag);
+        check(index >= 0, $sformatf("record with tag %h without an expected job", completion.tag));
+        // The running job's record comes with its clear, a queue retirement never
+        own = started_since_record && (completion.tag == last_ctx.tag) && job_clear;
+        if (index >= 0) begin
+          exp = expect_q[index];
+          expect_q.delete(index);
+          check(exp.allowed[completion.status], $sformatf(
+                "tag %h status %0d, allowed %b", exp.tag, completion.status, exp.allowed));
+          if (!exp.runs_any) begin
+            check(own == exp.runs, $sformatf("tag %h started %0d exp %0d", exp.tag, own, exp.runs));
+          end
           groups   = 0;
           retries  = 0;
           failures = 0;
           flags    = '0;
-          if (exp.runs) begin
-            group_flags_t pattern;
-            check(started_since_record, $sformatf("tag %h started", exp.tag));
+          if (own) begin
             check_ctx(exp, last_ctx);
-            groups = int'(last_ctx.group_count);
-            for (int g = 0; g < groups; g++) begin
-              pattern = group_pattern(g);
-              retries += int'(pattern.retries);
-              failures += int'(pattern.failed);
-              flags[0] |= (pattern.retries != 0);
-              flags[1] |= pattern.failed;
-              flags[2] |= pattern.failed;
-              flags[3] |= pattern.divergent;
-              flags[4] |= pattern.fallback;
+            groups   = seen_groups;
+            retries  = seen_retries;
+            failures = seen_failures;
+            flags    = 12'(seen_flags);
+            if (completion.status == StatusOk || completion.flags[5]) begin
+              check(groups == int'(last_ctx.group_count), $sformatf(
+                    "tag %h completed with %0d of %0d groups", exp.tag, groups, last_ctx.group_count
+                    ));
             end
           end else begin
-            check(!started_since_record, $sformatf("tag %h never started", exp.tag));
+            check(!job_clear, $sformatf("tag %h cleared without a start", exp.tag));
           end
+          flags[5] = exp.late_flag;
           check(int'(completion.groups) == groups, "record groups");
           check(int'(completion.retries) == retries, "record retries");
           check(int'(completion.failures) == failures, "record failures");
           check(completion.flags == flags, $sformatf(
-                "record flags %h exp %h", completion.flags, flags));
+                "tag %h record flags %h exp %h", exp.tag, completion.flags, flags));
+
+          // Deadline rules, counted from the access phase of the push
+          if (exp.deadline != 0) begin
+            longint age;
+            age = cycle - exp.push_cycle;
+            if (completion.status == StatusOk) begin
+              check(age <= longint'(exp.deadline), $sformatf(
+                    "tag %h OK %0d cycles after its push, deadline %0d", exp.tag, age, exp.deadline
+                    ));
+            end
+            if (completion.status == StatusDeadline || completion.flags[5]) begin
+              check(age > longint'(exp.deadline), $sformatf(
+                    "tag %h late after %0d cycles, deadline %0d", exp.tag, age, exp.deadline));
+            end
+            if (completion.status == StatusDeadline && !taken.exists(exp.tag)) begin
+              check(age <= longint'(exp.deadline) + RetireBound, $sformatf(
+                    "tag %h retired %0d cycles after its push, deadline %0d",
+                    exp.tag,
+                    age,
+                    exp.deadline
+                    ));
+            end
+          end
+          if (completion.status == StatusFlushed && !taken.exists(exp.tag)) begin
+            check(cycle - flush_access_cycle <= RetireBound, $sformatf(
+                  "tag %h flushed %0d cycles after the flush", exp.tag, cycle - flush_access_cycle
+                  ));
+          end
           model_jobs++;
-          model_errors += (exp.status != 0);
+          model_errors += (completion.status != StatusOk);
           model_retries += longint'(retries);
           model_failures += longint'(failures);
+          model_deadline_misses += longint'((completion.status == StatusDeadline) ||
+                                            completion.flags[5]);
         end
-        started_since_record = 1'b0;
+        if (own) started_since_record = 1'b0;
       end
     end
   end
@@ -609,19 +758,29 @@ module tb;
     end
   endtask
 
-  // Push a job, predict its record and check the refusal
+  // Push a job, predict its record and check the refusal. A deadline of -1
+  // stands for a long one that no test reaches. runs is 0 for a job that
+  // never starts, 1 for one that does, 2 for either, and -1 to predict it.
   task automatic push_job(input int index, input bit [15:0] tag, input desc_fields_t desc,
-                          input bit [31:0] desc_addr, input bit expect_refuse = 1'b0);
+                          input bit [31:0] desc_addr, input bit expect_refuse = 1'b0,
+                          input longint deadline = -1, input bit [15:0] allowed = '0,
+                          input int runs = -1, input bit late_flag = 1'b0);
     expect_t exp;
+    bit [3:0] status;
     desc_mem[desc_addr] = desc_beat(desc);
     apb_write(AddrPushConfig, {tag, 13'd0, 3'(index)});
-    apb_write(AddrPushDead, 32'd100_000 + 32'(tag));
-    exp.tag    = tag;
-    exp.tmpl   = templates[index];
-    exp.desc   = desc;
-    exp.status = expected_status(templates[index], desc, desc_addr, tag);
-    exp.runs   = (exp.status == 4'd0) ||
-                 (exp.status == 4'd2 && !desc_bad.exists(desc_addr));
+    exp.deadline = (deadline < 0) ? 32'd100_000 + 32'(tag) : 32'(deadline);
+    apb_write(AddrPushDead, exp.deadline);
+    status      = expected_status(templates[index], desc, desc_addr, tag);
+    exp.tag     = tag;
+    exp.tmpl    = templates[index];
+    exp.desc    = desc;
+    exp.allowed = (allowed != 0) ? allowed : 16'(1 << status);
+    exp.runs    = (status == StatusOk) || (status == StatusBusError && !desc_bad.exists(desc_addr));
+    if (runs >= 0) exp.runs = (runs == 1);
+    exp.runs_any   = (runs == 2);
+    exp.late_flag  = late_flag;
+    exp.push_cycle = -1;
     if (!expect_refuse) begin
       expect_q.push_back(exp);
     end
@@ -666,6 +825,8 @@ module tb;
     apb_expect(AddrErrorCount, 32'(model_errors));
     apb_expect(AddrRetryCount, 32'(model_retries));
     apb_expect(AddrFailCount, 32'(model_failures));
+    apb_expect(AddrFallbackCount, 32'(model_fallbacks));
+    apb_expect(AddrDeadlineCount, 32'(model_deadline_misses));
   endtask
 
   // ===========================================================================
@@ -726,6 +887,8 @@ module tb;
     apb_expect(AddrErrorCount, 32'h0);
     apb_expect(AddrRetryCount, 32'h0);
     apb_expect(AddrFailCount, 32'h0);
+    apb_expect(AddrFallbackCount, 32'h0);
+    apb_expect(AddrDeadlineCount, 32'h0);
     for (int t = 0; t < 8; t++) begin
       for (int w = 0; w < 8; w++) begin
         apb_expect(12'(32'h100 + 64 * t + 4 * w), 32'h0);
@@ -752,12 +915,12 @@ module tb;
         AddrJobCount,
         AddrErrorCount,
         AddrRetryCount,
-        AddrFailCount
+        AddrFailCount,
+        AddrFallbackCount,
+        AddrDeadlineCount
     };
     bit [11:0] unmapped[] = '{
-        12'h02C,
-        12'h054,
-        12'h058,
+        12'h05C,
         12'h080,
         12'h0FC,
         12'h001,
@@ -792,7 +955,7 @@ module tb;
     apb_write(AddrPushDead, 32'hCAFE_F00D);
     apb_expect(AddrPushDead, 32'hCAFE_F00D);
     apb_write(AddrIrqEnable, 32'hFFFF_FFFF);
-    apb_expect(AddrIrqEnable, 32'h0000_00FF);
+    apb_expect(AddrIrqEnable, IrqAll);
     apb_write(AddrIrqEnable, 32'h0);
     apb_write(AddrCtrl, 32'hFFFF_FFFC);
     apb_expect(AddrCtrl, 32'h0);
@@ -800,7 +963,7 @@ module tb;
     apb_expect(AddrCtrl, 32'h2);
     check(ctrl.quiesce && !ctrl.drain, "quiesce reaches ctrl");
     apb_write(AddrCtrl, 32'h0);
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
 
     // Read-only registers refuse writes
     foreach (read_only[i]) begin
@@ -814,6 +977,8 @@ module tb;
     // Write-only registers refuse reads
     apb_read(AddrCplPop, data, 1'b1);
     check(data == 0, "refused read returns zero");
+    apb_read(AddrAbort, data, 1'b1);
+    check(data == 0, "refused read of ABORT returns zero");
     for (int t = 0; t < 8; t++) begin
       apb_read(12'(32'h100 + 64 * t + 60), data, 1'b1);
     end
@@ -869,7 +1034,7 @@ module tb;
     check(!irq, "irq falls after clear");
     apb_write(AddrCtrl, 32'h0);
     apb_expect(AddrStatus, 32'h0, 32'h7);
-    apb_write(AddrIrqEnable, 32'hFF);
+    apb_write(AddrIrqEnable, IrqAll);
     $display("[%0t] interrupts done", $time);
   endtask
 
@@ -902,7 +1067,7 @@ module tb;
           "word2 %h", w2));
     apb_expect(AddrCplCount, 32'd0);
     check_counters();
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     $display("[%0t] basic job done", $time);
   endtask
 
@@ -939,7 +1104,7 @@ module tb;
     bit [31:0] w0;
     bit [31:0] w1;
     bit [31:0] w2;
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     apb_write(AddrCtrl, 32'h2);
     apb_expect(AddrStatus, 32'h4, 32'h7);
     apb_expect(AddrIrqStatus, 32'h1 << IrqQuiesced);
@@ -949,7 +1114,7 @@ module tb;
       push_job(2, 16'(16'h3000 + i), make_desc(12'(i), 12'(100 + i), 1, 40 + i), last_addr);
       apb_expect(AddrStatus, {10'd0, 6'(i + 1), 3'd0, 5'(i + 1), 8'h04});
     end
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     push_job(2, 16'h30FF, make_desc(0, 10, 1, 99), next_desc_addr(), 1'b1);
     apb_expect(AddrIrqStatus, 32'h1 << IrqPushRefused);
     apb_expect(AddrStatus, {10'd0, 6'd16, 3'd0, 5'd16, 8'h04});
@@ -962,7 +1127,7 @@ module tb;
       pop_record(w0, w1, w2);
       check(w0[15:0] == 16'(16'h3000 + i), $sformatf("record order %0d: %h", i, w0));
     end
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     $display("[%0t] full queue done", $time);
   endtask
 
@@ -1003,7 +1168,7 @@ module tb;
       check(w0[15:0] == 16'(16'h4100 + i), "record order after refusal");
     end
     apb_expect(AddrCplCount, 32'd0);
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     check_counters();
     $display("[%0t] reservation done", $time);
   endtask
@@ -1072,7 +1237,7 @@ module tb;
         11: bad[0][14:12] = 3'd1;
         12: bad[0][14:12] = 3'd3;
         13: begin
-          bad[0][0] = 1'b1;
+          bad[0][0]    = 1'b1;
           bad[0][11:8] = 4'd1;
         end
         14: begin
@@ -1086,7 +1251,7 @@ module tb;
     wait_idle();
 
     // Read error on the descriptor
-    addr = next_desc_addr();
+    addr           = next_desc_addr();
     desc_bad[addr] = 1'b1;
     push_job(4, 16'(tag++), base, addr);
     wait_idle();
@@ -1101,7 +1266,7 @@ module tb;
                (32'h1 << IrqDescError) | (32'h1 << IrqJobError));
     apb_expect(AddrCplCount, 32'(tag - 32'h5000));
     pop_all(tag - 32'h5000);
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     check_counters();
     $display("[%0t] descriptor checks done", $time);
   endtask
@@ -1143,7 +1308,7 @@ module tb;
                (32'h1 << IrqJobDone),
                32'h3F);
     pop_all(3);
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     check_counters();
     $display("[%0t] bus errors done", $time);
   endtask
@@ -1170,7 +1335,7 @@ module tb;
     apb_expect(AddrStatus, 32'h4, 32'h7);
 
     // Drain runs the queued job and then refuses pushes
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     apb_write(AddrCtrl, 32'h3);
     apb_expect(AddrStatus, 32'h4, 32'h7);
     push_job(7, 16'h80FF, make_desc(0, 64, 1, 92), next_desc_addr(), 1'b1);
@@ -1184,16 +1349,279 @@ module tb;
     push_job(7, 16'h8003, make_desc(0, 64, 1, 94), next_desc_addr());
     wait_idle();
     pop_all(3);
-    apb_write(AddrIrqStatus, 32'hFF);
+    apb_write(AddrIrqStatus, IrqAll);
     check_counters();
     $display("[%0t] quiesce and drain done", $time);
+  endtask
+
+  task automatic wait_running(input bit [15:0] tag);
+    int waited;
+    waited = 0;
+    while (!(job_active && (job_ctx.tag == tag) && !job_abort) && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20_000, $sformatf("tag %h starts", tag));
+  endtask
+
+  function automatic bit [15:0] allow(bit [3:0] first, bit [3:0] second = first);
+    return 16'((1 << first) | (1 << second));
+  endfunction
+
+  task automatic test_abort();
+    bit [31:0] irq_status;
+    write_template(0, make_template(2'd2, 5'd16, 4'd12, 32'hE4E4_1B1B, 1));
+    // Seed 48 leaves deadline_flag_only clear
+    write_template(3, make_template(2'd0, 5'd1, 4'd2, 32'h0, 48));
+    apb_write(AddrIrqStatus, IrqAll);
+
+    // Nothing runs
+    apb_write(AddrAbort, 32'h0000_A000);
+    apb_expect(AddrIrqStatus, 32'h1 << IrqAbortIgnored);
+    apb_write(AddrIrqStatus, IrqAll);
+
+    // A wrong tag and a queued job's tag leave the running job alone
+    hold_jobs = 1'b1;
+    push_job(0, 16'hA001, make_desc(0, 3276, 14, 100), next_desc_addr(), 1'b0, 0, allow(
+             StatusAborted));
+    push_job(3, 16'hA002, make_desc(0, 8, 1, 101), next_desc_addr(), 1'b0, 0);
+    wait_running(16'hA001);
+    repeat (10) @(posedge clk);
+    apb_write(AddrAbort, 32'h0000_A0FF);
+    apb_expect(AddrIrqStatus, 32'h1 << IrqAbortIgnored);
+    apb_write(AddrIrqStatus, IrqAll);
+    apb_write(AddrAbort, 32'h0000_A002);
+    apb_expect(AddrIrqStatus, 32'h1 << IrqAbortIgnored);
+    apb_write(AddrIrqStatus, IrqAll);
+    check(job_active && !job_abort && (job_ctx.tag == 16'hA001), "running job survives");
+
+    // The matching tag ends it, bits 31:16 ignored, and the next job starts
+    // within three cycles of a quiet bus
+    abort_delay_max = 60;
+    apb_write(AddrAbort, 32'hFFFF_A001);
+    repeat (4) @(posedge clk);
+    check(job_abort, "abort sequence under way");
+    check(abort_start_cycle - abort_access_cycle <= 3, $sformatf(
+          "abort starts %0d cycles after the access", abort_start_cycle - abort_access_cycle));
+    hold_jobs = 1'b0;
+    wait_idle();
+    check(fetch_request_cycle > abort_done_cycle && fetch_request_cycle - abort_done_cycle <= 3,
+          $sformatf(
+          "next fetch %0d cycles after the quiet bus", fetch_request_cycle - abort_done_cycle));
+    check(record_cycle[16'hA001] > abort_done_cycle - 1, "record after the quiet bus");
+    apb_expect(AddrIrqStatus, 32'h0, 32'h1 << IrqAbortIgnored);
+    pop_all(2);
+
+    // An abort during the descriptor read ends the job before it starts
+    desc_hold = 1'b1;
+    push_job(3, 16'hA003, make_desc(0, 8, 1, 102), next_desc_addr(), 1'b0, 0, allow(StatusAborted),
+             0);
+    push_job(3, 16'hA004, make_desc(0, 8, 1, 103), next_desc_addr(), 1'b0, 0);
+    wait (desc_req_valid === 1'b1);
+    apb_write(AddrAbort, 32'h0000_A003);
+    repeat (20) @(posedge clk);
+    desc_hold = 1'b0;
+    wait_idle();
+    check(record_status[16'hA003] == StatusAborted && record_status[16'hA004] == StatusOk,
+          "abort before the start");
+    pop_all(2);
+
+    // An abort that meets the completion of its job never ends the next one
+    for (int offset = 0; offset < 16; offset++) begin
+      bit [15:0] tag;
+      tag       = 16'(16'hA100 + 2 * offset);
+      hold_jobs = 1'b1;
+      push_job(3, tag, make_desc(0, 8, 1, 104), next_desc_addr(), 1'b0, 0, allow(
+               StatusOk, StatusAborted));
+      push_job(3, tag + 16'd1, make_desc(0, 8, 1, 105), next_desc_addr(), 1'b0, 0);
+      wait_running(tag);
+      wait (groups_sent == int'(job_ctx.group_count));
+      @(negedge clk);
+      apb_write(AddrIrqStatus, IrqAll);
+      hold_jobs = 1'b0;
+      repeat (offset) @(posedge clk);
+      apb_write(AddrAbort, 32'(tag));
+      wait_idle();
+      apb_read(AddrIrqStatus, irq_status);
+      check(record_status[tag+16'd1] == StatusOk, $sformatf("offset %0d next job OK", offset));
+      check(irq_status[IrqAbortIgnored] == (record_status[tag] == StatusOk), $sformatf(
+            "offset %0d ignored %0d status %0d",
+            offset,
+            irq_status[IrqAbortIgnored],
+            record_status[tag]
+            ));
+      pop_all(2);
+    end
+    check(status_seen[StatusAborted] >= 4, "aborts seen in the race sweep");
+    apb_write(AddrIrqStatus, IrqAll);
+    abort_delay_max = 40;
+    check_counters();
+    $display("[%0t] abort done", $time);
+  endtask
+
+  task automatic test_flush();
+    int        flushed;
+    bit [31:0] data;
+
+    // Unread records hold their entries through the flush
+    for (int i = 0; i < 12; i++) begin
+      push_job(3, 16'(16'hB000 + i), make_desc(0, 8, 1, 110), next_desc_addr());
+    end
+    wait_idle();
+    flushed   = status_seen[StatusFlushed];
+    hold_jobs = 1'b1;
+    push_job(0, 16'hB100, make_desc(0, 3276, 14, 111), next_desc_addr(), 1'b0, 0, allow(
+             StatusFlushed));
+    for (int i = 1; i < 16; i++) begin
+      push_job(3, 16'(16'hB100 + i), make_desc(0, 8, 1, 112), next_desc_addr(), 1'b0, 0, allow(
+               StatusFlushed), 0);
+    end
+    wait_running(16'hB100);
+    apb_expect(AddrStatus, {10'd0, 6'd28, 3'd0, 5'd15, 8'h01});
+
+    // QUIESCE and DRAIN follow the same write, FLUSH reads as zero
+    apb_write(AddrCtrl, 32'h6);
+    apb_expect(AddrCtrl, 32'h2);
+    push_job(3, 16'hB1FF, make_desc(0, 8, 1, 113), next_desc_addr(), 1'b0, 0);
+    hold_jobs = 1'b0;
+    repeat (200) @(posedge clk);
+    check(status_seen[StatusFlushed] - flushed == 16, $sformatf(
+          "flushed %0d", status_seen[StatusFlushed] - flushed));
+    apb_expect(AddrStatus, {10'd0, 6'd29, 3'd0, 5'd1, 8'h04});
+    apb_write(AddrCtrl, 32'h0);
+    wait_idle();
+    apb_expect(AddrCplCount, 32'd29);
+    apb_read(AddrCplWord0, data);
+    check(data[15:0] == 16'hB000, "oldest unread record kept");
+    pop_all(29);
+
+    // A flush with nothing running retires only the queue
+    apb_write(AddrCtrl, 32'h2);
+    for (int i = 0; i < 3; i++) begin
+      push_job(3, 16'(16'hB200 + i), make_desc(0, 8, 1, 114), next_desc_addr(), 1'b0, 0, allow(
+               StatusFlushed), 0);
+    end
+    apb_write(AddrCtrl, 32'h6);
+    repeat (30) @(posedge clk);
+    apb_expect(AddrStatus, {10'd0, 6'd3, 16'h0004});
+    apb_write(AddrCtrl, 32'h0);
+    pop_all(3);
+    apb_write(AddrIrqStatus, IrqAll);
+    check_counters();
+    $display("[%0t] flush done", $time);
+  endtask
+
+  task automatic test_deadlines();
+    words_t flag_only;
+    int     duration;
+    int     outcomes  [16];
+    flag_only        = make_template(2'd2, 5'd16, 4'd12, 32'hE4E4_1B1B, 1);
+    flag_only[0][18] = 1'b1;
+    write_template(1, flag_only);
+    apb_write(AddrIrqStatus, IrqAll);
+
+    // A queued job expires behind the running one and its record comes first
+    hold_jobs = 1'b1;
+    push_job(0, 16'hC001, make_desc(0, 3276, 14, 120), next_desc_addr(), 1'b0, 0);
+    push_job(3, 16'hC002, make_desc(0, 8, 1, 121), next_desc_addr(), 1'b0, 300, allow(StatusDeadline
+             ), 0);
+    push_job(3, 16'hC003, make_desc(0, 8, 1, 122), next_desc_addr(), 1'b0, 0);
+    push_job(3, 16'hC004, make_desc(0, 8, 1, 123), next_desc_addr(), 1'b0, 1, allow(StatusDeadline),
+             0);
+    repeat (400) @(posedge clk);
+    check(record_cycle.exists(16'hC002) && record_cycle.exists(16'hC004), "queued jobs expired");
+    check(job_active && job_ctx.tag == 16'hC001, "running job untouched");
+    apb_expect(AddrIrqStatus, 32'h1 << IrqDeadlineMiss, 32'h1 << IrqDeadlineMiss);
+    hold_jobs = 1'b0;
+    wait_idle();
+    pop_all(4);
+
+    // A running job is aborted at expiry
+    hold_jobs = 1'b1;
+    push_job(0, 16'hC005, make_desc(0, 3276, 14, 124), next_desc_addr(), 1'b0, 500, allow(
+             StatusDeadline));
+    push_job(3, 16'hC006, make_desc(0, 8, 1, 125), next_desc_addr(), 1'b0, 0);
+    repeat (600) @(posedge clk);
+    hold_jobs = 1'b0;
+    wait_idle();
+    check(starts > 0 && record_status[16'hC006] == StatusOk, "next job after a deadline abort");
+
+    // A job under deadline_flag_only runs on and is flagged
+    hold_jobs = 1'b1;
+    push_job(1, 16'hC007, make_desc(0, 3276, 14, 126), next_desc_addr(), 1'b0, 500, allow(
+             StatusDeadline), -1, 1'b1);
+    repeat (700) @(posedge clk);
+    check(job_active && !job_abort && job_ctx.tag == 16'hC007, "flagged job runs on");
+    hold_jobs = 1'b0;
+    wait_idle();
+
+    // Expiry during the descriptor read
+    desc_hold = 1'b1;
+    push_job(3, 16'hC008, make_desc(0, 8, 1, 127), next_desc_addr(), 1'b0, 40, allow(StatusDeadline
+             ), 0);
+    repeat (80) @(posedge clk);
+    desc_hold = 1'b0;
+    wait_idle();
+    pop_all(4);
+
+    // Deadlines around the job's own duration, each record OK only within it
+    push_job(3, 16'hC100, make_desc(0, 8, 1, 128), next_desc_addr(), 1'b0, 0);
+    wait_idle();
+    duration = int'(record_cycle[16'hC100] - expect_push_cycle(16'hC100));
+    outcomes = '{default: 0};
+    for (int delta = -8; delta <= 8; delta++) begin
+      bit [15:0] tag;
+      tag = 16'(16'hC110 + delta + 8);
+      push_job(3, tag, make_desc(0, 8, 1, 129), next_desc_addr(), 1'b0, duration + delta, allow(
+               StatusOk, StatusDeadline), 2);
+      wait_idle();
+      outcomes[record_status[tag]]++;
+    end
+    check(outcomes[StatusOk] > 0 && outcomes[StatusDeadline] > 0, $sformatf(
+          "boundary sweep, %0d OK and %0d late", outcomes[StatusOk], outcomes[StatusDeadline]));
+    pop_all(18);
+    apb_write(AddrIrqStatus, IrqAll);
+    check_counters();
+    $display("[%0t] deadlines done, job of %0d cycles", $time, duration);
+  endtask
+
+  task automatic test_saturation();
+    force u_registers.job_count_q = 32'hFFFF_FFFE;
+    force u_registers.error_count_q = 32'hFFFF_FFFE;
+    force u_registers.retry_count_q = 32'hFFFF_FFF0;
+    force u_registers.failure_count_q = 32'hFFFF_FFF0;
+    force u_registers.fallback_count_q = 32'hFFFF_FFFE;
+    force u_registers.deadline_miss_count_q = 32'hFFFF_FFFE;
+    @(posedge clk);
+    release u_registers.job_count_q;
+    release u_registers.error_count_q;
+    release u_registers.retry_count_q;
+    release u_registers.failure_count_q;
+    release u_registers.fallback_count_q;
+    release u_registers.deadline_miss_count_q;
+    for (int i = 0; i < 3; i++) begin
+      push_job(0, 16'(16'hE000 + i), make_desc(0, 3276, 14, 130), next_desc_addr());
+      push_job(3, 16'(16'hE010 + i), make_desc(0, 8, 1, 131), next_desc_addr() + 32'h20);
+      push_job(3, 16'(16'hE020 + i), make_desc(0, 8, 1, 132), next_desc_addr(), 1'b0, 1, allow(
+               StatusDeadline), 0);
+    end
+    wait_idle();
+    pop_all(9);
+    apb_expect(AddrJobCount, 32'hFFFF_FFFF);
+    apb_expect(AddrErrorCount, 32'hFFFF_FFFF);
+    apb_expect(AddrRetryCount, 32'hFFFF_FFFF);
+    apb_expect(AddrFailCount, 32'hFFFF_FFFF);
+    apb_expect(AddrFallbackCount, 32'hFFFF_FFFF);
+    apb_expect(AddrDeadlineCount, 32'hFFFF_FFFF);
+    apb_write(AddrIrqStatus, IrqAll);
+    $display("[%0t] counter saturation done", $time);
   endtask
 
   task automatic test_reset_mid_job();
     hold_jobs = 1'b1;
     push_job(0, 16'h9001, make_desc(0, 500, 2, 95), next_desc_addr());
     push_job(0, 16'h9002, make_desc(0, 500, 2, 96), next_desc_addr());
-    apb_write(AddrIrqEnable, 32'hFF);
+    apb_write(AddrIrqEnable, IrqAll);
     apb_write(AddrSampleLead, 32'd99);
     wait (job_start === 1'b1);
     repeat (30) @(posedge clk);
@@ -1203,13 +1631,15 @@ module tb;
     check(!job_active && !pready && !irq, $sformatf(
           "outputs drop in reset: active %b pready %b irq %b", job_active, pready, irq));
     expect_q.delete();
-    started_since_record = 1'b0;
-    have_job_id = 1'b0;
-    model_jobs = 0;
-    model_errors = 0;
-    model_retries = 0;
-    model_failures = 0;
-    hold_jobs = 1'b0;
+    started_since_record  = 1'b0;
+    have_job_id           = 1'b0;
+    model_jobs            = 0;
+    model_errors          = 0;
+    model_retries         = 0;
+    model_failures        = 0;
+    model_fallbacks       = 0;
+    model_deadline_misses = 0;
+    hold_jobs             = 1'b0;
     foreach (templates[t]) templates[t] = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1244,6 +1674,10 @@ module tb;
     test_geometry();
     test_bus_errors();
     test_quiesce_drain();
+    test_abort();
+    test_flush();
+    test_deadlines();
+    test_saturation();
     test_reset_mid_job();
     repeat (10) @(posedge clk);
     check(expect_q.size() == 0, "every expected record written");
