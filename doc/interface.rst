@@ -552,12 +552,13 @@ The bound below holds for a memory that keeps ARREADY, AWREADY and WREADY
 high, returns R beats on each master at up to one per cycle, returns the
 first R beat of a burst at most L cycles after its AR handshake and returns
 a B response at most L cycles after the last W beat of its burst. Let B_R
-be the larger number of R beats outstanding on one read master in the abort
-cycle, and B_W the number of W beats still owed for bursts whose AW has
-been presented. The next job's descriptor AR is presented on read master 1
-at most L + max(B_R, B_W) + 16 cycles after the abort cycle. B_R is at most
-256 (the reorder buffer of master 0) and B_W at most 128 (eight bursts of
-16 beats), so the bound is never more than L + 272 cycles. When no job is
+be the larger number of R beats outstanding on one read master when the
+sequence starts, and B_W the number of W beats still owed then for bursts
+whose AW has been presented. The next job's descriptor AR is presented on
+read master 1 at most L + max(B_R, B_W) + 16 cycles after the abort cycle.
+B_R is at most 256 (the reorder buffer of master 0) and B_W at most 128
+(eight bursts of 16 beats), so the bound is never more than L + 272 cycles.
+When no job is
 queued, the record of the ended job is written within the same bound. A
 memory that lowers a ready or delays a response adds its delay to the
 bound.
