@@ -43,6 +43,7 @@ The ports are those that the top level uses. They are listed below.
    rst_ni                in     logic          asynchronous reset, active low
    job_start_i           in     logic          job starts, job_ctx_i valid
    job_active_i          in     logic          job running
+   job_abort_i           in     logic          abort sequence, until the clear
    job_clear_i           in     logic          return to the reset state
    job_ctx_i             in     job_ctx_t      job geometry and addresses
    ctrl_i                in     ctrl_t         sample and estimate leads
@@ -75,6 +76,7 @@ The ports are those that the top level uses. They are listed below.
    wr_rep_ready_o        out    logic          report beat taken
    idle_o                out    logic          nothing outstanding anywhere
    write_idle_o          out    logic          nothing staged, every B returned
+   abort_done_o          out    logic          no R beat, W beat or B owed
    read_error_o          out    logic          pulse, sample or estimate error
    write_error_o         out    logic          pulse, B response not OKAY
    ===================== ====== ============== ===================================
@@ -111,9 +113,10 @@ read in flight and the engine sustains one beat per cycle.
 On master 1 a descriptor request goes ahead of any estimate burst and is
 issued as one single-beat burst. Its beat leaves the engine in issue order
 like any other beat and is presented on desc_rsp for one cycle, with
-desc_rsp_error_o set when RRESP was not OKAY. read_error_o pulses one cycle
-after a sample or estimate beat with a non-OKAY RRESP is handed over. The
-beat itself is delivered unchanged.
+desc_rsp_error_o set when RRESP was not OKAY. read_error_o pulses two
+cycles after a sample or estimate beat with a non-OKAY RRESP is taken from
+R, whether or not the beat has been handed over. The beat itself is
+delivered unchanged.
 
 4. Walkers
 ==========
@@ -173,7 +176,8 @@ is loaded straight into the AW register, so the register adds no hold time.
 The W queue is filled by the AW handshake, so W data never leads its
 address. The W data follows from the staging RAM in burst order through a
 four-entry FIFO and the W register, with WLAST on the last beat.
-All writes use AWID 0, so B responses return in order. With AW and W ready,
+Bursts take AWID 0 to 3 in turn, and B responses may return in any order,
+since only their number is kept. With AW and W ready,
 a beat is seen on AW no more than 8 cycles after its handshake at
 wr_llr or wr_rep.
 
@@ -181,15 +185,52 @@ write_idle_o is high when the skids, the open burst, the staging buffer and
 both queues are empty and every B has returned. write_error_o pulses one
 cycle after a B response that is not OKAY.
 
-6. Job Clear and Reset
+With the memory in order at 200 cycles and every ready high, the write
+engine sustains one W beat per cycle at N = 64 with 128-byte records,
+with up to 49 bursts awaiting B (dv/unit/dma, job write_rate). The W
+channel is driven from the W register, so no read multiplexer lies
+between a flop and wr_w_o.
+
+6. Abort Sequence
+=================
+
+job_abort_i is high from the start of the abort sequence until the
+job_clear_i that ends it. While it is high the engines behave as listed
+below.
+
+.. table:: Engines during an abort
+
+   ============== ===========================================================
+   Engine         Behaviour
+   ============== ===========================================================
+   read engines   every request is taken and dropped, so no walker is left
+                  holding one. An AR already in the AR register stays until
+                  its handshake. R beats are taken as before.
+   write engine   the skids are emptied and their beats dropped, no burst is
+                  loaded into the AW register, and the bursts whose AW is
+                  presented or taken are sent in full. Each beat loaded
+                  into the W register during the abort has WSTRB = 0.
+   ============== ===========================================================
+
+Each read engine counts the R beats still due, adding a burst's beats when
+it is admitted and subtracting each beat taken from R. The engine is quiet
+when no AR is waiting, no beat is due and no beat or error flag is in its
+input registers. The write engine is quiet when no AW is waiting, the W
+length queue and the W path are empty and no B is pending. abort_done_o is
+high when all three engines are quiet. The reorder buffers may still hold
+beats that no unit will read, and job_clear_i discards them.
+
+7. Job Clear and Reset
 ======================
 
 job_clear_i returns the walkers, the slot and buffer pointers, the valid
 bits, the skids and every queue to the reset state. The scheduler clears
-only between jobs with nothing outstanding, and an assertion checks that no
-burst is outstanding and nothing is staged when job_clear_i arrives.
+after a normal end, with nothing outstanding, or at the end of an abort
+sequence. An assertion checks that abort_done_o is high when job_clear_i
+arrives, and, after a normal end, that no burst is outstanding and nothing
+is staged.
 
-7. Verification
+8. Verification
 ===============
 
 The unit testbench (dv/unit/dma) runs a job list against an AXI memory
@@ -217,11 +258,21 @@ writes records of 2 to 128 bytes with random flushes and group reports.
    one sample beat per cycle at 200 cycles   throughput jobs
    no valid or ready in reset, request in    reset in mid-traffic
    the first cycle after reset
+   abort: no new AR or AW, no strobed W,     aborts with bursts owed on every
+   every read drained, every burst written   port, strict and random memory
+   and answered, bytes inside the records
+   abort: quiet within L + max(B_R, B_W) + 9 aborts with strict memory
+   cycles of the start of the sequence
+   one W beat per cycle, 16 bursts in flight write_rate job
+   several AWIDs, B responses out of order   every job, checked at the end
    ========================================= =================================
 
 The job list covers N = 16, 32 and 64, group sizes 2, 5 and 12, T = 1 and 14,
-short last groups and 4 KB splits on both sides, and the run fails if any of
-these is missing. With the memory in order at 200 cycles and every ready
+short last groups, 4 KB splits on both sides and at least one abort with R
+beats owed on both read masters, W beats owed and two or more B responses
+pending, and the run fails if any of these is missing. The write model
+returns B responses out of order across IDs whenever the read models
+reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,
 T = 14, both with a large sample lead and with the default lead of 208.
 Master 1 is bounded by its 128-beat buffer to about 0.64 beat per cycle at

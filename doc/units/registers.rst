@@ -58,9 +58,9 @@ The ports are those used by the top level and are listed below.
    push_ready_i         in     logic          queue not full, not draining
    jobs_outstanding_i   in     6 bits         jobs queued or running
    ctrl_o               out    ctrl_t         leads, drain, quiesce
-   abort_valid_o        out    logic          zero in this release
-   abort_tag_o          out    16 bits        zero in this release
-   flush_o              out    logic          zero in this release
+   abort_valid_o        out    logic          ABORT written, one cycle
+   abort_tag_o          out    16 bits        bits 15:0 of the ABORT write
+   flush_o              out    logic          CTRL written with FLUSH set
    completion_valid_i   in     logic          record written
    completion_i         in     completion_t   record
    status_i             in     sched_status_t scheduler status
@@ -103,20 +103,25 @@ unchanged.
 The completion FIFO cannot overflow, because every record has a
 reservation. An assertion checks that a record never meets a full FIFO.
 
-5. Interrupts and Counters
+5. Abort and Flush
+==================
+
+A write to ABORT and a write to CTRL with bit 2 set are registered and
+reach the scheduler as one-cycle pulses in the cycle after the access,
+like a push. ABORT is write only, and FLUSH is not stored, so CTRL bit 2
+reads as zero.
+
+6. Interrupts and Counters
 ==========================
 
 IRQ_STATUS bits are set from the event pulses of the scheduler, from a
 refused push and from the rising edges of STATUS.DRAINED and
-STATUS.QUIESCED. A set and a clear in the same cycle leave the bit set. The
-counters add the record's retries and failures and saturate at 2^32 - 1.
+STATUS.QUIESCED. A set and a clear in the same cycle leave the bit set.
 
-6. Limitations
-==============
-
-Abort and flush are not in the register map yet, so abort_valid_o,
-abort_tag_o and flush_o are tied to zero. The deadline of a push is carried
-to the queue but no counter runs.
+JOB_COUNT, ERROR_COUNT, RETRY_COUNT and FAILURE_COUNT count from the
+completion record. FALLBACK_COUNT counts the fallback event of each group
+and DEADLINE_MISS_COUNT the deadline_miss event, which the scheduler raises
+with the record of an expired job. Every counter saturates at 2^32 - 1.
 
 7. Verification
 ===============
@@ -124,9 +129,12 @@ to the queue but no counter runs.
 The unit testbench in dv/unit/regs drives the register unit and the
 scheduler together over APB, with a descriptor port stub that returns
 descriptors from memory and a datapath stub that emits group events,
-output_done_i, the idle signals and injected bus errors. A scoreboard
-predicts every completion record and the job context of every started job
-from the values written by the testbench. The sequences are listed below.
+output_done_i, the idle signals and injected bus errors, and that takes a
+random time to answer job_abort_o. A scoreboard matches every completion
+record to its push by tag and checks the status, the group counts against
+the group events seen, the job context of every started job and the
+deadline rules of the Matane-MIMO Interface document, section 10.3,
+measured from the cycle of the push. The sequences are listed below.
 
 .. table:: Testbench sequences
 
@@ -150,8 +158,23 @@ from the values written by the testbench. The sequences are listed below.
                          that pass, UNSUPPORTED cases, descriptor read error,
                          unaligned descriptor address
    geometry              K = 3,276 and short last groups for S = 2 to 12
-   bus errors            read and write errors during a job
+   bus errors            read and write errors during a job, each ending it
+                         through the abort sequence
    quiesce and drain     quiesce during a job, QUIESCED waiting for the DMA,
                          drain refusal and DRAINED
+   abort                 no job, a wrong tag and a queued job's tag ignored,
+                         abort of a running job, start of the abort within
+                         three cycles, next fetch within three cycles of
+                         abort_done_i, abort during the descriptor read, an
+                         abort swept across the end of its job
+   flush                 running job and 15 queued jobs flushed beside 12
+                         unread records, QUIESCE set by the same write, a
+                         push after the flush, a flush with no job running
+   deadlines             queued job expiring behind the running one,
+                         deadline of one cycle, running job aborted at
+                         expiry, deadline_flag_only, expiry during the
+                         descriptor read, deadlines swept across the job's
+                         own duration
+   counter saturation    every counter forced near its maximum
    reset during a job    asynchronous reset with a job running and queued
    ===================== =====================================================

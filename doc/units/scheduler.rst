@@ -6,10 +6,12 @@ Job Scheduler (mtn_scheduler)
 =========
 
 The scheduler keeps the 16-entry job queue, runs one job at a time in push
-order, and writes one completion record for every job it takes from the
-queue. For each job it fetches the descriptor, checks it against the
-Matane-MIMO Interface document, section 4.4, computes the job geometry and
-broadcasts the job context while the job runs.
+order, and writes one completion record for every pushed job. For each job
+it fetches the descriptor, checks it against the Matane-MIMO Interface
+document, section 4.4, computes the job geometry and broadcasts the job
+context while the job runs. It also counts every job's deadline and ends
+jobs early on an abort, a flush, an expired deadline or a bus error, as
+given in the Matane-MIMO Interface document, section 10.
 
 The unit has three parts.
 
@@ -18,14 +20,15 @@ The unit has three parts.
    ==================== ======================================================
    Module               Contents
    ==================== ======================================================
-   mtn_job_queue        job queue, 16 entries of push_t in two FIFOs
+   mtn_job_queue        job queue, 16 slots in push order, expiry and
+                        retirement of queued jobs
    mtn_desc_check       descriptor and template checks, registered status
    mtn_job_geometry     group count, last group size and record bytes
    ==================== ======================================================
 
-The queue keeps the template snapshot and the other job fields in two
-FIFOs that move together, because one 16-entry array of push_t would exceed
-the 4,096-bit limit that synthesis sets for flop memories.
+The queue keeps the template snapshots and the other job fields in two
+slot arrays, because one 16-entry array of push_t would exceed the
+4,096-bit limit that synthesis sets for flop memories.
 
 2. Ports
 ========
@@ -44,9 +47,9 @@ The ports are those used by the top level and are listed below.
    push_ready_o          out    logic          queue not full, not draining
    jobs_outstanding_o    out    6 bits         queued jobs plus running job
    ctrl_i                in     ctrl_t         drain and quiesce
-   abort_valid_i         in     logic          unused in this release
-   abort_tag_i           in     16 bits        unused in this release
-   flush_i               in     logic          unused in this release
+   abort_valid_i         in     logic          ABORT written, one cycle
+   abort_tag_i           in     16 bits        tag of the ABORT write
+   flush_i               in     logic          CTRL.FLUSH written, one cycle
    desc_req_valid_o      out    logic          descriptor fetch request
    desc_req_addr_o       out    32 bits        descriptor address
    desc_req_ready_i      in     logic          request taken
@@ -54,10 +57,12 @@ The ports are those used by the top level and are listed below.
    desc_rsp_data_i       in     512 bits       descriptor words
    desc_rsp_error_i      in     logic          read response not OKAY
    job_start_o           out    logic          job start pulse
-   job_active_o          out    logic          job running
+   job_active_o          out    logic          job running or aborting
+   job_abort_o           out    logic          abort sequence under way
    job_clear_o           out    logic          return to idle, one cycle
    job_ctx_o             out    job_ctx_t      job context
    dma_idle_i            in     logic          no AXI transfer open
+   abort_done_i          in     logic          no R, W or B outstanding
    write_idle_i          in     logic          every B response back
    read_error_i          in     logic          read error pulse
    write_error_i         in     logic          write error pulse
@@ -89,7 +94,9 @@ job_clear_o pulse.
    CHECK      DESC_ERROR or UNSUPPORTED from the registered checks
    GEOMETRY   16 cycles of division and record length
    START      job_start_o, context valid
-   RUN        until output_done_i was seen with write_idle_i and dma_idle_i
+   RUN        until output_done_i was seen with write_idle_i and dma_idle_i,
+              or until a cause to end the job
+   ABORT      job_abort_o until abort_done_i
    FINISH     completion_valid_o, job_clear_o after a started job
    ========== ================================================================
 
@@ -97,11 +104,66 @@ UNSUPPORTED is given for a downlink template and for every inverse mode
 other than Cholesky, because this release has only the uplink Cholesky
 path. A descriptor error takes precedence over UNSUPPORTED.
 
-The job status is BUS_ERROR when read_error_i or write_error_i pulsed while
-the job was active, and OK otherwise. job_id counts the started jobs modulo
-256.
+job_id counts the started jobs modulo 256.
 
-4. Geometry
+4. Early End
+============
+
+A cause to end the job is accepted from the cycle after the pop until the
+job reaches FINISH. The causes are listed below in the order in which they
+rank when they arrive in the same cycle. The first cause is kept with its
+status, and later ones are ignored.
+
+.. table:: Causes
+
+   ================ ============== ========================================
+   Cause            Status         Condition
+   ================ ============== ========================================
+   bus error        BUS_ERROR      read_error_i or write_error_i
+   flush            FLUSHED        flush_i
+   abort            ABORTED        abort_valid_i with the job's tag
+   deadline         DEADLINE_MISS  the job is late and its template has
+                                   deadline_flag_only clear
+   ================ ============== ========================================
+
+A cause that arrives before the job starts is acted on in CHECK or at the
+end of GEOMETRY, so the job goes to FINISH without a start. A pending
+descriptor read is completed first, because its AR has been issued. A cause
+in RUN moves the job to ABORT. There job_abort_o makes the DMA stop issuing
+bursts and complete the open ones, and abort_done_i ends the state. FINISH
+then clears every unit with job_clear_o, and the next job is popped in the
+following cycle.
+
+An ABORT write that finds no job, a job in FINISH or another tag raises the
+abort_ignored event.
+
+5. Deadlines
+============
+
+A free-running 32-bit counter serves as the time base. A push stores its
+expiry time, the time base plus the deadline minus one, in its queue slot
+(the push reaches the queue one cycle after its APB access). Every slot and
+the running job compare their expiry time with the time base in every
+cycle, and the compare is an equality, so a wrap of the time base needs no
+care. A deadline of zero is not armed, and a deadline of one expires as the
+entry is written.
+
+A queued job that expires is marked, and so is every queued job at a flush.
+A marked job is never popped. The first marked job in queue order is moved
+to a retirement register at most once per cycle, and the register writes
+the job's record (its tag with DEADLINE_MISS or FLUSHED) whenever the
+running job does not write its own record in that cycle. A job in the
+retirement register still counts in jobs_outstanding_o, so the reservation
+stays exact.
+
+At the pop the head's expiry time goes to the running job, and a head that
+expires in the cycle of the pop makes the running job late at once. A late
+job with deadline_flag_only set runs on, its record has flag 5 set, and its
+status becomes DEADLINE_MISS where it would otherwise be OK. The same
+holds for a job that becomes late in its last cycle of RUN and then ends
+normally.
+
+6. Geometry
 ===========
 
 The geometry unit runs a restoring division of K - 1 by S, one quotient bit
@@ -109,7 +171,7 @@ per cycle over 12 cycles, which gives group_count = q + 1 and
 last_group_size = r + 1 without a divide operator. In the same 16 cycles it
 adds Q_m for one layer per cycle over m < M to form record_bytes.
 
-5. Completion Record
+7. Completion Record
 ====================
 
 The record counts the group events of the job. The flags are formed as
@@ -126,20 +188,14 @@ listed below.
                            the group event port)
    3      divergence       a group with divergent set
    4      fallback         a group with fallback set
-   5      deadline flagged zero, deadlines are not enforced yet
+   5      deadline flagged late under deadline_flag_only
    ====== ================ ===================================================
 
-6. Status
+8. Status
 =========
 
 BUSY is high from the moment a job leaves the queue until its record is
-written. DRAINED is high when DRAIN is set, the queue is empty and no job is
-taken. QUIESCED is high when QUIESCE is set, no job is taken and dma_idle_i
+written. DRAINED is high when DRAIN is set, the queue is empty, no retired
+record waits and no job is taken. QUIESCED is high when QUIESCE is set, no job is taken and dma_idle_i
 is high. jobs_outstanding_o changes on the same clock edge as the FIFO
 count in the registers, so the reserved count stays exact.
-
-7. Limitations
-==============
-
-Deadlines are stored in every queue entry but not counted or enforced.
-Abort and flush inputs are ignored.
