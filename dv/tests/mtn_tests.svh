@@ -593,6 +593,8 @@ task automatic test_random_init();
   test_smoke();
 endtask
 
+`include "mtn_abort_smoke.svh"
+
 // ===========================================================================
 // Selection
 // ===========================================================================
@@ -614,6 +616,7 @@ task automatic run_test(string name);
     "apb_after_reset":   test_apb_after_reset();
     "random_init":       test_random_init();
     "bus_errors":        test_bus_errors();
+    "abort_smoke":       test_abort_smoke();
     default:             tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
