@@ -144,7 +144,8 @@ module mtn_scheduler
                        (state_q == SCHED_ABORT);
   assign job_end     = (state_q == SCHED_RUN) && (done_seen_q || output_done_i) &&
                        write_idle_i && dma_idle_i;
-  assign queue_pop = (state_q == SCHED_IDLE) && queue_valid && !ctrl_i.quiesce;
+  // No pop in the cycle of a flush, so the head is flushed with the queue
+  assign queue_pop = (state_q == SCHED_IDLE) && queue_valid && !ctrl_i.quiesce && !flush_i;
   assign desc_load = (state_q == SCHED_WAIT) && desc_rsp_valid_i && !desc_rsp_error_i;
   assign finish = (state_q == SCHED_FINISH);
 

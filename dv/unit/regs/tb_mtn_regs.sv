@@ -1495,6 +1495,26 @@ module tb;
     check(data[15:0] == 16'hB000, "oldest unread record kept");
     pop_all(29);
 
+    // A flush swept across the end of the running job never lets the next
+    // job escape, whether it is queued, being popped or running
+    for (int offset = 0; offset < 16; offset++) begin
+      bit [15:0] tag;
+      tag       = 16'(16'hB300 + 2 * offset);
+      hold_jobs = 1'b1;
+      push_job(3, tag, make_desc(0, 8, 1, 115), next_desc_addr(), 1'b0, 0, allow(
+               StatusOk, StatusFlushed), 2);
+      push_job(3, tag + 16'd1, make_desc(0, 8, 1, 116), next_desc_addr(), 1'b0, 0, allow(
+               StatusFlushed), 2);
+      wait_running(tag);
+      wait (groups_sent == int'(job_ctx.group_count));
+      @(negedge clk);
+      hold_jobs = 1'b0;
+      repeat (offset) @(posedge clk);
+      apb_write(AddrCtrl, 32'h4);
+      wait_idle();
+      pop_all(2);
+    end
+
     // A flush with nothing running retires only the queue
     apb_write(AddrCtrl, 32'h2);
     for (int i = 0; i < 3; i++) begin
