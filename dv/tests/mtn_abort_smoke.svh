@@ -7,12 +7,14 @@ localparam logic [11:0] RegAbortSmoke = 12'h02C;
 localparam int unsigned AbortLatency = 200;
 localparam int unsigned AbortOwedMax = 272;
 
+// The first three rounds run on the fixed-latency memory and check the time
+// bound, the last three on random latency, reordering and back-pressure.
 task automatic test_abort_smoke();
-  watchdog_limit = 400_000;
+  watchdog_limit = 800_000;
   u_mem.configure_fixed(AbortLatency);
   setup_block();
 
-  for (int unsigned round = 0; round < 3; round++) begin
+  for (int unsigned round = 0; round < 6; round++) begin
     mtn_job          aborted = new_job($sformatf("aborted%0d", round), Ant64, 16, 6, Mod256Qam, 2, 96);
     mtn_job          next = new_job($sformatf("after_abort%0d", round), Ant32, 4, 6, Mod16Qam, 2, 24);
     longint unsigned abort_cycle;
@@ -30,8 +32,10 @@ task automatic test_abort_smoke();
     push_accepted(aborted);
     push_accepted(next);
 
+    if (round == 3) u_mem.configure_random(seed, 20, 300, 70);
+
     // Abort well inside the job, at a different group each round
-    wait_cycles(1_500 + 1_500 * round + rng_range(0, 400));
+    wait_cycles(1_500 + 1_500 * (round % 3) + rng_range(0, 400));
     fetched = 1'b0;
     fork
       begin
@@ -51,7 +55,7 @@ task automatic test_abort_smoke();
     collect(1);
     scoreboard.check_outputs();
     if (!fetched) tb_error("next descriptor never fetched after the abort");
-    else if (fetch_cycle - abort_cycle > AbortLatency + AbortOwedMax + 16)
+    else if ((round < 3) && (fetch_cycle - abort_cycle > AbortLatency + AbortOwedMax + 16))
       tb_error($sformatf("next descriptor fetched %0d cycles after the abort",
                          fetch_cycle - abort_cycle));
     else

@@ -170,9 +170,11 @@ module mtn_write_engine
   assign close_ok = close_want && burst_ready;
   assign accept = beat_valid && stage_room && (joinable || !open_valid_q || close_ok) && !abort_i;
 
-  // An abort empties the skids and drops their beats
-  assign llr_ready = abort_i || (accept && !take_rep);
-  assign rep_ready = abort_i || (accept && take_rep);
+  // An abort empties the skids and drops their beats. The clear that ends
+  // it drops a beat that entered in the last cycle of the abort, so no
+  // skid output is withdrawn without its handshake.
+  assign llr_ready = abort_i || clear_i || (accept && !take_rep);
+  assign rep_ready = abort_i || clear_i || (accept && take_rep);
 
   // Sealed bursts close next cycle, so at most one burst closes per cycle
   assign seal = beat.flush || beat.last || beat_page_end ||

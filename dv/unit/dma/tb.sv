@@ -371,7 +371,7 @@ module tb;
       pace_position <= '0;
       pace_finished <= '0;
     end
-    smp_ready <= job_running && ($urandom_range(0, 99) < cfg_now.consume_pct);
+    smp_ready <= (job_running || job_abort) && ($urandom_range(0, 99) < cfg_now.consume_pct);
   end
 
   always @(posedge clk_i) begin
@@ -407,7 +407,7 @@ module tb;
         end
       end
     end
-    est_ready <= job_running && ($urandom_range(0, 99) < cfg_now.consume_pct);
+    est_ready <= (job_running || job_abort) && ($urandom_range(0, 99) < cfg_now.consume_pct);
   end
 
   // Filter commits need the group's estimates and one of three banks, and
@@ -445,16 +445,22 @@ module tb;
   int unsigned llr_index;
   int unsigned report_index;
   int unsigned report_wait;
+  bit          beats_at_clear = 1'b0;
 
   always @(posedge clk_i) begin
     if (wr_llr_valid && wr_llr_ready) begin
       handshake_time[beat_key(wr_llr.addr, wr_llr.strb)] = longint'($time);
       llr_index++;
     end
-    if (!rst_ni) begin
+    // The demapper goes on writing through an abort, as the datapath does,
+    // and drops its beat with the clear
+    if (!rst_ni || job_clear) begin
       wr_llr_valid <= 1'b0;
     end else if (!wr_llr_valid || wr_llr_ready) begin
-      if (job_running && (llr_index < llr_beats_q.size()) && ($urandom_range(
+      if (beats_at_clear) begin
+        wr_llr_valid <= 1'b1;
+        wr_llr       <= llr_beats_q[0];
+      end else if ((job_running || job_abort) && (llr_index < llr_beats_q.size()) && ($urandom_range(
           0, 99
         ) < cfg_now.write_pct)) begin
         wr_llr_valid <= 1'b1;
@@ -471,11 +477,14 @@ module tb;
       report_index++;
       report_wait = $urandom_range(0, 12);
     end
-    if (!rst_ni) begin
+    if (!rst_ni || job_clear) begin
       wr_rep_valid <= 1'b0;
     end else if (!wr_rep_valid || wr_rep_ready) begin
       wr_rep_valid <= 1'b0;
-      if (job_running && (cfg_now.report_base != 0) && (report_index < group_count) &&
+      if (beats_at_clear) begin
+        wr_rep_valid <= 1'b1;
+        wr_rep       <= '{addr: cfg_now.report_base, strb: '1, flush: 1'b1, default: '0};
+      end else if ((job_running || job_abort) && (cfg_now.report_base != 0) && (report_index < group_count) &&
           (llr_index >= group_last_beat_q[report_index])) begin
         if (report_wait == 0) begin
           wr_beat_t beat;
@@ -882,6 +891,15 @@ module tb;
     quiet = cycle;
     if (!abort_done) fail($sformatf("%s: bus not quiet after the abort", cfg.name));
 
+    // An LLR beat and a report enter the skids in the last cycle of the
+    // abort, so the clear finds both skids full
+    @(negedge clk_i);
+    beats_at_clear = 1'b1;
+    @(posedge clk_i);
+    @(negedge clk_i);
+    beats_at_clear = 1'b0;
+    @(posedge clk_i);
+
     // Every burst complete: reads drained, writes finished and answered
     if ((u_rd0.table_q.num() != 0) || (u_rd1.table_q.num() != 0))
       fail($sformatf("%s: read bursts outstanding at the end of the abort", cfg.name));
@@ -1070,13 +1088,21 @@ module tb;
       cfg.sample_lead   = 4000;
       cfg.estimate_lead = 32'hffff;
       cfg.strict        = 1'b1;
-      run_abort(cfg, $urandom_range(300, 1500));
+      run_abort(cfg, $urandom_range(250, 700));
     end
-    for (int job = 0; job < 3; job++) begin
+
+    // Slow memory fills the staging buffer, so the clear that ends the abort
+    // meets beats that cannot be staged
+    cfg           = base_cfg("abort_stage_full", 16, 4, 6, 30);
+    cfg.ready_pct = 15;
+    cfg.write_pct = 100;
+    cfg.flush_pct = 0;
+    run_abort(cfg, 600);
+    for (int job = 0; job < 8; job++) begin
       cfg = base_cfg($sformatf("abort_random%0d", job), 16 << $urandom_range(0, 2), 4, 6, 30);
       cfg.ready_pct = $urandom_range(30, 100);
       cfg.consume_pct = $urandom_range(20, 100);
-      cfg.write_pct = $urandom_range(20, 100);
+      cfg.write_pct = (job % 2 == 0) ? 100 : $urandom_range(20, 100);
       run_abort(cfg, $urandom_range(200, 2000));
     end
     if (aborts_all_ports == 0) fail("no abort with bursts owed on every port");
