@@ -218,7 +218,10 @@ when no AR is waiting, no beat is due and no beat or error flag is in its
 input registers. The write engine is quiet when no AW is waiting, the W
 length queue and the W path are empty and no B is pending. abort_done_o is
 high when all three engines are quiet. The reorder buffers may still hold
-beats that no unit will read, and job_clear_i discards them.
+beats that no unit will read, and job_clear_i discards them. The skids are
+also emptied in the cycle of job_clear_i, because a beat may enter them in
+the last cycle of the abort and must not be withdrawn without its
+handshake.
 
 7. Job Clear and Reset
 ======================
@@ -263,6 +266,8 @@ writes records of 2 to 128 bytes with random flushes and group reports.
    and answered, bytes inside the records
    abort: quiet within L + max(B_R, B_W) + 9 aborts with strict memory
    cycles of the start of the sequence
+   abort: both skids full at the clear       every abort
+   abort: staging buffer full                abort_stage_full job
    one W beat per cycle, 16 bursts in flight write_rate job
    several AWIDs, B responses out of order   every job, checked at the end
    ========================================= =================================
