@@ -285,6 +285,8 @@ module mtn_write_engine
   logic                       awvalid_q;
   logic [   AxiAddrWidth-1:0] aw_addr_q;
   logic [BurstBeatsWidth-1:0] aw_beats_q;
+  logic [    AxiLenWidth-1:0] aw_len_q;
+  logic [BurstBeatsWidth-1:0] load_beats;
   logic [QueueCountWidth-1:0] wq_count;
   logic [BurstBeatsWidth-1:0] w_count_q;
   logic                       w_last;
@@ -325,10 +327,14 @@ module mtn_write_engine
     end
   end
 
+  // AWLEN is registered with the burst, so every AW field leaves a flop
+  assign load_beats = burst_valid ? burst_head.beats : open_beats_q;
+
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       aw_addr_q  <= burst_valid ? burst_head.addr : open_addr_q;
-      aw_beats_q <= burst_valid ? burst_head.beats : open_beats_q;
+      aw_beats_q <= load_beats;
+      aw_len_q   <= AxiLenWidth'(load_beats - 1'b1);
       aw_id_q    <= next_id_q;
     end
   end
@@ -336,7 +342,7 @@ module mtn_write_engine
   assign awvalid_o  = awvalid_q;
   assign aw_o.id    = AxiIdWidth'(aw_id_q);
   assign aw_o.addr  = aw_addr_q;
-  assign aw_o.len   = AxiLenWidth'(aw_beats_q - 1'b1);
+  assign aw_o.len   = aw_len_q;
   assign aw_o.size  = AxiSize64;
   assign aw_o.burst = AxiBurstIncr;
   assign aw_o.cache = '0;
