@@ -140,13 +140,14 @@ abort_ignored event.
 5. Deadlines
 ============
 
-A free-running 32-bit counter serves as the time base. A push stores its
-expiry time, the time base plus the deadline minus one, in its queue slot
-(the push reaches the queue one cycle after its APB access). Every slot and
+A free-running 32-bit counter serves as the time base. It is kept in two
+16-bit halves, with the carry into the upper half decoded one cycle ahead.
+A push stores its expiry time, the time base plus the deadline, in its
+queue slot. The push reaches the queue one cycle after its APB access, so
+the expiry time is the first cycle in which the job is late. Every slot and
 the running job compare their expiry time with the time base in every
 cycle, and the compare is an equality, so a wrap of the time base needs no
-care. A deadline of zero is not armed, and a deadline of one expires as the
-entry is written.
+care. A deadline of zero is not armed.
 
 A queued job that expires is marked, and so is every queued job at a flush.
 A marked job is never popped. The first marked job in queue order is moved
@@ -156,8 +157,10 @@ running job does not write its own record in that cycle. A job in the
 retirement register still counts in jobs_outstanding_o, so the reservation
 stays exact.
 
-At the pop the head's expiry time goes to the running job, and a head that
-expires in the cycle of the pop makes the running job late at once. A late
+The running job is late in the cycle its compare matches and stays late
+until the next pop. At the pop the head's expiry time goes to the running
+job, and a head that expires in the cycle of the pop makes the running job
+late at once. A late
 job with deadline_flag_only set runs on, its record has flag 5 set, and its
 status becomes DEADLINE_MISS where it would otherwise be OK. The same
 holds for a job that becomes late in its last cycle of RUN and then ends

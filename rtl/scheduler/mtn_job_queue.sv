@@ -46,15 +46,16 @@ module mtn_job_queue
     logic [AxiAddrWidth-1:0]       descriptor_addr;
   } entry_info_t;
 
-  entry_info_t                     info_q    [QueueDepth];
-  template_t                       template_q[QueueDepth];
-  logic        [DeadlineWidth-1:0] expiry_q  [QueueDepth];
+  entry_info_t                     info_q     [QueueDepth];
+  template_t                       template_q [QueueDepth];
+  logic        [DeadlineWidth-1:0] expiry_q   [QueueDepth];
   logic        [   QueueDepth-1:0] timed_q;
   logic        [   QueueDepth-1:0] used_q;
   logic        [   QueueDepth-1:0] killed_q;
   logic        [   QueueDepth-1:0] flushed_q;
-  logic        [    SlotWidth-1:0] order_q   [QueueDepth];
+  logic        [    SlotWidth-1:0] order_q    [QueueDepth];
   logic        [   CountWidth-1:0] count_q;
+  logic        [   QueueDepth-1:0] occupied_q;
 
   // ===========================================================================
   // Expiry and flush
@@ -65,7 +66,8 @@ module mtn_job_queue
 
   assign head_slot = order_q[0];
 
-  // One equality compare per slot against the free-running time base
+  // One equality compare per slot against the free-running time base. The
+  // expiry time is the job's first late cycle.
   always_comb begin
     for (int slot = 0; slot < QueueDepth; slot++) begin
       due[slot] = used_q[slot] && timed_q[slot] && !killed_q[slot] && (now_i == expiry_q[slot]);
@@ -84,7 +86,6 @@ module mtn_job_queue
   logic                  retire_take;
   logic                  retire_load;
   logic                  remove;
-  logic [ SlotWidth-1:0] remove_slot;
   logic                  push;
 
   always_comb begin
@@ -97,16 +98,17 @@ module mtn_job_queue
   end
 
   // Killed entries by queue position, the first of them and the positions
-  // from it to the tail
+  // from it to the tail. Each prefix is a reduction of its own, so the
+  // search is a tree rather than a chain.
   always_comb begin
-    logic seen;
-    seen        = 1'b0;
     retire_slot = '0;
     for (int position = 0; position < QueueDepth; position++) begin
-      killed_at[position]  = (CountWidth'(position) < count_q) && killed_q[order_q[position]];
-      first_kill[position] = killed_at[position] && !seen;
-      seen                 = seen || killed_at[position];
-      after_kill[position] = seen;
+      killed_at[position] = occupied_q[position] && killed_q[order_q[position]];
+    end
+    for (int position = 0; position < QueueDepth; position++) begin
+      after_kill[position] = |(killed_at & QueueDepth'((2 ** (position + 1)) - 1));
+      first_kill[position] = killed_at[position] &&
+                             !(|(killed_at & QueueDepth'((2 ** position) - 1)));
       retire_slot |= first_kill[position] ? order_q[position] : '0;
     end
   end
@@ -115,67 +117,76 @@ module mtn_job_queue
   // Retirement register
   // ===========================================================================
 
-  logic                       retire_valid_q;
-  logic        [TagWidth-1:0] retire_tag_q;
-  job_status_e                retire_status_q;
+  logic                 retire_valid_q;
+  logic [SlotWidth-1:0] retire_slot_q;
 
-  // A pop and a retirement never remove an entry in the same cycle
+  // The chosen entry leaves the order list at once but keeps its slot until
+  // the record is taken, so the tag is read after the register and the
+  // choice and the tag multiplexer fall in different cycles. A pop and a
+  // retirement never leave the order list in the same cycle.
   assign retire_take = retire_valid_q && retire_ready_i;
   assign retire_load = (after_kill[QueueDepth-1]) && (!retire_valid_q || retire_take) && !pop_i;
   assign push        = push_valid_i && push_ready_o;
   assign remove      = pop_i || retire_load;
-  assign remove_slot = pop_i ? head_slot : retire_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_valid_q  <= 1'b0;
-      retire_tag_q    <= '0;
-      retire_status_q <= JOB_OK;
+      retire_valid_q <= 1'b0;
+      retire_slot_q  <= '0;
     end else if (retire_load) begin
-      retire_valid_q  <= 1'b1;
-      retire_tag_q    <= info_q[retire_slot].tag;
-      retire_status_q <= flushed_q[retire_slot] ? JOB_FLUSHED : JOB_DEADLINE_MISS;
+      retire_valid_q <= 1'b1;
+      retire_slot_q  <= retire_slot;
     end else if (retire_take) begin
       retire_valid_q <= 1'b0;
     end
   end
 
   assign retire_valid_o  = retire_valid_q;
-  assign retire_tag_o    = retire_tag_q;
-  assign retire_status_o = retire_status_q;
+  assign retire_tag_o    = info_q[retire_slot_q].tag;
+  assign retire_status_o = flushed_q[retire_slot_q] ? JOB_FLUSHED : JOB_DEADLINE_MISS;
 
   // ===========================================================================
   // Order list
   // ===========================================================================
 
-  logic [ SlotWidth-1:0] order_d     [QueueDepth];
-  logic [CountWidth-1:0] count_after;
+  logic [ SlotWidth-1:0] appended   [QueueDepth+1];
+  logic [ SlotWidth-1:0] order_d    [  QueueDepth];
+  logic [QueueDepth-1:0] occupied_d;
+  logic [QueueDepth-1:0] tail;
   logic [QueueDepth-1:0] shift;
 
-  // A pop removes position 0 and a retirement its first killed position.
-  // Every later position moves up by one.
+  // A push is appended at the old tail first, and a pop or a retirement then
+  // moves every position from the removed one up by one. The push does not
+  // wait for the search this way.
   assign shift = pop_i ? '1 : (retire_load ? after_kill : '0);
 
+  assign tail  = occupied_q ^ {occupied_q[QueueDepth-2:0], 1'b1};
+
   always_comb begin
-    for (int position = 0; position < QueueDepth - 1; position++) begin
-      order_d[position] = shift[position] ? order_q[position+1] : order_q[position];
+    for (int position = 0; position < QueueDepth; position++) begin
+      appended[position] = (push && tail[position]) ? free_slot : order_q[position];
     end
-    order_d[QueueDepth-1] = order_q[QueueDepth-1];
-    count_after           = count_q - CountWidth'(remove);
-    if (push) begin
-      order_d[count_after[SlotWidth-1:0]] = free_slot;
+    appended[QueueDepth] = free_slot;
+    for (int position = 0; position < QueueDepth; position++) begin
+      order_d[position] = shift[position] ? appended[position+1] : appended[position];
+    end
+    occupied_d = push ? {occupied_q[QueueDepth-2:0], 1'b1} : occupied_q;
+    if (remove) begin
+      occupied_d = occupied_d >> 1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      count_q    <= '0;
+      occupied_q <= '0;
       for (int position = 0; position < QueueDepth; position++) begin
         order_q[position] <= '0;
       end
     end else begin
-      count_q <= count_after + CountWidth'(push);
-      order_q <= order_d;
+      count_q    <= count_q + CountWidth'(push) - CountWidth'(remove);
+      occupied_q <= occupied_d;
+      order_q    <= order_d;
     end
   end
 
@@ -198,16 +209,19 @@ module mtn_job_queue
         end
       end
 
-      if (remove) begin
-        used_q[remove_slot]   <= 1'b0;
-        killed_q[remove_slot] <= 1'b0;
+      if (pop_i) begin
+        used_q[head_slot]   <= 1'b0;
+        killed_q[head_slot] <= 1'b0;
+      end
+      if (retire_take) begin
+        used_q[retire_slot_q]   <= 1'b0;
+        killed_q[retire_slot_q] <= 1'b0;
       end
 
-      // A deadline of one cycle expires as the entry is written
       if (push) begin
         used_q[free_slot]    <= 1'b1;
         timed_q[free_slot]   <= (push_i.deadline != '0);
-        killed_q[free_slot]  <= flush_i || (push_i.deadline == DeadlineWidth'(1));
+        killed_q[free_slot]  <= flush_i;
         flushed_q[free_slot] <= flush_i;
       end
     end
@@ -220,7 +234,7 @@ module mtn_job_queue
       info_q[free_slot].template_index  <= push_i.template_index;
       info_q[free_slot].descriptor_addr <= push_i.descriptor_addr;
       template_q[free_slot]             <= push_i.tmpl;
-      expiry_q[free_slot]               <= now_i + push_i.deadline - 1'b1;
+      expiry_q[free_slot]               <= now_i + push_i.deadline;
     end
   end
 
@@ -228,7 +242,7 @@ module mtn_job_queue
   // Outputs
   // ===========================================================================
 
-  assign push_ready_o           = (count_q != CountWidth'(QueueDepth));
+  assign push_ready_o           = !(&used_q);
   assign head_valid_o           = (count_q != '0) && !killed_q[head_slot];
   assign head_o.tag             = info_q[head_slot].tag;
   assign head_o.template_index  = info_q[head_slot].template_index;
@@ -253,10 +267,14 @@ module mtn_job_queue
     end
   end
 
-  `MTN_ASSERT(queue_used_count, used_count == count_q)
+  `MTN_ASSERT(queue_used_count, used_count == count_q + CountWidth'(retire_valid_q))
+  `MTN_ASSERT(queue_retire_killed,
+              retire_valid_q |-> used_q[retire_slot_q] && killed_q[retire_slot_q])
   `MTN_ASSERT(queue_no_overflow, push_valid_i |-> push_ready_o)
   `MTN_ASSERT(queue_no_underflow, pop_i |-> head_valid_o)
   `MTN_ASSERT(queue_count_range, count_q <= CountWidth'(QueueDepth))
+  `MTN_ASSERT(queue_occupied, $countones(occupied_q) == 32'(count_q))
+  `MTN_ASSERT(queue_occupied_packed, (occupied_q & (occupied_q + 1'b1)) == '0)
   `MTN_ASSERT(queue_free_slot, push |-> !used_q[free_slot])
   `MTN_ASSERT(queue_killed_used, (killed_q & ~used_q) == '0)
   `MTN_ASSERT_HANDSHAKE(queue_retire, retire_valid_o, retire_ready_i, {

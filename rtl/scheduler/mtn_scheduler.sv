@@ -60,16 +60,31 @@ module mtn_scheduler
   // Time base and job queue
   // ===========================================================================
 
-  logic [DeadlineWidth-1:0] now_q;
+  localparam int unsigned NowHalf = DeadlineWidth / 2;
 
-  // Expiry times are compared for equality, so wrapping is harmless
+  logic [DeadlineWidth-1:0] now_q;
+  logic [      NowHalf-1:0] now_low_q;
+  logic [      NowHalf-1:0] now_high_q;
+  logic                     low_full_q;
+
+  // The counter is kept in two halves, and the carry into the upper half is
+  // decoded a cycle ahead, so no 32-bit carry chain lies between two flops.
+  // Expiry times are compared for equality, so wrapping is harmless.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q <= '0;
+      now_low_q  <= '0;
+      now_high_q <= '0;
+      low_full_q <= 1'b0;
     end else begin
-      now_q <= now_q + 1'b1;
+      now_low_q  <= now_low_q + 1'b1;
+      low_full_q <= (now_low_q == NowHalf'({NowHalf{1'b1}} - 1'b1));
+      if (low_full_q) begin
+        now_high_q <= now_high_q + 1'b1;
+      end
     end
   end
+
+  assign now_q = {now_high_q, now_low_q};
 
   logic                              queue_ready;
   logic                              queue_valid;
@@ -156,8 +171,13 @@ module mtn_scheduler
   logic                     run_timed_q;
   logic [DeadlineWidth-1:0] run_expiry_q;
   logic                     late_q;
+  logic                     late;
 
-  // The head's own compare covers the cycle of the pop
+  // The expiry time is the first late cycle, so the compare itself makes the
+  // job late in that cycle. The head's own compare covers the cycle of the
+  // pop.
+  assign late = late_q || (job_taken && run_timed_q && (now_q == run_expiry_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_timed_q  <= 1'b0;
@@ -167,8 +187,8 @@ module mtn_scheduler
       run_timed_q  <= queue_head_timed;
       run_expiry_q <= queue_head_expiry;
       late_q       <= queue_head_due;
-    end else if (job_taken && run_timed_q && (now_q == run_expiry_q)) begin
-      late_q <= 1'b1;
+    end else begin
+      late_q <= late;
     end
   end
 
@@ -191,7 +211,7 @@ module mtn_scheduler
   assign abort_match = abort_valid_i && job_open && (abort_tag_i == job_q.tag);
   assign flush_hit = flush_i && job_open;
   assign error_hit = job_open && (read_error_i || write_error_i);
-  assign late_hit = job_open && late_q && !job_q.tmpl.deadline_flag_only;
+  assign late_hit = job_open && late && !job_q.tmpl.deadline_flag_only;
   assign cause_now = abort_match || flush_hit || error_hit || late_hit;
   assign cause_status = error_hit ? JOB_BUS_ERROR :
                         flush_hit ? JOB_FLUSHED :
@@ -454,13 +474,13 @@ module mtn_scheduler
   always_comb begin
     job_record = '0;
     job_record.tag = job_q.tag;
-    job_record.status = ((status_q == JOB_OK) && late_q) ? JOB_DEADLINE_MISS : status_q;
+    job_record.status = ((status_q == JOB_OK) && late) ? JOB_DEADLINE_MISS : status_q;
     job_record.flags[FlagRetry] = flag_retry_q;
     job_record.flags[FlagFailed] = flag_failed_q;
     job_record.flags[FlagLowMu] = flag_erased_q;
     job_record.flags[FlagDivergence] = flag_divergent_q;
     job_record.flags[FlagFallback] = flag_fallback_q;
-    job_record.flags[FlagDeadlineLate] = late_q && job_q.tmpl.deadline_flag_only;
+    job_record.flags[FlagDeadlineLate] = late && job_q.tmpl.deadline_flag_only;
     job_record.groups = groups_q;
     job_record.retries = retries_q;
     job_record.failures = failures_q;
@@ -515,6 +535,7 @@ module mtn_scheduler
   // Checks
   // ===========================================================================
 
+  `MTN_ASSERT(time_base_counts, 1'b1 |=> (now_q == $past(now_q) + 1'b1))
   `MTN_ASSERT(queue_occupancy, queue_count <= QueueCountWidth'(QueueDepth))
   `MTN_ASSERT(push_always_taken, push_valid_i |-> push_ready_o)
   `MTN_ASSERT(one_job_at_a_time, job_start_o |-> !started_q)
@@ -530,7 +551,7 @@ module mtn_scheduler
   `MTN_ASSERT(abort_has_cause, job_abort_o |-> end_q)
   `MTN_ASSERT(abort_after_start, job_abort_o |-> started_q)
   `MTN_ASSERT(clear_quiet, job_clear_o |-> abort_done_i)
-  `MTN_ASSERT(ok_not_late, finish && (completion_o.status == JOB_OK) |-> !late_q)
+  `MTN_ASSERT(ok_not_late, finish && (completion_o.status == JOB_OK) |-> !late)
   `MTN_ASSERT(error_in_job, (read_error_i || write_error_i) |-> job_running)
   `MTN_ASSERT_HANDSHAKE(desc_req, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
   `MTN_ASSERT_KNOWN(job_start_known, job_start_o)

@@ -1605,6 +1605,28 @@ module tb;
     $display("[%0t] deadlines done, job of %0d cycles", $time, duration);
   endtask
 
+  // Deadlines that expire across the carry into the upper half of the time
+  // base, reached by waiting
+  task automatic test_time_carry();
+    int unsigned low;
+    low = int'(u_scheduler.now_low_q);
+    repeat ((65536 + 65536 - 250 - low) % 65536) @(posedge clk);
+    hold_jobs = 1'b1;
+    push_job(0, 16'hD001, make_desc(0, 3276, 14, 140), next_desc_addr(), 1'b0, 600, allow(
+             StatusDeadline));
+    push_job(3, 16'hD002, make_desc(0, 8, 1, 141), next_desc_addr(), 1'b0, 300, allow(StatusDeadline
+             ), 0);
+    repeat (800) @(posedge clk);
+    hold_jobs = 1'b0;
+    wait_idle();
+    check(record_status.exists(16'hD001) && record_status.exists(16'hD002),
+          "jobs expired across the carry");
+    pop_all(2);
+    apb_write(AddrIrqStatus, IrqAll);
+    check_counters();
+    $display("[%0t] time base carry done", $time);
+  endtask
+
   task automatic test_saturation();
     force u_registers.job_count_q = 32'hFFFF_FFFE;
     force u_registers.error_count_q = 32'hFFFF_FFFE;
@@ -1697,6 +1719,7 @@ module tb;
     test_abort();
     test_flush();
     test_deadlines();
+    test_time_carry();
     test_saturation();
     test_reset_mid_job();
     repeat (10) @(posedge clk);
