@@ -558,10 +558,9 @@ whose AW has been presented. The next job's descriptor AR is presented on
 read master 1 at most L + max(B_R, B_W) + 16 cycles after the abort cycle.
 B_R is at most 256 (the reorder buffer of master 0) and B_W at most 128
 (eight bursts of 16 beats), so the bound is never more than L + 272 cycles.
-When no job is
-queued, the record of the ended job is written within the same bound. A
-memory that lowers a ready or delays a response adds its delay to the
-bound.
+When no job is queued, the record of the ended job is written within the
+same bound. A memory that lowers a ready or delays a response adds its
+delay to the bound.
 
 10.6 Output Memory
 ------------------
