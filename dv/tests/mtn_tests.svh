@@ -581,6 +581,7 @@ endtask
 `include "mtn_tests_control.svh"
 `include "mtn_tests_inverse.svh"
 `include "mtn_tests_downlink.svh"
+`include "mtn_abort_smoke.svh"
 
 // ===========================================================================
 // Selection
@@ -629,6 +630,7 @@ task automatic run_test(string name);
     "downlink_singular":      test_downlink_singular();
     "downlink_saturate":      test_downlink_saturate();
     "mixed_random":           test_mixed_random();
+    "abort_smoke":            test_abort_smoke();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
