@@ -173,9 +173,27 @@ for entry in $(1); do \
 done
 endef
 
+# One target per test and seed (random:2 runs as random.2), so make runs them
+# side by side
+top_run_name = $(if $(findstring :,$(1)),$(subst :,.,$(1)),$(1).1)
+TOP_SIM_DONE  = $(foreach entry,$(TOP_TESTS),$(BUILD)/top-sim/$(call top_run_name,$(entry)).done)
+
+$(BUILD)/top-sim/%.done:
+	@mkdir -p $(BUILD)/top-sim
+	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(BUILD)/top-sim/$*.log; \
+	if $(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test) > $$log 2>&1; then \
+	  echo "PASS $$test seed $$seed"; \
+	elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
+	  echo "KNOWN ISSUE $$test seed $$seed fails, see the README"; \
+	else \
+	  tail -30 $$log; echo "FAIL $$test seed $$seed"; exit 1; \
+	fi; \
+	grep -h '^MEASURE' $$log | sed "s/^/$$test: /" || true; \
+	touch $@
+
 test-top:
-	mkdir -p $(BUILD)/top-sim
-	$(call top_loop,$(TOP_TESTS),$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
+	rm -f $(BUILD)/top-sim/*.done
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_SIM_DONE)
 
 $(BUILD)/top/obj/tb: $(shell cat $(RTL_F) rtl/*/*.f $(TB_F) 2>/dev/null | grep -E '\.sv$$') $(MODEL_C) $(TB_C)
 	mkdir -p $(BUILD)/top

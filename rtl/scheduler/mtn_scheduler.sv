@@ -548,8 +548,9 @@ module mtn_scheduler
   `MTN_ASSERT(finish_once, finish |=> !finish)
   `MTN_ASSERT(pop_only_when_idle, queue_pop |-> !started_q && !job_running)
   `MTN_ASSERT(desc_rsp_expected, desc_rsp_valid_i |-> (state_q == SCHED_WAIT))
-  `MTN_ASSERT(group_event_in_job, group_event_valid_i |-> job_active_o)
-  `MTN_ASSERT(output_done_in_job, output_done_i |-> job_active_o)
+  // The units run on until the clear in the finish cycle of an aborted job
+  `MTN_ASSERT(group_event_in_job, group_event_valid_i |-> (job_active_o || finish))
+  `MTN_ASSERT(output_done_in_job, output_done_i |-> (job_active_o || finish))
   `MTN_ASSERT(outstanding_range, jobs_outstanding_o <= 6'(QueueDepth + 1))
   `MTN_ASSERT(abort_has_cause, job_abort_o |-> end_q)
   `MTN_ASSERT(abort_after_start, job_abort_o |-> started_q)

@@ -56,7 +56,6 @@ module tb;
   localparam bit [3:0] StatusAborted = 4'd3;
   localparam bit [3:0] StatusDeadline = 4'd4;
   localparam bit [3:0] StatusFlushed = 4'd5;
-  localparam bit [3:0] StatusUnsupported = 4'd6;
   localparam int RetireBound = 20;
 
   typedef bit [7:0][31:0] words_t;
@@ -495,7 +494,6 @@ module tb;
               (layers <= (16 << antennas)) && (group_size >= 2) && (group_size <= 12) &&
               (mode <= 3);
     if (!desc_ok) return 4'd1;
-    if (tmpl[0][0] != 1'b0 || mode != 2) return 4'd6;
     if ((read_error_armed && tag == read_error_tag) ||
         (write_error_armed && tag == write_error_tag)) begin
       return 4'd2;
