@@ -442,6 +442,9 @@ module mtn_gram
       meta_q.tag.last_group <= (seq_q[drain_bank_q] == job_ctx_i.group_count - 1'b1);
       meta_q.tag.job_id     <= job_ctx_i.job_id;
       meta_q.tag.exponent   <= exponent_q[drain_bank_q];
+      meta_q.tag.divergent  <= 1'b0;
+      meta_q.tag.fallback   <= 1'b0;
+      meta_q.tag.phi        <= '0;
       meta_q.g_exponent     <= g_exponent_q[drain_bank_q];
       meta_q.shift_a        <= shift_a_q[drain_bank_q];
       meta_q.shift_g        <= shift_g_q[drain_bank_q];
@@ -472,11 +475,10 @@ module mtn_gram
       .ports_o(norm_ports)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mtn_fifo #(
+  mtn_gram_queue #(
       .Width(RowWidth),
-      .Depth(OutDepth)
-  ) u_a_fifo (
+      .Depth(RowQueueDepth)
+  ) u_a_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
@@ -485,14 +487,13 @@ module mtn_gram
       .in_data_i  (norm_row),
       .out_valid_o(a_valid_o),
       .out_ready_i(a_ready_i),
-      .out_data_o (a_o),
-      .count_o    ()
+      .out_data_o (a_o)
   );
 
-  mtn_fifo #(
+  mtn_gram_queue #(
       .Width(RowWidth),
-      .Depth(OutDepth)
-  ) u_g_fifo (
+      .Depth(RowQueueDepth)
+  ) u_g_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
@@ -501,10 +502,8 @@ module mtn_gram
       .in_data_i  (norm_row),
       .out_valid_o(g_valid_o),
       .out_ready_i(g_ready_i),
-      .out_data_o (g_o),
-      .count_o    ()
+      .out_data_o (g_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign pop_a = a_valid_o && a_ready_i;
   assign pop_g = g_valid_o && g_ready_i;

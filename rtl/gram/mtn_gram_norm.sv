@@ -22,7 +22,7 @@ module mtn_gram_norm
     output logic       [           1:0] ports_o
 );
 
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 5;
   localparam int unsigned Parts = 2 * Lanes;
   localparam int unsigned LowWidth = ChunkWidth + EsWidth;
   localparam int unsigned HighProd = HighWidth + EsWidth + 1;
@@ -169,28 +169,23 @@ module mtn_gram_norm
     end
   end
 
-  gram_row_t row;
-
+  // The rounded row is left unregistered, because the queue RAM behind it
+  // registers its write data
   always_comb begin
-    row            = '0;
-    row.tag        = meta4_q.tag;
-    row.g_exponent = meta4_q.g_exponent;
-    row.row        = meta4_q.row;
-    row.last       = meta4_q.last;
+    row_o            = '0;
+    row_o.tag        = meta4_q.tag;
+    row_o.g_exponent = meta4_q.g_exponent;
+    row_o.row        = meta4_q.row;
+    row_o.last       = meta4_q.last;
     for (int c = 0; c < Lanes; c++) begin
-      row.a[c].i = round_sat(a4_q[2*c]);
-      row.a[c].q = round_sat(a4_q[2*c+1]);
-      row.g[c].i = round_sat(g4_q[2*c]);
-      row.g[c].q = round_sat(g4_q[2*c+1]);
+      row_o.a[c].i = round_sat(a4_q[2*c]);
+      row_o.a[c].q = round_sat(a4_q[2*c+1]);
+      row_o.g[c].i = round_sat(g4_q[2*c]);
+      row_o.g[c].q = round_sat(g4_q[2*c+1]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      row_o   <= row;
-      ports_o <= meta4_q.ports;
-    end
-  end
+  assign ports_o = meta4_q.ports;
 
   `MTN_ASSERT_KNOWN(norm_valid_known, valid_o)
   `MTN_ASSERT(norm_result_known, valid_o |-> !$isunknown({row_o, ports_o}))

@@ -18,7 +18,11 @@ package mtn_gram_pkg;
   localparam int unsigned HighWidth = GramWidth - 2 * ChunkWidth;
   localparam int unsigned PreWidth = MantWidth + 3;
   localparam int unsigned Banks = 2;
-  localparam int unsigned OutDepth = 8;
+  localparam int unsigned RowQueueDepth = 64;
+
+  // A row is issued nine cycles before its credit returns, so nine credits
+  // per port keep one row per cycle
+  localparam int unsigned OutDepth = 9;
 
   // Noise enters X = es * G + noise * 2^7
   localparam int unsigned NoiseShift = 7;

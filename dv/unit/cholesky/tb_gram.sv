@@ -11,6 +11,9 @@ module tb_gram;
   localparam int MaxGroups = 64;
   localparam int Timeout = 100000;
 
+  // Last H beat to the first row on a_o, idle array, N = 64 and M = 16
+  localparam int DrainLatencyLimit = 22;
+
   // Mantissa error against Es G + N0 I in double, in output LSBs
   localparam real ErrorLimit = 1.0;
 
@@ -126,6 +129,7 @@ module tb_gram;
   longint cycle;
   longint last_beat_cycle[MaxGroups];
   longint first_a_cycle  [MaxGroups];
+  longint last_a_cycle   [MaxGroups];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -276,7 +280,7 @@ module tb_gram;
     row_g = 0;
     while (out_a < group_count || out_g < group_count) begin
       a_ready <= (gram_rand(100) < ready_percent);
-      g_ready <= (gram_rand(100) < ready_percent / 2 + 10);
+      g_ready <= (gram_rand(100) < ready_percent / 2 + 10) || (ready_percent == 100);
       @(posedge clk);
       if (a_valid && row_a == 0 && out_a < group_count && first_a_cycle[out_a] < 0) begin
         first_a_cycle[out_a] = cycle;
@@ -284,6 +288,7 @@ module tb_gram;
       if (a_valid && a_ready) begin
         check_row("a", out_a, row_a, a_row);
         if (row_a == layers - 1) begin
+          last_a_cycle[out_a] = cycle;
           if (gram_a_error(out_a) > worst_error) begin
             worst_error = gram_a_error(out_a);
           end
@@ -414,8 +419,19 @@ module tb_gram;
     ready_percent = 100;
     gap_percent   = 0;
     run_job("latency", 64, 16, 32768, 1000, 1, 0);
-    $display("latency N=64 M=16: last H beat to first a row %0d cycles",
-             first_a_cycle[0] - last_beat_cycle[0]);
+    $display("latency N=64 M=16: last H beat to first a row %0d cycles, %0d rows in %0d cycles",
+             first_a_cycle[0] - last_beat_cycle[0], layers,
+             last_a_cycle[0] - first_a_cycle[0] + 1);
+    if (first_a_cycle[0] - last_beat_cycle[0] > DrainLatencyLimit) begin
+      $display("ERROR: drain latency %0d above %0d", first_a_cycle[0] - last_beat_cycle[0],
+               DrainLatencyLimit);
+      errors++;
+    end
+    if (last_a_cycle[0] - first_a_cycle[0] + 1 != layers) begin
+      $display("ERROR: %0d rows took %0d cycles on a_o without back-pressure", layers,
+               last_a_cycle[0] - first_a_cycle[0] + 1);
+      errors++;
+    end
 
     // Every antenna count, random M, back-pressure on both ports
     ready_percent = 70;
