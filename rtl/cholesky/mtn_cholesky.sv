@@ -46,6 +46,26 @@ module mtn_cholesky
     StDone
   } state_e;
 
+  localparam int unsigned PairLow = 19;
+  localparam int unsigned PairHigh = PairWidth - PairLow;
+
+  // a + b or a - b as a carry select at bit PairLow, because one carry chain
+  // over the pair is as long as the cycle
+  function automatic logic signed [PairWidth-1:0] pair_add(
+      logic signed [ProductWidth-1:0] a, logic signed [ProductWidth-1:0] b, logic subtract);
+    logic [PairWidth-1:0] a_wide;
+    logic [PairWidth-1:0] b_wide;
+    logic [PairLow:0] low;
+    logic [PairHigh-1:0] high_carry_0;
+    logic [PairHigh-1:0] high_carry_1;
+    a_wide = PairWidth'(a);
+    b_wide = subtract ? ~PairWidth'(b) : PairWidth'(b);
+    low = {1'b0, a_wide[PairLow-1:0]} + {1'b0, b_wide[PairLow-1:0]} + (PairLow + 1)'(subtract);
+    high_carry_0 = a_wide[PairWidth-1:PairLow] + b_wide[PairWidth-1:PairLow];
+    high_carry_1 = a_wide[PairWidth-1:PairLow] + b_wide[PairWidth-1:PairLow] + PairHigh'(1);
+    return {low[PairLow] ? high_carry_1 : high_carry_0, low[PairLow-1:0]};
+  endfunction
+
   function automatic logic signed [MantWidth-1:0] sat_mant(logic signed [AccWidth-1:0] value);
     if (value > AccWidth'(MantMax)) begin
       return MantMax;
@@ -374,6 +394,7 @@ module mtn_cholesky
     cplx18_t                        l_entry;
     cplx_acc_t                      shifted_q;
     cplx18_t                        m_q        [Contexts];
+    cplx18_t                        m_scale_q;
     logic signed [ ScaledWidth-1:0] scaled_i_q;
     logic signed [ ScaledWidth-1:0] scaled_q_q;
     cplx18_t                        l_new;
@@ -447,8 +468,8 @@ module mtn_cholesky
         prod_iq_q <= opnd_a_q[3] * opnd_b_q[3];
       end
       if (prod_valid_q) begin
-        pair_q.i <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);
-        pair_q.q <= PairWidth'(prod_qi_q) - PairWidth'(prod_iq_q);
+        pair_q.i <= pair_add(prod_ii_q, prod_qq_q, 1'b0);
+        pair_q.q <= pair_add(prod_qi_q, prod_iq_q, 1'b1);
       end
     end
 
@@ -480,9 +501,14 @@ module mtn_cholesky
         m_q[root_ctx_q[2]].i <= sat_mant((shifted_q.i + AccWidth'(1)) >>> 1);
         m_q[root_ctx_q[2]].q <= sat_mant((shifted_q.q + AccWidth'(1)) >>> 1);
       end
+      // The column is picked with the root result, a cycle ahead of the
+      // multipliers, so that the context select stays out of their stage
+      if (root_valid) begin
+        m_scale_q <= m_q[root_ctx];
+      end
       if (scale_q) begin
-        scaled_i_q <= m_q[scale_ctx_q].i * $signed({1'b0, root_rsqrt});
-        scaled_q_q <= m_q[scale_ctx_q].q * $signed({1'b0, root_rsqrt});
+        scaled_i_q <= m_scale_q.i * $signed({1'b0, root_rsqrt});
+        scaled_q_q <= m_scale_q.q * $signed({1'b0, root_rsqrt});
       end
     end
 
@@ -537,13 +563,13 @@ module mtn_cholesky
       out_tag_q   <= '0;
       out_flags_q <= '0;
     end else if (out_copy) begin
-      out_valid_q         <= 1'b1;
-      out_row_q           <= '0;
-      out_rows_q          <= rows_q[ctx_out_q];
-      out_tag_q           <= tag_q[ctx_out_q];
-      out_flags_q         <= '0;
-      out_flags_q.retries <= attempt_q[ctx_out_q];
-      out_flags_q.failed  <= failed_q[ctx_out_q];
+      out_valid_q           <= 1'b1;
+      out_row_q             <= '0;
+      out_rows_q            <= rows_q[ctx_out_q];
+      out_tag_q             <= tag_q[ctx_out_q];
+      out_flags_q           <= '0;
+      out_flags_q.retries   <= attempt_q[ctx_out_q];
+      out_flags_q.failed    <= failed_q[ctx_out_q];
       out_flags_q.mode      <= INV_CHOLESKY;
       out_flags_q.divergent <= tag_q[ctx_out_q].divergent;
       out_flags_q.fallback  <= tag_q[ctx_out_q].fallback;
