@@ -10,6 +10,15 @@ set input_min    50
 set output_max   [expr {0.60 * $clock_period}]
 set output_min   50
 
+# A unit synthesized alone sees registers of its neighbours at its ports, as
+# a register wrapper would. Its port delays are therefore one register's
+# clock-to-output and setup, so that its port paths are timed as the
+# register paths they are in the block and cannot loosen the clock.
+if {[llength [get_ports -quiet psel_i]] == 0} {
+  set input_max  [expr {0.05 * $clock_period}]
+  set output_max [expr {0.05 * $clock_period}]
+}
+
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
