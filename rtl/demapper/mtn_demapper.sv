@@ -9,45 +9,43 @@ module mtn_demapper
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input job_ctx_t job_ctx_i,
-  input logic     job_start_i,
-  input logic     job_clear_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input job_ctx_t job_ctx_i,
+    input logic     job_start_i,
+    input logic     job_clear_i,
 
-  // Per-group inputs from the former
-  input  logic         gain_valid_i,
-  input  gain_row_t    gain_i,
-  output logic         gain_ready_o,
-  input  logic         info_valid_i,
-  input  filter_info_t info_i,
-  output logic         info_ready_o,
+    // Per-group inputs from the former
+    input  logic         gain_valid_i,
+    input  gain_row_t    gain_i,
+    output logic         gain_ready_o,
+    input  logic         info_valid_i,
+    input  filter_info_t info_i,
+    output logic         info_ready_o,
 
-  // Commit to the filter application
-  output logic    commit_valid_o,
-  output commit_t commit_o,
+    // Commit to the filter application
+    output logic    commit_valid_o,
+    output commit_t commit_o,
 
-  // RE stream
-  input  logic                         re_valid_i,
-  input  re_out_t                      re_i,
-  output logic                         re_ready_o,
-  input  group_const_t                 bank_const_i        [FilterBanks],
-  output logic                         bank_release_valid_o,
-  output logic         [BankWidth-1:0] bank_release_o,
+    // RE stream
+    input  logic                         re_valid_i,
+    input  re_out_t                      re_i,
+    output logic                         re_ready_o,
+    input  group_const_t                 bank_const_i        [FilterBanks],
+    output logic                         bank_release_valid_o,
+    output logic         [BankWidth-1:0] bank_release_o,
 
-  // Write side
-  output logic         wr_llr_valid_o,
-  output wr_beat_t     wr_llr_o,
-  input  logic         wr_llr_ready_i,
-  output logic         wr_rep_valid_o,
-  output wr_beat_t     wr_rep_o,
-  input  logic         wr_rep_ready_i,
-  output logic         output_done_o,
-  output logic         group_event_valid_o,
-  output group_flags_t group_event_flags_o
+    // Write side
+    output logic         wr_llr_valid_o,
+    output wr_beat_t     wr_llr_o,
+    input  logic         wr_llr_ready_i,
+    output logic         wr_rep_valid_o,
+    output wr_beat_t     wr_rep_o,
+    input  logic         wr_rep_ready_i,
+    output logic         output_done_o,
+    output logic         group_event_valid_o,
+    output group_flags_t group_event_flags_o
 );
-
-  localparam int unsigned ChunkWidth = 16;
 
   typedef struct packed {
     logic [BankWidth-1:0]    bank;
@@ -106,31 +104,31 @@ module mtn_demapper
   logic report_last_done;
 
   mtn_sinr u_sinr (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .clear_i            (clear),
-    .layers_i           (layers_q),
-    .modulation_i       (modulation_q),
-    .es_i               (es_q),
-    .noise_i            (noise_q),
-    .llr_scale_i        (llr_scale_q),
-    .mu_min_i           (mu_min_q),
-    .report_base_i      (report_base_q),
-    .gain_valid_i       (gain_valid_i),
-    .gain_i             (gain_i),
-    .gain_ready_o       (gain_ready_o),
-    .info_valid_i       (info_valid_i),
-    .info_i             (info_i),
-    .info_ready_o       (info_ready_o),
-    .commit_valid_o     (commit_valid_o),
-    .commit_o           (commit_o),
-    .group_event_valid_o(group_event_valid_o),
-    .group_event_flags_o(group_event_flags_o),
-    .last_commit_o      (last_commit),
-    .wr_rep_valid_o     (wr_rep_valid_o),
-    .wr_rep_o           (wr_rep_o),
-    .wr_rep_ready_i     (wr_rep_ready_i),
-    .report_last_done_o (report_last_done)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .layers_i           (layers_q),
+      .modulation_i       (modulation_q),
+      .es_i               (es_q),
+      .noise_i            (noise_q),
+      .llr_scale_i        (llr_scale_q),
+      .mu_min_i           (mu_min_q),
+      .report_base_i      (report_base_q),
+      .gain_valid_i       (gain_valid_i),
+      .gain_i             (gain_i),
+      .gain_ready_o       (gain_ready_o),
+      .info_valid_i       (info_valid_i),
+      .info_i             (info_i),
+      .info_ready_o       (info_ready_o),
+      .commit_valid_o     (commit_valid_o),
+      .commit_o           (commit_o),
+      .group_event_valid_o(group_event_valid_o),
+      .group_event_flags_o(group_event_flags_o),
+      .last_commit_o      (last_commit),
+      .wr_rep_valid_o     (wr_rep_valid_o),
+      .wr_rep_o           (wr_rep_o),
+      .wr_rep_ready_i     (wr_rep_ready_i),
+      .report_last_done_o (report_last_done)
   );
 
   // ===========================================================================
@@ -144,8 +142,7 @@ module mtn_demapper
   logic [AxiAddrWidth-1:0] record_addr_q;
   logic [AxiAddrWidth-1:0] chunk_start_q;
   logic [AxiAddrWidth-1:0] group_start_q;
-  logic [  ChunkWidth-1:0] chunk_length_q;
-  logic [  ChunkWidth-1:0] chunk_next;
+  logic [AxiAddrWidth-1:0] group_next_q;
 
   // No RE is taken while the unit is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,32 +155,33 @@ module mtn_demapper
 
   assign re_ready_o = advance && active_q;
   assign re_take    = re_valid_i && re_ready_o;
-  assign chunk_next = chunk_length_q + ChunkWidth'(record_bytes_q);
 
+  // group_next_q holds the group start plus the chunk so far and one more
+  // record, so that the next group starts without two adders in a row
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_addr_q  <= '0;
-      chunk_start_q  <= '0;
-      group_start_q  <= '0;
-      chunk_length_q <= '0;
+      record_addr_q <= '0;
+      chunk_start_q <= '0;
+      group_start_q <= '0;
+      group_next_q  <= '0;
     end else if (job_start_i) begin
-      record_addr_q  <= job_ctx_i.desc.output_base;
-      chunk_start_q  <= job_ctx_i.desc.output_base;
-      group_start_q  <= job_ctx_i.desc.output_base;
-      chunk_length_q <= '0;
+      record_addr_q <= job_ctx_i.desc.output_base;
+      chunk_start_q <= job_ctx_i.desc.output_base;
+      group_start_q <= job_ctx_i.desc.output_base;
+      group_next_q  <= job_ctx_i.desc.output_base + AxiAddrWidth'(job_ctx_i.record_bytes);
     end else if (re_take) begin
       if (re_i.tag.last_of_group) begin
-        record_addr_q  <= group_start_q + AxiAddrWidth'(chunk_next);
-        chunk_start_q  <= group_start_q + AxiAddrWidth'(chunk_next);
-        group_start_q  <= group_start_q + AxiAddrWidth'(chunk_next);
-        chunk_length_q <= '0;
+        record_addr_q <= group_next_q;
+        chunk_start_q <= group_next_q;
+        group_start_q <= group_next_q;
+        group_next_q  <= group_next_q + AxiAddrWidth'(record_bytes_q);
       end else if (re_i.tag.last_of_chunk) begin
-        record_addr_q  <= chunk_start_q + output_stride_q;
-        chunk_start_q  <= chunk_start_q + output_stride_q;
-        chunk_length_q <= '0;
+        record_addr_q <= chunk_start_q + output_stride_q;
+        chunk_start_q <= chunk_start_q + output_stride_q;
+        group_next_q  <= group_start_q + AxiAddrWidth'(record_bytes_q);
       end else begin
-        record_addr_q  <= record_addr_q + AxiAddrWidth'(record_bytes_q);
-        chunk_length_q <= chunk_next;
+        record_addr_q <= record_addr_q + AxiAddrWidth'(record_bytes_q);
+        group_next_q  <= group_next_q + AxiAddrWidth'(record_bytes_q);
       end
     end
   end
@@ -224,7 +222,7 @@ module mtn_demapper
 
   // Bank constants of the stages that read them
   localparam int unsigned Readers = 5;
-  localparam int ReaderStage[Readers] = '{0, 1, 3, 10, 11};
+  localparam int ReaderStage[Readers] = '{0, 1, 3, 9, 11};
 
   group_const_t stage_const[Readers];
 
@@ -240,18 +238,18 @@ module mtn_demapper
 
   for (genvar i = 0; i < MaxLayers; i++) begin : g_layer
     mtn_llr u_llr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (advance),
-      .stage_valid_i(valid_q),
-      .modulation_i (modulation_q[i]),
-      .z_i          (z_q[i]),
-      .scale_shift_i(stage_const[0].layer[i].scale_shift),
-      .scale_mant_i (stage_const[1].layer[i].scale_mant),
-      .llr_mant_i   (stage_const[2].layer[i].llr_mant),
-      .llr_shift_i  (stage_const[3].layer[i].llr_shift),
-      .erase_i      (stage_const[4].layer[i].erase),
-      .llr_o        (llr[i])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (advance),
+        .stage_valid_i(valid_q),
+        .modulation_i (modulation_q[i]),
+        .z_i          (z_q[i]),
+        .scale_shift_i(stage_const[0].layer[i].scale_shift),
+        .scale_mant_i (stage_const[1].layer[i].scale_mant),
+        .llr_mant_i   (stage_const[2].layer[i].llr_mant),
+        .llr_shift_i  (stage_const[3].layer[i].llr_shift),
+        .erase_i      (stage_const[4].layer[i].erase),
+        .llr_o        (llr[i])
     );
   end
 
@@ -282,21 +280,21 @@ module mtn_demapper
   // ===========================================================================
 
   mtn_llr_packer u_packer (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .layers_i      (layers_q),
-    .modulation_i  (modulation_q),
-    .record_bytes_i(record_bytes_q),
-    .in_valid_i    (valid_q[ReStages-1]),
-    .in_llr_i      (llr),
-    .in_addr_i     (tag_q[ReStages-1].addr),
-    .in_chunk_end_i(tag_q[ReStages-1].last_of_chunk),
-    .in_job_end_i  (tag_q[ReStages-1].last_of_job),
-    .advance_o     (advance),
-    .wr_llr_valid_o(wr_llr_valid_o),
-    .wr_llr_o      (wr_llr_o),
-    .wr_llr_ready_i(wr_llr_ready_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .layers_i      (layers_q),
+      .modulation_i  (modulation_q),
+      .record_bytes_i(record_bytes_q),
+      .in_valid_i    (valid_q[ReStages-1]),
+      .in_llr_i      (llr),
+      .in_addr_i     (tag_q[ReStages-1].addr),
+      .in_chunk_end_i(tag_q[ReStages-1].last_of_chunk),
+      .in_job_end_i  (tag_q[ReStages-1].last_of_job),
+      .advance_o     (advance),
+      .wr_llr_valid_o(wr_llr_valid_o),
+      .wr_llr_o      (wr_llr_o),
+      .wr_llr_ready_i(wr_llr_ready_i)
   );
 
   // ===========================================================================

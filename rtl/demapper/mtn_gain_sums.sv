@@ -9,30 +9,30 @@ module mtn_gain_sums
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // Job constants
-  input logic   [LayerCountWidth-1:0] layers_i,
-  input float_t                       es_i,
-  input float_t [                3:0] llr_factor_i,
-  input logic   [               15:0] mu_min_i,
+    // Job constants
+    input logic   [LayerCountWidth-1:0] layers_i,
+    input float_t                       es_i,
+    input float_t [                3:0] llr_factor_i,
+    input logic   [               15:0] mu_min_i,
 
-  // Gain row
-  input logic                              row_valid_i,
-  input row18_t                            row_k_i,
-  input logic        [LayerIndexWidth-1:0] row_index_i,
-  input logic                              row_set_i,
-  input logic                              row_last_i,
-  input modulation_e                       row_modulation_i,
+    // Gain row
+    input logic                              row_valid_i,
+    input row18_t                            row_k_i,
+    input logic        [LayerIndexWidth-1:0] row_index_i,
+    input logic                              row_set_i,
+    input logic                              row_last_i,
+    input modulation_e                       row_modulation_i,
 
-  // Layer result
-  output logic                             out_valid_o,
-  output logic       [LayerIndexWidth-1:0] out_index_o,
-  output logic                             out_set_o,
-  output logic                             out_last_o,
-  output layer_pre_t                       out_pre_o
+    // Layer result
+    output logic                             out_valid_o,
+    output logic       [LayerIndexWidth-1:0] out_index_o,
+    output logic                             out_set_o,
+    output logic                             out_last_o,
+    output layer_pre_t                       out_pre_o
 );
 
   localparam int unsigned Depth = 15;
@@ -180,7 +180,7 @@ module mtn_gain_sums
   logic signed [   FloatExp-1:0] mu_exp_q       [ 8];
   logic                          mu_zero_q      [ 8];
   logic        [  MantWidth-1:0] mu_recip;
-  logic        [  FloatMant-1:0] sq_select;
+  logic        [  FloatMant-1:0] sq_select_q;
   logic        [  PartWidth-1:0] scale_high_q;
   logic        [  PartWidth-1:0] scale_low_q;
   logic        [2*MantWidth-1:0] scale_prod_q;
@@ -210,19 +210,19 @@ module mtn_gain_sums
   end
 
   mtn_recip u_mu_recip (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(valid_q[2]),
-    .x_i    (mu_q.mant),
-    .y_o    (mu_recip)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[2]),
+      .x_i    (mu_q.mant),
+      .y_o    (mu_recip)
   );
 
-  assign sq_select  = sq_mant(tag_q[8].modulation);
   assign scale_norm = nrm(NrmWidth'(scale_prod_q));
 
   always_ff @(posedge clk_i) begin
-    scale_high_q <= mu_recip * sq_select[FloatMant-1:Half];
-    scale_low_q  <= mu_recip * sq_select[Half-1:0];
+    sq_select_q  <= sq_mant(tag_q[7].modulation);
+    scale_high_q <= mu_recip * sq_select_q[FloatMant-1:Half];
+    scale_low_q  <= mu_recip * sq_select_q[Half-1:0];
   end
 
   always_ff @(posedge clk_i) begin
@@ -233,7 +233,7 @@ module mtn_gain_sums
     end else begin
       scale_mant_q <= MantWidth'(scale_norm.mant >> 1);
       scale_exp_q <= ScaleExp'(scale_norm.exp - mu_exp_q[7] - FloatExp'(signed'(18))) + sq_exp(
-        tag_q[10].modulation
+          tag_q[10].modulation
       );
     end
     scale_mant_1_q <= scale_mant_q;
@@ -318,7 +318,11 @@ module mtn_gain_sums
     interference_term_q.mant <= interference_prod_norm.mant;
   end
 
-  assign factor_q = llr_factor_i[tag_q[11].modulation];
+  // The factor is picked a stage early, so no select sits in front of the
+  // multipliers. The factors are job constants.
+  always_ff @(posedge clk_i) begin
+    factor_q <= llr_factor_i[tag_q[10].modulation];
+  end
 
   always_ff @(posedge clk_i) begin
     llr_high_q            <= num_q.mant * factor_q.mant[FloatMant-1:Half];

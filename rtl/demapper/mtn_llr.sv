@@ -11,20 +11,20 @@ module mtn_llr
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic                       clk_i,
-  input logic                       rst_ni,
-  input logic                       enable_i,
-  input logic        [ReStages-1:0] stage_valid_i,
-  input modulation_e                modulation_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       enable_i,
+    input logic        [ReStages-1:0] stage_valid_i,
+    input modulation_e                modulation_i,
 
-  input cplx40_t                        z_i,
-  input logic signed [  ShiftWidth-1:0] scale_shift_i,
-  input logic        [   MantWidth-1:0] scale_mant_i,
-  input logic        [LlrMantWidth-1:0] llr_mant_i,
-  input logic signed [  ShiftWidth-1:0] llr_shift_i,
-  input logic                           erase_i,
+    input cplx40_t                        z_i,
+    input logic signed [  ShiftWidth-1:0] scale_shift_i,
+    input logic        [   MantWidth-1:0] scale_mant_i,
+    input logic        [LlrMantWidth-1:0] llr_mant_i,
+    input logic signed [  ShiftWidth-1:0] llr_shift_i,
+    input logic                           erase_i,
 
-  output layer_llr_t llr_o
+    output layer_llr_t llr_o
 );
 
   localparam int unsigned Levels = 4;
@@ -48,10 +48,13 @@ module mtn_llr
   prod_t                          held_q        [ Parts] [ Prior];
   prod_t                          partial_high_q[ Parts];
   prod_t                          partial_low_q [ Parts];
-  logic        [LlrMantWidth-1:0] llr_mant_q    [ Parts];
-  logic        [   MantWidth-1:0] scale_mant_q  [ Parts];
+  logic signed [  ShiftWidth-1:0] llr_shift_q;
   logic signed [             9:0] step_q        [ Parts] [Levels];
   logic        [             2:0] order;
+
+  // Synthesis would join the equal copies of each part, so they are kept
+  (* keep *)logic        [LlrMantWidth-1:0] llr_mant_q    [ Parts];
+  (* keep *)logic        [   MantWidth-1:0] scale_mant_q  [ Parts];
 
   assign order = 3'($unsigned(modulation_i)) + 3'd1;
 
@@ -169,7 +172,7 @@ module mtn_llr
 
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          step_q[p][k] <= llr_shift_step(level_q[Levels-1][p][k], llr_shift_i);
+          step_q[p][k] <= llr_shift_step(level_q[Levels-1][p][k], llr_shift_q);
         end
       end
 
@@ -199,6 +202,14 @@ module mtn_llr
         scale_mant_q[p] <= scale_mant_i;
         llr_mant_q[p]   <= llr_mant_i;
       end
+    end
+  end
+
+  // The LLR shift arrives a stage ahead of its shifters and is held here,
+  // so that the bank select and the shifters fall in different stages
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      llr_shift_q <= llr_shift_i;
     end
   end
 
