@@ -14,7 +14,7 @@ set output_min   50
 # a register wrapper would. Its port delays are therefore one register's
 # clock-to-output and setup, so that its port paths are timed as the
 # register paths they are in the block and cannot loosen the clock.
-if {[llength [get_ports -quiet psel_i]] == 0} {
+if {[llength [get_ports -quiet psel_i]] == 0 || [llength [get_ports -quiet rd0_arvalid_o]] == 0} {
   set input_max  [expr {0.05 * $clock_period}]
   set output_max [expr {0.05 * $clock_period}]
 }
