@@ -34,7 +34,7 @@ module mtn_gram
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned RowWidth = $bits(gram_row_t);
-  localparam int unsigned OperandCopies = 4;
+  localparam int unsigned OperandCopies = Lanes;
 
   logic [LayerCountWidth-1:0] layers;
   logic [        EsWidth-1:0] es;
@@ -116,8 +116,9 @@ module mtn_gram
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
-  // The operands are held in four equal copies spread over the PEs, to cut
-  // the fan-out into the multipliers. Keep stops synthesis merging them.
+  // The operands are held in one equal copy per sum r + c, so that a copy
+  // feeds at most two PEs. With four copies the fan-out into the multipliers
+  // took a quarter of the cycle. Keep stops synthesis merging them.
   (* keep *) beat16_t beat_q[OperandCopies];
   logic    prod_valid_q;
   logic    prod_bank_q;
