@@ -22,7 +22,8 @@ The settings are listed below.
    Defines                  SYNTHESIS, MTN_RAM_MACROS
    Constraints              syn/mtn_mimo.sdc
    Clock                    clk_i, 2,083 ps (480 MHz), 50 ps uncertainty
-   Port delays              60% of the period on every data input and output
+   Port delays, block       60% of the period on every data input and output
+   Port delays, unit run    5% of the period on every data input and output
    Reset                    rst_ni, false path
    Registers                kept at the polarity of the RTL
    ======================== =================================================
@@ -33,144 +34,181 @@ report in the same folder times the netlist before buffering, with ideal
 clocks and wires by fan-out, and is far worse on wide nets that layout will
 buffer, so it is not used here. The router's timing is the sign-off figure.
 
+A unit synthesized alone has registers of its neighbours at its ports. The
+constraints therefore give its ports the delay of one register (5% of the
+period), as a register wrapper would. With the block's 60% at the ports of
+a unit, paths from port to port could not meet the clock, synthesis relaxed
+the whole clock and built ripple adders, and the register paths of the unit
+runs were far worse than in the block. A unit run times the unit's own
+register paths. Paths that cross units are timed only by the whole block.
+
 2. Whole Block
 ==============
 
-The result of ``make synth`` is given below.
+The results of ``make synth`` are given below, for the design before and
+after the changes of section 5.
 
 .. table:: mtn_mimo at 2,083 ps
 
-   ======================== =================================================
-   Figure                   Value
-   ======================== =================================================
-   Cells                    3,000,305
-   Registers                492,793
-   Area                     425,427 um^2
-   Worst setup slack        -248 ps
-   Worst path               u_dma.u_write_engine.u_w_fifo.read_ptr_q to
-                            wr_w_o (output port)
-   Worst register path      -56 ps, u_former.u_tri_stage.u_engine.partial_q to
-                            u_former.u_tri_stage.u_engine.pair_q
-   Worst input path         -0.1 ps, rd0_r_i to
-                            u_dma.u_sample_engine.r_write_addr_q
-   Clock met                no
-   Run time                 16 minutes on 8 threads, 11.6 GB
-   ======================== =================================================
+   ======================== =============================== ===============================
+   Figure                   Commit 69a16e5                  Commit 56f2013
+   ======================== =============================== ===============================
+   Cells                    3,051,739                       3,078,490
+   Registers                505,446                         496,643
+   Area                     431,291 um^2                    435,812 um^2
+   Worst setup slack        -87 ps                          -103 ps
+   Worst output path        -87 ps, u_scheduler.state_q     -103 ps, u_registers.sel_q
+                            to prdata_o                     to prdata_o
+   Worst register path      -59 ps,                         -46 ps, u_gram.beat_q to
+                            u_former.u_tri_stage.u_engine   g_pe.prod_qq_q (multiply)
+                            coef_q to partial_q
+   Worst input path         124 ps, penable_i to            116 ps, penable_i to
+                            u_registers.template_read_q     u_registers.template_read_q
+   Run time and memory      20 minutes on 8 threads,        18 minutes on 8 threads,
+                            11.7 GB                         12.0 GB
+   ======================== =============================== ===============================
 
-The whole block misses the clock. The worst path leaves the W channel FIFO
-of the DMA write engine through its read multiplexer to wr_w_o, which must
-settle within 40% of the period.
+The estimate reports the four worst paths of each kind. In the run at
+56f2013 the output paths that fail are the APB read data of the register
+file (prdata_o, -93 to -103 ps), which is decoded from sel_q without a
+register and must settle within 40% of the period. The register paths
+that fail are the products of the Gram array (-20 to -46 ps), where each
+operand register reached its multipliers through a fan-out tree of about
+500 ps. The Gram operands have since been copied 16 times (section 5).
+No input path fails. In the run at 69a16e5 the worst register paths were
+the pair sums of the triangular engine of the former (-28 to -59 ps).
+
+Synthesis spends the slack of every path on area until the path just
+meets the clock within its own module, for example by building ripple
+adders. Register paths therefore land within a few tens of picoseconds of
+zero in the whole block, and which unit shows the worst of them changes
+from run to run.
 
 3. Units
 ========
 
-Each unit was also synthesized alone, to separate its own paths from those
-of its neighbours. At a unit's ports the top-level port delays apply, so a
-path from an input to a register keeps 40% of the period and a path from one
-port to another cannot meet the clock. These paths lie inside the block in
-the whole run. The table gives the whole-unit slack and, as the unit's own
-figure, the worst path from register to register.
+Each unit was also synthesized alone with the port delays of section 1,
+at the commits named in the table. The table gives the unit's slack by the
+estimate and its worst register path.
 
 .. table:: Units at 2,083 ps
 
-   ============= ========= ========= ========== ======== ======== =====================================
-   Unit          Cells     Registers Area um^2  Slack    Reg-reg  Worst register path
-   ============= ========= ========= ========== ======== ======== =====================================
-   mtn_apply     979,099   184,360   139,449    12       12       u_filter_banks.coef_o to
-                                                                  u_mac_array.real_real_q (multiply)
-   mtn_former    888,308   127,025   120,241    -372     -187     u_tri_stage.scaled_q to
-                                                                  u_tri_stage.energy_tree_q
-   mtn_gram      635,238   83,973    80,178     -138     -120     pair_bank_q to g_pe.acc_q
-   mtn_demapper  390,690   54,057    47,981     -501     -129     u_llr.level_q[2] to u_llr.level_q[3]
-   mtn_cholesky  167,129   32,926    23,178     -52      -26      g_lane.opnd_a_q to g_lane.prod_ii_q
-                                                                  (multiply)
-   mtn_dma       45,466    14,124    15,794     -504     56       u_estimate_walker.burst_addr_q
-   mtn_registers 19,509    6,913     3,468      -646     67       job_count_q
-   mtn_scheduler 14,875    5,291     2,431      -500     633      state_q to u_job_geometry.remainder_q
-   mtn_hbuf      564       2         6,689      120      none     no register-to-register path
-   ============= ========= ========= ========== ======== ======== =====================================
+   ============= ======= ========= ========= ========== ======== ==========================================
+   Unit          Commit  Cells     Registers Area um^2  Slack    Worst register path
+   ============= ======= ========= ========= ========== ======== ==========================================
+   mtn_apply     69a16e5 973,975   184,360   138,984    7        u_filter_banks.coef_o to
+                                                                 u_mac_array.real_real_q (multiply)
+   mtn_former    69a16e5 882,510   128,057   120,474    13       u_product_stage.y_q to partial_q
+                                                                 (multiply)
+   mtn_gram      2905fa7 540,209   74,994    79,173     -3       beat_q to g_pe.prod_ii_q (multiply)
+   mtn_demapper  9931161 382,845   59,468    48,470     -209     RE pipeline behind the advance enable
+   mtn_cholesky  938e6fb 171,587   35,148    24,010     28       g_lane.acc_q to acc_q (column sum)
+   mtn_dma       69a16e5 47,289    14,738    15,945     9        u_sample_walker.burst_addr_q to
+                                                                 burst_addr_q
+   mtn_registers 69a16e5 18,927    6,913     3,441      35       error_count_q to error_count_q
+   mtn_scheduler 69a16e5 14,927    5,294     2,435      148      state_q to failures_q
+   ============= ======= ========= ========= ========== ======== ==========================================
 
-4. Filter Application Trees
-===========================
+The demapper builds its SINR lanes and reciprocal units apart and is then
+timed again as a whole, with wires but without buffers on nets of 16 or
+more register pins. Its RE pipeline stalls on one enable (advance) that
+reaches every register of the 16 LLR units, so that timing misses by
+209 ps on whichever of those registers it meets last. Layout buffers that
+net. Within its modules the demapper meets the clock with 12 ps to spare
+(u_sinr.u_gain_sums.num_q to llr_high_q, a multiply), and the whole block
+does not show the miss.
 
-With full-width words at every level (34 to 39 bits), the 64-input complex
-adder trees of the filter application missed the clock by 7 ps from level 1
-to level 2. Each complex term is therefore split into a signed high part and
-an unsigned low part of 16 bits, and each half is summed in a tree of its
-own, so no level carries across more than 23 bits. The halves are joined in
-one register behind each tap (16, 32 and 64 inputs), and z stays exact. The
-split terms are not registered but enter the first tree level in pairs,
-because the output credits of the unit cover no further stage at one RE per
-cycle. The latency stays at 9, 11 and 14 cycles for N = 16, 32 and 64.
+4. Memories
+===========
 
-The unit's worst path is now the 16 x 16 multiply from the coefficient
-select to the product register, with 12 ps to spare.
+Arrays of more than 4,096 bits sit behind the RAM wrapper, which builds
+them from register-file macros under MTN_RAM_MACROS, apart from the two
+arrays of the second table below. Each RAM has one write port and one read
+port on the block clock, and a read returns its word one cycle later. The
+RAMs are listed below with the macros that the wrapper builds.
 
-5. Arrays Built From Registers
-==============================
+.. table:: RAMs and their macros
 
-The layout flow takes arrays of at most 4,096 bits as registers and needs
-larger ones behind the RAM wrapper. The arrays below are larger and were
-built from registers in this run.
+   ========================================= ============ ==================== ====== ===============================
+   Instance                                  Words x bits Macro                Macros Use
+   ========================================= ============ ==================== ====== ===============================
+   u_hbuf.u_ram                              384 x 512    fakeregfile_128x64   24     H rows, written by the Gram
+                                                                                      array, read by the former
+   u_dma.u_sample_engine.u_rob_ram           256 x 512    fakeregfile_128x64   16     sample reorder buffer
+   u_dma.u_estimate_engine.u_rob_ram         128 x 512    fakeregfile_128x64   8      estimate reorder buffer
+   u_dma.u_write_engine.u_stage_ram          64 x 576     fakeregfile_64x64    9      write data and strobes
+   u_former.u_g_store.u_ram                  64 x 584     fakeregfile_64x64    10     G rows of the former
+   u_gram.u_a_queue.u_ram                    64 x 1,212   fakeregfile_64x64    19     rows for the Cholesky array
+   u_gram.u_g_queue.u_ram                    64 x 1,212   fakeregfile_64x64    19     rows for the former
+   ========================================= ============ ==================== ====== ===============================
 
-.. table:: Arrays over 4,096 bits
+The two Gram queues hold at most nine rows each, one per credit, but the
+macros are 64 words deep. The read register of the macro is the head of
+the queue, and the rounded rows are written without a register of their
+own, so the queues keep the Gram drain at 22 cycles and one row per cycle.
+The Cholesky array reads only the a field of its rows and the former only
+the g field, so synthesis removes the unread macros and 10 of the 19 remain
+in each queue.
 
-   ============= =============================== ============= ==========
-   Unit          Array                           Words x bits  Bits
-   ============= =============================== ============= ==========
-   mtn_former    u_gain_fifo.storage_q           16 x 619      9,904
-   mtn_former    u_tri_stage.lt_q, since banked  16 x 576      9,216
-   mtn_former    u_tri_stage.g_q, since banked   16 x 576      9,216
-   mtn_gram      u_g_fifo.storage_q              8 x 1,194     9,552
-   mtn_gram      u_a_fifo.storage_q              8 x 1,194     9,552
-   ============= =============================== ============= ==========
+The arrays below stay in registers.
+
+.. table:: Arrays in registers over 4,096 bits
+
+   ============================== ================= ========== ==============================================
+   Array                          Words x bits      Bits       Reason
+   ============================== ================= ========== ==============================================
+   u_apply.u_filter_banks.coef_q  3 x 1,024 x 32    98,304     the application reads 256 coefficients a cycle
+   u_former.u_gain_fifo.storage_q 16 x 637          10,192     not yet moved behind the RAM wrapper
+   ============================== ================= ========== ==============================================
+
+5. Timing Changes
+=================
+
+The changes below were made to the units of the Gram array, the Cholesky
+array and the demapper. None changes a result bit. The latencies of the
+Gram drain (22 cycles), the Cholesky array (392 cycles idle, 485 cycles
+with back-to-back input) and the demapper (commit after 18 cycles, RE to
+LLR stage output in 13 cycles) are unchanged in the unit testbenches.
+
+.. table:: Changes for the clock
+
+   ============= =================================================================
+   Unit          Change
+   ============= =================================================================
+   mtn_gram      output rows held in RAM queues, nine credits per port for one
+                 row per cycle, one operand copy per PE diagonal (16 in place of
+                 4)
+   mtn_cholesky  pair sums formed as a carry select at bit 19, column to scale
+                 picked a cycle ahead of the multipliers
+   mtn_demapper  LLR factor and grid scale constant picked a stage ahead of their
+                 multipliers, LLR shift picked a stage ahead of its shifters,
+                 mantissa copies of the two parts kept apart, next group start
+                 formed ahead of the last RE of a group
+   ============= =================================================================
+
+The Gram accumulator keeps its split at bit 20. The low half adds in the
+pair stage and hands its carry to the high half one cycle later, and every
+product has its own stage.
 
 6. Missed Figures
 =================
 
-The clock of 2,083 ps is the target. The figures below miss it, each with
-its best value from these runs.
+The clock of 2,083 ps is the target and is not relaxed. The paths below
+miss it in the last whole-block run, at 56f2013, or in a unit run since.
 
 .. table:: Missed figures
 
-   ================================ =========== ================================
-   Path                             Best slack  Where
-   ================================ =========== ================================
-   W channel data to wr_w_o         -248 ps     mtn_dma, whole block
-   energy tree of the scaled rows   -187 ps     mtn_former, unit run
-   LLR level tree                   -129 ps     mtn_demapper, unit run
-   Gram PE accumulator              -120 ps     mtn_gram, unit run
-   triangular engine pair sums      -56 ps      mtn_former, whole block
-   Cholesky lane product            -26 ps      mtn_cholesky, unit run
-   read data to the sample engine   -0.1 ps     mtn_dma, whole block
-   ================================ =========== ================================
+   ================================ ========= ============== ======================================
+   Path                             Slack     Unit           Run
+   ================================ ========= ============== ======================================
+   APB read data to prdata_o        -103 ps   mtn_registers  whole block, 56f2013
+   Gram operands to the products    -46 ps    mtn_gram       whole block, 56f2013
+   Gram operands to the products    -3 ps     mtn_gram       unit, 2905fa7, after the 16 copies
+   triangular engine pair sums      -59 ps    mtn_former     whole block, 69a16e5 only
+   RE pipeline behind advance       -209 ps   mtn_demapper   unit, whole timing without buffers
+   ================================ ========= ============== ======================================
 
-Every one of these must be mended in the RTL. The clock is not relaxed.
-
-7. Second Attempt
-=================
-
-After the whole-block run each failing path above was changed in the RTL
-and the unit was synthesized alone again with the same script. The
-whole block was not synthesized again, so its figure in section 2 predates
-these changes. The results of the unit runs are below, as register to
-register slack.
-
-.. table:: Unit runs after the second attempt
-
-   ============= ============================================== ========= ===========================================
-   Unit          Change                                         Reg-reg   Worst register path now
-   ============= ============================================== ========= ===========================================
-   mtn_dma       every AXI output and the read data registered  38 ps     none failing, W data path gone
-   mtn_former    wide adds split at bit 20, K row registered,   -138 ps   u_engine.rows_q to partial_q (multiply)
-                 L and G stores banked
-   mtn_demapper  last LLR tree level in two stages              -59 ps    u_llr.u_q to partial_low_q (multiply)
-   mtn_cholesky  own operand registers for every multiplier     -49 ps    prod_qi_q to pair_q
-   mtn_gram      accumulator split at bit 20                    -210 ps   prod_ii_q to pair_i_q (pair add)
-   ============= ============================================== ========= ===========================================
-
-The Gram array is worse than before its change. In the unit runs the paths
-from and to the unit's ports miss by far, so synthesis relaxes the whole
-clock and builds the remaining adders as ripple chains. The register figures
-of the unit runs are therefore pessimistic, but none of the five units is
-shown to meet the clock, and the block misses 2,083 ps after two attempts.
+The read data of the register file is decoded after its last register
+and must be registered before prdata_o to meet the port budget. The gain
+FIFO of the former (10,192 bits) must move behind the RAM wrapper before
+layout.
