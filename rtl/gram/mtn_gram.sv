@@ -116,8 +116,8 @@ module mtn_gram
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
-  // The operands are held in one equal copy per sum r + c, so that a copy
-  // feeds at most two PEs. With four copies the fan-out into the multipliers
+  // The operands are held in one equal copy per value of (r + c) mod 16, so
+  // that a copy feeds at most two PEs. With four copies the fan-out into the multipliers
   // took a quarter of the cycle. Keep stops synthesis merging them.
   (* keep *) beat16_t beat_q[OperandCopies];
   logic    prod_valid_q;
