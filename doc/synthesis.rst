@@ -45,38 +45,41 @@ register paths. Paths that cross units are timed only by the whole block.
 2. Whole Block
 ==============
 
-The results of ``make synth`` are given below, for the design before and
-after the changes of section 5.
+The results of ``make synth`` are given below, for the design before the
+changes of section 5, part way through them and after them.
 
-.. table:: mtn_mimo at 2,083 ps
+.. table:: mtn_mimo at 2,083 ps by run
 
-   ======================== =============================== ===============================
-   Figure                   Commit 69a16e5                  Commit 56f2013
-   ======================== =============================== ===============================
-   Cells                    3,051,739                       3,078,490
-   Registers                505,446                         496,643
-   Area                     431,291 um^2                    435,812 um^2
-   Worst setup slack        -87 ps                          -103 ps
-   Worst output path        -87 ps, u_scheduler.state_q     -103 ps, u_registers.sel_q
-                            to prdata_o                     to prdata_o
-   Worst register path      -59 ps,                         -46 ps, u_gram.beat_q to
-                            u_former.u_tri_stage.u_engine   g_pe.prod_qq_q (multiply)
-                            coef_q to partial_q
-   Worst input path         124 ps, penable_i to            116 ps, penable_i to
-                            u_registers.template_read_q     u_registers.template_read_q
-   Run time and memory      20 minutes on 8 threads,        18 minutes on 8 threads,
-                            11.7 GB                         12.0 GB
-   ======================== =============================== ===============================
+   ======= ========= ========= ============ ======= =====================
+   Commit  Cells     Registers Area um^2    Slack   Run time and memory
+   ======= ========= ========= ============ ======= =====================
+   69a16e5 3,051,739 505,446   431,291      -87 ps  20 minutes, 11.7 GB
+   56f2013 3,078,490 496,643   435,812      -103 ps 18 minutes, 12.0 GB
+   2905fa7 3,057,781 502,787   435,465      -85 ps  24 minutes, 11.3 GB
+   ======= ========= ========= ============ ======= =====================
 
-The estimate reports the four worst paths of each kind. In the run at
-56f2013 the output paths that fail are the APB read data of the register
-file (prdata_o, -93 to -103 ps), which is decoded from sel_q without a
-register and must settle within 40% of the period. The register paths
-that fail are the products of the Gram array (-20 to -46 ps), where each
+The worst paths of the last run, at 2905fa7, are listed below.
+
+.. table:: Worst paths at 2905fa7
+
+   ================ ======== ====================================================
+   Kind             Slack    Path
+   ================ ======== ====================================================
+   Output           -85 ps   u_registers.sel_q to prdata_o
+   Register         -75 ps   u_former.u_tri_stage.u_engine.coef_q to partial_q
+   Input            125 ps   psel_i to u_registers.template_read_q
+   ================ ======== ====================================================
+
+The estimate reports the four worst paths of each kind. In every run the
+output paths that fail are the APB read data of the register file
+(prdata_o, -84 to -103 ps), which is decoded from sel_q without a register
+and must settle within 40% of the period. The register paths that fail
+are the pair sums of the triangular engine of the former in the runs at
+69a16e5 (-28 to -59 ps) and 2905fa7 (-45 to -75 ps). In the run at 56f2013
+they were the products of the Gram array (-20 to -46 ps), where each
 operand register reached its multipliers through a fan-out tree of about
-500 ps. The Gram operands have since been copied 16 times (section 5).
-No input path fails. In the run at 69a16e5 the worst register paths were
-the pair sums of the triangular engine of the former (-28 to -59 ps).
+500 ps. The Gram operands were then copied 16 times (section 5), and no
+Gram path is among the worst at 2905fa7. No input path fails.
 
 Synthesis spends the slack of every path on area until the path just
 meets the clock within its own module, for example by building ripple
@@ -194,18 +197,17 @@ product has its own stage.
 =================
 
 The clock of 2,083 ps is the target and is not relaxed. The paths below
-miss it in the last whole-block run, at 56f2013, or in a unit run since.
+miss it in the last whole-block run, at 2905fa7, or in a unit run since.
 
 .. table:: Missed figures
 
    ================================ ========= ============== ======================================
    Path                             Slack     Unit           Run
    ================================ ========= ============== ======================================
-   APB read data to prdata_o        -103 ps   mtn_registers  whole block, 56f2013
-   Gram operands to the products    -46 ps    mtn_gram       whole block, 56f2013
-   Gram operands to the products    -3 ps     mtn_gram       unit, 2905fa7, after the 16 copies
-   triangular engine pair sums      -59 ps    mtn_former     whole block, 69a16e5 only
-   RE pipeline behind advance       -209 ps   mtn_demapper   unit, whole timing without buffers
+   APB read data to prdata_o        -85 ps    mtn_registers  whole block, 2905fa7
+   triangular engine pair sums      -75 ps    mtn_former     whole block, 2905fa7
+   Gram operands to the products    -3 ps     mtn_gram       unit, 2905fa7
+   RE pipeline behind advance       -209 ps   mtn_demapper   unit, 9931161, nets left unbuffered
    ================================ ========= ============== ======================================
 
 The read data of the register file is decoded after its last register
