@@ -58,7 +58,7 @@ and the test or run that covers it.
      - A deadline fetched with the descriptor gave a queued job no running counter.
      - medium
      - The deadline is pushed over APB and counts from the push.
-     - not built (deadlines are stored but not enforced in this release)
+     - deadline_queued, deadline_running, registers unit test
    * - 9
      - LLR records under 64 bytes waited for a full beat, about 98 cycles for M = 1 QPSK at group size 12.
      - medium
@@ -78,7 +78,7 @@ and the test or run that covers it.
      - phi is near 3.8 at N = 64, M = 16, so fallback sent every forced Neumann group to Cholesky.
      - medium
      - The redirect is decided before Neumann work, and the Neumann latency run has fallback disabled.
-     - not built (Neumann and the conditioning monitor)
+     - use_case_2 (fallback disabled), neumann_fallback_slot (fallback enabled)
 
 2. Second Review
 ================
@@ -99,7 +99,7 @@ as it was written.
      - Forced Neumann with fallback enabled was paced with the Neumann lead, so every redirected group waited and the job took about 309,000 cycles.
      - high
      - The Cholesky lead applies to every job that can reach the Cholesky array, including Neumann or matched filter with fallback enabled.
-     - not built (Neumann); the lead rule is in the DMA and in the interface specification
+     - neumann_fallback_slot (full slot within 230,000 cycles)
    * - 14
      - A reset of the block alone with a write burst half sent let the memory take the next job's beats as the rest of the old burst.
      - high
@@ -119,4 +119,72 @@ as it was written.
      - An abort written while its job completed ended the next job instead.
      - high
      - The abort names the job by its tag and is ignored if that job no longer runs.
-     - not built (abort); the rule is in the interface specification
+     - abort_late, abort_random, registers unit test
+
+3. Review of the Series, Downlink and Abort Design
+==================================================
+
+The design of the conditioning monitor, the Neumann unit, the in-order
+merge in the former, the downlink and the abort sequence was reviewed in the
+same way before it was merged. Each finding below was shown by a worked
+case.
+
+.. list-table:: Review of the series, downlink and abort design
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - At N = 64, M = 16, Neumann k = 2, the Gram drain, the Neumann unit (61 cycles), the product stage (148) and the commit (18) added up to 255 cycles against 250.
+     - high
+     - The product stage starts a Neumann group after its first eight rows, the Neumann array and energy trees add four terms per level, and the Neumann estimate lead was raised to 736 so filters commit before their first sample burst is due.
+     - use_case_2 (237 cycles)
+   * - 19
+     - In downlink the normalizer replaced the demapper, so nothing read the gain rows that free the former's slots, and a job of three or more groups stalled.
+     - high
+     - The top level holds the gain-row ready high in downlink jobs.
+     - downlink_slot, use_case_4, mixed_random
+   * - 20
+     - neumann_level is Q8.8, so with a above 1 auto mode sent divergent groups to Neumann, at N = M = 16 every group.
+     - medium
+     - Auto mode picks Neumann only for a group that is not divergent (phi below 1).
+     - auto_rule, auto_n16_m16, neumann unit test
+   * - 21
+     - In Neumann mode without fallback, an all-zero channel column leaves a diagonal of only the noise term, and the unit fails the whole group where Cholesky erases only that layer.
+     - medium
+     - None yet. Fallback or auto mode send such a group to Cholesky, because its phi saturates. Listed in the README's known issues.
+     - neumann_zero_diag (zero diagonal fails the group and sets its flag)
+   * - 22
+     - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.
+     - medium
+     - The power of a group is that of its applied precoder (interface specification, section 7.2), recovered from the written samples by least squares.
+     - use_case_4
+   * - 23
+     - At alpha = 0, N = 64, M = 8 the series inverses leak about 20 dB below the signal, so the 35 dB leakage figure cannot hold in Neumann mode.
+     - low
+     - The leakage figure applies to Cholesky mode, and the interface specification says so.
+     - use_case_4 (Cholesky)
+   * - 24
+     - ABORT and FLUSH reach the scheduler one cycle after the access phase, so an ABORT in the last cycle of a job was ignored where the specification said it ends the job.
+     - low
+     - The abort cycle is defined as the cycle after the access phase.
+     - abort_late, registers unit test (flush swept across the end of a job)
+   * - 25
+     - No filter-ready bound was stated for auto jobs, jobs with fallback, or groups behind a retry.
+     - low
+     - The interface specification, section 7.3, gives 250 cycles only for Neumann k = 2 without fallback and 1,000 cycles otherwise, with retried groups and those behind them exempt.
+     - use_case_1, use_case_2, neumann_fallback_slot
+   * - 26
+     - The abort time bound assumed only a first-beat latency, so a memory that delays later beats of a burst broke it.
+     - low
+     - The bound assumes every R beat within L plus the beats ahead of it on its master.
+     - DMA unit test (abort bound), abort_outstanding
+   * - 27
+     - The descriptor check still refused every mode but uplink Cholesky while the interface specification accepted them, so every new job would have ended UNSUPPORTED.
+     - low
+     - Every direction and mode runs, and UNSUPPORTED is not produced.
+     - desc_errors, registers unit test

@@ -220,7 +220,7 @@ The status codes of the completion record are listed below.
    3     ABORTED        ended by a write to ABORT
    4     DEADLINE_MISS  deadline expired, section 10.3
    5     FLUSHED        ended or retired from the queue by a flush
-   6     UNSUPPORTED    direction or mode not available, nothing written
+   6     UNSUPPORTED    reserved, not produced by this release
    ===== ============== =================================================
 
 A read response other than OKAY on the descriptor ends the job with
@@ -561,6 +561,43 @@ Arithmetic, section 4, and Precoder Normalizer Arithmetic). A group whose
 factorization failed, or whose precoder is zero, writes zero samples and
 sets the failed bit of its report.
 
+The power of a downlink group is that of its applied precoder, the squared
+Frobenius norm of beta P as stored, and not the sample power of the group's
+REs, which scatters with the layer symbols. The RZF precoder with alpha = 0
+is the zero-forcing precoder, whose inter-user leakage is limited only by
+the word lengths in Cholesky mode. The series inverses are approximate, so
+a Neumann or matched-filter downlink group leaks far more (about 20 dB
+below the signal at N = 64, M = 8 with k = 2), and the leakage figure of
+the test plan applies to Cholesky mode only.
+
+7.3 Latency Bounds
+------------------
+
+The bounds below hold with the memory at a fixed 200-cycle latency that
+returns data in order, at the reset leads, and are measured at the ports.
+A group's filter is ready when its filter bank is committed.
+
+.. table:: Latency bounds
+
+   ============================================ ============================
+   Path                                         Bound
+   ============================================ ============================
+   Last estimate beat of a group to its filter  250 cycles in Neumann mode
+   ready                                        with k = 2 and fallback
+                                                disabled; 1,000 cycles in
+                                                every other mode, with
+                                                fallback and in auto mode
+   Last sample or layer-symbol beat of an RE to 64 cycles
+   the write beat that carries it
+   Descriptor read to completion record, one    230,000 cycles
+   full slot (3,276 x 14, N = 64, S = 6)
+   ============================================ ============================
+
+A group whose factorization is retried, and every group behind it in the
+same job, may exceed the 1,000-cycle bound by the retry time. Groups of an
+auto job leave the former in sequence order, so a Neumann group behind a
+Cholesky group waits for it and is held to the 1,000-cycle bound.
+
 8. Reset
 ========
 
@@ -603,9 +640,11 @@ cause arrives finishes its descriptor read, if one is in flight, and then
 ends with nothing written. Queued jobs end only by a flush or by their own
 deadline, and never start.
 
-The cycle in which a cause arrives is the abort cycle. It is the access
-phase of the ABORT or CTRL write, the cycle in which the deadline expires,
-or the cycle in which the failing R beat or B response is taken.
+The cycle in which a cause arrives is the abort cycle. It is the cycle
+after the access phase of the ABORT or CTRL write, because the register
+file passes the write on through a register, the cycle in which the
+deadline expires, or the cycle in which the failing R beat or B response
+is taken.
 
 10.1 Abort
 ----------
@@ -679,8 +718,9 @@ not affected. The next job runs as if the ended job had not been.
 ---------------
 
 The bound below holds for a memory that keeps ARREADY, AWREADY and WREADY
-high, returns R beats on each master at up to one per cycle, returns the
-first R beat of a burst at most L cycles after its AR handshake and returns
+high, returns R beats on each master at up to one per cycle, returns every
+R beat at most L cycles plus the number of R beats ahead of it on that
+master after its burst's AR handshake, and returns
 a B response at most L cycles after the last W beat of its burst. Let B_R
 be the larger number of R beats outstanding on one read master when the
 sequence starts, and B_W the number of W beats still owed then for bursts
@@ -713,6 +753,6 @@ the status.
                      the memory
    ================= ======================================================
 
-A job that ends before it starts to move data (DESC_ERROR, UNSUPPORTED, or
-any cause during its descriptor read) writes nothing. A job that runs on
+A job that ends before it starts to move data (DESC_ERROR, or any cause
+during its descriptor read) writes nothing. A job that runs on
 under deadline_flag_only writes all of its output.

@@ -155,7 +155,7 @@ measured from the cycle of the push. The sequences are listed below.
    reservation           20 unread records, refusal at 32 reserved with room
                          in the queue, release by a pop, 32 records held
    descriptor checks     every failing descriptor and template field, limits
-                         that pass, UNSUPPORTED cases, descriptor read error,
+                         that pass, every direction and mode, descriptor read error,
                          unaligned descriptor address
    geometry              K = 3,276 and short last groups for S = 2 to 12
    bus errors            read and write errors during a job, each ending it

@@ -91,7 +91,7 @@ job_clear_o pulse.
               clear; an unaligned descriptor address gives DESC_ERROR
    FETCH      hold desc_req_valid_o until desc_req_ready_i
    WAIT       wait for the descriptor beat; an error gives BUS_ERROR
-   CHECK      DESC_ERROR or UNSUPPORTED from the registered checks
+   CHECK      DESC_ERROR from the registered checks
    GEOMETRY   16 cycles of division and record length
    START      job_start_o, context valid
    RUN        until output_done_i was seen with write_idle_i and dma_idle_i,
@@ -99,10 +99,6 @@ job_clear_o pulse.
    ABORT      job_abort_o until abort_done_i
    FINISH     completion_valid_o, job_clear_o after a started job
    ========== ================================================================
-
-UNSUPPORTED is given for a downlink template and for every inverse mode
-other than Cholesky, because this release has only the uplink Cholesky
-path. A descriptor error takes precedence over UNSUPPORTED.
 
 job_id counts the started jobs modulo 256.
 
