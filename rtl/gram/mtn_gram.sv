@@ -34,7 +34,7 @@ module mtn_gram
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned RowWidth = $bits(gram_row_t);
-  localparam int unsigned OperandCopies = 4;
+  localparam int unsigned OperandCopies = Lanes;
 
   logic [LayerCountWidth-1:0] layers;
   logic [        EsWidth-1:0] es;
@@ -116,8 +116,9 @@ module mtn_gram
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
-  // The operands are held in four equal copies spread over the PEs, to cut
-  // the fan-out into the multipliers. Keep stops synthesis merging them.
+  // The operands are held in one equal copy per value of (r + c) mod 16, so
+  // that a copy feeds at most two PEs. With four copies the fan-out into the multipliers
+  // took a quarter of the cycle. Keep stops synthesis merging them.
   (* keep *) beat16_t beat_q[OperandCopies];
   logic    prod_valid_q;
   logic    prod_bank_q;
@@ -475,11 +476,10 @@ module mtn_gram
       .ports_o(norm_ports)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mtn_fifo #(
+  mtn_gram_queue #(
       .Width(RowWidth),
-      .Depth(OutDepth)
-  ) u_a_fifo (
+      .Depth(RowQueueDepth)
+  ) u_a_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
@@ -488,14 +488,13 @@ module mtn_gram
       .in_data_i  (norm_row),
       .out_valid_o(a_valid_o),
       .out_ready_i(a_ready_i),
-      .out_data_o (a_o),
-      .count_o    ()
+      .out_data_o (a_o)
   );
 
-  mtn_fifo #(
+  mtn_gram_queue #(
       .Width(RowWidth),
-      .Depth(OutDepth)
-  ) u_g_fifo (
+      .Depth(RowQueueDepth)
+  ) u_g_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
@@ -504,10 +503,8 @@ module mtn_gram
       .in_data_i  (norm_row),
       .out_valid_o(g_valid_o),
       .out_ready_i(g_ready_i),
-      .out_data_o (g_o),
-      .count_o    ()
+      .out_data_o (g_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign pop_a = a_valid_o && a_ready_i;
   assign pop_g = g_valid_o && g_ready_i;
