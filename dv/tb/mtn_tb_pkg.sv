@@ -162,11 +162,6 @@ package mtn_tb_pkg;
     return pass;
   endfunction
 
-  // A figure printed against a target that does not apply to its case
-  function automatic void measure_info(string name, real value, real limit);
-    $display("MEASURE %s %0.1f %0.1f INFO", name, value, limit);
-  endfunction
-
   // ===========================================================================
   // Test stimulus random numbers
   // ===========================================================================

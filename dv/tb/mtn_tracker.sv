@@ -202,7 +202,9 @@ module mtn_tracker
     return read_outstanding(rd1_open);
   endfunction
 
-  // Beats still owed on each port, for the time bound of the abort sequence
+  // Beats still owed on each port, for the time bound of the abort
+  // sequence. The largest count up to the latest start of the sequence is
+  // kept, because the bound counts them when the sequence starts.
   function automatic int unsigned read_beats_owed(ref burst_t open[64][$]);
     int unsigned total = 0;
     foreach (open[i])
@@ -216,18 +218,24 @@ module mtn_tracker
     return total;
   endfunction
 
-  // Watches for new AR, AW or strobed W from the start of the abort
-  // sequence until the next descriptor fetch. The abort cycle is the
-  // current one unless given.
-  function automatic void watch_abort(longint unsigned at = 0);
+  function automatic void note_beats_owed();
     int unsigned rd0 = read_beats_owed(rd0_open);
     int unsigned rd1 = read_beats_owed(rd1_open);
     int unsigned wr = write_beats_owed();
 
+    if (rd0 > abort_beats_owed) abort_beats_owed = rd0;
+    if (rd1 > abort_beats_owed) abort_beats_owed = rd1;
+    if (wr > abort_beats_owed) abort_beats_owed = wr;
+  endfunction
+
+  // Watches for new AR, AW or strobed W from the start of the abort
+  // sequence until the next descriptor fetch. The abort cycle is the
+  // current one unless given.
+  function automatic void watch_abort(longint unsigned at = 0);
     abort_watch          = 1'b1;
     abort_cycle          = at != 0 ? at : cycle;
-    abort_beats_owed     = rd0 > rd1 ? rd0 : rd1;
-    abort_beats_owed     = wr > abort_beats_owed ? wr : abort_beats_owed;
+    abort_beats_owed     = 0;
+    note_beats_owed();
     abort_to_fetch       = -1;
     requests_after_abort = 0;
   endfunction
@@ -327,6 +335,9 @@ module mtn_tracker
       wr_aw_waiting  = wr_awvalid_i && !wr_awready_i;
       wr_w_waiting   = wr_wvalid_i && !wr_wready_i;
 
+      // Beats owed when the sequence starts, at the latest three cycles in
+      if (abort_watch && cycle <= abort_cycle + AbortStartCycles) note_beats_owed();
+
       // An error response starts the abort sequence of its job
       if (!abort_watch && ((rd0_rvalid_i && rd0_rready_i && rd0_r_i.resp != AxiRespOkay) ||
                            (rd1_rvalid_i && rd1_rready_i && rd1_r_i.resp != AxiRespOkay) ||
@@ -407,7 +418,7 @@ module mtn_tracker
     void'(measure("job_cycles", real'(job_end - job_start), limit));
   endfunction
 
-  function automatic void report_filter_ready(real limit, bit judged = 1'b1);
+  function automatic void report_filter_ready(real limit);
     longint unsigned worst = 0;
     real             total = 0.0;
     int unsigned     missing = 0;
@@ -429,13 +440,8 @@ module mtn_tracker
     tb_info($sformatf("filter-ready latency worst at group %0d", worst_group));
     if (missing != 0)
       tb_error($sformatf("filter-ready latency missing for %0d of %0d groups", missing, groups));
-    if (judged) begin
-      void'(measure("filter_ready_max", real'(worst), limit));
-      void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
-    end else begin
-      measure_info("filter_ready_max", real'(worst), limit);
-      measure_info("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit);
-    end
+    void'(measure("filter_ready_max", real'(worst), limit));
+    void'(measure("filter_ready_mean", groups > missing ? total / (groups - missing) : 0.0, limit));
   endfunction
 
   function automatic void report_re_latency(real limit);

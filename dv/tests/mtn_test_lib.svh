@@ -175,19 +175,22 @@ endtask
 // Abort, flush and port activity
 // ===========================================================================
 
+// The abort cycle of a register write is the cycle after its access phase
+localparam int unsigned RegisterWriteDelay = 1;
+
 // The port watch starts only if the named job is the one the tracker saw
 // fetched, because an abort that misses its job must not end the next one.
 task automatic abort_tag(int unsigned tag);
   u_apb.write(RegAbort, tag);
   if (u_tracker.running_job != null && u_tracker.running_job.tag == (tag & 16'hFFFF))
-    u_tracker.watch_abort();
+    u_tracker.watch_abort(u_tracker.cycle + RegisterWriteDelay);
 endtask
 
 task automatic flush_queue();
   logic [31:0] ctrl;
 
   u_apb.write(RegCtrl, 32'h1 << CtrlFlush);
-  u_tracker.watch_abort();
+  u_tracker.watch_abort(u_tracker.cycle + RegisterWriteDelay);
   u_apb.read(RegCtrl, ctrl);
   if (ctrl[CtrlFlush]) tb_error("CTRL.FLUSH did not clear itself");
 endtask

@@ -124,12 +124,12 @@ task automatic test_abort_outstanding();
   // neither ignored nor counted
   u_apb.write(RegIrqStatus, '1);
   abort_tag(32'hA5C3_0000 | victim.tag);
-  owed = u_tracker.abort_beats_owed;
   u_apb.write(RegAbort, victim.tag);
 
   collect(2);
   expect_irq(IrqAbortIgnored, 1'b0, "abort of the running job");
   expect_ports_idle("after the job behind the abort");
+  owed = u_tracker.abort_beats_owed;
   if (fixed)
     void'(measure(
         "abort_to_next_descriptor",
@@ -147,9 +147,9 @@ task automatic test_abort_outstanding();
   push_accepted(alone);
   wait_all_ports_busy();
   abort_tag(alone.tag);
-  abort_cycle = cycle_count;
-  owed        = u_tracker.abort_beats_owed;
+  abort_cycle = u_tracker.abort_cycle;
   do u_apb.read(RegCompletionCount, count); while (count == 0);
+  owed = u_tracker.abort_beats_owed;
   if (fixed)
     void'(measure(
         "abort_to_record",
@@ -468,7 +468,7 @@ task automatic test_drain_pushes();
   push_accepted(runner);
   wait_all_ports_busy();
   u_apb.write(RegCtrl, (32'h1 << CtrlFlush) | (32'h1 << CtrlDrain));
-  u_tracker.watch_abort();
+  u_tracker.watch_abort(u_tracker.cycle + RegisterWriteDelay);
   u_apb.expect_read(RegCtrl, 32'h1 << CtrlDrain);
   late                = follower_job("pushed_after_flush_drain", 1);
   late.template_index = 1;

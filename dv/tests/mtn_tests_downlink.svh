@@ -126,6 +126,7 @@ task automatic test_downlink_slot();
   setup_block();
   run_single(job, 1'b1);
   u_tracker.report_job_cycles(UseCaseJobCycles);
+  u_tracker.report_filter_ready(FilterReadyLimit);
   u_tracker.report_re_latency(ReLatencyLimit);
   measure_downlink(job, "downlink_slot");
 endtask

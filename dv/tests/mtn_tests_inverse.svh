@@ -12,7 +12,7 @@ localparam int unsigned PhiOne = 256;
 localparam int unsigned PhiMax = 16'hFFFF;
 localparam int unsigned TauMax = 16'hFFFF;
 
-// Use case 2 target of the requirements, last estimate beat to commit
+// Last estimate beat to commit, Neumann with two terms and no fallback
 localparam real NeumannFilterReadyLimit = 250.0;
 
 // ===========================================================================
@@ -317,6 +317,7 @@ task automatic test_neumann_fallback_slot();
   setup_block();
   run_mode_job(job, counts);
   u_tracker.report_job_cycles(UseCaseJobCycles);
+  u_tracker.report_filter_ready(FilterReadyLimit);
   if (counts.fallback == 0) tb_error("no group fell back at N = 64, M = 16");
 endtask
 
@@ -405,9 +406,7 @@ endtask
 // Use case 2, Neumann on the use case 1 slot
 // ===========================================================================
 
-// The filter-ready target is for k = 2. The runs with k = 3 and the matched
-// filter print their figures against it without judging them.
-task automatic run_use_case_2(int unsigned mode, int unsigned terms, bit judged);
+task automatic run_use_case_2(int unsigned mode, int unsigned terms, real ready_limit);
   mtn_job       job = mode_job("use_case_2", mode, Ant64, 16, 6, Mod256Qam, 14, 3276);
   mode_counts_t counts;
 
@@ -420,19 +419,18 @@ task automatic run_use_case_2(int unsigned mode, int unsigned terms, bit judged)
   run_mode_job(job, counts, 1'b1);
   if (counts.fallback != 0) tb_error("a group fell back with fallback disabled");
   u_tracker.report_job_cycles(UseCaseJobCycles);
-  if (judged) u_tracker.report_filter_ready(NeumannFilterReadyLimit);
-  else u_tracker.report_filter_ready(NeumannFilterReadyLimit, 1'b0);
+  u_tracker.report_filter_ready(ready_limit);
   u_tracker.report_re_latency(ReLatencyLimit);
 endtask
 
 task automatic test_use_case_2();
-  run_use_case_2(INV_NEUMANN, 2, 1'b1);
+  run_use_case_2(INV_NEUMANN, 2, NeumannFilterReadyLimit);
 endtask
 
 task automatic test_use_case_2_k3();
-  run_use_case_2(INV_NEUMANN, 3, 1'b0);
+  run_use_case_2(INV_NEUMANN, 3, FilterReadyLimit);
 endtask
 
 task automatic test_use_case_2_matched();
-  run_use_case_2(INV_MATCHED, 2, 1'b0);
+  run_use_case_2(INV_MATCHED, 2, FilterReadyLimit);
 endtask
