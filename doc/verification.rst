@@ -8,62 +8,84 @@ Matane-MIMO Verification
 The top-level testbench drives the block only through its ports. An APB
 master writes templates and pushes jobs, an AXI slave memory serves both read
 masters and the write master from the reference model's memory image, and a
-tracker watches every port handshake. A scoreboard checks each completion
-record as software pops it, then runs the bit-true C model over the job and
-compares every LLR and report byte with the image. The testbench is plain
-SystemVerilog with classes and tasks and runs in Verilator and in the team's
-simulator from one file list (dv/tb/tb.f, which includes rtl/mtn_mimo.f).
+tracker follows every burst and write beat at the ports. A scoreboard checks
+each completion record as software pops it. Once no job is running, it runs
+the bit-true C model over every job that ended OK and compares every output
+byte with the image. The testbench is plain SystemVerilog with classes and
+tasks. It runs in the simulator and in Verilator from one file list
+(dv/tb/tb.f, which includes rtl/mtn_mimo.f), with the model and the
+testbench's own C linked in.
 
 The components are listed below.
 
 .. table:: Testbench components
 
-   ==================== ==========================================================
-   File                 Role
-   ==================== ==========================================================
-   tb_top.sv            clock, resets, block, components, watchdog, test dispatch
-   mtn_apb_bfm.sv       APB4 master: read, write, expected PSLVERR
-   mtn_axi_mem.sv       AXI4 slave for rd0, rd1 and wr over the memory image
-   mtn_axi_rd_port.sv   one read port of the memory
-   mtn_tracker.sv       traffic counts and latency measurements at the ports
-   mtn_tb_pkg.sv        model imports, register map, shared run state
-   mtn_job.sv           template, descriptor, memory layout and scenario of a job
-   mtn_scoreboard.sv    completion records, reports and model comparison
-   mtn_test_lib.svh     job helpers (template load, push, collect)
-   mtn_tests.svh        the tests
-   ==================== ==========================================================
+   ======================= =======================================================
+   File                    Role
+   ======================= =======================================================
+   tb_top.sv               clock, resets, block, components, watchdog, reset checks
+   mtn_apb_bfm.sv          APB4 master with reads, writes and refused accesses
+   mtn_axi_mem.sv          AXI4 slave for rd0, rd1 and wr over the memory image
+   mtn_axi_rd_port.sv      one read port of the memory
+   mtn_tracker.sv          open bursts, byte ownership, abort watch, measurements
+   mtn_tb_pkg.sv           model imports, register map, shared run state
+   mtn_job.sv              template, descriptor, memory layout and scenario of a job
+   mtn_scoreboard.sv       completion records, group reports and model comparison
+   mtn_tb_downlink.c       downlink leakage and power from the written samples
+   mtn_test_lib.svh        job tasks (template load, push, collect, abort, flush)
+   mtn_tests.svh           detection and register tests, test selection
+   mtn_tests_control.svh   abort, flush, drain, deadline, bus error and reset tests
+   mtn_tests_inverse.svh   Neumann, matched filter and auto mode tests
+   mtn_tests_downlink.svh  downlink tests
+   mtn_abort_smoke.svh     abort_smoke
+   ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
 ``+SEED=n``. Stimulus that is drawn in SystemVerilog (geometry, layout,
-memory timing) comes from a small generator of the testbench's own, so a
-seed gives the same case in every simulator. Channels, symbols and noise are
-drawn by the model from the job's seed. Every run that reaches the end of its
-test prints one line that starts with ``PASS:`` or ``FAIL:``, and a failing
-run ends with ``$fatal`` and a non-zero exit.
+memory timing, abort points) comes from a small generator of the
+testbench's own, so a seed gives the same case in every simulator. Channels,
+symbols and noise are drawn by the model from the job's seed, which is the
+run seed times 1,000 plus the job's tag. Every run that reaches the end of
+its test prints one line that starts with ``PASS:`` or ``FAIL:``, and a
+failing run ends with ``$fatal`` and a non-zero exit. A run that an
+assertion of the block stops before its end prints its ``FAIL:`` line from
+a final block.
 
 2. Memory Model
 ===============
 
 The memory model runs in one of two modes. The fixed mode returns the first
-beat of every read burst exactly 200 cycles after its address handshake and
-every write response 200 cycles after the last beat of its burst. It serves
-bursts in order and never deasserts a ready. It is the mode of every figure
-in section 4. The random mode draws a latency per burst from 20 cycles up to
-a bound of 100 to 500 cycles, returns bursts of different IDs in any order
-with read data interleaved between them, and keeps bursts of one ID in order.
-It also drops every ready and every response valid at random, with a duty of
-40% to 95%. The random test draws the bound and the duty from its seed.
-Error responses (SLVERR) are injected on every burst that touches a chosen
-address range.
+beat of every read burst 200 cycles after its address handshake and every
+write response 200 cycles after the last beat of its burst. It serves
+bursts in order and never lowers a ready while it has room. Every run
+starts in the fixed mode, and it is the mode of every measurement in
+section 4.
 
-The model checks the following rules on every burst, and any violation fails
-the test:
+The random mode draws a latency per burst from 20 cycles up to a bound
+that the test draws (100 to 500 cycles in random and mixed_random, 100 to
+400 cycles in the abort, deadline, bus error and auto mode tests). It
+returns read bursts of different IDs in any order with their beats
+interleaved, answers write bursts of different IDs in any order, and keeps
+the order of bursts of one ID. It also drops ARREADY, AWREADY, WREADY and
+every R and B valid at random, with a duty that the test draws between 40%
+and 95%. In both modes each port accepts up to 64 outstanding bursts.
 
-* AxLEN is at most 15, AxSIZE is 64 bytes and AxBURST is INCR;
-* the address is beat aligned and the burst does not cross a 4 KB boundary;
-* WLAST is set on the last beat of its burst and on no other;
-* strobes are known, and every strobed byte carries known data;
-* a valid that is not taken keeps its payload until the ready.
+Error responses (SLVERR) are injected on every read or write burst that
+touches a chosen address range. A write burst that is answered with an
+error is not written to the image. For the reset tests the model can hold
+ARREADY, AWREADY and WREADY high through its reset and into the first cycle
+after it, so that a valid raised in that cycle would be taken at once.
+
+The model and the tracker check the following rules on every burst, and
+any violation fails the test:
+
+* AxLEN is at most 15, AxSIZE is 64 bytes and AxBURST is INCR.
+* The address is beat aligned and the burst does not cross a 4 KB boundary.
+* WLAST is set on the last beat of its burst and on no other.
+* Strobes are known, and every strobed byte carries known data.
+* An AR, AW or W that is not taken keeps its payload until the ready.
+* Every R beat belongs to an open burst of its ID, and every B response to
+  an outstanding write burst.
 
 Write data may arrive ahead of its address. Data reaches the image through
 the model's beat functions, so each byte written is counted.
@@ -75,131 +97,496 @@ Each test runs the checks below on every job it pushes.
 
 .. table:: Checks on every job
 
-   ======================== =================================================
-   Check                    How it is made
-   ======================== =================================================
-   Bit-exact outputs        the model compares every LLR and report byte of
-                            each OK job with the image
-   Written exactly once     the model finds every requested byte written
-                            once, and the testbench accounts for the bytes of
-                            other jobs written since the counts were cleared
-   Nothing written on error a job refused by its descriptor, its mode or a
-                            descriptor read error has no byte of its records
-                            or reports written
-   Completion record        tag known, status as the model expects, groups,
-                            retries, failures and flags 0 to 2 as the model
-                            predicts, deadline flag clear
-   Pivots positive or       per group report, the retries add up to the
-   flagged                  record, the failed groups add up to the record,
-                            and every LLR of a failed group is zero
-   Deadline                 the cycle at which the record is seen, less the
-                            cycle of the push, is at most the pushed deadline
-   Watchdog                 the test fails when it runs past its own cycle
-                            budget
-   Ports in reset           pready, every AXI valid and every AXI ready are
-                            low while rst_ni is low
-   APB timing               every access completes without a wait state
-   ======================== =================================================
+   ========================= =====================================================
+   Check                     How it is made
+   ========================= =====================================================
+   Bit-exact outputs         the model compares every LLR, antenna sample and
+                             report byte of each job that ends OK, or that runs
+                             on under deadline_flag_only, with the image
+   Written exactly once      the model finds every requested byte written once,
+                             and the bytes of other jobs written since the counts
+                             were cleared must account for every other mismatch
+   Writes inside the job     every strobed byte of every W beat lies inside the
+                             records or reports of the job whose descriptor was
+                             fetched last
+   No write on refusal       a job refused by its descriptor, or by a read error
+                             on it, has no byte of its records or reports written
+   Completion record         tag known, status as expected, groups, retries,
+                             failures and flags 0 to 4 as the model predicts,
+                             flags 0 and 1 agreeing with the counts, flag 5 clear
+                             except on a flag-only DEADLINE_MISS
+   Group reports             with reports on, group index, retries and failed
+                             groups adding up to the record, every output byte
+                             of a failed group zero
+   Deadline                  a record other than DEADLINE_MISS seen within the
+                             job's deadline, DEADLINE_MISS seen after it
+   Ports idle at a fetch     no read burst open, no write burst awaiting B and no
+                             W beat unpaired when the next descriptor is fetched
+   Abort sequence            no new AR (a descriptor AR excepted) or AW from 3
+                             cycles after the abort cycle until the next
+                             descriptor fetch, and WSTRB = 0 on every W beat
+                             first presented from 4 cycles after it
+   Every push completed      every pushed job has its record by the end of the
+                             test, and at least one job's output was compared
+   Watchdog                  the test fails when it runs past its own cycle
+                             budget
+   Ports in reset            pready, every AXI valid and every AXI ready low
+                             while rst_ni is low, and no control output unknown
+                             after it
+   APB timing                every access completes without a wait state, and
+                             no read returns unknown bits
+   ========================= =====================================================
 
-A group without the failed flag has been factorized with positive pivots in
-the model, and the bit-exact comparison then shows that the block agrees.
-The deadline check uses the poll of COMPLETION_COUNT, which sees a record up
-to about 20 cycles late, so it can only err on the strict side.
+A group without the failed flag has been inverted in the model without
+failure, and the bit-exact comparison then shows that the block agrees.
+The outputs of a job that ends early (ABORTED, FLUSHED, BUS_ERROR, or
+DEADLINE_MISS without running on) are not compared, but the bytes it wrote
+are counted, so the next comparison accounts for them.
+
+Record times come from polls of COMPLETION_COUNT, which see a record up to
+about 20 cycles late, and a push is stamped when its APB write returns, a
+few cycles after the block took it. A DEADLINE_MISS record is therefore an
+error only when it is seen 4 or more cycles before the deadline ends.
+
+The abort watch starts at the abort cycle of the Matane-MIMO Interface,
+section 10. An error response starts it in the cycle it is taken. An ABORT
+write starts it one cycle after its access phase when it names the job that
+the tracker saw fetched, and a flush always starts it there. In
+deadline_running it starts at the expiry of the running job, counted from
+the push stamp.
 
 4. Measurements
 ===============
 
-Measurements are taken at the ports with the memory in the fixed mode and
-are printed as ``MEASURE name value limit PASS|FAIL``. Each measurement and
-its limit are listed below.
+Measurements are taken at the ports with the memory in the fixed mode. Each
+is printed as ``MEASURE name value limit PASS|FAIL``, and a value outside
+its limit fails the test. The measurements, their limits and the tests
+that take them are listed below.
 
 .. table:: Measurements
 
-   ================== ======================================= ======= =========
-   Name               From, to                                Limit   Test
-   ================== ======================================= ======= =========
-   job_cycles         descriptor AR handshake on rd1, rising  230,000 use_case_1
-                      edge of irq_o (JOB_DONE enabled)
-   filter_ready_max   last estimate beat of the group on rd1, 1,000   use_case_1
-   and _mean          the group's filter commit
-   re_latency_max     last sample beat of the RE on rd0, the  64      use_case_1,
-   and _mean          W handshake of the beat carrying the            m1_qpsk_s12
-                      last byte of its LLR record
-   ================== ======================================= ======= =========
+   ========================== ========================================= ============ =====================
+   Name                       From, to                                  Limit        Tests
+   ========================== ========================================= ============ =====================
+   job_cycles                 descriptor AR handshake on rd1, rising    230,000      use_case_1,
+                              edge of irq_o (JOB_DONE enabled)                       use_case_2,
+                                                                                     use_case_2_k3,
+                                                                                     use_case_2_matched,
+                                                                                     neumann_fallback_slot,
+                                                                                     downlink_slot
+   filter_ready_max and _mean last estimate beat of a group on rd1,     250 or 1,000 as job_cycles
+                              the group's filter commit
+   re_latency_max and _mean   last sample or layer-symbol beat of the   64           use_case_1,
+                              RE on rd0, W handshake of the beat with                use_case_2,
+                              the last byte of its record                            use_case_2_k3,
+                                                                                     use_case_2_matched,
+                                                                                     m1_qpsk_s12,
+                                                                                     downlink_slot
+   abort_to_next_descriptor   abort cycle, AR handshake of the next     L + B + 16   abort_outstanding,
+                              descriptor on rd1                                      seed 1
+   abort_to_record            abort cycle, poll that finds the record   L + B + 16   abort_outstanding,
+                              of a job aborted with none queued                      seed 1
+   ..._leakage_db             worst ratio over users and groups of      at least     use_case_4,
+                              signal to leakage through H^T P           35 dB        downlink_slot
+   ..._power_error_db         worst deviation over groups of the        0.1 dB       use_case_4,
+                              precoder power from power_target                       downlink_slot
+   ========================== ========================================= ============ =====================
+
+The filter-ready limit is 250 cycles in use_case_2 and 1,000 cycles in
+every other test. The downlink names start with the name of the measured
+job (uc4_job0, uc4_job1 or downlink_slot).
 
 Read beats are mapped back to addresses through the outstanding bursts of
 their ID, and write beats through the write bursts in the order in which
-their addresses were accepted on AW. The RE and
-group of an address follow from the descriptor layout of the interface
-specification. The filter commit is the only internal signal that the
-testbench reads (commit_valid_i of the filter application, named once in
-tb_top.sv). Commits are counted in group order.
+their addresses were accepted on AW. The RE and group of an address follow
+from the descriptor layout of the Matane-MIMO Interface, section 3. The
+filter commit is the only internal signal that the testbench reads
+(commit_valid_i of the filter application, named once in tb_top.sv).
+Commits are counted in group order, because groups leave the former in
+sequence order in every mode (Matane-MIMO Interface, section 7.3).
+
+In the abort bound, L is the fixed latency of 200 cycles and B is the
+largest number of beats owed on one port (R beats on rd0 or rd1, or W beats
+of bursts whose AW was taken) at any cycle from the abort cycle to three
+cycles after it. The bound is that of the Matane-MIMO Interface, section
+10.5.
+
+The downlink figures come from the antenna samples in memory and not from
+the model. For every group, mtn_tb_downlink.c fits the scaled precoder P by
+least squares to the written samples X and the layer symbols S of the
+group's REs (P = X S^H (S S^H)^-1) and reads H from the group's estimate.
+The leakage of user m is the energy of row m of H^T P off its diagonal,
+against the energy of its diagonal entry. The power is ||P||_F^2 for
+unit-energy symbols, compared with power_target in dB. A group whose
+samples are all zero, or that has fewer REs than layers, cannot be fitted
+and fails the test. The leakage limit applies to Cholesky mode, which is
+the mode of both tests.
 
 5. Tests
 ========
 
-The tests are listed below. All except use_case_1 form the default
-regression, with random on the fixed seeds 1 to 8.
+The tests below form the regression of make test-top. Each runs on seed 1,
+except random and mixed_random (seeds 1 to 8 and 1 to 4), abort_random
+(seeds 1 to 4), and abort_outstanding, deadline_queued, deadline_running,
+bus_errors_outstanding and auto_mixed (seeds 1 and 2). Unless a row says
+otherwise, a job uses Cholesky mode, group reports are on and the memory is
+in the fixed mode.
 
-.. table:: Tests
+5.1 Detection and Registers
+---------------------------
+
+The detection and register tests are listed below.
+
+.. table:: Detection and register tests
 
    ================= ==================================================== =========================================
    Test              Stimulus                                             Checks beyond section 3
    ================= ==================================================== =========================================
-   smoke             N 16, M 2, S 6, QPSK, T 2, K 24, Cholesky            job cycles printed
-   use_case_1        N 64, M 16, 256-QAM, S 6, T 14, K 3,276, fixed       the three measurements of section 4
-                     memory
-   random            three jobs queued back to back, N, M, S, per-layer   none
-                     modulation, T 1 to 3, first subcarrier, K up to 3S
-                     with a short last group, skewed bases and padded
-                     strides, reports on or off, random memory
-   es_half           Es 0.5, noiseless, N 16, M 4, 64-QAM                 no LLR sign error against the symbols
-   m1_qpsk_s12       N 64, M 1, QPSK, S 12, fixed memory                  RE latency with 2-byte records
+   smoke             N 16, M 2, S 6, T 2, K 24, QPSK                      job cycles against the job's deadline of
+                                                                          200,000
+   use_case_1        N 64, M 16, S 6, T 14, K 3,276, 256-QAM, SNR 30 dB   job_cycles, filter_ready (1,000) and
+                                                                          re_latency
+   random            three jobs queued back to back, random N, M, S,      none
+                     per-layer modulation, T 1 to 3, first subcarrier,
+                     K up to 3S with a short last group, SNR 10 to 35 dB,
+                     skewed bases and padded strides, reports on or off,
+                     random memory
+   es_half           Es 0.5, noiseless, N 16, M 4, S 4, 64-QAM            no LLR sign error against the symbols
+   m1_qpsk_s12       N 64, M 1, S 12, T 2, K 48, QPSK                     re_latency with 2-byte records
    collinear         layers 0 and 1 share a channel, SNR 60 dB            at least one retry or failed group
-   zero_column       channel of layer 1 all zero                          erased flag, mask bit 1 in every report,
-                                                                          every LLR of layer 1 zero
-   saturate_256qam   strong noiseless channel, 256-QAM                    a quarter or more of the LLRs at +-127
+   zero_column       channel of layer 1 all zero                          erased-layer flag, mask bit 1 in every
+                                                                          report, every LLR of layer 1 zero
+   saturate_256qam   strong noiseless channel, N 32, M 4, 256-QAM         a quarter or more of the LLRs at +-127
    template_commit   template 0 rewritten and committed, and then staged  each queued job runs with its pushed
                      without commit, while jobs that use it are queued    snapshot, staging reads back, live copy
                                                                           and COMMIT not readable
    queue_full        16 jobs behind a running one, then 17 unread         17th push refused with PUSH_REFUSED and
                      records and 15 more pushes                           QUEUED unchanged, push refused at 32
                                                                           reservations, accepted after one pop
-   desc_errors       each descriptor check failing alone, downlink,       DESC_ERROR, UNSUPPORTED or BUS_ERROR,
-                     Neumann, read error on the descriptor                no sample, estimate or write burst, IRQ
-                                                                          bit, counters, then a good job
+   desc_errors       each descriptor and template check failing alone,    DESC_ERROR or BUS_ERROR, the descriptor
+                     an undefined inverse mode (4 to 7), a read error on  burst only, the IRQ bits, ERROR_COUNT
+                     the descriptor                                       and JOB_COUNT, then a good job
    bus_errors        SLVERR on one sample beat, then on one LLR write     BUS_ERROR, READ_ERROR or WRITE_ERROR,
                                                                           ERROR_COUNT, then a good job
-   reset_mid_traffic reset of block and memory while LLRs are written;    reset values, fresh job passes, no open
-                     QUIESCE with a job queued, then reset of the block   burst at QUIESCED, queued job not
-                     alone                                                started
+   reset_mid_traffic reset of block and memory while LLRs are written,    reset values, fresh job passes, no open
+                     then QUIESCE with a job queued and a reset of the    burst at QUIESCED, queued job not
+                     block alone                                          started
    apb_after_reset   APB access in the first cycle after each of three    read, write and refused access served
                      resets                                               normally
-   random_init       smoke from a random initial state                    as smoke
+   random_init       smoke from a random initial state of the block       as smoke
    ================= ==================================================== =========================================
 
-The random start of random_init comes from the run options (section 6). The
-release runs uplink Cholesky jobs only, so desc_errors expects UNSUPPORTED
-for a downlink job and a Neumann job.
+5.2 Abort, Flush and Deadlines
+------------------------------
 
-6. Running
+The tests of the early-end rules of the Matane-MIMO Interface, section 10,
+are listed below. Their long job has N 64, M 8, S 6, T 4, K 240 and
+64-QAM. The job queued behind it has N 32, M 5, S 4, T 2, K 22 and mixed
+modulation, so a filter or pipeline left over from the first would show in
+the second's outputs.
+
+.. table:: Abort, flush and deadline tests
+
+   ====================== =============================================== =========================================
+   Test                   Stimulus                                        Checks beyond section 3
+   ====================== =============================================== =========================================
+   abort_outstanding      an abort with no job running, then the long     ABORT_IGNORED only for the first abort,
+                          job aborted with bursts open on every port and  ABORTED, next job bit exact, ports idle,
+                          a job queued, with bits 31:16 of the tag set    ERROR_COUNT and JOB_COUNT, ABORT not
+                          and a second abort of the same tag, then the    readable, abort_to_next_descriptor and
+                          long job aborted with none queued. Random       abort_to_record on seed 1
+                          memory on seed 2
+   abort_random           six rounds on random memory, a random uplink    ABORTED, or OK with ABORT_IGNORED set
+                          job aborted at its descriptor fetch, in its     exactly when the completion won, next
+                          estimates, in mid-stream of its writes, or      job bit exact, ports idle after every
+                          with every output written, each point once and  round
+                          then at random
+   abort_late             a job of N 16, M 4, K 16 timed alone, then      ABORTED or OK with ABORT_IGNORED to
+                          aborted at 17 offsets from -8 to +8 cycles      match, the job behind always bit exact,
+                          around its completion with a job queued, then   both outcomes seen, the queued job's
+                          an abort that names a queued job                abort ignored
+   abort_meets_error      abort written as the AR of a sample burst with  ABORTED and not BUS_ERROR, READ_ERROR
+                          an SLVERR beat is taken                         set, next job bit exact, ports idle
+   abort_smoke            six rounds of a job of N 64, M 16, K 96 and     ABORTED, next job bit exact, next
+                          256-QAM aborted 1,500 to 4,900 cycles after its descriptor within 488 cycles of the
+                          push, with a job of N 32, M 4 queued. The last  ABORT write in the fixed rounds
+                          three rounds on random memory
+   flush_full             15 unread records, the long job running, 16     31 records within 20 cycles of the
+                          queued and a 17th push refused, flush with      flush, every flushed job FLUSHED with
+                          every port busy, then a push right after a      its tag, STATUS idle, ports idle,
+                          second flush                                    ERROR_COUNT 17, FLUSH reads 0, the
+                                                                          later push not flushed and bit exact
+   drain_pushes           the long job and three queued, DRAIN set and    pushes refused with PUSH_REFUSED,
+                          three pushes at random times, then a flush      DRAINED and its IRQ, STATUS idle, a job
+                          written together with DRAIN                     after DRAIN is cleared, CTRL keeps
+                                                                          DRAIN after the flush, job FLUSHED
+   deadline_queued        the long job and a queued job without           each expired job retired within 20
+                          deadline, then two queued jobs of deadline      cycles of its expiry, in expiry order,
+                          2,000 and 1,200, with deadline_flag_only clear  DEADLINE_MISS, its IRQ bit,
+                          and then set. Random memory on seed 2           DEADLINE_MISS_COUNT, the others bit exact
+   deadline_running       the long job with a deadline of 2,000 to 3,000  DEADLINE_MISS, flag 5 only in the
+                          cycles and a job queued, with                   flag-only run, all outputs bit exact in
+                          deadline_flag_only clear and then set. Random   that run, IRQ bit, DEADLINE_MISS_COUNT,
+                          memory on seed 2                                next job bit exact, ports idle
+   bus_errors_outstanding SLVERR on one sample beat, one estimate beat    BUS_ERROR, READ_ERROR or WRITE_ERROR,
+                          and one LLR write of the long job, random       another burst open when the error is
+                          memory                                          seen, next job bit exact, ports idle,
+                                                                          ERROR_COUNT 3
+   reset_abort_flush      reset of block and memory 0 to 6 cycles into an no AR or AW handshake in the first
+                          abort, and again during a flush, with every     cycles after the reset, reset values,
+                          port busy and the memory readies held high      a fresh job bit exact after each
+   ====================== =============================================== =========================================
+
+5.3 Inverse Modes
+-----------------
+
+The inverse-mode tests are listed below. Each checks the mode used, the
+fallback bit and the divergent bit of every group report against the rule
+of the Matane-MIMO Interface, section 4.4, applied to the phi that the
+group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
+
+.. table:: Inverse-mode tests
+
+   ===================== ================================================ =========================================
+   Test                  Stimulus                                         Checks beyond section 3 and the rule
+   ===================== ================================================ =========================================
+   auto_rule             N 64, M 2, S 2, K 600, 16-QAM. A Cholesky probe  phi of every group equal to the probe's
+                         run reads every group's phi, and auto runs       in the run on the bound, every group
+                         follow with a at the smallest phi the bound      Cholesky below the bound, at least one
+                         allows and tau on the bound, a one step lower,   run with both Neumann and Cholesky
+                         and tau one step below the bound                 groups
+   auto_mixed            as auto_rule with random modulation and SNR 15   Neumann and Cholesky groups in one job
+                         to 35 dB, a at the lowest level the bound
+                         allows, random memory
+   auto_n16_m16          auto, N 16, M 16, S 6, K 36, 64-QAM, default tau bound not met, every group Cholesky
+                         and a
+   neumann_fallback_slot use case 1 slot in Neumann mode, k = 2, with     at least one fallback, job_cycles and
+                         fallback                                         filter_ready (1,000)
+   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    every group failed and divergent
+                         M 4 without fallback and N 32, M 3 with it       without fallback, every group fallen
+                                                                          back with it
+   neumann_k3            Neumann k = 3, N 16, M 8, S 4, K 32, SNR 40 dB,  every group on the series
+                         then terms 0 and 1 at N 32, M 4
+   matched_filter        N 64, M 4, K 30, 64-QAM, and N 32, M 7, K 14     every group on the matched filter
+                         from subcarrier 1,000
+   use_case_2            use case 1 slot in Neumann mode, k = 2, without  no fallback, job_cycles, filter_ready
+                         fallback                                         (250) and re_latency
+   use_case_2_k3         as use_case_2 with k = 3                         as use_case_2, filter_ready (1,000)
+   use_case_2_matched    as use_case_2 in matched filter mode             as use_case_2, filter_ready (1,000)
+   ===================== ================================================ =========================================
+
+5.4 Downlink
+------------
+
+The downlink tests are listed below. The power target of a downlink job is
+N times 18,000,000 (an RMS of 3,000 per sample part) unless a row says
+otherwise.
+alpha is zero in use_case_4, downlink_slot and downlink_singular, and in
+the other tests it is the noise field of the job's SNR (25 dB unless
+drawn).
+
+.. table:: Downlink tests
+
+   ================= ==================================================== =========================================
+   Test              Stimulus                                             Checks beyond section 3
+   ================= ==================================================== =========================================
+   use_case_4        two uplink jobs (N 64, M 8, K 48, 64-QAM) and two    leakage and power of each downlink job
+                     downlink jobs (N 64, M 8, T 4, K 60) in one queue
+   downlink_slot     N 64, M 8, S 6, T 14, K 3,276                        job_cycles, filter_ready (1,000),
+                                                                          re_latency, leakage and power
+   downlink_modes    12 jobs, each mode at N of 16, 32 and 64, M from 1   the inverse-mode rule of section 5.3
+                     to 16, random S, T and K, k 2 or 3, fallback in
+                     every other job, a = 2.0, skewed layouts
+   downlink_singular zero channel column (N 16, M 4) and collinear users  at least one retry or failed group in
+                     (N 32, M 2)                                          each, zero samples in failed groups
+   downlink_saturate N 16, M 4, K 36 with power target 2^32 - 1, then     at least one sample part at full scale,
+                     N 32, M 3 with a power target of zero                then every sample byte zero
+   mixed_random      four jobs, each uplink or downlink, random mode, N,  the inverse-mode rule for every job
+                     M, S, T, K, first subcarrier, k, fallback, a and     with reports
+                     tau, reports on or off, random memory
+   ================= ==================================================== =========================================
+
+6. Unit Testbenches
+===================
+
+Each unit testbench drives one unit, or two units that work together, at
+their ports and checks them against a reference of its own. make test-units
+builds each one in Verilator and runs seeds 1 and 2, and make
+test-units-sim runs seed 1 of each in the simulator. The testbenches are listed below.
+
+.. table:: Unit testbenches
+
+   =============== ======================= ============================================= ===========================
+   Target          Units                   Reference and checks                          Described in
+   =============== ======================= ============================================= ===========================
+   unit-regs       registers and scheduler stubs of the descriptor port and datapath,    Registers, section 7
+                                           records, counters, deadlines, abort, flush
+   unit-dma        DMA                     AXI memory with reordering and errors, every  DMA, section 8
+                                           byte written once, abort sequence and bound
+   unit-gram       Gram array and H buffer C reference, A within 1 LSB of double         Gram Array Arithmetic,
+                                           precision, H buffer writes and reads, clears  section 7
+   unit-chol       Cholesky array          C reference, L against double precision,      Cholesky Array Arithmetic,
+                                           retries, pivot underflow, interval 256        section 9
+   unit-former     filter former           C reference and double precision, Cholesky    Filter Former Arithmetic,
+                                           and inverse groups mixed, downlink groups     sections 10 and 11
+   unit-apply      filter application      integer reference of every output, bank       Filter Application,
+                                           constants, pacing, throughput                 section 10
+   unit-demap      SINR and demapper       C reference of every record and report,       SINR and Demapper
+                                           back-pressure, reset in mid-job               Arithmetic, section 9
+   unit-neumann    conditioning monitor    C reference of every route and output row,    section 6.1
+                   and Neumann unit        latency and interval
+   unit-normalizer precoder normalizer     C reference of beta, samples and reports,     Precoder Normalizer
+                                           beta accuracy                                 Arithmetic, section 11
+   =============== ======================= ============================================= ===========================
+
+6.1 Conditioning Monitor and Neumann Unit
+-----------------------------------------
+
+The testbench (dv/unit/neumann) drives A and G rows into the monitor as the
+Gram array sends them and takes the rows that the monitor routes to the
+Cholesky array, to the former and through the Neumann unit. Its reference
+(neumann_check.c) is written from the Conditioning Monitor Arithmetic and
+the Neumann Unit Arithmetic. Every inverse row is compared bit for bit
+(tag, flags, w_exp, shift and every entry of Y and K), and every row on the
+Cholesky and former routes must carry its A or G row and its group's tag.
+For groups that are not divergent, Y and K must be within 1/256 of double
+precision. phi must be within M/512 plus phi/256 of its double-precision
+value.
+
+The sequences are listed below.
+
+.. table:: Monitor and Neumann unit sequences
+
+   ================ ==============================================================
+   Sequence         Stimulus and checks
+   ================ ==============================================================
+   latency          N = 64, M = 16, k = 2, no fallback, one group per 64 cycles.
+                    Fixed-route row latency at most 1 cycle, first A row to last
+                    inverse row at most 70 cycles
+   interval         M = 16 back to back in every mode. At most 256 cycles per
+                    group on the series, last A row to last Cholesky row at most
+                    17 cycles
+   random           12 jobs of random N, M, mode, k and fallback with random
+                    readiness and gaps on every port
+   divergence       phi on both sides of 1, with and without fallback, k = 2 and
+                    3, zero diagonal entries
+   auto             C(N, M) on both sides of tau a and phi on both sides of a
+   clear            clears during input, series and output, each followed by a
+                    clean job, with no state left after the clear
+   auto square      N = M = 16 in auto mode with the largest tau and a
+   ================ ==============================================================
+
+The run fails if no group was failed, fallen back, divergent, not divergent,
+sent to the series by auto mode, sent to the Cholesky array by auto mode,
+or above a with the bound met.
+
+7. Reference Model Tests
+========================
+
+make test-model builds the model on its own and runs its self-test, the
+check of its double path against NumPy, and the accuracy test, which make
+test-accuracy also runs alone. Their parts are listed below.
+
+.. table:: Reference model tests
+
+   ===================== =============================================================
+   Part                  Checks
+   ===================== =============================================================
+   self-test             the image check finds wrong, stray and doubly written bytes
+   (mtn_model_test.c)    in uplink and downlink jobs. Bit-true K and W follow the
+                         double path within 10^-3, L L^H and the reciprocals match
+                         within 10^-4, and the SINR at 20 dB (N = 64, M = 8) is
+                         within 0.2 dB. Corner channels, refused descriptors and the
+                         undefined inverse mode give their status. phi follows the
+                         double path within 1% plus 2 LSB. The series for k = 1, 2
+                         and 3 follows it within 10^-3 and keeps noiseless QPSK
+                         signs, and a zero diagonal fails. Fallback takes exactly
+                         the divergent groups, and auto mode follows the bound and
+                         phi. Downlink samples and beta follow the double path,
+                         failed groups and a zero target write zeros, and the
+                         downlink figures from the image match the bit-true path.
+                         80 random jobs in every mode and both directions, and a
+                         full slot, check clean against the model's own expected
+                         image
+   double path           A, the Cholesky factor and the inverse, the series inverses,
+   (test_double.py)      the routes of every mode and the downlink precoder and beta
+                         against NumPy, within a relative error of 10^-9
+   accuracy, use case 3  bit-true SINR within 0.2 dB of the double path at SNR 0, 20
+   (mtn_accuracy_test.c) and 35 dB for N of 16, 32 and 64 and M of 2 to 16 with
+                         N >= 2M, in Cholesky mode and, over the groups with phi
+                         below 1, for the matched filter and k = 2 and 3. A zero
+                         column erases only its own layer
+   accuracy, Neumann     4,000 random groups per N and M. The mean of phi matches
+   tail                  M (M - 1) / (N - 1), and ||Theta_k A||_F^2 <= phi^k holds in
+                         every group. The share of groups whose ||Theta_k A||_F^2
+                         exceeds (C(N, M) / p)^k has a 99% upper limit below p, for p
+                         of 0.5, 0.1 and 0.01
+   accuracy, use case 4  downlink at N 64, M 8, S 6, T 14, K 120 with alpha 0, in the
+                         double and the bit-true path. Leakage at least 35 dB, power
+                         within 0.1 dB and user gains within 0.1 dB
+   ===================== =============================================================
+
+8. Running
 ==========
 
-The model is compiled as C and linked into the testbench. From the
-repository root, Verilator builds one binary for every test:
+The targets that run the tests are listed below. A test is judged by its
+exit code, because an assertion of the block can stop it before its verdict
+line. The commands of the simulator are kept in tools/.
 
-.. code-block:: sh
+.. table:: Make targets
 
-   mkdir -p build/tb/model && (cd build/tb/model && \
-     for f in ../../../dv/model/*.c; do gcc -O2 -c -I../../../dv/model "$f"; done && \
-     ar rcs libmtn_model.a *.o)
-   verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-     --x-initial unique --top-module tb_top \
-     -f dv/tb/tb.f "$PWD/build/tb/model/libmtn_model.a" -LDFLAGS -lm \
-     --Mdir build/tb/obj -j 2 -o tb
-   build/tb/obj/tb +TEST=smoke +SEED=1
+   ================================== ==============================================
+   Target                             Runs
+   ================================== ==============================================
+   make test-top                      every test of section 5 in the simulator, one
+                                      make target per test and seed, side by side
+   make build/top-sim/TEST.SEED.done  one test and seed (for example
+                                      abort_random.3), once its .done file is
+                                      removed
+   make use-case-1                    use_case_1 alone
+   make test-top-verilator            smoke, random (1, 2), desc_errors, random_init,
+                                      abort_random (1), deadline_queued (1),
+                                      deadline_running (2), auto_mixed (1) and
+                                      mixed_random (1) in Verilator
+   make test-units, unit-NAME         unit testbenches in Verilator
+   make test-units-sim, unit-sim-NAME unit testbenches in the simulator
+   make test-model, test-accuracy     reference model tests
+   ================================== ==============================================
 
-random_init adds ``+verilator+rand+reset+2``. The library path is absolute
-because the link runs in the object folder. The commands of the team's
-simulator are kept in tools/. A run is judged by its exit code, because an
-assertion of the block can stop it before its verdict line.
+Each top-level run writes build/top-sim/TEST.SEED.log, and make prints its
+verdict and its MEASURE lines with the test's name in front. Verilator
+builds the top level once with ``--x-initial unique`` and runs every test
+with ``+verilator+rand+reset+2``. In the simulator, random_init alone starts
+the block from a random state. JOBS sets how many runs go side by side.
+
+9. Limitations
+==============
+
+The known gaps of the tests are listed below.
+
+* neumann_k3 cannot see a gain mu above 1 at the ports. It checks bit
+  exactness and routing only.
+* In neumann_fallback_slot every one of the 546 groups is divergent at
+  N = 64 and M = 16, so the whole slot falls back and no Neumann group is
+  timed there. use_case_2 times Neumann groups with fallback disabled.
+* auto_rule and auto_mixed rely on the tail of phi at N = 64 and M = 2, in
+  which about 1% of the groups lie above the lowest level the bound allows.
+  Both fail outright if no group qualifies.
+* Deadline and record times come from polls of COMPLETION_COUNT, so the
+  check that an OK record lies within its deadline can only err on the
+  strict side. For the same reason a DEADLINE_MISS record written a few
+  cycles before its expiry would pass. The exact expiry cycle is checked in
+  the registers unit testbench only.
+* reset_abort_flush resets block and memory together. The AXI handshake in
+  the first cycle after reset is checked as "no handshake happens", with
+  the memory readies held high through reset.
+* downlink_saturate requires only one clipped sample part.
+* The abort time bound is measured with the fixed memory only.
+* The outputs of a job that ends ABORTED, FLUSHED or DEADLINE_MISS are only
+  checked to lie inside its records and reports. The rule that each byte
+  holds either its old value or the job's value (Matane-MIMO Interface,
+  section 10.6) is not checked at the top level.
+* abort_smoke writes ABORT without starting the abort watch, so the checks
+  for new requests and strobed W beats after the abort do not run in that
+  test. Its bound uses the largest owed count of 272 beats rather than the
+  count measured.
