@@ -197,7 +197,7 @@ test-top:
 
 $(BUILD)/top/obj/tb: $(shell cat $(RTL_F) rtl/*/*.f $(TB_F) 2>/dev/null | grep -E '\.sv$$') $(MODEL_C) $(TB_C)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VERILATOR_TB) --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	$(VERILATOR) $(VERILATOR_TB) --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -CFLAGS -O0 \
 	  -f $(TB_F) $(MODEL_C) $(TB_C) --top-module tb_top -Mdir $(BUILD)/top/obj -o tb > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/top/build.log; echo "FAIL top build"; exit 1; }
 

@@ -24,12 +24,13 @@ module mtn_ram_1r1w #(
   localparam int unsigned TileWidth  = 64;
   localparam int unsigned TileDepth  = (Depth % 128 == 0) ? 128 : 64;
   localparam int unsigned TileCols   = (Width + TileWidth - 1) / TileWidth;
-  localparam int unsigned TileRows   = Depth / TileDepth;
+  localparam int unsigned TileRows   = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned TileAddr   = $clog2(TileDepth);
   localparam int unsigned RowSel     = (TileRows > 1) ? $clog2(TileRows) : 1;
 
 `ifdef MTN_RAM_MACROS
-  localparam bit UseMacros = (Bits > 4096) && (Depth % 64 == 0);
+  // A RAM shallower than a macro takes the low words of one row of tiles
+  localparam bit UseMacros = (Bits > 4096) && ((Depth % 64 == 0) || (Depth < 64));
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -54,6 +55,11 @@ module mtn_ram_1r1w #(
     logic [TileCols*TileWidth-1:0] write_wide;
     logic [TileCols*TileWidth-1:0] read_wide [TileRows];
     logic [RowSel-1:0]             read_row_q;
+    logic [TileAddr-1:0]           write_tile_addr;
+    logic [TileAddr-1:0]           read_tile_addr;
+
+    assign write_tile_addr = TileAddr'(write_addr_i);
+    assign read_tile_addr  = TileAddr'(read_addr_i);
 
     assign write_wide = {{(TileCols * TileWidth - Width){1'b0}}, write_data_i};
 
@@ -80,10 +86,10 @@ module mtn_ram_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (row_read),
-            .raddr_in (read_addr_i[TileAddr-1:0]),
+            .raddr_in (read_tile_addr),
             .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
             .wen_in   (row_write),
-            .waddr_in (write_addr_i[TileAddr-1:0]),
+            .waddr_in (write_tile_addr),
             .wdata_in (write_wide[col*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}})
           );
@@ -92,10 +98,10 @@ module mtn_ram_1r1w #(
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (row_read),
-            .raddr_in (read_addr_i[TileAddr-1:0]),
+            .raddr_in (read_tile_addr),
             .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
             .wen_in   (row_write),
-            .waddr_in (write_addr_i[TileAddr-1:0]),
+            .waddr_in (write_tile_addr),
             .wdata_in (write_wide[col*TileWidth+:TileWidth]),
             .wmask_in ({TileWidth{1'b1}})
           );
