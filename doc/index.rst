@@ -8,6 +8,8 @@ Matane-MIMO
 
    interface
    arithmetic/gram
+   arithmetic/monitor
+   arithmetic/neumann
    arithmetic/cholesky
    arithmetic/luts
    arithmetic/former

@@ -5,15 +5,17 @@ Matane-MIMO Interface
 1. Overview
 ===========
 
-Matane-MIMO detects the uplink of a 64T64R cell. Software writes job
-templates and pushes jobs over APB. Each job reads its descriptor, samples
-and channel estimates from shared memory over two AXI4 read masters and
-writes LLRs and group reports over one AXI4 write master. The block has one
-clock and one active-low reset.
+Matane-MIMO detects the uplink and precodes the downlink of a 64T64R cell.
+Software writes job templates and pushes jobs over APB. Each job reads its
+descriptor, channel estimates and either uplink samples or downlink layer
+symbols from shared memory over two AXI4 read masters, and writes LLRs or
+antenna samples and group reports over one AXI4 write master. Uplink and
+downlink jobs may be queued in any order. The block has one clock and one
+active-low reset.
 
 The block is configured per job: N of 16, 32 or 64 antennas, M of 1 to 16
-layers, a subcarrier group size S of 2 to 12, a modulation per layer and an
-inverse mode. A job covers up to 3,276 subcarriers by 14 symbols. Subcarriers
+layers, a subcarrier group size S of 2 to 12, a modulation per layer, a
+direction and an inverse mode. A job covers up to 3,276 subcarriers by 14 symbols. Subcarriers
 are numbered from the job's first subcarrier, so subcarrier k of a job is its
 k-th subcarrier (k = 0 to K-1) and group g covers subcarriers gS to gS+S-1.
 The last group may be short.
@@ -623,8 +625,9 @@ same cycle as a job start is judged on the queue occupancy before that
 cycle, so it may be refused although the queue drains in the same cycle.
 
 Jobs run one at a time, and every write of a job has its response before the
-next job's descriptor is fetched. Within a job, LLR records and reports are
-written in group order, but the order of bursts in flight is free. Software
+next job's descriptor is fetched. Within a job, LLR records or antenna
+samples and reports are written in group order, but the order of bursts in
+flight is free. Software
 must not let the records or reports of one job overlap; if they do, which
 byte is written last is not defined.
 
