@@ -244,6 +244,23 @@ to a read-only register or a read of a write-only register ends with
 PSLVERR and has no effect. Every access completes with no wait state
 (PREADY high in the access phase).
 
+A read returns the register as it stands in the setup phase of the read,
+which is the cycle before the access phase. No read has a side effect. A
+value that changes at the end of the setup phase therefore shows in the
+next read, with two exceptions that keep the effect of a write visible to
+the access right after it:
+
+- IRQ_STATUS returns its value in the access phase, so it includes the
+  events of the setup cycle (for example ABORT_IGNORED after an ABORT write).
+- STATUS.QUEUED counts a push accepted by the previous access, which
+  reaches the queue at the end of the setup phase.
+
+The counters, COMPLETION_COUNT, the completion words and the rest of STATUS
+are read as they stand in the setup phase. An event is therefore never lost
+between IRQ_STATUS and the FIFO: when software clears JOB_DONE before it
+reads COMPLETION_COUNT, every record written before the clear is counted
+by the read and every later record sets JOB_DONE again.
+
 .. table:: Register map
 
    ======== =================== ==== =======================================

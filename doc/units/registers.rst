@@ -13,12 +13,16 @@ section 5. The field definitions for software are in sw/include/mtn_regs.h.
 
 Every transfer completes without a wait state. The address is decoded in the
 setup phase into a register select, which is registered together with the
-template index and word, PWRITE and the access error. The staging word and
-the head record of the completion FIFO are also read in the setup phase,
-because only APB accesses change them once software can see them. The access
-phase drives PRDATA from these registers and the current register contents,
-so a read sees every earlier access. PRDATA and PSLVERR are not gated by
-PSEL or PENABLE, which keeps the APB ports free of input-to-output paths.
+template index and word, PWRITE and the access error for the write and the
+error response. A read is also completed in the setup phase. The registers
+below 0x080 are picked by the word address into one read flop and the
+staging word of a template into another, each zero unless it is the word
+read, so PRDATA is the OR of two flops. The values a read returns are
+defined in the Matane-MIMO Interface document, section 5. IRQ_STATUS is read
+with the events of the setup cycle already set, and STATUS.QUEUED adds the
+push on its way to the queue (push_valid_o). PRDATA and PSLVERR are not
+gated by PSEL or PENABLE, which keeps the APB ports free of input-to-output
+paths.
 
 PREADY is a flop that is cleared by reset and set at the first clock edge
 after it, so no transfer is accepted during reset and a setup phase in the
@@ -94,9 +98,10 @@ and it never exceeds 32 (checked by an assertion).
    push_valid_o         an accepted push on its way to the queue
    ==================== ======================================================
 
-The push is registered and reaches the scheduler one cycle after the access.
-The next APB access comes at least two cycles after the previous one, so it
-already sees the job in the queue. A refused push sets
+The push is registered and reaches the scheduler one cycle after the access,
+which is the setup phase of the next access at the earliest. A read in that
+access counts the job in STATUS.QUEUED through push_valid_o, and every later
+access sees it in the queue. A refused push sets
 IRQ_STATUS.PUSH_REFUSED, ends with PSLVERR and leaves PUSH_DESCRIPTOR
 unchanged.
 

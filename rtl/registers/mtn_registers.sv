@@ -243,7 +243,6 @@ module mtn_registers
   // ===========================================================================
 
   logic      [      ApbDataWidth-1:0] template_read_data;
-  logic      [      ApbDataWidth-1:0] template_read_q;
   template_t                          live_template;
   logic      [TemplateIndexWidth-1:0] push_template_q;
 
@@ -263,16 +262,6 @@ module mtn_registers
       .live_o        (live_template)
   );
 
-  // Staging words change only by APB writes, so the word is read in the setup
-  // phase to split the deep mux between the address and PRDATA.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      template_read_q <= '0;
-    end else if (setup) begin
-      template_read_q <= template_read_data;
-    end
-  end
-
   // ===========================================================================
   // Completion FIFO
   // ===========================================================================
@@ -280,7 +269,7 @@ module mtn_registers
   logic                         completion_ready;
   logic                         head_valid;
   completion_t                  head_raw;
-  completion_t                  head_q;
+  completion_t                  head;
   logic        [CountWidth-1:0] completion_count;
   logic                         pop_selected;
   logic                         pop_request;
@@ -304,15 +293,7 @@ module mtn_registers
       .count_o    (completion_count)
   );
 
-  // The head record is read in the setup phase to keep the FIFO read mux
-  // off the PRDATA path. Only a pop changes a head that software has seen.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-    end else if (setup) begin
-      head_q <= head_valid ? head_raw : '0;
-    end
-  end
+  assign head = head_valid ? head_raw : '0;
 
   // ===========================================================================
   // Push
@@ -390,24 +371,26 @@ module mtn_registers
 
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_event;
   logic [IrqBits-1:0] irq_set;
   logic [IrqBits-1:0] irq_clear;
   logic               drained_q;
   logic               quiesced_q;
 
   always_comb begin
-    irq_set                  = '0;
-    irq_set[IrqJobDone]      = events_i.job_done;
-    irq_set[IrqJobError]     = events_i.job_error;
-    irq_set[IrqPushRefused]  = push_refuse;
-    irq_set[IrqDescError]    = events_i.desc_error;
-    irq_set[IrqReadError]    = events_i.read_error;
-    irq_set[IrqWriteError]   = events_i.write_error;
-    irq_set[IrqDrained]      = status_i.drained && !drained_q;
-    irq_set[IrqQuiesced]     = status_i.quiesced && !quiesced_q;
-    irq_set[IrqAbortIgnored] = events_i.abort_ignored;
-    irq_set[IrqDeadlineMiss] = events_i.deadline_miss;
+    irq_event                  = '0;
+    irq_event[IrqJobDone]      = events_i.job_done;
+    irq_event[IrqJobError]     = events_i.job_error;
+    irq_event[IrqDescError]    = events_i.desc_error;
+    irq_event[IrqReadError]    = events_i.read_error;
+    irq_event[IrqWriteError]   = events_i.write_error;
+    irq_event[IrqDrained]      = status_i.drained && !drained_q;
+    irq_event[IrqQuiesced]     = status_i.quiesced && !quiesced_q;
+    irq_event[IrqAbortIgnored] = events_i.abort_ignored;
+    irq_event[IrqDeadlineMiss] = events_i.deadline_miss;
   end
+
+  assign irq_set   = irq_event | (IrqBits'(push_refuse) << IrqPushRefused);
 
   assign irq_clear = (write && (sel_q == SEL_IRQ_STATUS)) ? pwdata_i[IrqBits-1:0] : '0;
 
@@ -483,54 +466,99 @@ module mtn_registers
   // Read data
   // ===========================================================================
 
-  logic [ApbDataWidth-1:0] read_data;
+  // Reads are decoded from PADDR in the setup phase and PRDATA comes from
+  // flops, so a read returns the state of the setup cycle, with two
+  // exceptions that keep the effect of the previous write visible. A push
+  // accepted by the previous access is still on its way to the queue and is
+  // counted in QUEUED. IRQ_STATUS reads with the events of the setup cycle
+  // already set, which is its value in the access phase, because no clear or
+  // refused push can happen in a setup cycle.
+  localparam int unsigned LowWords = 32;
+  localparam int unsigned LowIndexWidth = $clog2(LowWords);
 
+  logic [ ApbDataWidth-1:0] low_words       [LowWords];
+  logic [     LowWords-1:0] low_readable;
+  logic [LowIndexWidth-1:0] low_index;
+  logic                     low_read;
+  logic                     template_read;
+  logic [ ApbDataWidth-1:0] register_read_q;
+  logic [ ApbDataWidth-1:0] template_read_q;
+  logic [              4:0] queued;
+
+  assign queued = 5'(status_i.queue_count) + 5'(push_valid_q);
+
+  // Registers below 0x080, indexed by the word address
   always_comb begin
-    read_data = '0;
-    unique case (sel_q)
-      SEL_ID:                  read_data = IdValue;
-      SEL_VERSION:             read_data = VersionValue;
-      SEL_CTRL: begin
-        read_data[CtrlDrainBit]   = drain_q;
-        read_data[CtrlQuiesceBit] = quiesce_q;
-      end
-      SEL_STATUS: begin
-        read_data[StatusBusyBit]                                = status_i.busy;
-        read_data[StatusDrainedBit]                             = status_i.drained;
-        read_data[StatusQuiescedBit]                            = status_i.quiesced;
-        read_data[StatusQueuedLsb+:$bits(status_i.queue_count)] = status_i.queue_count;
-        read_data[StatusReservedLsb+:ReservedWidth]             = reserved;
-      end
-      SEL_IRQ_ENABLE:          read_data = ApbDataWidth'(irq_enable_q);
-      SEL_IRQ_STATUS:          read_data = ApbDataWidth'(irq_status_q);
-      SEL_SAMPLE_LEAD:         read_data = ApbDataWidth'(sample_lead_q);
-      SEL_ESTIMATE_LEAD:       read_data = {lead_neumann_q, lead_cholesky_q};
-      SEL_PUSH_CONFIG: begin
-        read_data[TemplateIndexWidth-1:0] = push_template_q;
-        read_data[PushTagLsb+:TagWidth]   = push_tag_q;
-      end
-      SEL_PUSH_DEADLINE:       read_data = push_deadline_q;
-      SEL_PUSH_DESCRIPTOR:     read_data = push_descriptor_q;
-      SEL_COMPLETION_COUNT:    read_data = ApbDataWidth'(completion_count);
-      SEL_COMPLETION_WORD0:    read_data = {head_q.flags, head_q.status, head_q.tag};
-      SEL_COMPLETION_WORD1:    read_data = ApbDataWidth'(head_q.groups);
-      SEL_COMPLETION_WORD2:    read_data = {head_q.failures, head_q.retries};
-      SEL_JOB_COUNT:           read_data = job_count_q;
-      SEL_ERROR_COUNT:         read_data = error_count_q;
-      SEL_RETRY_COUNT:         read_data = retry_count_q;
-      SEL_FAILURE_COUNT:       read_data = failure_count_q;
-      SEL_FALLBACK_COUNT:      read_data = fallback_count_q;
-      SEL_DEADLINE_MISS_COUNT: read_data = deadline_miss_count_q;
-      SEL_TEMPLATE_WORD:       read_data = template_read_q;
-      default: begin
-      end
-    endcase
+    for (int word = 0; word < LowWords; word++) begin
+      low_words[word] = '0;
+    end
+    low_readable = '0;
+
+    low_words[RegId[6:2]] = IdValue;
+    low_words[RegVersion[6:2]] = VersionValue;
+
+    low_words[RegCtrl[6:2]][CtrlDrainBit] = drain_q;
+    low_words[RegCtrl[6:2]][CtrlQuiesceBit] = quiesce_q;
+
+    low_words[RegStatus[6:2]][StatusBusyBit] = status_i.busy;
+    low_words[RegStatus[6:2]][StatusDrainedBit] = status_i.drained;
+    low_words[RegStatus[6:2]][StatusQuiescedBit] = status_i.quiesced;
+    low_words[RegStatus[6:2]][StatusQueuedLsb+:$bits(queued)] = queued;
+    low_words[RegStatus[6:2]][StatusReservedLsb+:ReservedWidth] = reserved;
+
+    low_words[RegIrqEnable[6:2]] = ApbDataWidth'(irq_enable_q);
+    low_words[RegIrqStatus[6:2]] = ApbDataWidth'(irq_status_q | irq_event);
+    low_words[RegSampleLead[6:2]] = ApbDataWidth'(sample_lead_q);
+    low_words[RegEstimateLead[6:2]] = {lead_neumann_q, lead_cholesky_q};
+
+    low_words[RegPushConfig[6:2]][TemplateIndexWidth-1:0] = push_template_q;
+    low_words[RegPushConfig[6:2]][PushTagLsb+:TagWidth] = push_tag_q;
+    low_words[RegPushDeadline[6:2]] = push_deadline_q;
+    low_words[RegPushDescriptor[6:2]] = push_descriptor_q;
+
+    low_words[RegCompletionCount[6:2]] = ApbDataWidth'(completion_count);
+    low_words[RegCompletionWord0[6:2]] = {head.flags, head.status, head.tag};
+    low_words[RegCompletionWord1[6:2]] = ApbDataWidth'(head.groups);
+    low_words[RegCompletionWord2[6:2]] = {head.failures, head.retries};
+
+    low_words[RegJobCount[6:2]] = job_count_q;
+    low_words[RegErrorCount[6:2]] = error_count_q;
+    low_words[RegRetryCount[6:2]] = retry_count_q;
+    low_words[RegFailureCount[6:2]] = failure_count_q;
+    low_words[RegFallbackCount[6:2]] = fallback_count_q;
+    low_words[RegDeadlineMissCount[6:2]] = deadline_miss_count_q;
+
+    // Every mapped word up to DEADLINE_MISS_COUNT except the write-only ones
+    for (int word = 0; word <= int'(RegDeadlineMissCount[6:2]); word++) begin
+      low_readable[word] = 1'b1;
+    end
+    low_readable[RegAbort[6:2]]         = 1'b0;
+    low_readable[RegCompletionPop[6:2]] = 1'b0;
   end
 
-  // PRDATA and PSLVERR come from the registered decode and never from PSEL
-  // or PENABLE, so the APB ports have no input-to-output path. The bus
-  // samples them only in the access phase.
-  assign prdata_o = (!write_q && !decode_error_q) ? read_data : '0;
+  // The word is picked by the address bits alone and qualified beside the mux
+  assign low_index = paddr_i[LowIndexWidth+1:2];
+  assign low_read = !pwrite_i && (paddr_i[ApbAddrWidth-1:LowIndexWidth+2] == '0) &&
+                    (paddr_i[1:0] == 2'b00) && low_readable[low_index];
+  assign template_read = !pwrite_i && (sel_d == SEL_TEMPLATE_WORD);
+
+  // The staging word has its own flop because the template mux is the deepest
+  // path from PADDR. At most one of the two flops is nonzero, so they meet
+  // in one OR gate before PRDATA.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      register_read_q <= '0;
+      template_read_q <= '0;
+    end else if (setup) begin
+      register_read_q <= low_read ? low_words[low_index] : '0;
+      template_read_q <= template_read ? template_read_data : '0;
+    end
+  end
+
+  // PRDATA and PSLVERR never depend on PSEL or PENABLE in the same cycle, so
+  // the APB ports have no input-to-output path. The bus samples them only in
+  // the access phase.
+  assign prdata_o = register_read_q | template_read_q;
   assign pslverr_o = decode_error_q || (push_selected && !push_allowed) ||
                      (pop_selected && !head_valid);
 

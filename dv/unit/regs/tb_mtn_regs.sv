@@ -562,7 +562,8 @@ module tb;
     for (int m = 0; m < 16; m++) begin
       check(ctx.tmpl.modulation[m] == exp.tmpl[1][2*m+:2], "ctx modulation");
     end
-    check(ctx.tmpl.es == exp.tmpl[2][15:0], "ctx es");
+    // Downlink jobs run with Es = 1.0 whatever word 2 holds
+    check(ctx.tmpl.es == (exp.tmpl[0][0] ? 16'h8000 : exp.tmpl[2][15:0]), "ctx es");
     check(ctx.tmpl.noise == exp.tmpl[3], "ctx noise");
     check(ctx.tmpl.load_step == exp.tmpl[4][15:0], "ctx load step");
     check(ctx.tmpl.mu_min == exp.tmpl[4][31:16], "ctx mu min");
