@@ -322,6 +322,13 @@ back, while records of up to 64 bytes at one RE per cycle caused no
 stall in the testbench. The bank of a group is released the cycle after
 its last RE leaves the last stage that reads the bank constants.
 
+The whole RE pipeline stalls on the packer's advance enable. The packer
+state that decides it is held in 19 copies that load the same next value,
+one for each LLR unit with its input register, one for the stage tags and
+one each for the packer's record and window stages. Each copy forms its own
+enable, so no net carries the enable of the whole pipeline. An assertion
+checks that every copy equals the packer's own state.
+
 The latencies below were measured by the unit testbench with the write
 ports always ready.
 

@@ -47,3 +47,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_recip.sv" -match "*valid_i*
 
 // The report carries erased layers as a mask, so the flag bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_report.sv" -match "*flags_i*"
+
+// The pace functions of the packer each read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demapper/mtn_llr_packer.sv" -match "*'pace'*"

@@ -135,7 +135,14 @@ module mtn_demapper
   // Record addresses
   // ===========================================================================
 
-  logic                    advance;
+  // One copy of the advance enable for each LLR unit and its z register, and
+  // one for the stage tags
+  localparam int unsigned AdvanceCopies = MaxLayers + 1;
+
+  logic [AdvanceCopies-1:0] advance_copies;
+  logic                     advance;
+
+  assign advance = advance_copies[MaxLayers];
 
   logic                    active_q;
   logic                    re_take;
@@ -215,8 +222,15 @@ module mtn_demapper
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      z_q   <= re_i.z;
       tag_q <= {tag_q[ReStages-2:0], entry};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int layer = 0; layer < MaxLayers; layer++) begin
+      if (advance_copies[layer]) begin
+        z_q[layer] <= re_i.z[layer];
+      end
     end
   end
 
@@ -240,7 +254,7 @@ module mtn_demapper
     mtn_llr u_llr (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .enable_i     (advance),
+        .enable_i     (advance_copies[i]),
         .stage_valid_i(valid_q),
         .modulation_i (modulation_q[i]),
         .z_i          (z_q[i]),
@@ -279,7 +293,9 @@ module mtn_demapper
   // Packer
   // ===========================================================================
 
-  mtn_llr_packer u_packer (
+  mtn_llr_packer #(
+      .AdvanceCopies(AdvanceCopies)
+  ) u_packer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear),
@@ -291,7 +307,7 @@ module mtn_demapper
       .in_addr_i     (tag_q[ReStages-1].addr),
       .in_chunk_end_i(tag_q[ReStages-1].last_of_chunk),
       .in_job_end_i  (tag_q[ReStages-1].last_of_job),
-      .advance_o     (advance),
+      .advance_o     (advance_copies),
       .wr_llr_valid_o(wr_llr_valid_o),
       .wr_llr_o      (wr_llr_o),
       .wr_llr_ready_i(wr_llr_ready_i)

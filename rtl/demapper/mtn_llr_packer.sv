@@ -9,29 +9,30 @@ module mtn_llr_packer
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 #(
-  parameter int unsigned FlushAge = 5
+    parameter int unsigned FlushAge      = 5,
+    parameter int unsigned AdvanceCopies = 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // Job constants
-  input logic        [LayerCountWidth-1:0] layers_i,
-  input modulation_e [      MaxLayers-1:0] modulation_i,
-  input logic        [                7:0] record_bytes_i,
+    // Job constants
+    input logic        [LayerCountWidth-1:0] layers_i,
+    input modulation_e [      MaxLayers-1:0] modulation_i,
+    input logic        [                7:0] record_bytes_i,
 
-  // Demapped RE
-  input  logic                          in_valid_i,
-  input  layer_llr_t [   MaxLayers-1:0] in_llr_i,
-  input  logic       [AxiAddrWidth-1:0] in_addr_i,
-  input  logic                          in_chunk_end_i,
-  input  logic                          in_job_end_i,
-  output logic                          advance_o,
+    // Demapped RE
+    input  logic                           in_valid_i,
+    input  layer_llr_t [    MaxLayers-1:0] in_llr_i,
+    input  logic       [ AxiAddrWidth-1:0] in_addr_i,
+    input  logic                           in_chunk_end_i,
+    input  logic                           in_job_end_i,
+    output logic       [AdvanceCopies-1:0] advance_o,
 
-  // Write beats
-  output logic     wr_llr_valid_o,
-  output wr_beat_t wr_llr_o,
-  input  logic     wr_llr_ready_i
+    // Write beats
+    output logic     wr_llr_valid_o,
+    output wr_beat_t wr_llr_o,
+    input  logic     wr_llr_ready_i
 );
 
   localparam int unsigned Pairs = RecordBytes / 2;
@@ -45,6 +46,78 @@ module mtn_llr_packer
 
   typedef logic [BeatBytes*8-1:0] beat_data_t;
   typedef logic [BeatBytes-1:0] beat_strb_t;
+
+  // ===========================================================================
+  // Pace state
+  // ===========================================================================
+
+  // The state that decides whether the RE pipeline advances. It is kept once
+  // for the packer's control and once more for every group of registers that
+  // the advance enable reaches, so that no single net carries the enable of
+  // the whole pipeline. Every copy loads the same next value.
+  typedef struct packed {
+    logic                  window_valid;
+    logic [1:0]            window_slots;
+    logic                  window_full_end;
+    logic                  window_chunk_end;
+    logic                  window_job_end;
+    logic                  open_valid;
+    logic [AgeWidth-1:0]   open_age;
+    logic [1:0]            done;
+    logic [QueueCount-1:0] queue_count;
+  } pace_t;
+
+  localparam int unsigned RecordCopy = AdvanceCopies;
+  localparam int unsigned WindowCopy = AdvanceCopies + 1;
+  localparam int unsigned PaceCopies = AdvanceCopies + 2;
+
+  function automatic logic open_old_of(logic open_valid, logic [AgeWidth-1:0] open_age);
+    return open_valid && (open_age >= AgeWidth'(FlushAge));
+  endfunction
+
+  // The final slot leaves at once when it is full, ends a chunk, or has aged
+  function automatic logic final_emit_of(pace_t pace);
+    return pace.window_full_end || pace.window_chunk_end || pace.window_job_end ||
+           ((pace.window_slots == 2'd1) && open_old_of(pace.open_valid, pace.open_age));
+  endfunction
+
+  function automatic logic [1:0] emit_total_of(pace_t pace);
+    return pace.window_slots - 2'd1 + 2'(final_emit_of(pace));
+  endfunction
+
+  function automatic logic [1:0] emit_now_of(pace_t pace);
+    logic [1:0] left;
+    left = emit_total_of(pace) - pace.done;
+    return (left > 2'd2) ? 2'd2 : left;
+  endfunction
+
+  function automatic logic emit_allowed_of(pace_t pace);
+    return (QueueCount'(BeatQueueDepth) - pace.queue_count) >= QueueCount'(emit_now_of(pace));
+  endfunction
+
+  function automatic logic finishing_of(pace_t pace);
+    return pace.window_valid && emit_allowed_of(pace) &&
+        ((pace.done + emit_now_of(pace)) == emit_total_of(pace));
+  endfunction
+
+  function automatic logic advance_of(pace_t pace);
+    return !pace.window_valid || finishing_of(pace);
+  endfunction
+
+  pace_t pace_q;
+  pace_t pace_d;
+  (* keep *) pace_t pace_copy_q[PaceCopies];
+  logic advance;
+  logic record_advance;
+  logic window_advance;
+
+  assign advance        = advance_of(pace_q);
+  assign record_advance = advance_of(pace_copy_q[RecordCopy]);
+  assign window_advance = advance_of(pace_copy_q[WindowCopy]);
+
+  for (genvar copy = 0; copy < AdvanceCopies; copy++) begin : g_advance
+    assign advance_o[copy] = advance_of(pace_copy_q[copy]);
+  end
 
   // ===========================================================================
   // Record layout
@@ -126,13 +199,13 @@ module mtn_llr_packer
       record_valid_q <= 1'b0;
     end else if (clear_i) begin
       record_valid_q <= 1'b0;
-    end else if (advance_o) begin
+    end else if (record_advance) begin
       record_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance_o) begin
+    if (record_advance) begin
       record_q           <= record;
       record_addr_q      <= in_addr_i;
       record_chunk_end_q <= in_chunk_end_i;
@@ -144,39 +217,20 @@ module mtn_llr_packer
   // Alignment into a three-beat window
   // ===========================================================================
 
-  logic                     window_valid_q;
   logic [WindowBytes*8-1:0] window_data_q;
   logic [  WindowBytes-1:0] window_strb_q;
   logic [ AxiAddrWidth-1:0] window_base_q;
-  logic [              1:0] window_slots_q;
-  logic                     window_full_end_q;
-  logic                     window_chunk_end_q;
-  logic                     window_job_end_q;
   logic [  OffsetWidth-1:0] offset;
   logic [              8:0] span;
 
   assign offset = record_addr_q[OffsetWidth-1:0];
   assign span   = 9'(offset) + 9'(record_bytes_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      window_valid_q <= 1'b0;
-    end else if (advance_o) begin
-      window_valid_q <= record_valid_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (advance_o) begin
-      window_data_q      <= (WindowBytes * 8)'(record_q) << {offset, 3'b000};
-      window_strb_q      <= WindowBytes'(record_strb_q) << offset;
-      window_base_q      <= {record_addr_q[AxiAddrWidth-1:OffsetWidth], {OffsetWidth{1'b0}}};
-      window_slots_q     <= 2'(span[8:OffsetWidth] + 3'(span[OffsetWidth-1:0] != '0));
-      window_full_end_q  <= (span[OffsetWidth-1:0] == '0);
-      window_chunk_end_q <= record_chunk_end_q;
-      window_job_end_q   <= record_job_end_q;
+    if (window_advance) begin
+      window_data_q <= (WindowBytes * 8)'(record_q) << {offset, 3'b000};
+      window_strb_q <= WindowBytes'(record_strb_q) << offset;
+      window_base_q <= {record_addr_q[AxiAddrWidth-1:OffsetWidth], {OffsetWidth{1'b0}}};
     end
   end
 
@@ -184,36 +238,33 @@ module mtn_llr_packer
   // Open beat and beat sequencer
   // ===========================================================================
 
-  logic                          open_valid_q;
   beat_data_t                    open_data_q;
   beat_strb_t                    open_strb_q;
   logic       [AxiAddrWidth-1:0] open_addr_q;
-  logic       [    AgeWidth-1:0] open_age_q;
-  logic       [             1:0] done_q;
-  logic       [  QueueCount-1:0] queue_count_q;
 
-  beat_data_t                    slot_data     [WindowBeats];
-  beat_strb_t                    slot_strb     [WindowBeats];
-  wr_beat_t                      slot_beat     [WindowBeats];
+  beat_data_t                    slot_data    [WindowBeats];
+  beat_strb_t                    slot_strb    [WindowBeats];
+  wr_beat_t                      slot_beat    [WindowBeats];
   logic                          open_old;
   logic                          final_emit;
-  logic       [             1:0] emit_total;
   logic       [             1:0] emit_now;
   logic       [  QueueCount-1:0] queue_space;
   logic                          emit_allowed;
   logic                          finishing;
   logic                          timeout_emit;
   logic       [             1:0] push_count;
-  wr_beat_t                      push_beat     [          2];
+  wr_beat_t                      push_beat    [          2];
 
-  assign open_old = open_valid_q && (open_age_q >= AgeWidth'(FlushAge));
+  logic                          pop;
+
+  assign open_old = open_old_of(pace_q.open_valid, pace_q.open_age);
 
   always_comb begin
     for (int j = 0; j < WindowBeats; j++) begin
       slot_data[j] = window_data_q[j*BeatBytes*8+:BeatBytes*8];
       slot_strb[j] = window_strb_q[j*BeatBytes+:BeatBytes];
     end
-    if (open_valid_q) begin
+    if (pace_q.open_valid) begin
       slot_data[0] = slot_data[0] | open_data_q;
       slot_strb[0] = slot_strb[0] | open_strb_q;
     end
@@ -222,27 +273,23 @@ module mtn_llr_packer
       slot_beat[j].data = slot_data[j];
       slot_beat[j].strb = slot_strb[j];
       slot_beat[j].flush = !(&slot_strb[j]) ||
-                           (window_chunk_end_q && (2'(j + 1) == window_slots_q));
-      slot_beat[j].last = window_job_end_q && (2'(j + 1) == window_slots_q);
+                           (pace_q.window_chunk_end && (2'(j + 1) == pace_q.window_slots));
+      slot_beat[j].last = pace_q.window_job_end && (2'(j + 1) == pace_q.window_slots);
     end
   end
 
-  // The final slot leaves at once when it is full, ends a chunk, or has aged
-  assign final_emit   = window_full_end_q || window_chunk_end_q || window_job_end_q ||
-                        ((window_slots_q == 2'd1) && open_old);
-  assign emit_total = window_slots_q - 2'd1 + 2'(final_emit);
-  assign emit_now = ((emit_total - done_q) > 2'd2) ? 2'd2 : (emit_total - done_q);
-  assign queue_space = QueueCount'(BeatQueueDepth) - queue_count_q;
-  assign emit_allowed = (queue_space >= QueueCount'(emit_now));
-  assign finishing = window_valid_q && emit_allowed && ((done_q + emit_now) == emit_total);
-  assign timeout_emit = !window_valid_q && open_old && (queue_space != '0);
-  assign advance_o = !window_valid_q || finishing;
+  assign final_emit   = final_emit_of(pace_q);
+  assign emit_now     = emit_now_of(pace_q);
+  assign queue_space  = QueueCount'(BeatQueueDepth) - pace_q.queue_count;
+  assign emit_allowed = emit_allowed_of(pace_q);
+  assign finishing    = finishing_of(pace_q);
+  assign timeout_emit = !pace_q.window_valid && open_old && (queue_space != '0);
 
   always_comb begin
     push_count   = '0;
-    push_beat[0] = (done_q == 2'd2) ? slot_beat[2] : slot_beat[0];
+    push_beat[0] = (pace_q.done == 2'd2) ? slot_beat[2] : slot_beat[0];
     push_beat[1] = slot_beat[1];
-    if (window_valid_q && emit_allowed) begin
+    if (pace_q.window_valid && emit_allowed) begin
       push_count = emit_now;
     end else if (timeout_emit) begin
       push_count         = 2'd1;
@@ -254,43 +301,63 @@ module mtn_llr_packer
     end
   end
 
+  // Next pace state, loaded into every copy
+  always_comb begin
+    pace_d = pace_q;
+    if (advance) begin
+      pace_d.window_valid     = record_valid_q;
+      pace_d.window_slots     = 2'(span[8:OffsetWidth] + 3'(span[OffsetWidth-1:0] != '0));
+      pace_d.window_full_end  = (span[OffsetWidth-1:0] == '0);
+      pace_d.window_chunk_end = record_chunk_end_q;
+      pace_d.window_job_end   = record_job_end_q;
+    end
+
+    if (pace_q.open_valid && !open_old) begin
+      pace_d.open_age = pace_q.open_age + 1'b1;
+    end
+    if (finishing) begin
+      pace_d.done = '0;
+      if (final_emit) begin
+        pace_d.open_valid = 1'b0;
+      end else if (pace_q.window_slots == 2'd1) begin
+        pace_d.open_valid = 1'b1;
+        if (!pace_q.open_valid) begin
+          pace_d.open_age = '0;
+        end
+      end else begin
+        pace_d.open_valid = 1'b1;
+        pace_d.open_age   = '0;
+      end
+    end else if (pace_q.window_valid && emit_allowed) begin
+      pace_d.done = pace_q.done + emit_now;
+    end else if (timeout_emit) begin
+      pace_d.open_valid = 1'b0;
+    end
+
+    pace_d.queue_count = pace_q.queue_count + QueueCount'(push_count) - QueueCount'(pop);
+
+    if (clear_i) begin
+      pace_d = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_valid_q <= 1'b0;
-      open_age_q   <= '0;
-      done_q       <= '0;
-    end else if (clear_i) begin
-      open_valid_q <= 1'b0;
-      open_age_q   <= '0;
-      done_q       <= '0;
-    end else begin
-      if (open_valid_q && !open_old) begin
-        open_age_q <= open_age_q + 1'b1;
+      pace_q <= '0;
+      for (int copy = 0; copy < PaceCopies; copy++) begin
+        pace_copy_q[copy] <= '0;
       end
-      if (finishing) begin
-        done_q <= '0;
-        if (final_emit) begin
-          open_valid_q <= 1'b0;
-        end else if (window_slots_q == 2'd1) begin
-          open_valid_q <= 1'b1;
-          if (!open_valid_q) begin
-            open_age_q <= '0;
-          end
-        end else begin
-          open_valid_q <= 1'b1;
-          open_age_q   <= '0;
-        end
-      end else if (window_valid_q && emit_allowed) begin
-        done_q <= done_q + emit_now;
-      end else if (timeout_emit) begin
-        open_valid_q <= 1'b0;
+    end else begin
+      pace_q <= pace_d;
+      for (int copy = 0; copy < PaceCopies; copy++) begin
+        pace_copy_q[copy] <= pace_d;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (finishing && !final_emit) begin
-      unique case (window_slots_q)
+      unique case (pace_q.window_slots)
         2'd3: begin
           open_addr_q <= slot_beat[2].addr;
           open_data_q <= slot_data[2];
@@ -317,25 +384,21 @@ module mtn_llr_packer
   wr_beat_t                queue_q     [BeatQueueDepth];
   logic     [QueuePtr-1:0] write_ptr_q;
   logic     [QueuePtr-1:0] read_ptr_q;
-  logic                    pop;
 
   assign pop            = wr_llr_valid_o && wr_llr_ready_i;
-  assign wr_llr_valid_o = (queue_count_q != '0);
+  assign wr_llr_valid_o = (pace_q.queue_count != '0);
   assign wr_llr_o       = queue_q[read_ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q   <= '0;
-      read_ptr_q    <= '0;
-      queue_count_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
     end else if (clear_i) begin
-      write_ptr_q   <= '0;
-      read_ptr_q    <= '0;
-      queue_count_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
     end else begin
-      write_ptr_q   <= write_ptr_q + QueuePtr'(push_count);
-      read_ptr_q    <= read_ptr_q + QueuePtr'(pop);
-      queue_count_q <= queue_count_q + QueueCount'(push_count) - QueueCount'(pop);
+      write_ptr_q <= write_ptr_q + QueuePtr'(push_count);
+      read_ptr_q  <= read_ptr_q + QueuePtr'(pop);
     end
   end
 
@@ -354,14 +417,19 @@ module mtn_llr_packer
 
   `MTN_ASSERT_HANDSHAKE(llr_out, wr_llr_valid_o, wr_llr_ready_i, wr_llr_o)
   `MTN_ASSERT_KNOWN(llr_valid_known, wr_llr_valid_o)
-  `MTN_ASSERT(packer_queue_bound, queue_count_q <= QueueCount'(BeatQueueDepth))
-  `MTN_ASSERT(packer_contiguous,
-              window_valid_q && open_valid_q && (done_q == '0) |-> open_addr_q == window_base_q)
+  `MTN_ASSERT(packer_queue_bound, pace_q.queue_count <= QueueCount'(BeatQueueDepth))
   `MTN_ASSERT(
-    packer_disjoint,
-    window_valid_q && open_valid_q && (done_q == '0) |-> (open_strb_q & window_strb_q[BeatBytes-1:0]) == '0)
+      packer_contiguous,
+      pace_q.window_valid && pace_q.open_valid && (pace_q.done == '0) |-> open_addr_q == window_base_q)
+  `MTN_ASSERT(
+      packer_disjoint,
+      pace_q.window_valid && pace_q.open_valid && (pace_q.done == '0) |-> (open_strb_q & window_strb_q[BeatBytes-1:0]) == '0)
+
+  for (genvar copy = 0; copy < PaceCopies; copy++) begin : g_copy_check
+    `MTN_ASSERT(packer_pace_copy, pace_copy_q[copy] == pace_q)
+  end
   `MTN_ASSERT(packer_record_even, record_valid_q |-> !record_addr_q[0])
-  `MTN_COVER(packer_three_beats, finishing && (emit_total == 2'd3))
+  `MTN_COVER(packer_three_beats, finishing && (emit_total_of(pace_q) == 2'd3))
   `MTN_COVER(packer_timeout, timeout_emit)
 
 endmodule
