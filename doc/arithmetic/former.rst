@@ -379,7 +379,9 @@ products from one multiply-and-sum block, which the triangular engine uses
 for four terms and 16 lanes and the product stage for 16 terms and eight
 layers with conj(h). Every multiplier is at most 18 x 18 bits, has its own
 operand registers and its own register stage, and every adder-tree level
-is registered. The complex combines, the adder trees, the engine
+is registered. The operand registers are marked to be kept, because
+synthesis otherwise joins the copies that load the same value (the
+engine's scalar in all 16 lanes) into one register with a wide fan-out. The complex combines, the adder trees, the engine
 accumulator and the energy sum cut their adds into segments of 16 bits,
 and each upper segment is formed for a carry of 0 and of 1 and chosen by
 the carry below it, because one carry chain of 37 bits or more misses the

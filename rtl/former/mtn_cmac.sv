@@ -46,11 +46,12 @@ module mtn_cmac
   // ===========================================================================
 
   // Every multiplier has its own operand registers, which keeps the fan-out
-  // of a shared scalar off the multiply path
-  logic signed [AWidth-1:0] a_re_q[Outputs][SumTerms];
-  logic signed [AWidth-1:0] a_im_q[Outputs][SumTerms];
-  logic signed [BWidth-1:0] b_re_q[BCopies][SumTerms];
-  logic signed [BWidth-1:0] b_im_q[BCopies][SumTerms];
+  // of a shared scalar off the multiply path. Synthesis would join the copies
+  // that load the same value, so they are kept.
+  (* keep *)logic signed [AWidth-1:0] a_re_q[Outputs][SumTerms];
+  (* keep *)logic signed [AWidth-1:0] a_im_q[Outputs][SumTerms];
+  (* keep *)logic signed [BWidth-1:0] b_re_q[BCopies][SumTerms];
+  (* keep *)logic signed [BWidth-1:0] b_im_q[BCopies][SumTerms];
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
