@@ -425,8 +425,10 @@ module mtn_llr_packer
       packer_disjoint,
       pace_q.window_valid && pace_q.open_valid && (pace_q.done == '0) |-> (open_strb_q & window_strb_q[BeatBytes-1:0]) == '0)
 
+  // The window fields load from the unreset record address even without a
+  // record, so the copies are compared with their unknown bits
   for (genvar copy = 0; copy < PaceCopies; copy++) begin : g_copy_check
-    `MTN_ASSERT(packer_pace_copy, pace_copy_q[copy] == pace_q)
+    `MTN_ASSERT(packer_pace_copy, pace_copy_q[copy] === pace_q)
   end
   `MTN_ASSERT(packer_record_even, record_valid_q |-> !record_addr_q[0])
   `MTN_COVER(packer_three_beats, finishing && (emit_total_of(pace_q) == 2'd3))
