@@ -15,9 +15,11 @@ Every transfer completes without a wait state. The address is decoded in the
 setup phase into a register select, which is registered together with the
 template index and word, PWRITE and the access error for the write and the
 error response. A read is also completed in the setup phase. The registers
-below 0x080 are picked by the word address into one read flop and the
-staging word of a template into another, each zero unless it is the word
-read, so PRDATA is the OR of two flops. The values a read returns are
+below 0x080 are picked by the word address into one read register, which
+is zero unless one of them is read. The staging word of the addressed
+template is loaded into a second register in every setup phase, with a
+select flop per bit, so PRDATA is formed from flops by one AND-OR gate per
+bit. The values a read returns are
 defined in the Matane-MIMO Interface document, section 5. IRQ_STATUS is read
 with the events of the setup cycle already set, and STATUS.QUEUED adds the
 push on its way to the queue (push_valid_o). PRDATA and PSLVERR are not

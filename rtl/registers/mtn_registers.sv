@@ -543,22 +543,27 @@ module mtn_registers
   assign template_read = !pwrite_i && (sel_d == SEL_TEMPLATE_WORD);
 
   // The staging word has its own flop because the template mux is the deepest
-  // path from PADDR. At most one of the two flops is nonzero, so they meet
-  // in one OR gate before PRDATA.
+  // path from PADDR, and it is loaded on every setup phase so that no select
+  // follows that mux. Its select is held in one flop per bit to keep the
+  // gate before PRDATA free of a wide select net.
+  (* keep *) logic [ApbDataWidth-1:0] template_sel_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       register_read_q <= '0;
       template_read_q <= '0;
+      template_sel_q  <= '0;
     end else if (setup) begin
       register_read_q <= low_read ? low_words[low_index] : '0;
-      template_read_q <= template_read ? template_read_data : '0;
+      template_read_q <= template_read_data;
+      template_sel_q  <= {ApbDataWidth{template_read}};
     end
   end
 
   // PRDATA and PSLVERR never depend on PSEL or PENABLE in the same cycle, so
   // the APB ports have no input-to-output path. The bus samples them only in
   // the access phase.
-  assign prdata_o = register_read_q | template_read_q;
+  assign prdata_o = register_read_q | (template_read_q & template_sel_q);
   assign pslverr_o = decode_error_q || (push_selected && !push_allowed) ||
                      (pop_selected && !head_valid);
 
