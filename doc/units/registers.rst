@@ -88,7 +88,10 @@ snapshot includes every earlier commit and no later one.
 
 A PUSH_DESCRIPTOR write is accepted when push_ready_i is high and fewer than
 32 completion entries are reserved. The reserved count is the sum below,
-and it never exceeds 32 (checked by an assertion).
+and it never exceeds 32 (checked by an assertion). The count is compared
+with 32 in the setup phase, which keeps its adders off pslverr_o. Only a
+push or a pop changes it, and both are APB accesses, so it is the same in
+the access phase (also checked by an assertion).
 
 .. table:: Reserved completion entries
 

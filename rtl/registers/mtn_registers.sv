@@ -316,11 +316,24 @@ module mtn_registers
                     ReservedWidth'(completion_count) +
                     ReservedWidth'(push_valid_q);
 
+  // The reservation is compared in the setup phase to keep the adders off
+  // PSLVERR. Only a push or a pop changes the reserved count, and both are
+  // APB accesses, so the result still holds in the access phase.
+  logic room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else if (setup) begin
+      room_q <= (reserved < ReservedWidth'(CompletionDepth));
+    end
+  end
+
   assign push_selected = write_q && !decode_error_q && (sel_q == SEL_PUSH_DESCRIPTOR);
-  assign push_allowed = push_ready_i && (reserved < ReservedWidth'(CompletionDepth));
-  assign push_request = write && (sel_q == SEL_PUSH_DESCRIPTOR);
-  assign push_accept = push_request && push_allowed;
-  assign push_refuse = push_request && !push_allowed;
+  assign push_allowed  = push_ready_i && room_q;
+  assign push_request  = write && (sel_q == SEL_PUSH_DESCRIPTOR);
+  assign push_accept   = push_request && push_allowed;
+  assign push_refuse   = push_request && !push_allowed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,6 +586,7 @@ module mtn_registers
 
   `MTN_ASSERT(completion_never_full, completion_valid_i |-> completion_ready)
   `MTN_ASSERT(reserved_in_range, reserved <= ReservedWidth'(CompletionDepth))
+  `MTN_ASSERT(reserved_steady, access |-> (reserved == $past(reserved)))
   `MTN_ASSERT(push_taken, push_valid_o |-> push_ready_i)
   `MTN_ASSERT(apb_enable_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MTN_ASSERT_HANDSHAKE(push, push_valid_o, push_ready_i, push_o)
