@@ -445,6 +445,10 @@ module mtn_neumann
   logic      [LayerIndexWidth-1:0] y2_row_q;
   row18_t                          y2_y_q;
 
+  // One copy of y2_valid_q per term selects that term's operands, so that no
+  // single flop drives the operand select of the whole array
+  (* keep *)logic      [      MaxLayers-1:0] gain_select_q;
+
   // Rows of Y enter the array as soon as they are formed, ahead of F^2
   assign gain_issue   = y2_valid_q;
   assign square_issue = square_active_q && !gain_issue;
@@ -498,12 +502,12 @@ module mtn_neumann
   always_comb begin
     issue_tag.pass = gain_issue ? PassGain : PassSquare;
     issue_tag.row  = gain_issue ? y2_row_q : square_row_q;
-    issue_u        = gain_issue ? y2_y_q : square_u_q;
     for (int term = 0; term < MaxLayers; term++) begin
+      issue_u[term] = gain_select_q[term] ? y2_y_q[term] : square_u_q[term];
       if (!grp_mask_q[term]) begin
         issue_v[term] = '0;
       end else begin
-        issue_v[term] = gain_issue ? g_bank_q[term] : f_bank_q[term];
+        issue_v[term] = gain_select_q[term] ? g_bank_q[term] : f_bank_q[term];
       end
     end
   end
@@ -626,32 +630,35 @@ module mtn_neumann
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-      x1_valid_q <= 1'b0;
-      x2_valid_q <= 1'b0;
-      y1_valid_q <= 1'b0;
-      y2_valid_q <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s3_valid_q    <= 1'b0;
+      s4_valid_q    <= 1'b0;
+      x1_valid_q    <= 1'b0;
+      x2_valid_q    <= 1'b0;
+      y1_valid_q    <= 1'b0;
+      y2_valid_q    <= 1'b0;
+      gain_select_q <= '0;
     end else if (job_clear_i) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-      x1_valid_q <= 1'b0;
-      x2_valid_q <= 1'b0;
-      y1_valid_q <= 1'b0;
-      y2_valid_q <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s3_valid_q    <= 1'b0;
+      s4_valid_q    <= 1'b0;
+      x1_valid_q    <= 1'b0;
+      x2_valid_q    <= 1'b0;
+      y1_valid_q    <= 1'b0;
+      y2_valid_q    <= 1'b0;
+      gain_select_q <= '0;
     end else begin
-      s1_valid_q <= s_in_valid;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
-      x1_valid_q <= s4_valid_q || s_short;
-      x2_valid_q <= x1_valid_q;
-      y1_valid_q <= x2_valid_q;
-      y2_valid_q <= y1_valid_q;
+      s1_valid_q    <= s_in_valid;
+      s2_valid_q    <= s1_valid_q;
+      s3_valid_q    <= s2_valid_q;
+      s4_valid_q    <= s3_valid_q;
+      x1_valid_q    <= s4_valid_q || s_short;
+      x2_valid_q    <= x1_valid_q;
+      y1_valid_q    <= x2_valid_q;
+      y2_valid_q    <= y1_valid_q;
+      gain_select_q <= {MaxLayers{y1_valid_q}};
     end
   end
 
@@ -787,6 +794,7 @@ module mtn_neumann
 
   `MTN_ASSERT(neumann_rows_in_order, a_accept && !job_clear_i |-> (a_i.row == load_row_q))
   `MTN_ASSERT(neumann_g_held, gain_issue |-> g_full_q)
+  `MTN_ASSERT(neumann_gain_select_copies, gain_select_q == {MaxLayers{y2_valid_q}})
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (grp_terms_q == 2'd3))
   `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
