@@ -30,7 +30,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
 .PHONY: ci lint test elab synth coverage formal formal-prove mutants mutants-draw clean
-.PHONY: lint-verilator lint-slang test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
+.PHONY: lint-verilator lint-slang lint-format test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 
 ci: tools-check lint test elab coverage formal mutants
 
@@ -38,11 +38,17 @@ ci: tools-check lint test elab coverage formal mutants
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module mtn_mimo
 	$(VERILATOR) --lint-only -Wall -DMTN_RAM_MACROS $(LINT_VLT) $(MACROS) -f $(RTL_F) --top-module mtn_mimo
+
+# Every RTL file must match the formatter's output under the committed flags. With
+# --verify the formatter only reports, also with --inplace, which it needs for
+# more than one file.
+lint-format:
+	verible-verilog-format --flagfile=rtl/verible.flags --verify --inplace $(sort $(wildcard rtl/*/*.sv))
 
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top mtn_mimo

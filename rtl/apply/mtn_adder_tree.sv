@@ -9,19 +9,19 @@ module mtn_adder_tree
   import mtn_pkg::*;
   import mtn_apply_pkg::*;
 #(
-  parameter int unsigned Inputs   = 256,
-  parameter int unsigned Levels   = 6,
-  parameter int unsigned TapFirst = 4,
-  parameter int unsigned Taps     = 3,
-  parameter int unsigned TapRows  = 16,
-  parameter int unsigned LowWidth = ProductWidth / 2
+    parameter int unsigned Inputs   = 256,
+    parameter int unsigned Levels   = 6,
+    parameter int unsigned TapFirst = 4,
+    parameter int unsigned Taps     = 3,
+    parameter int unsigned TapRows  = 16,
+    parameter int unsigned LowWidth = ProductWidth / 2
 ) (
-  input  logic    clk_i,
-  input  logic    rst_ni,
-  input  logic    valid_i,
-  input  term_t   term_low_i  [Inputs],
-  input  term_t   term_high_i [Inputs],
-  output cplx40_t tap_o       [Taps][TapRows]
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    valid_i,
+    input  term_t   term_low_i [Inputs],
+    input  term_t   term_high_i[Inputs],
+    output cplx40_t tap_o      [  Taps][TapRows]
 );
 
   // Each term arrives as high * 2^LowWidth + low, with low unsigned. The two
@@ -40,10 +40,10 @@ module mtn_adder_tree
     localparam int unsigned LowSize = LowLeafWidth + level;
     localparam int unsigned HighSize = HighLeafWidth + level;
 
-    logic        [LowSize-1:0]  low_real  [Count];
-    logic        [LowSize-1:0]  low_imag  [Count];
-    logic signed [HighSize-1:0] high_real [Count];
-    logic signed [HighSize-1:0] high_imag [Count];
+    logic        [ LowSize-1:0] low_real [Count];
+    logic        [ LowSize-1:0] low_imag [Count];
+    logic signed [HighSize-1:0] high_real[Count];
+    logic signed [HighSize-1:0] high_imag[Count];
 
     if (level == 0) begin : g_leaf
       for (genvar index = 0; index < Count; index++) begin : g_term

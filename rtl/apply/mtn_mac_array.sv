@@ -9,28 +9,28 @@ module mtn_mac_array
   import mtn_pkg::*;
   import mtn_apply_pkg::*;
 #(
-  parameter int unsigned MaxN      = MaxAntennas,
-  parameter int unsigned MaxM      = MaxLayers,
-  parameter int unsigned LaneCount = Lanes,
-  parameter int unsigned MaxMode   = 2,
-  localparam int unsigned MacCount = MaxM * LaneCount,
-  localparam int unsigned Taps     = MaxMode + 1
+    parameter  int unsigned MaxN      = MaxAntennas,
+    parameter  int unsigned MaxM      = MaxLayers,
+    parameter  int unsigned LaneCount = Lanes,
+    parameter  int unsigned MaxMode   = 2,
+    localparam int unsigned MacCount  = MaxM * LaneCount,
+    localparam int unsigned Taps      = MaxMode + 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 clear_i,
-  input  logic [ModeWidth-1:0] mode_i,
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 clear_i,
+    input logic [ModeWidth-1:0] mode_i,
 
-  // Slice in the issue register
-  input  slice_meta_t          meta_i,
-  input  cplx16_t              samples_i [MaxN],
+    // Slice in the issue register
+    input slice_meta_t meta_i,
+    input cplx16_t     samples_i[MaxN],
 
-  // Coefficients, registered one stage after the slice
-  input  cplx16_t              coef_i [MacCount],
+    // Coefficients, registered one stage after the slice
+    input cplx16_t coef_i[MacCount],
 
-  // Slice sums at the tap level of the mode
-  output slice_meta_t          meta_o,
-  output cplx40_t              tap_o [Taps][MaxM]
+    // Slice sums at the tap level of the mode
+    output slice_meta_t meta_o,
+    output cplx40_t     tap_o [Taps][MaxM]
 );
 
   localparam int unsigned LaneLog = $clog2(LaneCount);
@@ -41,14 +41,14 @@ module mtn_mac_array
   localparam int unsigned Stages = ProductStage + Levels + 1;
   localparam int unsigned LowWidth = ProductWidth / 2;
 
-  slice_meta_t                    meta_q      [1:Stages];
-  cplx16_t                        sample_q    [MacCount];
-  logic signed [ProductWidth-1:0] real_real_q [MacCount];
-  logic signed [ProductWidth-1:0] imag_imag_q [MacCount];
-  logic signed [ProductWidth-1:0] real_imag_q [MacCount];
-  logic signed [ProductWidth-1:0] imag_real_q [MacCount];
-  term_t                          term_low    [MacCount];
-  term_t                          term_high   [MacCount];
+  slice_meta_t                    meta_q     [1:Stages];
+  cplx16_t                        sample_q   [MacCount];
+  logic signed [ProductWidth-1:0] real_real_q[MacCount];
+  logic signed [ProductWidth-1:0] imag_imag_q[MacCount];
+  logic signed [ProductWidth-1:0] real_imag_q[MacCount];
+  logic signed [ProductWidth-1:0] imag_real_q[MacCount];
+  term_t                          term_low   [MacCount];
+  term_t                          term_high  [MacCount];
 
   // ===========================================================================
   // Slice metadata
@@ -134,19 +134,19 @@ module mtn_mac_array
   // ===========================================================================
 
   mtn_adder_tree #(
-    .Inputs   (MacCount),
-    .Levels   (Levels),
-    .TapFirst (LaneLog),
-    .Taps     (Taps),
-    .TapRows  (MaxM),
-    .LowWidth (LowWidth)
+      .Inputs  (MacCount),
+      .Levels  (Levels),
+      .TapFirst(LaneLog),
+      .Taps    (Taps),
+      .TapRows (MaxM),
+      .LowWidth(LowWidth)
   ) u_adder_tree (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (meta_q[ProductStage].valid),
-    .term_low_i  (term_low),
-    .term_high_i (term_high),
-    .tap_o       (tap_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (meta_q[ProductStage].valid),
+      .term_low_i (term_low),
+      .term_high_i(term_high),
+      .tap_o      (tap_o)
   );
 
   // ===========================================================================

@@ -6,20 +6,20 @@
 `include "mtn_assert.svh"
 
 module mtn_re_fifo #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clear_i,
-  input  logic                  in_valid_i,
-  output logic                  in_ready_o,
-  input  logic [Width-1:0]      in_data_i,
-  output logic                  out_valid_o,
-  input  logic                  out_ready_i,
-  output logic [Width-1:0]      out_data_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  clear_i,
+    input  logic                  in_valid_i,
+    output logic                  in_ready_o,
+    input  logic [     Width-1:0] in_data_i,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output logic [     Width-1:0] out_data_o,
+    output logic [CountWidth-1:0] count_o
 );
 
   localparam int unsigned RingDepth = Depth - 1;
@@ -27,19 +27,19 @@ module mtn_re_fifo #(
 
   // The output comes from a head register. The ring behind it is packed to
   // keep synthesis from inferring a memory over the macro limit.
-  logic [RingDepth-1:0][Width-1:0] ring_q;
-  logic [PtrWidth-1:0]             write_ptr_q;
-  logic [PtrWidth-1:0]             read_ptr_q;
-  logic [CountWidth-1:0]           ring_count_q;
-  logic                            head_valid_q;
-  logic [Width-1:0]                head_q;
-  logic [Width-1:0]                ring_head;
-  logic                            push;
-  logic                            pop;
-  logic                            ring_empty;
-  logic                            head_load;
-  logic                            ring_push;
-  logic                            ring_pop;
+  logic [ RingDepth-1:0][Width-1:0] ring_q;
+  logic [  PtrWidth-1:0]            write_ptr_q;
+  logic [  PtrWidth-1:0]            read_ptr_q;
+  logic [CountWidth-1:0]            ring_count_q;
+  logic                             head_valid_q;
+  logic [     Width-1:0]            head_q;
+  logic [     Width-1:0]            ring_head;
+  logic                             push;
+  logic                             pop;
+  logic                             ring_empty;
+  logic                             head_load;
+  logic                             ring_push;
+  logic                             ring_pop;
 
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
@@ -48,10 +48,10 @@ module mtn_re_fifo #(
   assign out_valid_o = head_valid_q;
   assign out_data_o  = head_q;
 
-  assign ring_empty = (ring_count_q == '0);
-  assign head_load  = !head_valid_q || pop;
-  assign ring_pop   = head_load && !ring_empty;
-  assign ring_push  = push && !(head_load && ring_empty);
+  assign ring_empty  = (ring_count_q == '0);
+  assign head_load   = !head_valid_q || pop;
+  assign ring_pop    = head_load && !ring_empty;
+  assign ring_push   = push && !(head_load && ring_empty);
 
   function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
     return (ptr == PtrWidth'(RingDepth - 1)) ? '0 : ptr + 1'b1;

@@ -6,27 +6,27 @@
 `include "mtn_assert.svh"
 
 module mtn_fifo #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clear_i,
-  input  logic                  in_valid_i,
-  output logic                  in_ready_o,
-  input  logic [Width-1:0]      in_data_i,
-  output logic                  out_valid_o,
-  input  logic                  out_ready_i,
-  output logic [Width-1:0]      out_data_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  clear_i,
+    input  logic                  in_valid_i,
+    output logic                  in_ready_o,
+    input  logic [     Width-1:0] in_data_i,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output logic [     Width-1:0] out_data_o,
+    output logic [CountWidth-1:0] count_o
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0]      storage_q [Depth];
-  logic [PtrWidth-1:0]   write_ptr_q;
-  logic [PtrWidth-1:0]   read_ptr_q;
+  logic [     Width-1:0] storage_q   [Depth];
+  logic [  PtrWidth-1:0] write_ptr_q;
+  logic [  PtrWidth-1:0] read_ptr_q;
   logic [CountWidth-1:0] count_q;
   logic                  push;
   logic                  pop;

@@ -6,27 +6,27 @@
 `include "mtn_assert.svh"
 
 module mtn_ram_1r1w #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 128,
-  localparam int unsigned AddrWidth = $clog2(Depth)
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 128,
+    localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 write_en_i,
-  input  logic [AddrWidth-1:0] write_addr_i,
-  input  logic [Width-1:0]     write_data_i,
-  input  logic                 read_en_i,
-  input  logic [AddrWidth-1:0] read_addr_i,
-  output logic [Width-1:0]     read_data_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 write_en_i,
+    input  logic [AddrWidth-1:0] write_addr_i,
+    input  logic [    Width-1:0] write_data_i,
+    input  logic                 read_en_i,
+    input  logic [AddrWidth-1:0] read_addr_i,
+    output logic [    Width-1:0] read_data_o
 );
 
-  localparam int unsigned Bits       = Width * Depth;
-  localparam int unsigned TileWidth  = 64;
-  localparam int unsigned TileDepth  = (Depth % 128 == 0) ? 128 : 64;
-  localparam int unsigned TileCols   = (Width + TileWidth - 1) / TileWidth;
-  localparam int unsigned TileRows   = (Depth + TileDepth - 1) / TileDepth;
-  localparam int unsigned TileAddr   = $clog2(TileDepth);
-  localparam int unsigned RowSel     = (TileRows > 1) ? $clog2(TileRows) : 1;
+  localparam int unsigned Bits = Width * Depth;
+  localparam int unsigned TileWidth = 64;
+  localparam int unsigned TileDepth = (Depth % 128 == 0) ? 128 : 64;
+  localparam int unsigned TileCols = (Width + TileWidth - 1) / TileWidth;
+  localparam int unsigned TileRows = (Depth + TileDepth - 1) / TileDepth;
+  localparam int unsigned TileAddr = $clog2(TileDepth);
+  localparam int unsigned RowSel = (TileRows > 1) ? $clog2(TileRows) : 1;
 
 `ifdef MTN_RAM_MACROS
   // A RAM shallower than a macro takes the low words of one row of tiles
@@ -37,7 +37,7 @@ module mtn_ram_1r1w #(
 
   if (!UseMacros) begin : g_flops
 
-    logic [Width-1:0] storage_q [Depth];
+    logic [Width-1:0] storage_q[Depth];
 
     always_ff @(posedge clk_i) begin
       if (write_en_i) begin
@@ -53,15 +53,15 @@ module mtn_ram_1r1w #(
   end else begin : g_macros
 
     logic [TileCols*TileWidth-1:0] write_wide;
-    logic [TileCols*TileWidth-1:0] read_wide [TileRows];
-    logic [RowSel-1:0]             read_row_q;
-    logic [TileAddr-1:0]           write_tile_addr;
-    logic [TileAddr-1:0]           read_tile_addr;
+    logic [TileCols*TileWidth-1:0] read_wide       [TileRows];
+    logic [            RowSel-1:0] read_row_q;
+    logic [          TileAddr-1:0] write_tile_addr;
+    logic [          TileAddr-1:0] read_tile_addr;
 
     assign write_tile_addr = TileAddr'(write_addr_i);
     assign read_tile_addr  = TileAddr'(read_addr_i);
 
-    assign write_wide = {{(TileCols * TileWidth - Width){1'b0}}, write_data_i};
+    assign write_wide      = {{(TileCols * TileWidth - Width) {1'b0}}, write_data_i};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -83,27 +83,27 @@ module mtn_ram_1r1w #(
       for (genvar col = 0; col < TileCols; col++) begin : g_col
         if (TileDepth == 128) begin : g_deep
           fakeregfile_128x64 u_tile (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (row_read),
-            .raddr_in (read_tile_addr),
-            .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
-            .wen_in   (row_write),
-            .waddr_in (write_tile_addr),
-            .wdata_in (write_wide[col*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_read),
+              .raddr_in (read_tile_addr),
+              .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
+              .wen_in   (row_write),
+              .waddr_in (write_tile_addr),
+              .wdata_in (write_wide[col*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
           );
         end else begin : g_shallow
           fakeregfile_64x64 u_tile (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (row_read),
-            .raddr_in (read_tile_addr),
-            .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
-            .wen_in   (row_write),
-            .waddr_in (write_tile_addr),
-            .wdata_in (write_wide[col*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_read),
+              .raddr_in (read_tile_addr),
+              .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
+              .wen_in   (row_write),
+              .waddr_in (write_tile_addr),
+              .wdata_in (write_wide[col*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
           );
         end
       end

@@ -9,11 +9,11 @@ module mtn_recip
   import mtn_pkg::*;
   import mtn_lut_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 valid_i,
-  input  logic [MantWidth-1:0] x_i,
-  output logic [MantWidth-1:0] y_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 valid_i,
+    input  logic [MantWidth-1:0] x_i,
+    output logic [MantWidth-1:0] y_o
 );
 
   localparam int unsigned IndexWidth = $clog2(RecipEntries);
@@ -99,8 +99,8 @@ module mtn_recip
   end
 
   `MTN_ASSERT(
-    recip_step_range,
-    valid_q[1] && normalized_q |-> (t_rounded > (MantWidth + 1)'((1 << Frac) - (1 << 10))) && (t_rounded < (MantWidth + 1)'((1 << Frac) + (1 << 10))))
+      recip_step_range,
+      valid_q[1] && normalized_q |-> (t_rounded > (MantWidth + 1)'((1 << Frac) - (1 << 10))) && (t_rounded < (MantWidth + 1)'((1 << Frac) + (1 << 10))))
 `endif
 
 endmodule

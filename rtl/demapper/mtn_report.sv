@@ -9,22 +9,22 @@ module mtn_report
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input  logic         [AxiAddrWidth-1:0]               report_base_i,
-  input  logic                                          push_i,
-  input  group_tag_t                                    tag_i,
-  input  group_flags_t                                  flags_i,
-  input  logic         [   MaxLayers-1:0]               erase_mask_i,
-  input  logic         [   MaxLayers-1:0][SinrCode-1:0] sinr_i,
-  output logic                                          space_o,
+    input  logic         [AxiAddrWidth-1:0]               report_base_i,
+    input  logic                                          push_i,
+    input  group_tag_t                                    tag_i,
+    input  group_flags_t                                  flags_i,
+    input  logic         [   MaxLayers-1:0]               erase_mask_i,
+    input  logic         [   MaxLayers-1:0][SinrCode-1:0] sinr_i,
+    output logic                                          space_o,
 
-  output logic     wr_rep_valid_o,
-  output wr_beat_t wr_rep_o,
-  input  logic     wr_rep_ready_i,
-  output logic     last_done_o
+    output logic     wr_rep_valid_o,
+    output wr_beat_t wr_rep_o,
+    input  logic     wr_rep_ready_i,
+    output logic     last_done_o
 );
 
   localparam int unsigned Depth = 2;
@@ -62,19 +62,19 @@ module mtn_report
   assign space_o    = (count < CountWidth'(Depth));
 
   mtn_fifo #(
-    .Width($bits(wr_beat_t)),
-    .Depth(Depth)
+      .Width($bits(wr_beat_t)),
+      .Depth(Depth)
   ) u_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (clear_i),
-    .in_valid_i (push_i),
-    .in_ready_o (push_ready),
-    .in_data_i  (beat),
-    .out_valid_o(wr_rep_valid_o),
-    .out_ready_i(wr_rep_ready_i),
-    .out_data_o (wr_rep_o),
-    .count_o    (count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (push_i),
+      .in_ready_o (push_ready),
+      .in_data_i  (beat),
+      .out_valid_o(wr_rep_valid_o),
+      .out_ready_i(wr_rep_ready_i),
+      .out_data_o (wr_rep_o),
+      .count_o    (count)
   );
 
   assign last_done_o = wr_rep_valid_o && wr_rep_ready_i && wr_rep_o.last;

@@ -9,39 +9,39 @@ module mtn_sinr
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // Job constants
-  input logic        [LayerCountWidth-1:0] layers_i,
-  input modulation_e [      MaxLayers-1:0] modulation_i,
-  input logic        [               15:0] es_i,
-  input logic        [               31:0] noise_i,
-  input logic        [               15:0] llr_scale_i,
-  input logic        [               15:0] mu_min_i,
-  input logic        [   AxiAddrWidth-1:0] report_base_i,
+    // Job constants
+    input logic        [LayerCountWidth-1:0] layers_i,
+    input modulation_e [      MaxLayers-1:0] modulation_i,
+    input logic        [               15:0] es_i,
+    input logic        [               31:0] noise_i,
+    input logic        [               15:0] llr_scale_i,
+    input logic        [               15:0] mu_min_i,
+    input logic        [   AxiAddrWidth-1:0] report_base_i,
 
-  // Gain rows and filter information
-  input  logic         gain_valid_i,
-  input  gain_row_t    gain_i,
-  output logic         gain_ready_o,
-  input  logic         info_valid_i,
-  input  filter_info_t info_i,
-  output logic         info_ready_o,
+    // Gain rows and filter information
+    input  logic         gain_valid_i,
+    input  gain_row_t    gain_i,
+    output logic         gain_ready_o,
+    input  logic         info_valid_i,
+    input  filter_info_t info_i,
+    output logic         info_ready_o,
 
-  // Commit
-  output logic         commit_valid_o,
-  output commit_t      commit_o,
-  output logic         group_event_valid_o,
-  output group_flags_t group_event_flags_o,
-  output logic         last_commit_o,
+    // Commit
+    output logic         commit_valid_o,
+    output commit_t      commit_o,
+    output logic         group_event_valid_o,
+    output group_flags_t group_event_flags_o,
+    output logic         last_commit_o,
 
-  // Report
-  output logic     wr_rep_valid_o,
-  output wr_beat_t wr_rep_o,
-  input  logic     wr_rep_ready_i,
-  output logic     report_last_done_o
+    // Report
+    output logic     wr_rep_valid_o,
+    output wr_beat_t wr_rep_o,
+    input  logic     wr_rep_ready_i,
+    output logic     report_last_done_o
 );
 
   localparam int unsigned Sets = 2;
@@ -79,7 +79,7 @@ module mtn_sinr
                           + (2 * FloatMant)'(factor_low_q[m]);
       llr_factor_q[m].zero <= llr_scale_norm_q.zero;
       llr_factor_q[m].exp <= factor_norm[m].exp + d4_exp(
-        modulation_e'(m)
+          modulation_e'(m)
       ) + llr_scale_norm_q.exp - FloatExp'(signed'(25));
       llr_factor_q[m].mant <= factor_norm[m].mant;
     end
@@ -116,24 +116,24 @@ module mtn_sinr
   assign gain_take = gain_valid_i && gain_ready_o;
 
   mtn_gain_sums u_gain_sums (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (clear_i),
-    .layers_i        (layers_i),
-    .es_i            (es_norm_q),
-    .llr_factor_i    (llr_factor_q),
-    .mu_min_i        (mu_min_i),
-    .row_valid_i     (gain_take),
-    .row_k_i         (gain_i.k),
-    .row_index_i     (gain_i.row),
-    .row_set_i       (write_set_q),
-    .row_last_i      (gain_i.last),
-    .row_modulation_i(modulation_i[gain_i.row]),
-    .out_valid_o     (land_valid),
-    .out_index_o     (land_index),
-    .out_set_o       (land_set),
-    .out_last_o      (land_last),
-    .out_pre_o       (land_pre)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .layers_i        (layers_i),
+      .es_i            (es_norm_q),
+      .llr_factor_i    (llr_factor_q),
+      .mu_min_i        (mu_min_i),
+      .row_valid_i     (gain_take),
+      .row_k_i         (gain_i.k),
+      .row_index_i     (gain_i.row),
+      .row_set_i       (write_set_q),
+      .row_last_i      (gain_i.last),
+      .row_modulation_i(modulation_i[gain_i.row]),
+      .out_valid_o     (land_valid),
+      .out_index_o     (land_index),
+      .out_set_o       (land_set),
+      .out_last_o      (land_last),
+      .out_pre_o       (land_pre)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,24 +224,24 @@ module mtn_sinr
 
   for (genvar i = 0; i < MaxLayers; i++) begin : g_lane
     mtn_sinr_lane u_lane (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .hold_valid_i (busy_q),
-      .hold_age_i   (count_q),
-      .pre_i        (held_q[i]),
-      .noise_i      (noise_norm_q),
-      .w_norm_i     (info_q.w_norm[i]),
-      .w_exp_i      (info_q.w_exp[i]),
-      .scale_mant_o (lane_scale_mant[i]),
-      .scale_shift_o(lane_scale_shift[i]),
-      .llr_mant_o   (lane_llr_mant[i]),
-      .llr_shift_o  (lane_llr_shift[i]),
-      .sinr_code_o  (lane_sinr[i])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .hold_valid_i (busy_q),
+        .hold_age_i   (count_q),
+        .pre_i        (held_q[i]),
+        .noise_i      (noise_norm_q),
+        .w_norm_i     (info_q.w_norm[i]),
+        .w_exp_i      (info_q.w_exp[i]),
+        .scale_mant_o (lane_scale_mant[i]),
+        .scale_shift_o(lane_scale_shift[i]),
+        .llr_mant_o   (lane_llr_mant[i]),
+        .llr_shift_o  (lane_llr_shift[i]),
+        .sinr_code_o  (lane_sinr[i])
     );
 
     `MTN_ASSERT(
-      sinr_den_normalized,
-      lanes_done && (i < int'(layers_i)) && !u_lane.den_q.zero |-> u_lane.den_q.mant[FloatMant-1])
+        sinr_den_normalized,
+        lanes_done && (i < int'(layers_i)) && !u_lane.den_q.zero |-> u_lane.den_q.mant[FloatMant-1])
   end
 
   // ===========================================================================
@@ -307,20 +307,20 @@ module mtn_sinr
   // ===========================================================================
 
   mtn_report u_report (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear_i),
-    .report_base_i (report_base_i),
-    .push_i        (lanes_done && (report_base_i != '0)),
-    .tag_i         (info_q.tag),
-    .flags_i       (info_q.flags),
-    .erase_mask_i  (erase_mask),
-    .sinr_i        (sinr_masked),
-    .space_o       (report_space),
-    .wr_rep_valid_o(wr_rep_valid_o),
-    .wr_rep_o      (wr_rep_o),
-    .wr_rep_ready_i(wr_rep_ready_i),
-    .last_done_o   (report_last_done_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .report_base_i (report_base_i),
+      .push_i        (lanes_done && (report_base_i != '0)),
+      .tag_i         (info_q.tag),
+      .flags_i       (info_q.flags),
+      .erase_mask_i  (erase_mask),
+      .sinr_i        (sinr_masked),
+      .space_o       (report_space),
+      .wr_rep_valid_o(wr_rep_valid_o),
+      .wr_rep_o      (wr_rep_o),
+      .wr_rep_ready_i(wr_rep_ready_i),
+      .last_done_o   (report_last_done_o)
   );
 
   // ===========================================================================
@@ -342,8 +342,8 @@ module mtn_sinr
 `endif
   `MTN_ASSERT(sinr_held_stable, busy_q && !info_take |=> $stable(info_q))
   `MTN_ASSERT(
-    sinr_landing_open,
-    land_valid |-> set_state_q[land_set] == SET_CLOSED || set_state_q[land_set] == SET_FILLING)
+      sinr_landing_open,
+      land_valid |-> set_state_q[land_set] == SET_CLOSED || set_state_q[land_set] == SET_FILLING)
   `MTN_ASSERT(sinr_row_in_range, gain_take |-> 32'(gain_i.row) < 32'(layers_i))
   `MTN_ASSERT_KNOWN(sinr_commit_known, commit_valid_o)
   `MTN_COVER(sinr_both_sets_full, set_state_q[0] == SET_FULL && set_state_q[1] == SET_FULL)

@@ -13,22 +13,22 @@ module mtn_sinr_lane
   import mtn_pkg::*;
   import mtn_demap_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic                    hold_valid_i,
-  input logic [LaneAgeWidth-1:0] hold_age_i,
+    input logic                    hold_valid_i,
+    input logic [LaneAgeWidth-1:0] hold_age_i,
 
-  input layer_pre_t                   pre_i,
-  input float_t                       noise_i,
-  input logic        [WnormWidth-1:0] w_norm_i,
-  input logic signed [ShiftWidth-1:0] w_exp_i,
+    input layer_pre_t                   pre_i,
+    input float_t                       noise_i,
+    input logic        [WnormWidth-1:0] w_norm_i,
+    input logic signed [ShiftWidth-1:0] w_exp_i,
 
-  output logic        [   MantWidth-1:0] scale_mant_o,
-  output logic signed [  ShiftWidth-1:0] scale_shift_o,
-  output logic        [LlrMantWidth-1:0] llr_mant_o,
-  output logic signed [  ShiftWidth-1:0] llr_shift_o,
-  output logic        [    SinrCode-1:0] sinr_code_o
+    output logic        [   MantWidth-1:0] scale_mant_o,
+    output logic signed [  ShiftWidth-1:0] scale_shift_o,
+    output logic        [LlrMantWidth-1:0] llr_mant_o,
+    output logic signed [  ShiftWidth-1:0] llr_shift_o,
+    output logic        [    SinrCode-1:0] sinr_code_o
 );
 
   localparam int unsigned Prod = 2 * FloatMant;
@@ -177,11 +177,11 @@ module mtn_sinr_lane
   assign den_valid = hold_valid_i && (hold_age_i >= LaneAgeWidth'(DenStage));
 
   mtn_recip u_den_recip (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(den_valid),
-    .x_i    (den_q.mant),
-    .y_o    (den_recip)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(den_valid),
+      .x_i    (den_q.mant),
+      .y_o    (den_recip)
   );
 
   always_ff @(posedge clk_i) begin
@@ -261,10 +261,10 @@ module mtn_sinr_lane
   end
 
   `MTN_ASSERT(
-    sinr_lane_llr_shift_range,
-    hold_valid_i && (hold_age_i >= LaneAgeWidth'(LaneLatency)) |-> (llr_shift_o >= LlrShiftMin) && (llr_shift_o <= LlrShiftMax))
+      sinr_lane_llr_shift_range,
+      hold_valid_i && (hold_age_i >= LaneAgeWidth'(LaneLatency)) |-> (llr_shift_o >= LlrShiftMin) && (llr_shift_o <= LlrShiftMax))
   `MTN_ASSERT(
-    sinr_lane_scale_shift_range,
-    hold_valid_i && (hold_age_i != '0) |-> (scale_shift_o >= ScaleShiftMin) && (scale_shift_o <= ScaleShiftMax))
+      sinr_lane_scale_shift_range,
+      hold_valid_i && (hold_age_i != '0) |-> (scale_shift_o >= ScaleShiftMin) && (scale_shift_o <= ScaleShiftMax))
 
 endmodule

@@ -9,21 +9,21 @@ module mtn_estimate_walker
   import mtn_pkg::*;
   import mtn_dma_pkg::*;
 (
-  input logic     clk_i,
-  input logic     rst_ni,
-  input logic     job_start_i,
-  input logic     job_clear_i,
-  // Each walker reads only its own fields of the shared structures
-  /* verilator lint_off UNUSEDSIGNAL */
-  input job_ctx_t job_ctx_i,
-  input ctrl_t    ctrl_i,
-  input pace_t    pace_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic     hslot_release_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     job_start_i,
+    input logic     job_clear_i,
+    // Each walker reads only its own fields of the shared structures
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_ctx_t job_ctx_i,
+    input ctrl_t    ctrl_i,
+    input pace_t    pace_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     hslot_release_i,
 
-  output logic      req_valid_o,
-  output read_req_t req_o,
-  input  logic      req_ready_i
+    output logic      req_valid_o,
+    output read_req_t req_o,
+    input  logic      req_ready_i
 );
 
   // ===========================================================================
@@ -85,8 +85,7 @@ module mtn_estimate_walker
   assign group_start = (remain_q == rows_q);
   assign spaced = !group_start || (spacing_q == '0);
 
-  assign req_valid_o = active_q && slot_free_q && spaced &&
-                       ({1'b0, first_beat_q} < beat_limit_q);
+  assign req_valid_o = active_q && slot_free_q && spaced && ({1'b0, first_beat_q} < beat_limit_q);
   assign req_o.addr = burst_addr_q;
   assign req_o.beats = beats;
   assign req_o.kind = READ_DATA;
@@ -201,8 +200,8 @@ module mtn_estimate_walker
   `MTN_ASSERT(estimate_slot_limit, req_valid_o |-> (groups_held < (SeqWidth + 1)'(HSlots)))
   `MTN_ASSERT(estimate_release_order, hslot_release_i |-> (released_q < {1'b0, group_q}))
   `MTN_ASSERT(
-    estimate_burst_in_page,
-    req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
+      estimate_burst_in_page,
+      req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
   `MTN_COVER(estimate_slots_full, active_q && (groups_held == (SeqWidth + 1)'(HSlots)))
 
 endmodule

@@ -9,69 +9,69 @@ package mtn_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned MaxAntennas     = 64;
-  localparam int unsigned MaxLayers       = 16;
-  localparam int unsigned Lanes           = 16;
-  localparam int unsigned MaxSubcarriers  = 3276;
-  localparam int unsigned MaxSymbols      = 14;
-  localparam int unsigned MaxGroupSize    = 12;
-  localparam int unsigned MinGroupSize    = 2;
-  localparam int unsigned Templates       = 8;
-  localparam int unsigned QueueDepth      = 16;
+  localparam int unsigned MaxAntennas = 64;
+  localparam int unsigned MaxLayers = 16;
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned MaxSubcarriers = 3276;
+  localparam int unsigned MaxSymbols = 14;
+  localparam int unsigned MaxGroupSize = 12;
+  localparam int unsigned MinGroupSize = 2;
+  localparam int unsigned Templates = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned CompletionDepth = 32;
-  localparam int unsigned FilterBanks     = 3;
-  localparam int unsigned HSlots          = 6;
-  localparam int unsigned BankCoefs       = MaxAntennas * MaxLayers;
+  localparam int unsigned FilterBanks = 3;
+  localparam int unsigned HSlots = 6;
+  localparam int unsigned BankCoefs = MaxAntennas * MaxLayers;
 
-  localparam int unsigned AntennaIndexWidth    = $clog2(MaxAntennas);
-  localparam int unsigned LayerIndexWidth      = $clog2(MaxLayers);
-  localparam int unsigned LayerCountWidth      = $clog2(MaxLayers + 1);
-  localparam int unsigned SubcarrierWidth      = 12;
-  localparam int unsigned SymbolWidth          = 4;
-  localparam int unsigned GroupSizeWidth       = 4;
-  localparam int unsigned SeqWidth             = 12;
-  localparam int unsigned JobIdWidth           = 8;
-  localparam int unsigned TagWidth             = 16;
-  localparam int unsigned TemplateIndexWidth   = $clog2(Templates);
-  localparam int unsigned BankWidth            = 2;
-  localparam int unsigned HSlotWidth           = 3;
-  localparam int unsigned ExponentWidth        = 8;
-  localparam int unsigned DeadlineWidth        = 32;
-  localparam int unsigned LeadWidth            = 16;
-  localparam int unsigned PhiWidth             = 16;
-  localparam int unsigned LayerShiftWidth      = 8;
+  localparam int unsigned AntennaIndexWidth = $clog2(MaxAntennas);
+  localparam int unsigned LayerIndexWidth = $clog2(MaxLayers);
+  localparam int unsigned LayerCountWidth = $clog2(MaxLayers + 1);
+  localparam int unsigned SubcarrierWidth = 12;
+  localparam int unsigned SymbolWidth = 4;
+  localparam int unsigned GroupSizeWidth = 4;
+  localparam int unsigned SeqWidth = 12;
+  localparam int unsigned JobIdWidth = 8;
+  localparam int unsigned TagWidth = 16;
+  localparam int unsigned TemplateIndexWidth = $clog2(Templates);
+  localparam int unsigned BankWidth = 2;
+  localparam int unsigned HSlotWidth = 3;
+  localparam int unsigned ExponentWidth = 8;
+  localparam int unsigned DeadlineWidth = 32;
+  localparam int unsigned LeadWidth = 16;
+  localparam int unsigned PhiWidth = 16;
+  localparam int unsigned LayerShiftWidth = 8;
 
   // ===========================================================================
   // Bus widths
   // ===========================================================================
 
-  localparam int unsigned AxiAddrWidth  = 32;
-  localparam int unsigned AxiDataWidth  = 512;
-  localparam int unsigned AxiStrbWidth  = AxiDataWidth / 8;
-  localparam int unsigned AxiIdWidth    = 6;
-  localparam int unsigned AxiLenWidth   = 8;
-  localparam int unsigned AxiBeatBytes  = AxiDataWidth / 8;
-  localparam int unsigned AxiMaxBurst   = 16;
-  localparam int unsigned AxiBoundary   = 4096;
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 512;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 6;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned AxiBeatBytes = AxiDataWidth / 8;
+  localparam int unsigned AxiMaxBurst = 16;
+  localparam int unsigned AxiBoundary = 4096;
 
-  localparam int unsigned ApbAddrWidth  = 12;
-  localparam int unsigned ApbDataWidth  = 32;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
 
   // ===========================================================================
   // Number formats
   // ===========================================================================
 
-  localparam int unsigned SampleWidth   = 16;
-  localparam int unsigned MantWidth     = 18;
-  localparam int unsigned CoefWidth     = 16;
-  localparam int unsigned ZWidth        = 40;
-  localparam int unsigned LlrWidth      = 8;
-  localparam int unsigned WnormWidth    = 40;
-  localparam int unsigned RinvWidth     = 18;
-  localparam int unsigned ShiftWidth    = 7;
+  localparam int unsigned SampleWidth = 16;
+  localparam int unsigned MantWidth = 18;
+  localparam int unsigned CoefWidth = 16;
+  localparam int unsigned ZWidth = 40;
+  localparam int unsigned LlrWidth = 8;
+  localparam int unsigned WnormWidth = 40;
+  localparam int unsigned RinvWidth = 18;
+  localparam int unsigned ShiftWidth = 7;
 
   // L, K and the normalized A are fixed point with this many fraction bits
-  localparam int unsigned MatFrac       = 16;
+  localparam int unsigned MatFrac = 16;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
@@ -136,23 +136,23 @@ package mtn_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    direction_e                    direction;
-    antennas_e                     antennas;
-    logic [LayerCountWidth-1:0]    layers;
-    logic [GroupSizeWidth-1:0]     group_size;
-    modulation_e [MaxLayers-1:0]   modulation;
-    inverse_mode_e                 inverse_mode;
-    logic [1:0]                    neumann_terms;
-    logic                          fallback_enable;
-    logic                          deadline_flag_only;
-    logic [15:0]                   es;
-    logic [31:0]                   noise;
-    logic [15:0]                   load_step;
-    logic [15:0]                   neumann_level;
-    logic [15:0]                   neumann_tau;
-    logic [15:0]                   llr_scale;
-    logic [31:0]                   power_target;
-    logic [15:0]                   mu_min;
+    direction_e                  direction;
+    antennas_e                   antennas;
+    logic [LayerCountWidth-1:0]  layers;
+    logic [GroupSizeWidth-1:0]   group_size;
+    modulation_e [MaxLayers-1:0] modulation;
+    inverse_mode_e               inverse_mode;
+    logic [1:0]                  neumann_terms;
+    logic                        fallback_enable;
+    logic                        deadline_flag_only;
+    logic [15:0]                 es;
+    logic [31:0]                 noise;
+    logic [15:0]                 load_step;
+    logic [15:0]                 neumann_level;
+    logic [15:0]                 neumann_tau;
+    logic [15:0]                 llr_scale;
+    logic [31:0]                 power_target;
+    logic [15:0]                 mu_min;
   } template_t;
 
   // ===========================================================================
@@ -173,14 +173,14 @@ package mtn_pkg;
   } descriptor_t;
 
   // Descriptor beat, 32-bit word offsets
-  localparam int unsigned DescWordCount      = 0;
-  localparam int unsigned DescWordSymbols    = 1;
+  localparam int unsigned DescWordCount = 0;
+  localparam int unsigned DescWordSymbols = 1;
   localparam int unsigned DescWordSampleBase = 2;
-  localparam int unsigned DescWordSampleStr  = 3;
-  localparam int unsigned DescWordEstBase    = 4;
-  localparam int unsigned DescWordEstStr     = 5;
-  localparam int unsigned DescWordOutBase    = 6;
-  localparam int unsigned DescWordOutStr     = 7;
+  localparam int unsigned DescWordSampleStr = 3;
+  localparam int unsigned DescWordEstBase = 4;
+  localparam int unsigned DescWordEstStr = 5;
+  localparam int unsigned DescWordOutBase = 6;
+  localparam int unsigned DescWordOutStr = 7;
   localparam int unsigned DescWordReportBase = 8;
 
   // ===========================================================================
@@ -188,14 +188,14 @@ package mtn_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [JobIdWidth-1:0]          job_id;
-    logic [TagWidth-1:0]            tag;
-    template_t                      tmpl;
-    descriptor_t                    desc;
-    logic [AntennaIndexWidth:0]     antenna_count;
-    logic [SeqWidth-1:0]            group_count;
-    logic [GroupSizeWidth-1:0]      last_group_size;
-    logic [7:0]                     record_bytes;
+    logic [JobIdWidth-1:0]      job_id;
+    logic [TagWidth-1:0]        tag;
+    template_t                  tmpl;
+    descriptor_t                desc;
+    logic [AntennaIndexWidth:0] antenna_count;
+    logic [SeqWidth-1:0]        group_count;
+    logic [GroupSizeWidth-1:0]  last_group_size;
+    logic [7:0]                 record_bytes;
   } job_ctx_t;
 
   // ===========================================================================
@@ -203,9 +203,9 @@ package mtn_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [23:0]         beat_position;
-    logic [SeqWidth:0]   committed_groups;
-    logic [SeqWidth:0]   finished_groups;
+    logic [23:0]       beat_position;
+    logic [SeqWidth:0] committed_groups;
+    logic [SeqWidth:0] finished_groups;
   } pace_t;
 
   // ===========================================================================
@@ -221,21 +221,21 @@ package mtn_pkg;
   } push_t;
 
   typedef struct packed {
-    logic [TagWidth-1:0]   tag;
-    job_status_e           status;
-    logic [11:0]           flags;
-    logic [SeqWidth:0]     groups;
-    logic [15:0]           retries;
-    logic [15:0]           failures;
+    logic [TagWidth-1:0] tag;
+    job_status_e         status;
+    logic [11:0]         flags;
+    logic [SeqWidth:0]   groups;
+    logic [15:0]         retries;
+    logic [15:0]         failures;
   } completion_t;
 
   // Completion flags
-  localparam int unsigned FlagRetry         = 0;
-  localparam int unsigned FlagFailed        = 1;
-  localparam int unsigned FlagLowMu         = 2;
-  localparam int unsigned FlagDivergence    = 3;
-  localparam int unsigned FlagFallback      = 4;
-  localparam int unsigned FlagDeadlineLate  = 5;
+  localparam int unsigned FlagRetry = 0;
+  localparam int unsigned FlagFailed = 1;
+  localparam int unsigned FlagLowMu = 2;
+  localparam int unsigned FlagDivergence = 3;
+  localparam int unsigned FlagFallback = 4;
+  localparam int unsigned FlagDeadlineLate = 5;
 
 
   // ===========================================================================
@@ -250,17 +250,17 @@ package mtn_pkg;
     logic                 quiesce;
   } ctrl_t;
 
-  localparam logic [LeadWidth-1:0] SampleLeadDefault           = 16'd208;
+  localparam logic [LeadWidth-1:0] SampleLeadDefault = 16'd208;
   localparam logic [LeadWidth-1:0] EstimateLeadCholeskyDefault = 16'd1400;
-  localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault  = 16'd736;
+  localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault = 16'd736;
 
   typedef struct packed {
-    logic                   busy;
-    logic                   drained;
-    logic                   quiesced;
-    logic [4:0]             queue_count;
-    logic [5:0]             outstanding;
-    logic [TagWidth-1:0]    running_tag;
+    logic                busy;
+    logic                drained;
+    logic                quiesced;
+    logic [4:0]          queue_count;
+    logic [5:0]          outstanding;
+    logic [TagWidth-1:0] running_tag;
   } sched_status_t;
 
   typedef struct packed {
@@ -289,11 +289,11 @@ package mtn_pkg;
 
   // Write beat handed to the write engine, already aligned to memory
   typedef struct packed {
-    logic [AxiAddrWidth-1:0]  addr;
-    logic [AxiDataWidth-1:0]  data;
-    logic [AxiStrbWidth-1:0]  strb;
-    logic                     flush;
-    logic                     last;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    flush;
+    logic                    last;
   } wr_beat_t;
 
   // ===========================================================================
@@ -331,13 +331,13 @@ package mtn_pkg;
   } gram_row_t;
 
   typedef struct packed {
-    group_tag_t                     tag;
-    group_flags_t                   flags;
-    logic [LayerIndexWidth-1:0]     row;
-    logic                           last;
-    row18_t                         l;
-    logic [RinvWidth-1:0]           rinv_mant;
-    logic signed [ShiftWidth-1:0]   rinv_exp;
+    group_tag_t                   tag;
+    group_flags_t                 flags;
+    logic [LayerIndexWidth-1:0]   row;
+    logic                         last;
+    row18_t                       l;
+    logic [RinvWidth-1:0]         rinv_mant;
+    logic signed [ShiftWidth-1:0] rinv_exp;
   } chol_row_t;
 
   typedef struct packed {
@@ -352,53 +352,53 @@ package mtn_pkg;
   // Row i carries row i of Y = Es X and of K with the layer's exponent and
   // shift, in the formats of the filter former arithmetic, section 4.
   typedef struct packed {
-    group_tag_t                  tag;
-    group_flags_t                flags;
-    logic [LayerIndexWidth-1:0]  row;
-    logic                        last;
-    row18_t                      y;
-    row18_t                      k;
-    logic [ShiftWidth-1:0]       w_exp;
-    logic [LayerShiftWidth-1:0]  shift;
+    group_tag_t                 tag;
+    group_flags_t               flags;
+    logic [LayerIndexWidth-1:0] row;
+    logic                       last;
+    row18_t                     y;
+    row18_t                     k;
+    logic [ShiftWidth-1:0]      w_exp;
+    logic [LayerShiftWidth-1:0] shift;
   } inv_row_t;
 
   // Product stage result for the per-group SINR
   typedef struct packed {
-    group_tag_t                                      tag;
-    group_flags_t                                    flags;
-    logic [BankWidth-1:0]                            bank;
-    logic [MaxLayers-1:0][ShiftWidth-1:0]            w_exp;
-    logic [MaxLayers-1:0][WnormWidth-1:0]            w_norm;
+    group_tag_t                           tag;
+    group_flags_t                         flags;
+    logic [BankWidth-1:0]                 bank;
+    logic [MaxLayers-1:0][ShiftWidth-1:0] w_exp;
+    logic [MaxLayers-1:0][WnormWidth-1:0] w_norm;
   } filter_info_t;
 
   // ===========================================================================
   // Filter banks
   // ===========================================================================
 
-  localparam int unsigned CoefPerWrite   = 8;
-  localparam int unsigned CoefAddrWidth  = $clog2(BankCoefs / CoefPerWrite);
+  localparam int unsigned CoefPerWrite = 8;
+  localparam int unsigned CoefAddrWidth = $clog2(BankCoefs / CoefPerWrite);
 
   typedef struct packed {
-    logic [BankWidth-1:0]               bank;
-    logic [CoefAddrWidth-1:0]           addr;
-    cplx16_t [CoefPerWrite-1:0]         data;
+    logic [BankWidth-1:0]       bank;
+    logic [CoefAddrWidth-1:0]   addr;
+    cplx16_t [CoefPerWrite-1:0] data;
   } coef_write_t;
 
   typedef struct packed {
-    logic [MantWidth-1:0]          scale_mant;
-    logic signed [ShiftWidth-1:0]  scale_shift;
-    logic [15:0]                   llr_mant;
-    logic signed [ShiftWidth-1:0]  llr_shift;
-    logic                          erase;
+    logic [MantWidth-1:0]         scale_mant;
+    logic signed [ShiftWidth-1:0] scale_shift;
+    logic [15:0]                  llr_mant;
+    logic signed [ShiftWidth-1:0] llr_shift;
+    logic                         erase;
   } layer_const_t;
 
   typedef struct packed {
-    logic [SeqWidth-1:0]                seq;
-    logic                               last_group;
+    logic [SeqWidth-1:0]                  seq;
+    logic                                 last_group;
     logic [MaxLayers-1:0][ShiftWidth-1:0] w_exp;
-    layer_const_t [MaxLayers-1:0]       layer;
-    logic [MantWidth-1:0]               beta_mant;
-    logic signed [ShiftWidth-1:0]       beta_shift;
+    layer_const_t [MaxLayers-1:0]         layer;
+    logic [MantWidth-1:0]                 beta_mant;
+    logic signed [ShiftWidth-1:0]         beta_shift;
   } group_const_t;
 
   typedef struct packed {
@@ -458,8 +458,8 @@ package mtn_pkg;
   } axi_b_t;
 
   localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [2:0] AxiSize64    = 3'd6;
-  localparam logic [1:0] AxiRespOkay  = 2'b00;
+  localparam logic [2:0] AxiSize64 = 3'd6;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
 
   // ===========================================================================

@@ -43,8 +43,7 @@ module mtn_job_geometry
   // Restoring division of K - 1 by S
   assign partial    = {remainder_q, dividend_q[SubcarrierWidth-1]};
   assign subtract   = partial >= {1'b0, group_size_i};
-  assign layer_bits = ({1'b0, step_q} < layers_i) ?
-                      bits_per_symbol(modulation_i[step_q]) : 4'd0;
+  assign layer_bits = ({1'b0, step_q} < layers_i) ? bits_per_symbol(modulation_i[step_q]) : 4'd0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
