@@ -73,7 +73,7 @@ declare -A unit_test=(
 )
 
 [ -f "$table" ] || printf '# Deliberate test bugs: one-line faults planted in copies of the RTL\nid\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
-next_id=$(($(grep -cP "^\\d+\\t" "$table" || true) + 1))
+next_id=$(($(cut -f1 "$table" | grep -E '^[0-9]+$' | sort -n | tail -1) + 1))
 
 units=("$@")
 [ ${#units[@]} -gt 0 ] || units=(registers scheduler dma gram cholesky former apply demapper monitor neumann normalizer)
