@@ -8,10 +8,11 @@ GATESYN  ?= gatesyn
 LAYPNR   ?= laypnr
 EQCHECK  ?= eqcheck
 
-# Simulator: compile and run one test, exit 1 on $error or a failed assertion
+# Simulator: compile and run one test, stopping at the first $error or failed
+# assertion with exit 1
 # $(1) file list, $(2) top, $(3) C sources, $(4) seed, $(5) plusargs
 define sim_run
-$(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) $(5)
+$(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) --stop-after-errors 1 $(5)
 endef
 
 # Simulator: one top-level test, stopping at the first error, and from a
