@@ -1,56 +1,75 @@
 # Matane-MIMO
 
-Matane-MIMO is a massive-MIMO uplink detector for 64T64R cells, written in
-SystemVerilog for one 480 MHz clock on ASAP7. It reads channel estimates and
-samples from shared memory over two 512-bit AXI4 read masters, forms an MMSE
-filter per subcarrier group with an exact Cholesky inverse, applies it to
-every resource element and writes 8-bit max-log LLRs over a 512-bit AXI4
-write master. Software drives it through an APB4 register file.
+Matane-MIMO is a massive-MIMO detector and precoder for 64T64R TDD cells,
+written in SystemVerilog for one 480 MHz clock on ASAP7. In the uplink it
+reads channel estimates and samples from shared memory over two 512-bit AXI4
+read masters, forms an MMSE filter per subcarrier group with a Neumann-series
+or an exact Cholesky inverse chosen per group, applies it to every resource
+element and writes 8-bit max-log LLRs over a 512-bit AXI4 write master. In the
+downlink it forms the regularized zero-forcing precoder of each group through
+the same units, scales it to the programmed power and writes the antenna
+samples. Software drives it through an APB4 register file.
 
 ## Block diagram
 
 ```
-            APB4                                                irq
-             |                                                   ^
-     +-------v--------+      +----------------+                  |
-     |   registers    |<---->|   scheduler    |------------------+
+            APB4                                                     irq
+             |                                                        ^
+     +-------v--------+      +----------------+                       |
+     |   registers    |<---->|   scheduler    |-----------------------+
      +----------------+      +-------+--------+
-                                     | job context, descriptor fetch
-   AXI rd1  +------------------------v-------------------------------+
-  ---------->  DMA  read engines, reorder buffers, walkers, writer   |---> AXI wr
-   AXI rd0  +----+------------------------------+---------------^----+
-  ---------->    | estimates                    | samples       | LLR beats, reports
-                 v                              v               |
-           +-----------+   A    +----------+  L, 1/Ljj  +-------+-----+
-           |   Gram    |------->| Cholesky |----------->|   former    |
-           | 136 PEs   |   G    +----------+            | L^-1, X, K, |
-           |           |------------------------------->| W = Es X H^H|
-           +-----+-----+                                +--+-------+--+
-                 | H slots                   coefficients  |       | K, w_norm
-           +-----v-----+                                   |       v
-           |  H buffer |---------------------------------->|  +----------+
-           +-----------+                          +--------v--+  SINR,   |
-                                    samples ----->|   apply   |  demapper|
-                                                  | 3 banks,  |->+ packer |
-                                                  | 256 MACs  |  +----------+
-                                                  +-----------+
+                                     | job context, abort, descriptor fetch
+   AXI rd1  +------------------------v------------------------------------+
+  ---------->  DMA  read engines, reorder buffers, walkers, write engine   |--> AXI wr
+   AXI rd0  +----+-------------------------------------+--------------^---+
+  ---------->    | estimates                           | samples or   | LLRs, antenna
+                 v                                     | symbols      | samples, reports
+           +-----------+  A, G  +---------+  A  +----------+          |
+           |   Gram    |------->| monitor |---->| Cholesky |--+       |
+           | 136 PEs   |        |   phi,  |     +----------+  | L     |
+           +-----+-----+        |  route  |---->+----------+  |       |
+                 | H slots      +---------+ A,G |  Neumann |  |       |
+           +-----v-----+             | G        +----+-----+  |       |
+           |  H buffer |             v               | Y, K   v       |
+           +-----+-----+        +--------------------v-----------+    |
+                 +------------->|  former: L^-1, X, K, in-order  |    |
+                                |  merge, W = Es X H^H or P^T    |    |
+                                +------+---------------+---------+    |
+                           coefficients|               | K, w_norm    |
+                                +------v------+   +----v-----+        |
+                   samples ---->|    apply    |-->|  SINR,   |--------+
+                   symbols      | 3 banks,    |   | demapper |        |
+                                | 256 MACs    |-->+----------+        |
+                                +-------------+   |normalizer|--------+
+                                                  +----------+
 ```
 
 ## Features
 
-- N of 16, 32 or 64 antennas and M of 1 to 16 layers per job, group size 2 to
-  12, up to 3,276 subcarriers by 14 symbols, QPSK to 256-QAM per layer.
+- Uplink detection and downlink precoding, queued in any order, with N of 16,
+  32 or 64 antennas and M of 1 to 16 layers per job, group size 2 to 12, up
+  to 3,276 subcarriers by 14 symbols, QPSK to 256-QAM per layer.
 - Gram array of 136 complex PEs, one channel-estimate row per cycle, with
   block-floating-point normalization.
-- Cholesky array with LUT-seeded square-root and inverse-square-root units,
-  one Newton step, and retry with diagonal loading on pivot underflow.
-- Filter former with a 64-MAC triangular stage and a 128-MAC product stage.
+- Conditioning monitor with the per-group measure phi, the divergence flag,
+  the job-level bound of Theorem 3.1 of the reference paper, auto mode and
+  the fallback of divergent Neumann groups to Cholesky.
+- Neumann unit with LUT-seeded diagonal reciprocals and the explicit series
+  for k = 1 (matched filter), 2 and 3, and the gain matrix of its groups.
+- Cholesky array with two interleaved matrices, LUT-seeded square-root and
+  inverse-square-root units, one Newton step, and retry with diagonal
+  loading on pivot underflow.
+- Filter former with a triangular stage, an in-order merge of Neumann and
+  Cholesky groups, and a 128-MAC product stage.
 - Filter application with three filter banks and 256 complex MACs, one RE
-  every N/16 cycles.
-- Post-equalization SINR of the applied filter, bias removal and 8-bit
-  saturated max-log LLRs, packed into byte-exact records.
-- Eight staged job templates, a 16-entry job queue, a 32-entry completion
-  FIFO with reservation at push, quiesce and drain.
+  every N/16 cycles in both directions.
+- Post-equalization SINR of the applied filter in every mode, bias removal
+  and 8-bit saturated max-log LLRs, packed into byte-exact records.
+- Precoder normalizer with the per-group Frobenius power and beta, and
+  16-bit antenna samples.
+- Eight staged job templates, a 16-entry job queue with a deadline counter
+  per job, abort by tag, flush, drain and quiesce, a 32-entry completion
+  FIFO with reservation at push, and saturating counters.
 
 The specification is in `doc/`: the interface and registers in
 `doc/interface.rst`, the bit-exact arithmetic in `doc/arithmetic/`, the
@@ -67,10 +86,11 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `lint` (Verilator and slang over the shipped builds), `test` (the
-reference model's self-tests, every unit testbench in Verilator and the
-simulator, the top-level regression in the simulator and a subset in
-Verilator), `elab` (the synthesis tool's check for latches, loops and
+It runs `lint` (Verilator and slang over the shipped builds, and the
+formatter's check of every RTL file), `test` (the
+reference model's self-tests and accuracy checks, every unit testbench in
+Verilator and the simulator, the top-level regression in the simulator with
+its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
 undriven or multiply driven nets), `coverage` (line and branch coverage in
 Verilator), `formal` (the filter-bank proof at four antennas and two layers,
 with a planted fault for each property) and `mutants` (the table of
