@@ -45,8 +45,11 @@ register paths. Paths that cross units are timed only by the whole block.
 2. Whole Block
 ==============
 
-The results of ``make synth`` are given below, for the design before the
-changes of section 5, part way through them and after them.
+The results of ``make synth`` are given below. The runs at 69a16e5 to
+2905fa7 hold the Cholesky path only, before and during the changes of
+section 5. The runs at df6a4c8 and c16f062 hold every unit, with the
+conditioning monitor, the Neumann unit, the normalizer and the downlink
+filter application, before and after the second round of changes.
 
 .. table:: mtn_mimo at 2,083 ps by run
 
@@ -56,30 +59,41 @@ changes of section 5, part way through them and after them.
    69a16e5 3,051,739 505,446   431,291      -87 ps  20 minutes, 11.7 GB
    56f2013 3,078,490 496,643   435,812      -103 ps 18 minutes, 12.0 GB
    2905fa7 3,057,781 502,787   435,465      -85 ps  24 minutes, 11.3 GB
+   df6a4c8 4,639,692 687,378   636,250      -113 ps 30 minutes, 16.8 GB
+   c16f062 4,406,138 611,288   609,145      -9 ps   24 minutes, 15 GB
    ======= ========= ========= ============ ======= =====================
 
-The worst paths of the last run, at 2905fa7, are listed below.
+The worst paths of the last run, at c16f062, are listed below. The RTL of
+that commit is the RTL of the release.
 
-.. table:: Worst paths at 2905fa7
+.. table:: Worst paths at c16f062
 
-   ================ ======== ====================================================
+   ================ ======== ==========================================================
    Kind             Slack    Path
-   ================ ======== ====================================================
-   Output           -85 ps   u_registers.sel_q to prdata_o
-   Register         -75 ps   u_former.u_tri_stage.u_engine.coef_q to partial_q
-   Input            125 ps   psel_i to u_registers.template_read_q
-   ================ ======== ====================================================
+   ================ ======== ==========================================================
+   Register         -9 ps    u_normalizer.u_samples.mant2_q to part_high3_q (multiply)
+   Register         -5 ps    u_neumann.gain_select_q to u_array.product_qr_q (operand
+                             select and multiply)
+   Register         -3 ps    u_former.u_product_stage.u_cmac.b_re_q to partial_q
+   Output           -5 ps    u_dma.u_estimate_engine.rready_q to rd0_rready_o
+   Output           7 ps     u_registers.template_read_q to prdata_o
+   Input            39 ps    rd1_rvalid_i to u_dma.u_estimate_engine.beats_due_q
+   ================ ======== ==========================================================
 
-The estimate reports the four worst paths of each kind. In every run the
-output paths that fail are the APB read data of the register file
-(prdata_o, -84 to -103 ps), which is decoded from sel_q without a register
-and must settle within 40% of the period. The register paths that fail
-are the pair sums of the triangular engine of the former in the runs at
-69a16e5 (-28 to -59 ps) and 2905fa7 (-45 to -75 ps). In the run at 56f2013
-they were the products of the Gram array (-20 to -46 ps), where each
-operand register reached its multipliers through a fan-out tree of about
-500 ps. The Gram operands were then copied 16 times (section 5), and no
-Gram path is among the worst at 2905fa7. No input path fails.
+The run at df6a4c8 missed by 113 ps on the APB read data, which was
+decoded from sel_q after its last register. Reads are now completed in the
+setup phase and prdata_o is driven from registers (Matane-MIMO Interface,
+section 5), which removed every failing output path of the register file.
+Its worst register path was the operand select of the Neumann array
+(+18 ps), which is now copied once per term. The operand registers of the
+complex multiply block of the former carry a keep attribute, because
+synthesis had merged the 16 per-lane copies into one register whose
+fan-out cost about 230 ps.
+
+The remaining misses are below 0.5% of the period, which the synthesis
+tool states is within the spread between its estimate and a layout. They
+were not mended, because a further whole-block run did not fit in the
+release.
 
 Synthesis spends the slack of every path on area until the path just
 meets the clock within its own module, for example by building ripple
@@ -112,23 +126,23 @@ estimate and its worst register path.
    mtn_scheduler 69a16e5 14,927    5,294     2,435      148      state_q to failures_q
    ============= ======= ========= ========= ========== ======== ==========================================
 
-The demapper builds its SINR lanes and reciprocal units apart and is then
-timed again as a whole, with wires but without buffers on nets of 16 or
-more register pins. Its RE pipeline stalls on one enable (advance) that
-reaches every register of the 16 LLR units, so that timing misses by
-209 ps on whichever of those registers it meets last. Layout buffers that
-net. Within its modules the demapper meets the clock with 12 ps to spare
-(u_sinr.u_gain_sums.num_q to llr_high_q, a multiply), and the whole block
-does not show the miss.
+The demapper figure above is from a timing of the unit without buffers on
+nets of 16 or more register pins, in which its single RE stall enable
+(advance) reached every register of the 16 LLR units. The enable is now
+copied 19 times, one copy per LLR unit and packer stage, and a unit run of
+the demapper after that change gave -30 ps on a reciprocal path of the
+SINR lanes. Neither miss appears in the whole-block runs of section 2.
 
 4. Memories
 ===========
 
 Arrays of more than 4,096 bits sit behind the RAM wrapper, which builds
-them from register-file macros under MTN_RAM_MACROS, apart from the two
-arrays of the second table below. Each RAM has one write port and one read
-port on the block clock, and a read returns its word one cycle later. The
-RAMs are listed below with the macros that the wrapper builds.
+them from register-file macros under MTN_RAM_MACROS, apart from the arrays
+of the second table below. Each RAM has one write port and one read port on
+the block clock, and a read returns its word one cycle later. A RAM
+shallower than a macro uses the low words of one row of macros. The RAMs
+of the run at c16f062 are listed below with the macros that the wrapper
+builds.
 
 .. table:: RAMs and their macros
 
@@ -140,18 +154,18 @@ RAMs are listed below with the macros that the wrapper builds.
    u_dma.u_sample_engine.u_rob_ram           256 x 512    fakeregfile_128x64   16     sample reorder buffer
    u_dma.u_estimate_engine.u_rob_ram         128 x 512    fakeregfile_128x64   8      estimate reorder buffer
    u_dma.u_write_engine.u_stage_ram          64 x 576     fakeregfile_64x64    9      write data and strobes
-   u_former.u_g_store.u_ram                  64 x 584     fakeregfile_64x64    10     G rows of the former
-   u_gram.u_a_queue.u_ram                    64 x 1,212   fakeregfile_64x64    19     rows for the Cholesky array
-   u_gram.u_g_queue.u_ram                    64 x 1,212   fakeregfile_64x64    19     rows for the former
+   u_gram.u_a_queue.u_ram                    64 x 1,212   fakeregfile_64x64    10     rows for the monitor (a field)
+   u_gram.u_g_queue.u_ram                    64 x 1,212   fakeregfile_64x64    10     rows for the monitor (g field)
+   u_monitor.u_rows                          32 x 636     fakeregfile_64x64    10     A rows held for the decision
+   u_neumann.u_a_rows                        32 x 576     fakeregfile_64x64    9      A rows of two groups
+   u_neumann.u_queue.u_rows                  32 x 1,228   fakeregfile_64x64    20     inverse rows for the former
+   u_former.u_g_store.u_ram                  64 x 584     fakeregfile_64x64    10     G rows of Cholesky groups
+   u_former.u_group_slots.u_k_store          64 x 576     fakeregfile_64x64    9      gain rows of two groups
    ========================================= ============ ==================== ====== ===============================
 
-The two Gram queues hold at most nine rows each, one per credit, but the
-macros are 64 words deep. The read register of the macro is the head of
-the queue, and the rounded rows are written without a register of their
-own, so the queues keep the Gram drain at 22 cycles and one row per cycle.
-The Cholesky array reads only the a field of its rows and the former only
-the g field, so synthesis removes the unread macros and 10 of the 19 remain
-in each queue.
+The Gram queues hold at most nine rows each, one per credit, but the macros
+are 64 words deep, and only the field that its reader uses is kept, so
+synthesis removes the unread half of each queue's macros.
 
 The arrays below stay in registers.
 
@@ -161,7 +175,12 @@ The arrays below stay in registers.
    Array                          Words x bits      Bits       Reason
    ============================== ================= ========== ==============================================
    u_apply.u_filter_banks.coef_q  3 x 1,024 x 32    98,304     the application reads 256 coefficients a cycle
-   u_former.u_gain_fifo.storage_q 16 x 637          10,192     not yet moved behind the RAM wrapper
+   u_former Y slots               2 x 16 x 576      18,432     the product stage reads eight rows a cycle
+   u_former L and T rows          16 x 576          9,216      the triangular engine reads four T rows and an
+                                                               L row a cycle
+   u_neumann G and F operands     2 x 16 x 576      18,432     the product array reads every row a cycle
+   u_monitor.u_out.storage_q      4 x 1,213         4,852      four-row output FIFO, not moved behind the
+                                                               wrapper
    ============================== ================= ========== ==============================================
 
 5. Timing Changes
@@ -197,20 +216,18 @@ product has its own stage.
 =================
 
 The clock of 2,083 ps is the target and is not relaxed. The paths below
-miss it in the last whole-block run, at 2905fa7, or in a unit run since.
+miss it in the last whole-block run, at c16f062, or in a unit run.
 
 .. table:: Missed figures
 
    ================================ ========= ============== ======================================
    Path                             Slack     Unit           Run
    ================================ ========= ============== ======================================
-   APB read data to prdata_o        -85 ps    mtn_registers  whole block, 2905fa7
-   triangular engine pair sums      -75 ps    mtn_former     whole block, 2905fa7
+   normalizer scale product         -9 ps     mtn_normalizer whole block, c16f062
+   Neumann operand select           -5 ps     mtn_neumann    whole block, c16f062
+   read ready to rd0_rready_o       -5 ps     mtn_dma        whole block, c16f062
+   product stage complex multiply   -3 ps     mtn_former     whole block, c16f062
    Gram operands to the products    -3 ps     mtn_gram       unit, 2905fa7
-   RE pipeline behind advance       -209 ps   mtn_demapper   unit, 9931161, nets left unbuffered
    ================================ ========= ============== ======================================
 
-The read data of the register file is decoded after its last register
-and must be registered before prdata_o to meet the port budget. The gain
-FIFO of the former (10,192 bits) must move behind the RAM wrapper before
-layout.
+Layout (make pnr) and the equivalence check of the netlist were not run.
