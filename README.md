@@ -102,37 +102,44 @@ set up yet.
 
 The figures below were measured at the block's ports with the memory model
 at a fixed 200-cycle latency returning in order, unless the table says
-otherwise. Each names the make target that measured it.
+otherwise. Each names the make target that measured it; `make test-top`
+runs every top-level test named in the table.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact, 5.9 M LLR bytes | `make use-case-1` |
-| Use case 1 job cycles from the descriptor read | at most 230,000 | 186,227 | `make use-case-1` |
-| Filter ready after the last estimate beat, Cholesky, every group | at most 1,000 | max 968, mean 930 | `make use-case-1` |
-| RE latency, last sample beat to its last LLR byte, every RE | at most 64 | max 47, mean 45.3 | `make use-case-1` |
-| RE latency with 2-byte records (M = 1, QPSK, group size 12) | at most 64 | max 47, mean 44.6 | `make test-top` |
+| Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact | `make use-case-1` |
+| Use case 1 job cycles from the descriptor read | at most 230,000 | 185,237 | `make use-case-1` |
+| Filter ready after the last estimate beat, Cholesky, every group of use case 1 | at most 1,000 | max 923, mean 885.2 | `make use-case-1` |
+| RE latency, last sample beat to its last LLR byte, every RE of use case 1 | at most 64 | max 47, mean 45.3 | `make use-case-1` |
+| Filter ready, Neumann k = 2, fallback disabled, every group (use_case_2) | at most 250 | max 236, mean 236 | `make test-top` |
+| Filter ready, Neumann k = 3 and matched filter (use_case_2_k3, _matched) | reported | 260 and 236 | `make test-top` |
+| Forced Neumann with fallback, full slot, job cycles (neumann_fallback_slot) | at most 230,000 | 185,252, filter ready max 938 | `make test-top` |
+| RE latency with 2-byte records (m1_qpsk_s12) | at most 64 | max 47, mean 44.6 | `make test-top` |
+| Downlink slot, N = 64, M = 8, job cycles and RE latency (downlink_slot) | 230,000 and 64 | 185,366, RE max 53 | `make test-top` |
+| Downlink leakage below signal at alpha = 0, N = 64, M = 8 (use_case_4, downlink_slot) | at least 35 dB | 59.5 to 62.6 dB | `make test-top` |
+| Downlink power per group against target (use_case_4, downlink_slot) | within 0.1 dB | 0.0 dB | `make test-top` |
+| Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 295 | `make test-top` |
+| Bit-true SINR against the double path, SNR up to 35 dB, N/M >= 2, every mode | within 0.2 dB | within 0.01 dB | `make test-accuracy` |
+| Neumann tail probability against the Theorem 3.1 bound, 4,000 groups per (N, M) | below the bound | no exceedance (99% upper limit 1.15e-3) | `make test-accuracy` |
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
-| Line and branch coverage of the RTL | 90% each | 99.1% lines, 97.9% branches | `make coverage` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 27 killed, 2 waived, 1 open, of 30 | `make mutants` |
-| Bit-true SINR against the double path at 35 dB per-antenna SNR | within 0.2 dB | 0.24 to 0.52 dB | `make test-accuracy` |
-| Whole-block synthesis slack at 2,083 ps | at least 0 | -248 ps (before the second attempt) | `make synth` |
+| Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
+| Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
+| Line and branch coverage of the RTL | 90% each | COVERAGE | `make coverage` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
+| Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
 
 ## Known issues
 
 Each line below is a feature not yet built, a missed target or a failing
-check, with its reason. None of them fails `make ci`, and the failing checks
-still run in it.
+check, with its reason. None of them fails `make ci`.
 
-- Neumann inverse, matched filter, auto mode and the conditioning monitor are not built. Jobs that ask for them end with status UNSUPPORTED before any data moves.
-- Downlink precoding and precoder normalization are not built. Downlink jobs end with status UNSUPPORTED.
-- Abort, flush and deadline enforcement are not built. Their rules are fixed in the interface specification, section 10, the ABORT and FLUSH registers are not mapped, and deadlines are stored with each job but not counted.
-- Timing is not met. The whole block missed 2,083 ps by 248 ps in `make synth`. After a second attempt the unit runs still miss on register paths by 49 to 210 ps (Matane-MIMO Synthesis Results, section 7), and the whole block was not synthesized again.
-- Five arrays over 4,096 bits in the former and the Gram array are built from registers and must move behind the RAM wrapper before layout. Layout (make pnr) and the netlist equivalence check were not run.
-- The bit-true SINR misses the double-precision path by up to 0.52 dB at 35 dB per-antenna SNR (N = 64, M = 16), against 0.2 dB. The former keeps about 13 bits in an intermediate of K. `make test-accuracy` prints this failure.
+- Timing is not met. The last whole-block synthesis (`make synth`, at the RTL of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The remaining paths were not mended, because a further whole-block run did not fit in the release.
+- Layout (`make pnr`) and the netlist equivalence check were not run.
+- Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
+- In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
-- The triangular stage of the former takes 272 cycles against its 250-cycle share of the filter-ready budget. The whole bound still holds.
-- Use cases 3 and 4 (the accuracy sweep and downlink leakage and power) are not run, and throughput at group sizes 2, 4 and 6 is not measured.
-- The write master uses one AXI ID, so reordered write responses are never exercised by the tests.
+- Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
-- A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or 64 bursts await their responses.
+- A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
 - Mutant 16 survives without a test or a finished proof. It changes the reset value of a register that is read only after it has been loaded, so it is believed equivalent, but its equivalence proof did not finish in 20 minutes. `make mutants` prints it as a known issue.
+- The top-level tests cannot see mu above 1 in neumann_k3 (it checks bit exactness and routing only), auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, the values of bytes written by an aborted job are not compared (only their addresses), and the exact expiry cycle of a deadline is checked only in the registers unit test (Matane-MIMO Verification, section 9).
