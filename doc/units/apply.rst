@@ -345,8 +345,10 @@ synthesis estimates, before placement.
    ====== ========= ========== ========== ======= ===============================
 
 These figures were taken before the adder trees were split into high and
-low halves. With the split the unit meets 2,083 ps with 12 ps to spare in
-the default mode (Matane-MIMO Synthesis Results, section 3).
+low halves. With the split, and with the port delays of a unit run, the
+unit meets 2,083 ps with 7 ps to spare (Matane-MIMO Synthesis Results,
+section 3). The downlink coefficient select added later was not
+synthesized as a unit, and its paths are timed only by the whole block.
 
 12. Limitations
 ===============
