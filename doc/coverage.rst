@@ -51,34 +51,38 @@ eight to eleven minutes on eight cores.
 ==========
 
 The figures below come from the unit testbenches on seeds 1 and 2 and the
-top-level tests smoke and random on seed 1, all of which passed. The other
-top-level tests and use_case_1 are not part of the run. The top module
-(rtl/top) holds no coverage point of its own. The exclusion of section 2
-removed 72 lines and 35 branches, all of them in checks.
+top-level tests smoke and random on seed 1, all of which passed, at the RTL
+of this release. The other top-level tests are not part of the run. The
+exclusion of section 2 removed 85 lines and 42 branches, all of them in
+checks. The branches of the top module are the direction multiplexers of
+the downlink, whose downlink arms the two top-level tests of the run do not
+take.
 
 .. table:: Coverage by unit
 
    ============ ================= ================= ===========
    Folder       Lines             Branches          Target met
    ============ ================= ================= ===========
-   apply        303/303   100.0%  106/106   100.0%  yes
-   cholesky     327/345    94.8%  143/152    94.1%  yes
-   common       43/43     100.0%  154/162    95.1%  yes
-   demapper     638/641    99.5%  175/177    98.9%  yes
-   dma          411/411   100.0%  161/162    99.4%  yes
-   former       624/629    99.2%  192/197    97.5%  yes
-   gram         285/288    99.0%  116/118    98.3%  yes
-   registers    205/205   100.0%  106/107    99.1%  yes
-   scheduler    183/183   100.0%  68/68     100.0%  yes
-   Total        3019/3048  99.0%  1221/1249  97.8%  yes
+   apply        347/347   100.0%  126/126   100.0%  yes
+   cholesky     350/366    95.6%  149/156    95.5%  yes
+   common       43/43     100.0%  198/208    95.2%  yes
+   demapper     671/674    99.6%  184/186    98.9%  yes
+   dma          470/474    99.2%  195/197    99.0%  yes
+   former       778/799    97.4%  231/242    95.5%  yes
+   gram         317/320    99.1%  125/127    98.4%  yes
+   monitor      222/222   100.0%  79/79     100.0%  yes
+   neumann      466/469    99.4%  137/139    98.6%  yes
+   normalizer   342/343    99.7%  101/103    98.1%  yes
+   registers    232/232   100.0%  95/95     100.0%  yes
+   scheduler    311/315    98.7%  131/134    97.8%  yes
+   top          13/13     100.0%  13/26      50.0%  no
+   Total        4562/4617  98.8%  1764/1818  97.0%  yes
    ============ ================= ================= ===========
 
-The table was taken before the second timing attempt changed five units.
-The run of ``make coverage`` after that change measured 3,087 of 3,116 lines
-(99.1%) and 1,248 of 1,275 branches (97.9%) in total.
-
-Every folder meets the target. Two files are below 90%: mtn_chol_root (85%
-of lines, 82% of branches) and mtn_ram_1r1w (83% of branches). The largest
+Every folder but the top meets the target. The files below 90% are
+mtn_chol_root (88% of lines and branches), mtn_cmac (87% of lines, 78% of
+branches), mtn_x_rows (76% of branches), mtn_neumann_gain (82% of
+branches) and mtn_ram_1r1w (83% of branches). The largest
 uncovered areas are listed below.
 
 .. table:: Largest uncovered areas

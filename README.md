@@ -124,7 +124,7 @@ runs every top-level test named in the table.
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
-| Line and branch coverage of the RTL | 90% each | COVERAGE | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.8% lines, 97.0% branches | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
 
