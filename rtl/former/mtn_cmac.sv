@@ -7,6 +7,7 @@
 
 module mtn_cmac
   import mtn_former_pkg::*;
+  import mtn_round_pkg::*;
 #(
     parameter  int unsigned Outputs      = 16,
     parameter  int unsigned SumTerms     = 4,

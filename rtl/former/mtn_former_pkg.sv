@@ -1,11 +1,12 @@
 // =============================================================================
 // mtn_former_pkg.sv
-// Filter former widths, types and rounding helpers
+// Filter former widths, types and helpers
 // =============================================================================
 
 package mtn_former_pkg;
 
   import mtn_pkg::*;
+  import mtn_round_pkg::*;
 
   // ===========================================================================
   // Sizes
@@ -31,9 +32,6 @@ package mtn_former_pkg;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
-  localparam int unsigned WideWidth = 64;
-  localparam int unsigned AmountWidth = 8;
-  localparam int unsigned ExpSumWidth = 12;
   localparam int unsigned BitlenWidth = $clog2(RWidth + 1);
   localparam int unsigned MagnitudeWidth = $clog2(AccWidth + 1);
   localparam int unsigned HProductWidth = MantWidth + SampleWidth;
@@ -41,8 +39,6 @@ package mtn_former_pkg;
   localparam int unsigned NoiseWidth = 17;
 
   // Shift amounts are clamped to this range, which keeps every result exact
-  localparam int signed AmountMin = -20;
-  localparam int signed AmountMax = 60;
 
   // Fixed shifts of the arithmetic description
   localparam int signed XShift = 12;
@@ -53,13 +49,9 @@ package mtn_former_pkg;
   localparam int signed ExpWindow = 4;
   localparam int signed XTarget = 16;
   localparam int signed CBias = 30;
-  localparam int signed SHeadroom = 14;
   localparam int signed NoiseBase = -8;
   localparam int signed NoiseMant = 16;
-  localparam int signed WExpMin = -64;
-  localparam int signed WExpMax = 63;
 
-  localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
   localparam logic signed [SampleWidth-1:0] Sat16Max = SampleWidth'((1 << (SampleWidth - 1)) - 1);
 
   // ===========================================================================
@@ -107,50 +99,10 @@ package mtn_former_pkg;
   // Rounding helpers
   // ===========================================================================
 
-  function automatic logic signed [AmountWidth-1:0] clamp_amount(
-      logic signed [ExpSumWidth-1:0] amount);
-    if (amount < ExpSumWidth'(AmountMin)) begin
-      return AmountWidth'(AmountMin);
-    end else if (amount > ExpSumWidth'(AmountMax)) begin
-      return AmountWidth'(AmountMax);
-    end
-    return AmountWidth'(amount);
-  endfunction
 
-  // First half of rnd(x, s): shift by s - 1, or shift left for s <= 0
-  function automatic logic signed [WideWidth-1:0] align(logic signed [WideWidth-1:0] value,
-                                                        logic signed [AmountWidth-1:0] amount);
-    logic [AmountWidth-1:0] magnitude;
-    if (amount >= AmountWidth'(1)) begin
-      magnitude = amount - AmountWidth'(1);
-      return value >>> magnitude;
-    end
-    magnitude = -amount;
-    return value <<< magnitude;
-  endfunction
 
-  // Second half of rnd(x, s)
-  function automatic logic signed [WideWidth-1:0] round_half(logic signed [WideWidth-1:0] value,
-                                                             logic enable);
-    return enable ? ((value + WideWidth'(1)) >>> 1) : value;
-  endfunction
 
-  // rnd(x, s) for a constant s >= 1
-  function automatic logic signed [WideWidth-1:0] round_fixed(logic signed [WideWidth-1:0] value,
-                                                              int unsigned shift);
-    logic signed [WideWidth-1:0] half;
-    half = WideWidth'(1) <<< (shift - 1);
-    return (value + half) >>> shift;
-  endfunction
 
-  function automatic logic signed [MantWidth-1:0] sat18(logic signed [WideWidth-1:0] value);
-    if (value > WideWidth'(Sat18Max)) begin
-      return Sat18Max;
-    end else if (value < -WideWidth'(Sat18Max)) begin
-      return -Sat18Max;
-    end
-    return MantWidth'(value);
-  endfunction
 
   function automatic logic signed [SampleWidth-1:0] sat16(logic signed [WideWidth-1:0] value);
     if (value > WideWidth'(Sat16Max)) begin

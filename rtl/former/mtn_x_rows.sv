@@ -8,6 +8,7 @@
 module mtn_x_rows
   import mtn_pkg::*;
   import mtn_former_pkg::*;
+  import mtn_round_pkg::*;
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,

@@ -8,6 +8,7 @@
 module mtn_neumann
   import mtn_pkg::*;
   import mtn_neumann_pkg::*;
+  import mtn_round_pkg::*;
 (
     input logic     clk_i,
     input logic     rst_ni,

@@ -6,6 +6,7 @@
 package mtn_neumann_pkg;
 
   import mtn_pkg::*;
+  import mtn_round_pkg::*;
 
   // ===========================================================================
   // Word lengths
@@ -14,9 +15,6 @@ package mtn_neumann_pkg;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
-  localparam int unsigned WideWidth = 64;
-  localparam int unsigned AmountWidth = 8;
-  localparam int unsigned ExpSumWidth = 12;
   localparam int unsigned RecipWidth = 17;
   localparam int unsigned MsbWidth = 5;
   localparam int unsigned BitlenWidth = $clog2(AccWidth + 1);
@@ -45,13 +43,7 @@ package mtn_neumann_pkg;
   localparam int signed YShift = 15;
   localparam int signed KBias = 16;
   localparam int signed TShift = 16;
-  localparam int signed SHeadroom = 14;
-  localparam int signed WExpMin = -64;
-  localparam int signed WExpMax = 63;
-  localparam int signed AmountMin = -20;
-  localparam int signed AmountMax = 60;
 
-  localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
 
   // ===========================================================================
   // Types
@@ -119,50 +111,10 @@ package mtn_neumann_pkg;
     return select_add(sum_second, carry_second);
   endfunction
 
-  function automatic logic signed [MantWidth-1:0] sat18(logic signed [WideWidth-1:0] value);
-    if (value > WideWidth'(Sat18Max)) begin
-      return Sat18Max;
-    end else if (value < -WideWidth'(Sat18Max)) begin
-      return -Sat18Max;
-    end
-    return MantWidth'(value);
-  endfunction
 
-  // rnd(x, s) for a constant s >= 1
-  function automatic logic signed [WideWidth-1:0] round_fixed(logic signed [WideWidth-1:0] value,
-                                                              int unsigned shift);
-    logic signed [WideWidth-1:0] half;
-    half = WideWidth'(1) <<< (shift - 1);
-    return (value + half) >>> shift;
-  endfunction
 
-  // First half of rnd(x, s): shift by s - 1, or shift left for s <= 0
-  function automatic logic signed [WideWidth-1:0] align(logic signed [WideWidth-1:0] value,
-                                                        logic signed [AmountWidth-1:0] amount);
-    logic [AmountWidth-1:0] magnitude;
-    if (amount >= AmountWidth'(1)) begin
-      magnitude = amount - AmountWidth'(1);
-      return value >>> magnitude;
-    end
-    magnitude = -amount;
-    return value <<< magnitude;
-  endfunction
 
-  // Second half of rnd(x, s)
-  function automatic logic signed [WideWidth-1:0] round_half(logic signed [WideWidth-1:0] value,
-                                                             logic enable);
-    return enable ? ((value + WideWidth'(1)) >>> 1) : value;
-  endfunction
 
-  function automatic logic signed [AmountWidth-1:0] clamp_amount(
-      logic signed [ExpSumWidth-1:0] amount);
-    if (amount < ExpSumWidth'(AmountMin)) begin
-      return AmountWidth'(AmountMin);
-    end else if (amount > ExpSumWidth'(AmountMax)) begin
-      return AmountWidth'(AmountMax);
-    end
-    return AmountWidth'(amount);
-  endfunction
 
   // One's complement magnitude, mag(v) = v or -v - 1
   function automatic logic [AccWidth-1:0] magnitude(logic signed [AccWidth-1:0] value);

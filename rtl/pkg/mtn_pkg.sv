@@ -73,6 +73,16 @@ package mtn_pkg;
   // L, K and the normalized A are fixed point with this many fraction bits
   localparam int unsigned MatFrac = 16;
 
+  // Layer shift of the inverse result (filter former arithmetic, section 4.5),
+  // used by the former and the Neumann unit alike
+  localparam int signed SHeadroom = 14;
+  localparam int signed WExpMin = -64;
+  localparam int signed WExpMax = 63;
+  localparam int signed AmountMin = -20;
+  localparam int signed AmountMax = 60;
+
+  localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
+
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
