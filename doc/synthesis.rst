@@ -64,7 +64,9 @@ filter application, before and after the second round of changes.
    ======= ========= ========= ============ ======= =====================
 
 The worst paths of the last run, at c16f062, are listed below. The RTL of
-that commit is the RTL of the release.
+the release differs from that commit only in the package that holds the
+rounding helpers of the former and the Neumann unit, which changes no
+logic.
 
 .. table:: Worst paths at c16f062
 
