@@ -99,11 +99,6 @@ package mtn_former_pkg;
   // Rounding helpers
   // ===========================================================================
 
-
-
-
-
-
   function automatic logic signed [SampleWidth-1:0] sat16(logic signed [WideWidth-1:0] value);
     if (value > WideWidth'(Sat16Max)) begin
       return Sat16Max;
@@ -193,19 +188,6 @@ package mtn_former_pkg;
       stages = stages + 1;
     end
     return stages;
-  endfunction
-
-  function automatic logic [BitlenWidth-1:0] bitlen(logic signed [RWidth-1:0] value);
-    logic [BitlenWidth-1:0] length;
-    length = '0;
-    if (value > 0) begin
-      for (int bit_index = 0; bit_index < RWidth; bit_index++) begin
-        if (value[bit_index]) begin
-          length = BitlenWidth'(bit_index + 1);
-        end
-      end
-    end
-    return length;
   endfunction
 
 endpackage

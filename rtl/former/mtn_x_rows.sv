@@ -303,7 +303,7 @@ module mtn_x_rows
     energy_q <= RWidth'(select_add(
         SelectWidth'(off_energy_q[1]), SelectWidth'(diag_energy_q), 1'b0
     ));
-    energy_length_q <= bitlen(energy_q);
+    energy_length_q <= bitlen_energy(energy_q);
   end
 
   // ===========================================================================

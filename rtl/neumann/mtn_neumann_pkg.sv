@@ -44,7 +44,6 @@ package mtn_neumann_pkg;
   localparam int signed KBias = 16;
   localparam int signed TShift = 16;
 
-
   // ===========================================================================
   // Types
   // ===========================================================================
@@ -111,11 +110,6 @@ package mtn_neumann_pkg;
     return select_add(sum_second, carry_second);
   endfunction
 
-
-
-
-
-
   // One's complement magnitude, mag(v) = v or -v - 1
   function automatic logic [AccWidth-1:0] magnitude(logic signed [AccWidth-1:0] value);
     return value[AccWidth-1] ? ~value : value;
@@ -127,19 +121,6 @@ package mtn_neumann_pkg;
     for (int bit_index = 0; bit_index < AccWidth; bit_index++) begin
       if (value[bit_index]) begin
         length = BitlenWidth'(bit_index + 1);
-      end
-    end
-    return length;
-  endfunction
-
-  function automatic logic [BitlenWidth-1:0] bitlen_energy(logic signed [RWidth-1:0] value);
-    logic [BitlenWidth-1:0] length;
-    length = '0;
-    if (value > 0) begin
-      for (int bit_index = 0; bit_index < RWidth; bit_index++) begin
-        if (value[bit_index]) begin
-          length = BitlenWidth'(bit_index + 1);
-        end
       end
     end
     return length;

@@ -11,6 +11,10 @@ package mtn_round_pkg;
   localparam int unsigned AmountWidth = 8;
   localparam int unsigned ExpSumWidth = 12;
 
+  // Row energy of the layer shift (filter former arithmetic, section 4.5)
+  localparam int unsigned EnergyWidth = 40;
+  localparam int unsigned EnergyLengthWidth = $clog2(EnergyWidth + 1);
+
   function automatic logic signed [AmountWidth-1:0] clamp_amount(
       logic signed [ExpSumWidth-1:0] amount);
     if (amount < ExpSumWidth'(AmountMin)) begin
@@ -54,6 +58,21 @@ package mtn_round_pkg;
       return -Sat18Max;
     end
     return MantWidth'(value);
+  endfunction
+
+  // bitlen of a row energy, zero for a value of zero or below
+  function automatic logic [EnergyLengthWidth-1:0] bitlen_energy(
+      logic signed [EnergyWidth-1:0] value);
+    logic [EnergyLengthWidth-1:0] length;
+    length = '0;
+    if (value > 0) begin
+      for (int bit_index = 0; bit_index < EnergyWidth; bit_index++) begin
+        if (value[bit_index]) begin
+          length = EnergyLengthWidth'(bit_index + 1);
+        end
+      end
+    end
+    return length;
   endfunction
 
 endpackage
