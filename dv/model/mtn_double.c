@@ -117,20 +117,27 @@ static int neumann_inverse(mtn_group_double_t *group, int terms)
 {
   mtn_cd_t next[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   int M = group->M;
+  int kept = 0;
   int term, i, j, k;
 
-  for (i = 0; i < M; i++)
-    if (!(group->a[i][i].re > 0.0))
-      return 0;
-
+  /* A layer without a positive diagonal keeps a zero row and column */
   memset(group->inverse, 0, sizeof(group->inverse));
   for (i = 0; i < M; i++)
-    group->inverse[i][i].re = 1.0 / group->a[i][i].re;
+    if (group->a[i][i].re > 0.0) {
+      group->inverse[i][i].re = 1.0 / group->a[i][i].re;
+      kept++;
+    }
+  if (!kept)
+    return 0;
 
   for (term = 1; term < terms; term++) {
     for (i = 0; i < M; i++)
       for (j = 0; j < M; j++) {
         mtn_cd_t sum = { 0.0, 0.0 };
+        if (!(group->a[i][i].re > 0.0)) {
+          next[i][j] = sum;
+          continue;
+        }
         for (k = 0; k < M; k++) {
           mtn_cd_t p;
           if (k == i)
@@ -278,13 +285,14 @@ int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][M
 
   /* SINR */
   for (i = 0; i < M; i++) {
-    double interference = 0.0, noise = 0.0;
+    double interference = 0.0, noise = 0.0, signal;
     for (j = 0; j < M; j++)
       if (j != i)
         interference += complex_abs2(group->k[i][j]);
     for (n = 0; n < N; n++)
       noise += complex_abs2(group->w[i][n]);
-    group->sinr[i] = es * complex_abs2(group->k[i][i]) / (es * interference + n0 * noise);
+    signal = es * complex_abs2(group->k[i][i]);
+    group->sinr[i] = signal > 0.0 ? signal / (es * interference + n0 * noise) : 0.0;
   }
 
   group->ok = 1;

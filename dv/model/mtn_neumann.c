@@ -11,6 +11,8 @@
 #define LIMIT17 ((int64_t)1 << 17)
 #define LIMIT15 ((int64_t)1 << 15)
 
+#define ERASED_EXPONENT (-64)
+
 /* ---------------------------------------------------------------------------
  * Helpers
  * ------------------------------------------------------------------------- */
@@ -95,8 +97,9 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
   mtn_c64_t f[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_c64_t sums[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   uint64_t rc[MTN_MAX_LAYERS];
-  int p[MTN_MAX_LAYERS], c[MTN_MAX_LAYERS];
+  int p[MTN_MAX_LAYERS], c[MTN_MAX_LAYERS], erased[MTN_MAX_LAYERS];
   int M = job->M;
+  int kept = 0;
   int i, j, m;
 
   memset(group->y, 0, sizeof(group->y));
@@ -109,16 +112,24 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
   group->failed = 0;
 
   /* Diagonal reciprocals */
-  for (i = 0; i < M; i++)
-    if (!mtn_fixed_diagonal_recip(group->a[i][i].re, &p[i], &rc[i]))
-      group->failed = 1;
-  if (group->failed)
+  for (i = 0; i < M; i++) {
+    erased[i] = !mtn_fixed_diagonal_recip(group->a[i][i].re, &p[i], &rc[i]);
+    if (erased[i]) {
+      p[i] = 4;
+      rc[i] = 0;
+    } else {
+      kept++;
+    }
+  }
+  if (!kept) {
+    group->failed = 1;
     return;
+  }
 
   /* F = E D^-1 */
   for (i = 0; i < M; i++)
     for (j = 0; j < M; j++) {
-      if (j == i) {
+      if (j == i || erased[i] || erased[j]) {
         f[i][j].re = 0;
         f[i][j].im = 0;
         continue;
@@ -149,6 +160,9 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
     int64_t largest = 0;
     int xs;
 
+    c[i] = 0;
+    if (erased[i])
+      continue;
     for (j = 0; j < M; j++) {
       if (magnitude(sums[i][j].re) > largest)
         largest = magnitude(sums[i][j].re);
@@ -170,8 +184,15 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
   /* K = Es X G */
   for (i = 0; i < M; i++) {
     int shift = clamp_int(-16 - c[i] - group->g_exp, -20, 60);
+
+    if (erased[i])
+      continue;
     for (j = 0; j < M; j++) {
       int64_t re = 0, im = 0;
+
+      /* Cleared even where a weak layer leaves a small column of G */
+      if (erased[j])
+        continue;
       for (m = 0; m < M; m++) {
         re += (int64_t)group->y[i][m].re * group->g[m][j].re -
               (int64_t)group->y[i][m].im * group->g[m][j].im;
@@ -188,6 +209,11 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
     int64_t energy = 0;
     int v, s, w;
 
+    /* The lowest exponent keeps an erased row out of the downlink's common exponent */
+    if (erased[i]) {
+      group->w_exp[i] = ERASED_EXPONENT;
+      continue;
+    }
     for (j = 0; j < M; j++)
       energy += (int64_t)group->k[i][j].re * group->y[i][j].re +
                 (int64_t)group->k[i][j].im * group->y[i][j].im;

@@ -192,6 +192,20 @@ uint32_t mtn_noise_field_for_snr(int snr_centi_db)
  * Build
  * ------------------------------------------------------------------------- */
 
+/* Layers whose channel column is cleared in a group, as a bit mask */
+static uint32_t zero_columns(int channel_kind, int group, int M)
+{
+  int first = (group / 3) % M;
+
+  if (channel_kind != MTN_CHANNEL_ZERO_ONE && channel_kind != MTN_CHANNEL_ZERO_TWO)
+    return 0;
+  if (group % 3 == 1)
+    return 1u << first;
+  if (group % 3 == 2 && channel_kind == MTN_CHANNEL_ZERO_TWO)
+    return 1u << ((first + 1) % M) | 1u << ((first + 2) % M);
+  return 0;
+}
+
 int mtn_scenario_build(uint32_t seed,
                        const uint32_t template_words[8],
                        const uint32_t descriptor_words[16],
@@ -206,11 +220,11 @@ int mtn_scenario_build(uint32_t seed,
   double sigma, noise_sigma;
   int handle, word, group, n, m, t, k;
 
-  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_UNEQUAL)
+  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_ZERO_TWO)
     return -1;
   mtn_job_decode(template_words, descriptor_words, &job);
-  if ((channel_kind == MTN_CHANNEL_COLLINEAR || channel_kind == MTN_CHANNEL_ZERO_COL) &&
-      job.geometry_ok && job.M < 2)
+  if (channel_kind != MTN_CHANNEL_RAYLEIGH && channel_kind != MTN_CHANNEL_SATURATE &&
+      channel_kind != MTN_CHANNEL_UNEQUAL && job.geometry_ok && job.M < 2)
     return -1;
 
   for (handle = 0; handle < MAX_SCENARIOS; handle++)
@@ -269,6 +283,7 @@ int mtn_scenario_build(uint32_t seed,
     uint32_t est = job.estimate_base + (uint32_t)group * job.group_stride;
     int first = group * job.S;
     int size = mtn_job_group_size(&job, group);
+    uint32_t zeroed = zero_columns(channel_kind, group, job.M);
 
     /* Channel, unused layers filled too */
     for (n = 0; n < job.N; n++)
@@ -282,6 +297,9 @@ int mtn_scenario_build(uint32_t seed,
         h[n][1] = h[n][0];
       if (channel_kind == MTN_CHANNEL_ZERO_COL)
         h[n][1].re = h[n][1].im = 0;
+      for (m = 0; m < job.M; m++)
+        if (zeroed >> m & 1u)
+          h[n][m].re = h[n][m].im = 0;
       for (m = 0; m < MTN_MAX_LAYERS; m++)
         mtn_mem_poke_word(est + 64u * (uint32_t)n + 4u * (uint32_t)m,
                           pack_sample(h[n][m].re, h[n][m].im));

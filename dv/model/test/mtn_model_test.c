@@ -675,10 +675,10 @@ static void test_series(void)
     mtn_scenario_release(handle);
   }
 
-  /* A zero column leaves a zero diagonal entry, which fails the series */
+  /* A zero column erases its own layer and leaves the group standing */
   {
     job_spec_t spec = default_spec();
-    int handle, groups, retries, failures, flags;
+    int handle, groups, retries, failures, flags, g, masks_ok = 1;
 
     spec.inverse_mode = MTN_INV_NEUMANN;
     spec.noise = 0;
@@ -686,11 +686,237 @@ static void test_series(void)
     handle = build(&spec, 610, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
     mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
     mtn_scenario_write_expected(handle);
-    expect(failures == groups && retries == 0 &&
-           flags == (MTN_FLAG_FAILED | MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
-           mtn_scenario_check(handle) == 0 &&
-           mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_NEUMANN | 1 << 6 | 1 << 7) &&
-           mtn_mem_read_byte(OUTPUT_BASE) == 0, "series with a zero diagonal fails and erases");
+    for (g = 0; g < groups; g++)
+      masks_ok = masks_ok && mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 4) == 0x02 &&
+                 mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 5) == 0;
+    expect(failures == 0 && retries == 0 && flags == (MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
+           mtn_scenario_check(handle) == 0 && masks_ok &&
+           mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_NEUMANN | 1 << 7),
+           "series with a zero diagonal erases only that layer");
+    mtn_scenario_release(handle);
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Erased layers of the series
+ * ------------------------------------------------------------------------- */
+
+static uint32_t zero_column_mask(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS])
+{
+  uint32_t mask = 0;
+  int m, n;
+
+  for (m = 0; m < job->M; m++) {
+    int zero = 1;
+    for (n = 0; n < job->N; n++)
+      zero = zero && h[n][m].re == 0 && h[n][m].im == 0;
+    mask |= (uint32_t)zero << m;
+  }
+  return mask;
+}
+
+/* Runs the series on the layers that are kept and compares every row of the
+ * full group with it. Returns the number of differences. */
+static int compare_reduced(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                           uint32_t erased, const mtn_group_fixed_t *full)
+{
+  static mtn_c32_t kept_h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  static mtn_group_fixed_t kept;
+  mtn_job_t reduced = *job;
+  int index[MTN_MAX_LAYERS];
+  int differences = 0;
+  int i, j, n, count = 0;
+
+  memset(kept_h, 0, sizeof(kept_h));
+  for (i = 0; i < job->M; i++)
+    if (!(erased >> i & 1u)) {
+      for (n = 0; n < job->N; n++)
+        kept_h[n][count] = h[n][i];
+      index[count++] = i;
+    }
+  if (!count)
+    return 0;
+
+  reduced.M = count;
+  memset(&kept, 0, sizeof(kept));
+  kept.M = count;
+  kept.N = job->N;
+  mtn_fixed_gram(&reduced, kept_h, &kept);
+  kept.terms = full->terms;
+  mtn_fixed_neumann(&reduced, kept_h, &kept);
+
+  differences += full->a_exp != kept.a_exp || full->g_exp != kept.g_exp;
+  for (i = 0; i < count; i++) {
+    int row = index[i];
+
+    differences += full->w_exp[row] != kept.w_exp[i] ||
+                   full->layer_shift[row] != kept.layer_shift[i] ||
+                   full->w_norm[row] != kept.w_norm[i];
+    for (j = 0; j < count; j++) {
+      int column = index[j];
+      differences += full->y[row][column].re != kept.y[i][j].re ||
+                     full->y[row][column].im != kept.y[i][j].im ||
+                     full->k[row][column].re != kept.k[i][j].re ||
+                     full->k[row][column].im != kept.k[i][j].im;
+    }
+    for (n = 0; n < job->N; n++)
+      differences += full->w[row][n].re != kept.w[i][n].re || full->w[row][n].im != kept.w[i][n].im;
+  }
+  return differences;
+}
+
+/* Rows and columns of an erased layer are zero, and the layer is erased */
+static int erased_entries(const mtn_job_t *job, uint32_t erased, const mtn_group_fixed_t *group)
+{
+  int wrong = 0;
+  int i, j, n;
+
+  for (i = 0; i < job->M; i++)
+    for (j = 0; j < job->M; j++)
+      if ((erased >> i | erased >> j) & 1u)
+        wrong += group->y[i][j].re != 0 || group->y[i][j].im != 0 || group->k[i][j].re != 0 ||
+                 group->k[i][j].im != 0;
+  for (i = 0; i < job->M; i++) {
+    if (!(erased >> i & 1u))
+      continue;
+    wrong += group->w_norm[i] != 0;
+    for (n = 0; n < job->N; n++)
+      wrong += group->w[i][n].re != 0 || group->w[i][n].im != 0;
+  }
+  if (job->direction == MTN_DIRECTION_UPLINK)
+    for (i = 0; i < job->M; i++)
+      wrong += group->erased[i] != (int)(erased >> i & 1u);
+  return wrong;
+}
+
+static void test_erased_layers(void)
+{
+  static const int modes[3] = { MTN_INV_MATCHED, MTN_INV_NEUMANN, MTN_INV_NEUMANN };
+  static const int terms[3] = { 2, 2, 3 };
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  char name[160];
+  int route, direction;
+
+  for (direction = 0; direction < 2; direction++)
+    for (route = 0; route < 3; route++) {
+      job_spec_t spec = default_spec();
+      mtn_job_t job;
+      double worst_w = 0.0, worst_k = 0.0;
+      int singles = 0, pairs = 0, differences = 0, wrong = 0, failures_seen = 0;
+      int handle, g, groups, retries, failures, flags;
+
+      spec.direction = direction;
+      spec.layers = 4;
+      spec.group_size = 4;
+      spec.subcarriers = 36;
+      spec.modulation = 0;
+      spec.noise = 0;
+      spec.inverse_mode = modes[route];
+      spec.neumann_terms = terms[route];
+      spec.power_target = direction ? 64u * 4096u * 4096u : 0;
+      mtn_mem_reset();
+      handle = build(&spec, (uint32_t)(620 + 3 * direction + route), MTN_CHANNEL_ZERO_TWO,
+                     MTN_SNR_NOISELESS);
+      mtn_scenario_job(handle, &job);
+      for (g = 0; g < job.G; g++) {
+        double k_error, w_error;
+        uint32_t erased;
+
+        mtn_fixed_group(&job, g, &fixed);
+        mtn_job_read_h(&job, g, h);
+        erased = zero_column_mask(&job, h);
+        singles += erased && !(erased & (erased - 1u));
+        pairs += erased && (erased & (erased - 1u));
+        differences += compare_reduced(&job, h, erased, &fixed);
+        wrong += erased_entries(&job, erased, &fixed) + fixed.failed;
+        if (!mtn_double_group(&job, g, &ideal))
+          continue;
+        w_error = relative_error(&fixed, &ideal, job.M, job.N, &k_error);
+        worst_w = w_error > worst_w ? w_error : worst_w;
+        worst_k = k_error > worst_k ? k_error : worst_k;
+      }
+      mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+      failures_seen = failures;
+      mtn_scenario_write_expected(handle);
+      printf("  %s k %d: %d groups with one and %d with two zero columns, worst relative error "
+             "of W %.2e, of K %.2e\n",
+             direction ? "downlink" : "uplink", route ? terms[route] : 1, singles, pairs, worst_w,
+             worst_k);
+      snprintf(name, sizeof(name),
+               "%s k %d erases only the zero columns' layers, the others as without them",
+               direction ? "downlink" : "uplink", route ? terms[route] : 1);
+      expect(singles >= 3 && pairs >= 3 && differences == 0 && wrong == 0 && failures_seen == 0 &&
+             worst_w < 1e-3 && worst_k < 1e-3 && mtn_scenario_check(handle) == 0, name);
+      if (direction) {
+        int leakage, power, spread, ideal_leakage, ideal_power, ideal_spread;
+
+        mtn_scenario_downlink_quality(handle, 1, &leakage, &power, &spread);
+        mtn_scenario_downlink_quality(handle, 0, &ideal_leakage, &ideal_power, &ideal_spread);
+        printf("  downlink k %d: leakage %.2f dB (double %.2f dB), power %.2f dB\n",
+               route ? terms[route] : 1, leakage / 100.0, ideal_leakage / 100.0, power / 100.0);
+        snprintf(name, sizeof(name), "downlink k %d with erased layers keeps its power and leakage",
+                 route ? terms[route] : 1);
+        expect(abs(power) <= 10 && abs(leakage - ideal_leakage) <= 50, name);
+      }
+      mtn_scenario_release(handle);
+    }
+
+  /* A weak column above zero is erased by the floor, and its G column is not zero */
+  {
+    job_spec_t spec = default_spec();
+    mtn_job_t job;
+    int handle, n, d_weak, differences, wrong;
+    uint32_t column;
+
+    spec.layers = 4;
+    spec.modulation = 0;
+    spec.noise = 0;
+    spec.inverse_mode = MTN_INV_NEUMANN;
+    mtn_mem_reset();
+    handle = build(&spec, 640, MTN_CHANNEL_ZERO_ONE, MTN_SNR_NOISELESS);
+    mtn_scenario_job(handle, &job);
+    mtn_job_read_h(&job, 1, h);
+    column = zero_column_mask(&job, h);
+    for (n = 0; n < job.N; n++)
+      mtn_mem_poke_word(job.estimate_base + job.group_stride + 64u * (uint32_t)n +
+                          4u * (uint32_t)mtn_msb(column), 0x00050005u);
+    mtn_job_read_h(&job, 1, h);
+    mtn_fixed_group(&job, 1, &fixed);
+    d_weak = fixed.a[mtn_msb(column)][mtn_msb(column)].re;
+    differences = compare_reduced(&job, h, column, &fixed);
+    wrong = erased_entries(&job, column, &fixed) + fixed.failed;
+    printf("  weak column: diagonal %d, G column entry %d\n", d_weak,
+           fixed.g[0][mtn_msb(column)].re);
+    expect(zero_column_mask(&job, h) == 0 && d_weak > 0 && d_weak <= 16 && differences == 0 &&
+           wrong == 0, "a weak column at the floor is erased with its row and column of K");
+    mtn_scenario_release(handle);
+  }
+
+  /* Two layers, both columns zero in every third group */
+  for (direction = 0; direction < 2; direction++) {
+    job_spec_t spec = default_spec();
+    int handle, groups, retries, failures, flags;
+
+    spec.direction = direction;
+    spec.layers = 2;
+    spec.group_size = 4;
+    spec.subcarriers = 36;
+    spec.modulation = 0;
+    spec.noise = 0;
+    spec.inverse_mode = MTN_INV_NEUMANN;
+    spec.power_target = direction ? 64u * 4096u * 4096u : 0;
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(630 + direction), MTN_CHANNEL_ZERO_TWO, MTN_SNR_NOISELESS);
+    mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+    mtn_scenario_write_expected(handle);
+    snprintf(name, sizeof(name), "%s series fails a group only when every layer is erased",
+             direction ? "downlink" : "uplink");
+    expect(groups == 9 && failures == 3 && (flags & MTN_FLAG_FAILED) &&
+           (mtn_mem_read_byte(REPORT_BASE + 64u * 2u + 2) & 0x40) &&
+           !(mtn_mem_read_byte(REPORT_BASE + 64u * 1u + 2) & 0x40) &&
+           mtn_scenario_check(handle) == 0, name);
     mtn_scenario_release(handle);
   }
 }
@@ -1054,6 +1280,7 @@ int main(void)
   test_corners();
   test_monitor();
   test_series();
+  test_erased_layers();
   test_routes();
   test_downlink();
   test_seed();
