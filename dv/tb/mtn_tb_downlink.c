@@ -134,15 +134,111 @@ static int solve(int n, int nrhs, cplx_t a[MAX_M][MAX_M], cplx_t b[MAX_M][MAX_N]
 }
 
 /* ---------------------------------------------------------------------------
- * Leakage and power of every group
+ * Least-squares precoder of one group
  *
  * The precoder of a group, scale included, is fitted by least squares to
  * the written antenna samples X (N x R) and the known layer symbols S
- * (M x R) over the group's REs: P = X S^H (S S^H)^-1. The users see the
- * layers through H^T P, whose off-diagonal energy in each row is that
- * user's leakage. The power is ||P||_F^2 for unit-energy symbols against
- * the power target. Groups whose samples are all zero are skipped and
- * counted, as are groups with fewer REs than layers.
+ * (M x R) over the group's REs: P = X S^H (S S^H)^-1.
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  cplx_t h[MAX_N][MAX_M];
+  cplx_t s[MAX_M][MAX_RES];
+  cplx_t x[MAX_N][MAX_RES];
+  cplx_t rhs[MAX_M][MAX_N]; /* P[n][m] = conj(rhs[m][n]) after the fit */
+  int    zero_column[MAX_M];
+  int    res;
+  double energy;
+  double error;
+} fit_t;
+
+static int geometry_ok(const uint32_t geometry[GEO_WORDS])
+{
+  int n_count = (int)geometry[GEO_N];
+  int m_count = (int)geometry[GEO_M];
+  int size = (int)geometry[GEO_S];
+
+  return n_count >= 1 && n_count <= MAX_N && m_count >= 1 && m_count <= MAX_M && size >= 1 &&
+         size * (int)geometry[GEO_T] <= MAX_RES;
+}
+
+/* Returns 0, or -1 when the group's samples are all zero, it has fewer REs
+ * than layers or its symbols are singular */
+static int fit_group(const uint32_t geometry[GEO_WORDS], int g, fit_t *fit)
+{
+  static cplx_t gram[MAX_M][MAX_M];
+  int n_count = (int)geometry[GEO_N];
+  int m_count = (int)geometry[GEO_M];
+  int size = (int)geometry[GEO_S];
+  int count = (int)geometry[GEO_K];
+  int symbols = (int)geometry[GEO_T];
+  int first = g * size;
+  int last = first + size < count ? first + size : count;
+  int n, m, j, t, k;
+
+  fit->res = 0;
+  fit->energy = 0.0;
+  fit->error = 0.0;
+
+  /* Channel, layer symbols and antenna samples of the group */
+  for (m = 0; m < m_count; m++)
+    fit->zero_column[m] = 1;
+  for (n = 0; n < n_count; n++)
+    for (m = 0; m < m_count; m++) {
+      fit->h[n][m] = word_value(geometry[GEO_ESTIMATE_BASE] + (uint32_t)g * geometry[GEO_GROUP_STRIDE] +
+                                64u * (uint32_t)n + 4u * (uint32_t)m, 1.0);
+      if (cnorm(fit->h[n][m]) != 0.0)
+        fit->zero_column[m] = 0;
+    }
+  for (t = 0; t < symbols; t++)
+    for (k = first; k < last; k++, fit->res++) {
+      for (m = 0; m < m_count; m++)
+        fit->s[m][fit->res] = word_value(geometry[GEO_SAMPLE_BASE] + (uint32_t)t * geometry[GEO_SAMPLE_STRIDE] +
+                                         64u * (uint32_t)k + 4u * (uint32_t)m, SYMBOL_ONE);
+      for (n = 0; n < n_count; n++) {
+        fit->x[n][fit->res] = word_value(geometry[GEO_OUTPUT_BASE] + (uint32_t)t * geometry[GEO_OUTPUT_STRIDE] +
+                                         4u * (uint32_t)(k * n_count + n), 1.0);
+        fit->energy += cnorm(fit->x[n][fit->res]);
+      }
+    }
+  if (fit->res < m_count || fit->energy == 0.0)
+    return -1;
+
+  /* Least squares: (S S^H) P^H = S X^H */
+  for (m = 0; m < m_count; m++) {
+    for (j = 0; j < m_count; j++) {
+      gram[m][j] = zero;
+      for (k = 0; k < fit->res; k++)
+        gram[m][j] = cadd(gram[m][j], cmulc(fit->s[m][k], fit->s[j][k]));
+    }
+    for (n = 0; n < n_count; n++) {
+      fit->rhs[m][n] = zero;
+      for (k = 0; k < fit->res; k++)
+        fit->rhs[m][n] = cadd(fit->rhs[m][n], cmulc(fit->s[m][k], fit->x[n][k]));
+    }
+  }
+  if (solve(m_count, n_count, gram, fit->rhs) < 0)
+    return -1;
+
+  /* Fit residual */
+  for (k = 0; k < fit->res; k++)
+    for (n = 0; n < n_count; n++) {
+      cplx_t value = zero;
+      for (m = 0; m < m_count; m++)
+        value = cadd(value, cmulc(fit->s[m][k], fit->rhs[m][n]));
+      fit->error += cnorm(csub(fit->x[n][k], value));
+    }
+  return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Leakage and power of every group
+ *
+ * The users see the layers through H^T P, whose off-diagonal energy in
+ * each row is that user's leakage. A user whose channel column is all zero
+ * receives nothing and is left out. The power is ||P||_F^2 for unit-energy
+ * symbols against the power target. Groups whose samples are all zero are
+ * skipped and counted, as are groups with fewer REs than layers.
  * ------------------------------------------------------------------------- */
 
 #ifdef __cplusplus
@@ -150,6 +246,7 @@ extern "C" {
 #endif
 int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_centi_db,
                             int *power_centi_db, int *residual_centi_db, int *skipped);
+int mtn_tb_downlink_layer_power(const uint32_t geometry[GEO_WORDS], int group, double power[MAX_M]);
 #ifdef __cplusplus
 }
 #endif
@@ -157,94 +254,43 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
 int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_centi_db,
                             int *power_centi_db, int *residual_centi_db, int *skipped)
 {
-  static cplx_t h[MAX_N][MAX_M];
-  static cplx_t s[MAX_M][MAX_RES];
-  static cplx_t x[MAX_N][MAX_RES];
-  static cplx_t gram[MAX_M][MAX_M];
-  static cplx_t rhs[MAX_M][MAX_N];
+  static fit_t fit;
   int n_count = (int)geometry[GEO_N];
   int m_count = (int)geometry[GEO_M];
   int size = (int)geometry[GEO_S];
   int count = (int)geometry[GEO_K];
-  int symbols = (int)geometry[GEO_T];
   double target = (double)geometry[GEO_POWER_TARGET];
   double worst_leakage = RATIO_CAP_DB;
   double worst_power = 0.0;
   double worst_residual = -RATIO_CAP_DB;
-  int groups = (count + size - 1) / size;
+  int groups;
   int measured = 0;
-  int g, n, m, j, t, k;
+  int g, n, m, j;
 
   *skipped = 0;
-  if (n_count < 1 || n_count > MAX_N || m_count < 1 || m_count > MAX_M || size < 1 ||
-      size * symbols > MAX_RES || target <= 0.0)
+  if (!geometry_ok(geometry) || target <= 0.0)
     return -1;
+  groups = (count + size - 1) / size;
 
   for (g = 0; g < groups; g++) {
-    int first = g * size;
-    int last = first + size < count ? first + size : count;
-    int res = 0;
-    double energy = 0.0;
-    double error = 0.0;
     double power = 0.0;
 
-    /* Channel, layer symbols and antenna samples of the group */
-    for (n = 0; n < n_count; n++)
-      for (m = 0; m < m_count; m++)
-        h[n][m] = word_value(geometry[GEO_ESTIMATE_BASE] + (uint32_t)g * geometry[GEO_GROUP_STRIDE] +
-                             64u * (uint32_t)n + 4u * (uint32_t)m, 1.0);
-    for (t = 0; t < symbols; t++)
-      for (k = first; k < last; k++, res++) {
-        for (m = 0; m < m_count; m++)
-          s[m][res] = word_value(geometry[GEO_SAMPLE_BASE] + (uint32_t)t * geometry[GEO_SAMPLE_STRIDE] +
-                                 64u * (uint32_t)k + 4u * (uint32_t)m, SYMBOL_ONE);
-        for (n = 0; n < n_count; n++) {
-          x[n][res] = word_value(geometry[GEO_OUTPUT_BASE] + (uint32_t)t * geometry[GEO_OUTPUT_STRIDE] +
-                                 4u * (uint32_t)(k * n_count + n), 1.0);
-          energy += cnorm(x[n][res]);
-        }
-      }
-    if (res < m_count || energy == 0.0) {
+    if (fit_group(geometry, g, &fit) < 0) {
       (*skipped)++;
       continue;
     }
-
-    /* Least squares: (S S^H) P^H = S X^H */
-    for (m = 0; m < m_count; m++) {
-      for (j = 0; j < m_count; j++) {
-        gram[m][j] = zero;
-        for (k = 0; k < res; k++)
-          gram[m][j] = cadd(gram[m][j], cmulc(s[m][k], s[j][k]));
-      }
-      for (n = 0; n < n_count; n++) {
-        rhs[m][n] = zero;
-        for (k = 0; k < res; k++)
-          rhs[m][n] = cadd(rhs[m][n], cmulc(s[m][k], x[n][k]));
-      }
-    }
-    if (solve(m_count, n_count, gram, rhs) < 0) {
-      (*skipped)++;
-      continue;
-    }
-    /* The precoder is P[n][m] = conj(rhs[m][n]) */
-
-    /* Fit residual */
-    for (k = 0; k < res; k++)
-      for (n = 0; n < n_count; n++) {
-        cplx_t fit = zero;
-        for (m = 0; m < m_count; m++)
-          fit = cadd(fit, cmulc(s[m][k], rhs[m][n]));
-        error += cnorm(csub(x[n][k], fit));
-      }
 
     /* Leakage at each user through H^T P */
     for (m = 0; m < m_count; m++) {
       double signal = 0.0;
       double leakage = 0.0;
+
+      if (fit.zero_column[m])
+        continue;
       for (j = 0; j < m_count; j++) {
         cplx_t gain = zero;
         for (n = 0; n < n_count; n++)
-          gain = cadd(gain, cmulc(h[n][m], rhs[j][n]));
+          gain = cadd(gain, cmulc(fit.h[n][m], fit.rhs[j][n]));
         if (j == m)
           signal = cnorm(gain);
         else
@@ -259,11 +305,11 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
     /* Power of the scaled precoder for unit-energy symbols */
     for (m = 0; m < m_count; m++)
       for (n = 0; n < n_count; n++)
-        power += cnorm(rhs[m][n]);
+        power += cnorm(fit.rhs[m][n]);
     if (fabs(10.0 * log10(power / target)) > fabs(worst_power))
       worst_power = 10.0 * log10(power / target);
-    if (error > 0.0 && 10.0 * log10(error / energy) > worst_residual)
-      worst_residual = 10.0 * log10(error / energy);
+    if (fit.error > 0.0 && 10.0 * log10(fit.error / fit.energy) > worst_residual)
+      worst_residual = 10.0 * log10(fit.error / fit.energy);
     measured++;
   }
 
@@ -271,4 +317,21 @@ int mtn_tb_downlink_quality(const uint32_t geometry[GEO_WORDS], int *leakage_cen
   *power_centi_db = (int)lround(100.0 * worst_power);
   *residual_centi_db = (int)lround(100.0 * worst_residual);
   return measured;
+}
+
+/* Power of each layer's fitted precoder column in one group, for unit-energy
+ * symbols. Returns 0, or -1 when the group cannot be fitted. */
+int mtn_tb_downlink_layer_power(const uint32_t geometry[GEO_WORDS], int group, double power[MAX_M])
+{
+  static fit_t fit;
+  int n, m;
+
+  for (m = 0; m < MAX_M; m++)
+    power[m] = 0.0;
+  if (!geometry_ok(geometry) || fit_group(geometry, group, &fit) < 0)
+    return -1;
+  for (m = 0; m < (int)geometry[GEO_M]; m++)
+    for (n = 0; n < (int)geometry[GEO_N]; n++)
+      power[m] += cnorm(fit.rhs[m][n]);
+  return 0;
 }

@@ -52,11 +52,27 @@ package mtn_tb_pkg;
 
   // Downlink figures from the written antenna samples, testbench C
   import "DPI-C" function int mtn_tb_downlink_quality(
-    input  int unsigned geometry[12],
+    input  int unsigned geometry         [12],
     output int          leakage_centi_db,
     output int          power_centi_db,
     output int          residual_centi_db,
     output int          skipped
+  );
+
+  // Fitted precoder column power per layer of one group, testbench C
+  import "DPI-C" function int mtn_tb_downlink_layer_power(
+    input  int unsigned geometry[12],
+    input  int          group,
+    output real         power   [16]
+  );
+
+  // Downlink figures of the bit-true model (source 1) or of the image (2)
+  import "DPI-C" function int mtn_scenario_downlink_quality(
+    input  int handle,
+    input  int source,
+    output int leakage_centi_db,
+    output int power_centi_db,
+    output int spread_centi_db
   );
 
   // Channel kinds of the model
@@ -64,6 +80,8 @@ package mtn_tb_pkg;
   localparam int ChannelCollinear = 1;
   localparam int ChannelZeroCol = 2;
   localparam int ChannelSaturate = 3;
+  localparam int ChannelZeroOne = 5;
+  localparam int ChannelZeroTwo = 6;
 
   // The model adds no noise at or above this SNR
   localparam int SnrNoiseless = 20000;

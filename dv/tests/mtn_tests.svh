@@ -619,6 +619,8 @@ task automatic run_test(string name);
     "auto_n16_m16":           test_auto_n16_m16();
     "neumann_fallback_slot":  test_neumann_fallback_slot();
     "neumann_zero_diag":      test_neumann_zero_diag();
+    "zero_layer_uplink":      test_zero_layer_uplink();
+    "zero_layer_downlink":    test_zero_layer_downlink();
     "neumann_k3":             test_neumann_k3();
     "matched_filter":         test_matched_filter();
     "use_case_2":             test_use_case_2();

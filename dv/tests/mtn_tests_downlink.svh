@@ -25,20 +25,7 @@ function automatic mtn_job downlink_job(string name, int unsigned mode, int unsi
   return job;
 endfunction
 
-// Leakage and power of every group of a downlink job, from the antenna
-// samples in memory and the layer symbols and channel of the scenario
-task automatic measure_downlink(mtn_job job, string name);
-  int unsigned geometry [12];
-  int          leakage;
-  int          power;
-  int          residual;
-  int          skipped;
-  int          groups;
-
-  if (scoreboard.status_of(job.tag) != JOB_OK) begin
-    tb_error($sformatf("%s: not measured, the job did not complete OK", job.describe()));
-    return;
-  end
+function automatic void downlink_geometry(mtn_job job, output int unsigned geometry[12]);
   geometry = '{
       job.antennas(),
       job.layers,
@@ -53,6 +40,23 @@ task automatic measure_downlink(mtn_job job, string name);
       job.output_stride,
       job.power_target
   };
+endfunction
+
+// Leakage and power of every group of a downlink job, from the antenna
+// samples in memory and the layer symbols and channel of the scenario
+task automatic measure_downlink(mtn_job job, string name);
+  int unsigned geometry [12];
+  int          leakage;
+  int          power;
+  int          residual;
+  int          skipped;
+  int          groups;
+
+  if (scoreboard.status_of(job.tag) != JOB_OK) begin
+    tb_error($sformatf("%s: not measured, the job did not complete OK", job.describe()));
+    return;
+  end
+  downlink_geometry(job, geometry);
   groups = mtn_tb_downlink_quality(geometry, leakage, power, residual, skipped);
   if (groups <= 0) begin
     tb_error($sformatf("%s: no group could be measured", job.describe()));
@@ -201,6 +205,144 @@ task automatic test_downlink_singular();
   run_single(collinear);
   if (scoreboard.last_retries == 0 && scoreboard.last_failures == 0)
     tb_error("collinear users gave neither a retry nor a failed group");
+endtask
+
+// ===========================================================================
+// Erased layers of the series
+// ===========================================================================
+
+// Fitted precoder columns below this share of the group's power count as zero
+localparam real ZeroColumnShare = 1.0e-6;
+
+// Leakage and power of the layers that are kept, from the image, against the
+// model's figures from its own samples
+localparam int FigureToleranceCentiDb = 5;
+
+function automatic bit close_to(int value, int reference);
+  return value - reference <= FigureToleranceCentiDb && reference - value <= FigureToleranceCentiDb;
+endfunction
+
+// Noiseless zero columns in some groups at alpha = 0, fallback off, in each
+// series mode. The layer of a zero column gets a zero precoder column, and a
+// group fails only when every column is zero.
+task automatic test_zero_layer_downlink();
+  mtn_job       jobs    [ 3];
+  int unsigned  geometry[12];
+  mode_counts_t counts;
+
+  watchdog_limit        = 300_000;
+  jobs[0]               = downlink_job("zero_layer_dl_k2", INV_NEUMANN, Ant64, 4, 6, 3, 36);
+  jobs[1]               = downlink_job("zero_layer_dl_k3", INV_NEUMANN, Ant32, 4, 6, 3, 36);
+  jobs[2]               = downlink_job("zero_layer_dl_matched", INV_MATCHED, Ant64, 2, 4, 3, 36);
+  jobs[0].channel_kind  = ChannelZeroTwo;
+  jobs[1].channel_kind  = ChannelZeroOne;
+  jobs[2].channel_kind  = ChannelZeroTwo;
+  jobs[1].neumann_terms = 3;
+  foreach (jobs[j]) begin
+    jobs[j].noise          = 0;
+    jobs[j].noise_given    = 1'b1;
+    jobs[j].snr_centi_db   = SnrNoiseless;
+    jobs[j].template_index = j;
+    prepare(jobs[j]);
+  end
+  setup_block();
+
+  foreach (jobs[j]) begin
+    int unsigned erased = 0;
+    int unsigned failed = 0;
+    int          leakage;
+    int          power;
+    int          residual;
+    int          skipped;
+    int          model_leakage;
+    int          model_power;
+    int          model_spread;
+    int          measured;
+    int          model_measured;
+
+    run_mode_job(jobs[j], counts);
+    if (counts.fallback != 0) tb_error("a group fell back with fallback disabled");
+    downlink_geometry(jobs[j], geometry);
+
+    // Precoder columns of every group
+    for (int unsigned g = 0; g < jobs[j].group_count(); g++) begin
+      int unsigned zero = zero_columns(jobs[j], g);
+      bit all_zero = zero == (1 << jobs[j].layers) - 1;
+      bit group_failed = report_byte(jobs[j], g, ReportFlagsByte) >> ReportFailedBit & 1;
+      real layer_power[16];
+      real total = 0.0;
+
+      failed += group_failed;
+      if (group_failed != all_zero)
+        tb_error($sformatf(
+                 "%s: group %0d with zero columns 0x%04x has failed bit %0d",
+                 jobs[j].describe(),
+                 g,
+                 zero,
+                 group_failed
+                 ));
+      if (all_zero) continue;
+      if (mtn_tb_downlink_layer_power(geometry, g, layer_power) != 0) begin
+        tb_error($sformatf("%s: group %0d precoder could not be fitted", jobs[j].describe(), g));
+        continue;
+      end
+      for (int unsigned m = 0; m < jobs[j].layers; m++) total += layer_power[m];
+      for (int unsigned m = 0; m < jobs[j].layers; m++) begin
+        bit looks_zero = layer_power[m] < ZeroColumnShare * total;
+        if (zero[m]) erased++;
+        if (looks_zero != zero[m])
+          tb_error($sformatf(
+                   "%s: group %0d layer %0d, zero channel %0d, precoder column power %0.3g of %0.3g",
+                   jobs[j].describe(),
+                   g,
+                   m,
+                   zero[m],
+                   layer_power[m],
+                   total
+                   ));
+      end
+    end
+    if (erased == 0) tb_error($sformatf("%s: no layer was erased", jobs[j].describe()));
+    if (scoreboard.last_failures != failed)
+      tb_error($sformatf(
+               "%s: record counts %0d failures, reports %0d",
+               jobs[j].describe(),
+               scoreboard.last_failures,
+               failed
+               ));
+
+    // Figures of the layers that are kept
+    measured = mtn_tb_downlink_quality(geometry, leakage, power, residual, skipped);
+    model_measured =
+        mtn_scenario_downlink_quality(jobs[j].handle, 1, model_leakage, model_power, model_spread);
+    if (measured <= 0 || model_measured <= 0) begin
+      tb_error($sformatf("%s: no group could be measured", jobs[j].describe()));
+      continue;
+    end
+    if (skipped != failed)
+      tb_error($sformatf(
+               "%s: %0d groups not measured, %0d failed", jobs[j].describe(), skipped, failed));
+    tb_info($sformatf(
+            "%s: %0d erased layers, %0d failed groups, leakage %0.2f dB (model %0.2f dB), power %0.2f dB (model %0.2f dB)",
+            jobs[j].describe(),
+            erased,
+            failed,
+            real'(leakage) / 100.0,
+            real'(model_leakage) / 100.0,
+            real'(power) / 100.0,
+            real'(model_power) / 100.0
+            ));
+    if (!close_to(leakage, model_leakage) || !close_to(power, model_power))
+      tb_error($sformatf("%s: figures of the kept layers differ from the model", jobs[j].describe()
+               ));
+    void'(measure(
+        {
+          jobs[j].name, "_power_error_db"
+        },
+        (power < 0 ? -real'(power) : real'(power)) / 100.0,
+        PowerToleranceDb
+    ));
+  end
 endtask
 
 // ===========================================================================

@@ -301,6 +301,136 @@ task automatic test_auto_n16_m16();
 endtask
 
 // ===========================================================================
+// Erased layers of the series
+// ===========================================================================
+
+// Layers whose channel estimates are all zero in one group, read from the
+// image rather than taken from the model
+function automatic int unsigned zero_columns(mtn_job job, int unsigned group);
+  int unsigned mask = 0;
+
+  for (int unsigned m = 0; m < job.layers; m++) begin
+    bit zero = 1'b1;
+    for (int unsigned n = 0; n < job.antennas() && zero; n++)
+    for (int unsigned b = 0; b < 4; b++)
+    if (mtn_mem_read_byte(job.estimate_base + group * job.group_stride + 64 * n + 4 * m + b) != 0)
+      zero = 1'b0;
+    mask[m] = zero;
+  end
+  return mask;
+endfunction
+
+function automatic int unsigned report_mask(mtn_job job, int unsigned group);
+  return report_byte(job, group, ReportMaskByte) | report_byte(job, group, ReportMaskByte + 1) << 8;
+endfunction
+
+function automatic int unsigned nonzero_llrs(mtn_job job, int unsigned group, int unsigned layer);
+  int unsigned first = group * job.group_size;
+  int unsigned last = first + job.group_size;
+  int unsigned count = 0;
+
+  if (last > job.subcarrier_count) last = job.subcarrier_count;
+  for (int unsigned t = 0; t < job.symbol_count; t++)
+  for (int unsigned k = first; k < last; k++)
+  for (int unsigned b = 0; b < 2 + 2 * job.modulation[layer]; b++)
+  if (mtn_mem_read_byte(job.record_addr(t, k) + job.layer_offset(layer) + b) != 0) count++;
+  return count;
+endfunction
+
+// Every group of an uplink job with zero channel columns: the layer of a
+// zero column is erased and masked, each other layer keeps nonzero LLRs,
+// and only a group without any nonzero column fails
+task automatic check_erased_layers(mtn_job job, output int unsigned singles,
+                                   output int unsigned pairs, output int unsigned failed);
+  singles = 0;
+  pairs   = 0;
+  failed  = 0;
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    int unsigned zero = zero_columns(job, g);
+    bit all_zero = zero == (1 << job.layers) - 1;
+    int unsigned mask = report_mask(job, g);
+    bit group_failed = report_byte(job, g, ReportFlagsByte) >> ReportFailedBit & 1;
+
+    if ($countones(zero) == 1) singles++;
+    if ($countones(zero) >= 2) pairs++;
+    failed += group_failed;
+    if (group_failed != all_zero)
+      tb_error($sformatf(
+               "%s: group %0d with zero columns 0x%04x has failed bit %0d",
+               job.describe(),
+               g,
+               zero,
+               group_failed
+               ));
+    if ((mask & zero) != zero)
+      tb_error(
+          $sformatf(
+          "%s: group %0d masks layers 0x%04x, zero columns 0x%04x", job.describe(), g, mask, zero));
+    for (int unsigned m = 0; m < job.layers; m++) begin
+      int unsigned count = nonzero_llrs(job, g, m);
+      if (zero[m] && count != 0)
+        tb_error($sformatf(
+                 "%s: group %0d erased layer %0d has %0d nonzero LLRs", job.describe(), g, m, count
+                 ));
+      if (!zero[m] && count == 0)
+        tb_error(
+            $sformatf(
+            "%s: group %0d layer %0d, channel not zero, has only zero LLRs", job.describe(), g, m));
+    end
+  end
+  tb_info($sformatf(
+          "%s: %0d groups with one zero column, %0d with more, %0d failed",
+          job.describe(),
+          singles,
+          pairs,
+          failed
+          ));
+endtask
+
+// Noiseless zero columns in some groups, fallback off, in each series mode.
+// The scoreboard compares every byte with the model as usual.
+task automatic test_zero_layer_uplink();
+  mtn_job       jobs    [3];
+  mode_counts_t counts;
+  int unsigned  singles;
+  int unsigned  pairs;
+  int unsigned  failed;
+
+  watchdog_limit        = 300_000;
+  jobs[0]               = mode_job("zero_layer_k2", INV_NEUMANN, Ant64, 4, 4, Mod16Qam, 2, 24);
+  jobs[1]               = mode_job("zero_layer_k3", INV_NEUMANN, Ant32, 3, 6, ModQpsk, 2, 36);
+  jobs[2]               = mode_job("zero_layer_matched", INV_MATCHED, Ant64, 2, 4, Mod64Qam, 1, 36);
+  jobs[0].channel_kind  = ChannelZeroOne;
+  jobs[1].channel_kind  = ChannelZeroTwo;
+  jobs[2].channel_kind  = ChannelZeroTwo;
+  jobs[1].neumann_terms = 3;
+  foreach (jobs[j]) begin
+    jobs[j].snr_centi_db   = SnrNoiseless;
+    jobs[j].template_index = j;
+    prepare(jobs[j]);
+  end
+  setup_block();
+
+  foreach (jobs[j]) begin
+    run_mode_job(jobs[j], counts);
+    if (counts.fallback != 0) tb_error("a group fell back with fallback disabled");
+    check_erased_layers(jobs[j], singles, pairs, failed);
+    if (singles == 0) tb_error($sformatf("%s: no group with one zero column", jobs[j].describe()));
+    if (j != 0 && pairs == 0)
+      tb_error($sformatf("%s: no group with two zero columns", jobs[j].describe()));
+    if (!scoreboard.last_flags[FlagLowMu])
+      tb_error($sformatf("%s: erased-layer flag not set", jobs[j].describe()));
+    if (scoreboard.last_failures != failed)
+      tb_error($sformatf(
+               "%s: record counts %0d failures, reports %0d",
+               jobs[j].describe(),
+               scoreboard.last_failures,
+               failed
+               ));
+  end
+endtask
+
+// ===========================================================================
 // Forced modes
 // ===========================================================================
 
@@ -322,33 +452,38 @@ task automatic test_neumann_fallback_slot();
 endtask
 
 // A zero channel column, noiseless, gives a zero diagonal entry. The series
-// fails and erases the group, or with fallback the Cholesky array takes it.
+// erases that layer alone, or with fallback the Cholesky array takes the group.
 task automatic test_neumann_zero_diag();
-  mtn_job failing = mode_job("neumann_zero_diag", INV_NEUMANN, Ant16, 4, 4, Mod16Qam, 2, 16);
+  mtn_job erasing = mode_job("neumann_zero_diag", INV_NEUMANN, Ant16, 4, 4, Mod16Qam, 2, 16);
   mtn_job rescued = mode_job(
       "neumann_zero_diag_fallback", INV_NEUMANN, Ant32, 3, 6, ModQpsk, 1, 18
   );
   mode_counts_t counts;
+  int unsigned singles;
+  int unsigned pairs;
+  int unsigned failed;
 
   watchdog_limit          = 200_000;
-  failing.channel_kind    = ChannelZeroCol;
-  failing.snr_centi_db    = SnrNoiseless;
+  erasing.channel_kind    = ChannelZeroCol;
+  erasing.snr_centi_db    = SnrNoiseless;
   rescued.channel_kind    = ChannelZeroCol;
   rescued.snr_centi_db    = SnrNoiseless;
   rescued.fallback_enable = 1'b1;
   rescued.template_index  = 1;
-  prepare(failing);
+  prepare(erasing);
   prepare(rescued);
   setup_block();
 
-  run_mode_job(failing, counts);
-  if (scoreboard.last_failures != failing.group_count())
+  run_mode_job(erasing, counts);
+  check_erased_layers(erasing, singles, pairs, failed);
+  if (scoreboard.last_failures != 0 || singles != erasing.group_count())
     tb_error($sformatf(
-             "%0d of %0d groups failed with a zero diagonal",
+             "%0d of %0d groups failed and %0d erased one layer with a zero diagonal",
              scoreboard.last_failures,
-             failing.group_count()
+             erasing.group_count(),
+             singles
              ));
-  if (counts.divergent != failing.group_count())
+  if (counts.divergent != erasing.group_count())
     tb_error("a group with a zero diagonal is not divergent");
 
   run_mode_job(rescued, counts);
