@@ -156,8 +156,8 @@ case.
    * - 21
      - In Neumann mode without fallback, an all-zero channel column leaves a diagonal of only the noise term, and the unit fails the whole group where Cholesky erases only that layer.
      - medium
-     - None yet. Fallback or auto mode send such a group to Cholesky, because its phi saturates. Listed in the README's known issues.
-     - neumann_zero_diag (zero diagonal fails the group and sets its flag)
+     - The Neumann Unit Arithmetic (sections 4, 7 and 8) and the reference model now erase that layer alone, and the group fails only when every layer is erased. The RTL does not follow yet, so the tests below fail and are listed in the README's known issues. Fallback or auto mode send such a group to Cholesky, because its phi saturates.
+     - neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, model self-test
    * - 22
      - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.
      - medium

@@ -530,10 +530,14 @@ whose inverse failed, gets LLRs of zero (erasures).
 X is A^-1 from the Cholesky factor in Cholesky mode. With D the diagonal
 of A and E = A - D, the Neumann series gives X = D^-1 - D^-1 E D^-1 for
 k = 2 and X = D^-1 - B + B D B with B = D^-1 E D^-1 for k = 3, and the
-matched filter gives X = D^-1. The series fails when a diagonal entry of
-the normalized A is at most 2^-12. Because the SINR and the bias removal
-use the K and W of the applied filter, they stay exact for the
-approximate inverse. The exact arithmetic is given in the arithmetic
+matched filter gives X = D^-1. In the series, a layer whose diagonal entry
+of the normalized A is at most 2^-12 (an all-zero channel column with N0
+near zero) is erased on its own. Its row and column of X and K are zero,
+its LLRs are zero and its bit is set in the report's erased-layer mask,
+and the other layers are detected as if the layer were absent. The series
+fails the group only when every layer is erased. Because the SINR and the
+bias removal use the K and W of the applied filter, they stay exact for
+the approximate inverse. The exact arithmetic is given in the arithmetic
 documents, which the reference model follows bit for bit.
 
 7.2 Precoding
@@ -578,7 +582,10 @@ beta from the layer norms that the former hands over with the filter and
 scales and rounds every antenna sample to 16 bits (Filter Application
 Arithmetic, section 4, and Precoder Normalizer Arithmetic). A group whose
 factorization failed, or whose precoder is zero, writes zero samples and
-sets the failed bit of its report.
+sets the failed bit of its report. A layer that the series erases
+(section 7.1) gets a zero precoder column, so its symbols add nothing to
+the antenna samples, and beta follows from the power of the other layers.
+The other layers are precoded as if the erased layer were absent.
 
 The power of a downlink group is that of its applied precoder, the squared
 Frobenius norm of beta P as stored, and not the sample power of the group's

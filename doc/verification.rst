@@ -31,7 +31,8 @@ The components are listed below.
    mtn_tb_pkg.sv           model imports, register map, shared run state
    mtn_job.sv              template, descriptor, memory layout and scenario of a job
    mtn_scoreboard.sv       completion records, group reports and model comparison
-   mtn_tb_downlink.c       downlink leakage and power from the written samples
+   mtn_tb_downlink.c       downlink leakage, power and precoder columns from the
+                           written samples
    mtn_test_lib.svh        job tasks (template load, push, collect, abort, flush)
    mtn_tests.svh           detection and register tests, test selection
    mtn_tests_control.svh   abort, flush, drain, deadline, bus error and reset tests
@@ -362,9 +363,17 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          and a
    neumann_fallback_slot use case 1 slot in Neumann mode, k = 2, with     at least one fallback, job_cycles and
                          fallback                                         filter_ready (1,000)
-   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    every group failed and divergent
-                         M 4 without fallback and N 32, M 3 with it       without fallback, every group fallen
-                                                                          back with it
+   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    without fallback, layer 1 alone erased
+                         M 4 without fallback and N 32, M 3 with it       in every group as in zero_layer_uplink,
+                                                                          no group failed, every group divergent,
+                                                                          and every group fallen back with it
+   zero_layer_uplink     noiseless, fallback off, one zero channel column every LLR of a layer with a zero column
+                         in every third group and two in the third after: zero and its mask bit set, some LLR of
+                         k = 2 at N 64, M 4, S 4, K 24, 16-QAM (one       every other layer nonzero, failed bit
+                         column only), k = 3 at N 32, M 3, S 6, K 36,     exactly when every column is zero, the
+                         QPSK, and matched filter at N 64, M 2, S 4,      record's erased-layer flag and failure
+                         K 36, 64-QAM                                     count. Zero columns are read from the
+                                                                          estimates in memory
    neumann_k3            Neumann k = 3, N 16, M 8, S 4, K 32, SNR 40 dB,  every group on the series
                          then terms 0 and 1 at N 32, M 4
    matched_filter        N 64, M 4, K 30, 64-QAM, and N 32, M 7, K 14     every group on the matched filter
@@ -381,30 +390,39 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
 The downlink tests are listed below. The power target of a downlink job is
 N times 18,000,000 (an RMS of 3,000 per sample part) unless a row says
 otherwise.
-alpha is zero in use_case_4, downlink_slot and downlink_singular, and in
+alpha is zero in use_case_4, downlink_slot, downlink_singular and
+zero_layer_downlink, and in
 the other tests it is the noise field of the job's SNR (25 dB unless
 drawn).
 
 .. table:: Downlink tests
 
-   ================= ==================================================== =========================================
-   Test              Stimulus                                             Checks beyond section 3
-   ================= ==================================================== =========================================
-   use_case_4        two uplink jobs (N 64, M 8, K 48, 64-QAM) and two    leakage and power of each downlink job
-                     downlink jobs (N 64, M 8, T 4, K 60) in one queue
-   downlink_slot     N 64, M 8, S 6, T 14, K 3,276                        job_cycles, filter_ready (1,000),
-                                                                          re_latency, leakage and power
-   downlink_modes    12 jobs, each mode at N of 16, 32 and 64, M from 1   the inverse-mode rule of section 5.3
-                     to 16, random S, T and K, k 2 or 3, fallback in
-                     every other job, a = 2.0, skewed layouts
-   downlink_singular zero channel column (N 16, M 4) and collinear users  at least one retry or failed group in
-                     (N 32, M 2)                                          each, zero samples in failed groups
-   downlink_saturate N 16, M 4, K 36 with power target 2^32 - 1, then     at least one sample part at full scale,
-                     N 32, M 3 with a power target of zero                then every sample byte zero
-   mixed_random      four jobs, each uplink or downlink, random mode, N,  the inverse-mode rule for every job
-                     M, S, T, K, first subcarrier, k, fallback, a and     with reports
-                     tau, reports on or off, random memory
-   ================= ==================================================== =========================================
+   =================== ==================================================== =========================================
+   Test                Stimulus                                             Checks beyond section 3
+   =================== ==================================================== =========================================
+   use_case_4          two uplink jobs (N 64, M 8, K 48, 64-QAM) and two    leakage and power of each downlink job
+                       downlink jobs (N 64, M 8, T 4, K 60) in one queue
+   downlink_slot       N 64, M 8, S 6, T 14, K 3,276                        job_cycles, filter_ready (1,000),
+                                                                            re_latency, leakage and power
+   downlink_modes      12 jobs, each mode at N of 16, 32 and 64, M from 1   the inverse-mode rule of section 5.3
+                       to 16, random S, T and K, k 2 or 3, fallback in
+                       every other job, a = 2.0, skewed layouts
+   downlink_singular   zero channel column (N 16, M 4) and collinear users  at least one retry or failed group in
+                       (N 32, M 2)                                          each, zero samples in failed groups
+   downlink_saturate   N 16, M 4, K 36 with power target 2^32 - 1, then     at least one sample part at full scale,
+                       N 32, M 3 with a power target of zero                then every sample byte zero
+   zero_layer_downlink zero columns and fallback as in zero_layer_uplink,   precoder column fitted to the samples
+                       T 3: k = 2 at N 64, M 4, S 6, K 36 (one or two       below 10^-6 of the group's power
+                       columns), k = 3 at N 32, M 4, S 6, K 36 (one), and   exactly for the layers with a zero
+                       matched filter at N 64, M 2, S 4, K 36 (one or both) column, failed bit exactly when every
+                                                                            column is zero, leakage and power of
+                                                                            the other layers within 0.05 dB of the
+                                                                            bit-true model's, power within 0.1 dB
+                                                                            of the target
+   mixed_random        four jobs, each uplink or downlink, random mode, N,  the inverse-mode rule for every job
+                       M, S, T, K, first subcarrier, k, fallback, a and     with reports
+                       tau, reports on or off, random memory
+   =================== ==================================================== =========================================
 
 6. Unit Testbenches
 ===================
@@ -500,7 +518,14 @@ test-accuracy also runs alone. Their parts are listed below.
                          undefined inverse mode give their status. phi follows the
                          double path within 1% plus 2 LSB. The series for k = 1, 2
                          and 3 follows it within 10^-3 and keeps noiseless QPSK
-                         signs, and a zero diagonal fails. Fallback takes exactly
+                         signs. With one or two zero columns in some groups, in
+                         uplink and downlink and for k = 1, 2 and 3, the other
+                         layers match bit for bit the series run without the
+                         erased layers and follow the double path within 10^-3,
+                         the erased rows and columns are zero, and only a group
+                         whose columns are all zero fails. A weak
+                         column at the floor is erased with its column of K.
+                         Fallback takes exactly
                          the divergent groups, and auto mode follows the bound and
                          phi. Downlink samples and beta follow the double path,
                          failed groups and a zero target write zeros, and the
@@ -581,6 +606,9 @@ The known gaps of the tests are listed below.
   the first cycle after reset is checked as "no handshake happens", with
   the memory readies held high through reset.
 * downlink_saturate requires only one clipped sample part.
+* zero_layer_uplink and zero_layer_downlink use exact zero columns with N0
+  or alpha of zero. A weak column whose diagonal is above zero but at the
+  floor of the series is checked in the model self-test only.
 * The abort time bound is measured with the fixed memory only.
 * The outputs of a job that ends ABORTED, FLUSHED or DEADLINE_MISS are only
   checked to lie inside its records and reports. The rule that each byte

@@ -68,9 +68,14 @@ Conditioning Monitor Arithmetic, section 2.2:
    p_i  = msb(d_i)
    rc_i = min( recip(xm_i), 2^17 - 1 ),     xm_i = d_i * 2^(17 - p_i)
 
-so that 1/d_i ~= rc_i * 2^(-17 - p_i). A group with any d_i <= 16 is
-failed (section 8). Its reciprocals saturate to rc_i = 2^17 - 1 with
-p_i = 4, and its results are zero.
+so that 1/d_i ~= rc_i * 2^(-17 - p_i).
+
+A layer whose diagonal lies at or below the floor (d_i <= 16) is erased,
+which is the case for an all-zero channel column when N0 is near zero. It
+takes rc_i = 0 and p_i = 4, and row i and column i of F, X, Y and K are
+zero. The other layers are computed exactly as if row i and column i of A
+were zero. A group is failed only when every layer i < M is erased.
+Section 8 gives the output rows of both cases.
 
 5. Series
 =========
@@ -82,8 +87,8 @@ F = E D^-1 is held with 16 fraction bits:
 
 .. code-block:: none
 
-   f_ij = sat18( rnd(a_ij * rc_j, p_j + 1) )       (j != i)
-   f_ii = 0
+   f_ij = sat18( rnd(a_ij * rc_j, p_j + 1) )       (j != i, neither erased)
+   f_ij = 0                                        (j = i, or i or j erased)
 
 so that F_ij = A_ij / A_jj ~= f_ij / 2^16. Entries of F at or above 2 in
 magnitude saturate. They occur only for groups that the monitor flags as
@@ -141,6 +146,10 @@ k_ij is K_ij = Es (X_true G)_ij with 16 fraction bits. Row i carries k_ij
 for j < M and zero for j >= M. The clamp of the amount changes no result
 (Filter Former Arithmetic, section 7).
 
+k_ij is zero when layer i or layer j is erased. Column j of G need not be
+zero for an erased layer j (a weak channel column), so the entries of its
+column of K are cleared rather than summed.
+
 7. Layer Shift
 ==============
 
@@ -155,6 +164,11 @@ section 4.5, with c_i of section 5.3:
    w_i   = clamp(s_i + c_i, -64, 63)
    shift = clamp(w_i - c_i, -20, 60)
 
+An erased layer takes w_i = -64 and shift = 0. The lowest exponent keeps
+it out of the common exponent of a downlink group (Filter Former
+Arithmetic, section 7). With w_i = 0 the other layers of a downlink group
+would be shifted far to the right and their precoder would round to zero.
+
 8. Output Rows
 ==============
 
@@ -167,15 +181,22 @@ Row i (0 to M - 1) of inv_row_t is filled as listed below.
    ============== ===============================================================
    y[j]           y_ij for j < M, zero for j >= M
    k[j]           k_ij for j < M, zero for j >= M
-   w_exp          w_i
+   w_exp          w_i of section 7
    shift          shift of section 7
    tag            tag of the last A row, with phi, divergent and fallback
                   from the monitor
    flags.mode     INV_MATCHED for k = 1, INV_NEUMANN otherwise
-   flags.failed   1 when any d_i <= 16
+   flags.failed   1 when d_i <= 16 for every i < M
    flags (other)  divergent and fallback as in the tag, retries 0, erased 0
    row, last      row index i, last = 1 on row M - 1
    ============== ===============================================================
+
+The row of an erased layer is still emitted. Its y, k and shift are zero
+and its w_exp is -64. Its k_ii = 0 makes the demapper erase the layer
+(Demapper Arithmetic, section 5.4), which sets its bit in the report's
+erased-layer mask, while flags.erased of the row stays 0. In a downlink
+group the layer gets a zero precoder column, and the power of the other
+layers sets beta.
 
 A failed group has every y, k, w_exp and shift equal to zero. Like a
 failed Cholesky group, it still emits its M rows and gets a zero filter.
