@@ -43,8 +43,8 @@ enum mtn_channel_kind {
   MTN_CHANNEL_ZERO_COL  = 2, /* the channel column of layer 1 is zero   */
   MTN_CHANNEL_SATURATE  = 3, /* strong channel, noiseless, LLRs clip    */
   MTN_CHANNEL_UNEQUAL   = 4, /* layer m has amplitude 2^(-m/2)         */
-  MTN_CHANNEL_ZERO_ONE  = 5, /* one zero column in every third group    */
-  MTN_CHANNEL_ZERO_TWO  = 6  /* as ZERO_ONE, and two in the third after */
+  MTN_CHANNEL_ZERO_ONE  = 5, /* one zero column in groups 1, 4, 7, ...   */
+  MTN_CHANNEL_ZERO_TWO  = 6  /* as ZERO_ONE, two in groups 2, 5, 8, ...  */
 };
 
 int mtn_scenario_build(uint32_t seed,

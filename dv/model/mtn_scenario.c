@@ -195,10 +195,11 @@ uint32_t mtn_noise_field_for_snr(int snr_centi_db)
 /* Layers whose channel column is cleared in a group, as a bit mask */
 static uint32_t zero_columns(int channel_kind, int group, int M)
 {
-  int first = (group / 3) % M;
+  int first;
 
   if (channel_kind != MTN_CHANNEL_ZERO_ONE && channel_kind != MTN_CHANNEL_ZERO_TWO)
     return 0;
+  first = (group / 3) % M;
   if (group % 3 == 1)
     return 1u << first;
   if (group % 3 == 2 && channel_kind == MTN_CHANNEL_ZERO_TWO)
