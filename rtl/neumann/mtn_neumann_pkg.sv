@@ -12,6 +12,7 @@ package mtn_neumann_pkg;
   // Word lengths
   // ===========================================================================
 
+  localparam int unsigned Contexts = 2;
   localparam int unsigned ProductWidth = 2 * MantWidth;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
@@ -55,6 +56,8 @@ package mtn_neumann_pkg;
 
   typedef cplx_acc_t [MaxLayers-1:0] acc_row_t;
   typedef row18_t [MaxLayers-1:0] matrix18_t;
+  typedef logic [MaxLayers-1:0][RecipWidth-1:0] recip_row_t;
+  typedef logic [MaxLayers-1:0][MsbWidth-1:0] msb_row_t;
 
   typedef enum logic {
     PassSquare = 1'b0,

@@ -13,5 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/neumann/mtn_neumann.sv" -match "*job_ctx
 
 // A rows carry G and the G exponent, and G rows carry A and the tag, which
 // arrive on the other port
-lint_off -rule UNUSEDSIGNAL -file "*rtl/neumann/mtn_neumann.sv" -match "*a_i*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/neumann/mtn_neumann.sv" -match "*g_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/neumann/mtn_neumann_load.sv" -match "*a_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/neumann/mtn_neumann_load.sv" -match "*g_i*"

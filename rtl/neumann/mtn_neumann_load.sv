@@ -1,0 +1,251 @@
+// =============================================================================
+// mtn_neumann_load.sv
+// A rows, diagonal reciprocals and G rows
+// =============================================================================
+
+`include "mtn_assert.svh"
+
+module mtn_neumann_load
+  import mtn_pkg::*;
+  import mtn_neumann_pkg::*;
+  import mtn_round_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input  logic      a_valid_i,
+    input  gram_row_t a_i,
+    output logic      a_ready_o,
+
+    input  logic      g_valid_i,
+    input  gram_row_t g_i,
+    output logic      g_ready_o,
+
+    input  logic                             select_ctx_i,
+    output logic                             ctx_ready_o,
+    output logic                             ctx_failed_o,
+    output logic       [LayerCountWidth-1:0] ctx_rows_o,
+    output group_tag_t                       ctx_tag_o,
+    output recip_row_t                       ctx_rc_o,
+    output msb_row_t                         ctx_msb_o,
+
+    input  logic                         read_i,
+    input  logic                         read_ctx_i,
+    input  logic   [LayerIndexWidth-1:0] read_row_i,
+    output row18_t                       a_row_o,
+    input  logic                         release_i,
+
+    input  logic                            g_release_i,
+    output logic                            g_full_o,
+    output matrix18_t                       g_bank_o,
+    output logic signed [ExponentWidth-1:0] g_exp_o
+);
+
+  localparam int unsigned ARamDepth = Contexts * MaxLayers;
+  localparam int unsigned RecipLatency = 6;
+
+  // ===========================================================================
+  // A rows and diagonal reciprocals
+  // ===========================================================================
+
+  logic                              load_ctx_q;
+  logic        [       Contexts-1:0] full_q;
+  logic        [       Contexts-1:0] ready_q;
+  logic        [       Contexts-1:0] failed_q;
+  group_tag_t                        tag_q           [      Contexts];
+  logic        [LayerCountWidth-1:0] rows_q          [      Contexts];
+  logic        [     RecipWidth-1:0] rc_q            [      Contexts] [MaxLayers];
+  logic        [       MsbWidth-1:0] msb_q           [      Contexts] [MaxLayers];
+  logic                              a_accept;
+  logic signed [      MantWidth-1:0] diag;
+  logic        [       MsbWidth-1:0] diag_msb;
+
+  logic                              ld_valid_q;
+  logic        [     RecipLatency:1] ld_valid_pipe_q;
+  logic        [      MantWidth-1:0] ld_xm_q;
+  logic        [     RecipLatency:0] ld_ctx_q;
+  logic        [     RecipLatency:0] ld_last_q;
+  logic        [     RecipLatency:0] ld_tiny_q;
+  logic        [LayerIndexWidth-1:0] ld_row_q        [RecipLatency+1];
+  logic        [       MsbWidth-1:0] ld_msb_q        [RecipLatency+1];
+  logic        [LayerIndexWidth-1:0] load_row_q;
+  logic        [      MantWidth-1:0] recip;
+  logic        [     RecipWidth-1:0] recip_clamped;
+
+  assign a_ready_o = !full_q[load_ctx_q];
+  assign a_accept  = a_valid_i && a_ready_o;
+  assign diag      = a_i.a[a_i.row].i;
+  assign diag_msb  = msb18(diag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_ctx_q      <= 1'b0;
+      load_row_q      <= '0;
+      full_q          <= '0;
+      ready_q         <= '0;
+      failed_q        <= '0;
+      ld_valid_q      <= 1'b0;
+      ld_valid_pipe_q <= '0;
+      rows_q          <= '{default: '0};
+      tag_q           <= '{default: '0};
+    end else if (clear_i) begin
+      load_ctx_q      <= 1'b0;
+      load_row_q      <= '0;
+      full_q          <= '0;
+      ready_q         <= '0;
+      failed_q        <= '0;
+      ld_valid_q      <= 1'b0;
+      ld_valid_pipe_q <= '0;
+    end else begin
+      ld_valid_q      <= a_accept;
+      ld_valid_pipe_q <= {ld_valid_pipe_q[RecipLatency-1:1], ld_valid_q};
+
+      if (a_accept) begin
+        load_row_q <= a_i.last ? '0 : load_row_q + 1'b1;
+      end
+      if (a_accept && a_i.last) begin
+        full_q[load_ctx_q] <= 1'b1;
+        rows_q[load_ctx_q] <= LayerCountWidth'(a_i.row) + LayerCountWidth'(1);
+        tag_q[load_ctx_q]  <= a_i.tag;
+        load_ctx_q         <= !load_ctx_q;
+      end
+
+      // Reciprocal written back, context ready after its last row
+      if (ld_valid_pipe_q[RecipLatency]) begin
+        rc_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <=
+            ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
+        msb_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <=
+            ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
+        if (ld_tiny_q[RecipLatency]) begin
+          failed_q[ld_ctx_q[RecipLatency]] <= 1'b1;
+        end
+        if (ld_last_q[RecipLatency]) begin
+          ready_q[ld_ctx_q[RecipLatency]] <= 1'b1;
+        end
+      end
+
+      if (release_i) begin
+        full_q[read_ctx_i]   <= 1'b0;
+        ready_q[read_ctx_i]  <= 1'b0;
+        failed_q[read_ctx_i] <= 1'b0;
+      end
+    end
+  end
+
+  // A tiny diagonal still goes through the reciprocal, with a normalized
+  // stand-in, and its result is replaced on the way back
+  always_ff @(posedge clk_i) begin
+    if (a_accept) begin
+      ld_xm_q      <= (diag <= DiagFloor) ? MantWidth'(1 << (MantWidth - 1)) :
+          MantWidth'(diag << (MsbWidth'(MantWidth - 1) - diag_msb));
+      ld_ctx_q[0] <= load_ctx_q;
+      ld_last_q[0] <= a_i.last;
+      ld_tiny_q[0] <= (diag <= DiagFloor);
+      ld_row_q[0] <= a_i.row;
+      ld_msb_q[0] <= diag_msb;
+    end
+    for (int stage = 1; stage <= RecipLatency; stage++) begin
+      ld_ctx_q[stage]  <= ld_ctx_q[stage-1];
+      ld_last_q[stage] <= ld_last_q[stage-1];
+      ld_tiny_q[stage] <= ld_tiny_q[stage-1];
+      ld_row_q[stage]  <= ld_row_q[stage-1];
+      ld_msb_q[stage]  <= ld_msb_q[stage-1];
+    end
+  end
+
+  mtn_recip u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ld_valid_q),
+      .x_i    (ld_xm_q),
+      .y_o    (recip)
+  );
+
+  assign recip_clamped = (recip > MantWidth'(RecipMax)) ? RecipMax : RecipWidth'(recip);
+
+  mtn_ram_1r1w #(
+      .Width($bits(row18_t)),
+      .Depth(ARamDepth)
+  ) u_a_rows (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (a_accept),
+      .write_addr_i({load_ctx_q, a_i.row}),
+      .write_data_i(a_i.a),
+      .read_en_i   (read_i),
+      .read_addr_i ({read_ctx_i, read_row_i}),
+      .read_data_o (a_row_o)
+  );
+
+  // ===========================================================================
+  // Context for a group start
+  // ===========================================================================
+
+  logic                  fresh;
+  logic [RecipWidth-1:0] fresh_rc;
+  logic [  MsbWidth-1:0] fresh_msb;
+
+  // A group may start in the cycle its last reciprocal is written, which
+  // takes that reciprocal from the write-back rather than from rc_q
+  assign fresh        = ld_valid_pipe_q[RecipLatency] && (ld_ctx_q[RecipLatency] == select_ctx_i);
+  assign fresh_rc     = ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
+  assign fresh_msb    = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
+  assign ctx_ready_o  = ready_q[select_ctx_i] || (fresh && ld_last_q[RecipLatency]);
+  assign ctx_failed_o = failed_q[select_ctx_i] || (fresh && ld_tiny_q[RecipLatency]);
+  assign ctx_rows_o   = rows_q[select_ctx_i];
+  assign ctx_tag_o    = tag_q[select_ctx_i];
+
+  always_comb begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      if (fresh && (ld_row_q[RecipLatency] == LayerIndexWidth'(lane))) begin
+        ctx_rc_o[lane]  = fresh_rc;
+        ctx_msb_o[lane] = fresh_msb;
+      end else begin
+        ctx_rc_o[lane]  = rc_q[select_ctx_i][lane];
+        ctx_msb_o[lane] = msb_q[select_ctx_i][lane];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // G rows
+  // ===========================================================================
+
+  logic                            g_full_q;
+  matrix18_t                       g_bank_q;
+  logic signed [ExponentWidth-1:0] g_exp_q;
+
+  assign g_ready_o = !g_full_q;
+  assign g_full_o  = g_full_q;
+  assign g_bank_o  = g_bank_q;
+  assign g_exp_o   = g_exp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_full_q <= 1'b0;
+      g_exp_q  <= '0;
+    end else if (clear_i) begin
+      g_full_q <= 1'b0;
+    end else begin
+      if (g_valid_i && g_ready_o && g_i.last) begin
+        g_full_q <= 1'b1;
+        g_exp_q  <= g_i.g_exponent;
+      end else if (g_release_i) begin
+        g_full_q <= 1'b0;
+      end
+    end
+  end
+
+  // The array reads every row of G and F in every cycle, so both are held in
+  // registers rather than in a RAM
+  always_ff @(posedge clk_i) begin
+    if (g_valid_i && g_ready_o) begin
+      g_bank_q[g_i.row] <= g_i.g;
+    end
+  end
+
+  `MTN_ASSERT(neumann_rows_in_order, a_accept && !clear_i |-> (a_i.row == load_row_q))
+  `MTN_ASSERT_KNOWN(neumann_a_ready_known, a_ready_o)
+
+endmodule
