@@ -32,8 +32,6 @@ package mtn_former_pkg;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
-  localparam int unsigned BitlenWidth = $clog2(RWidth + 1);
-  localparam int unsigned MagnitudeWidth = $clog2(AccWidth + 1);
   localparam int unsigned HProductWidth = MantWidth + SampleWidth;
   localparam int unsigned SquareWidth = 2 * SampleWidth;
   localparam int unsigned NoiseWidth = 17;
@@ -106,72 +104,6 @@ package mtn_former_pkg;
       return -Sat16Max;
     end
     return SampleWidth'(value);
-  endfunction
-
-  function automatic logic [MagnitudeWidth-1:0] magnitude_length(logic [AccWidth-1:0] value);
-    logic [MagnitudeWidth-1:0] length;
-    length = '0;
-    for (int bit_index = 0; bit_index < AccWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        length = MagnitudeWidth'(bit_index + 1);
-      end
-    end
-    return length;
-  endfunction
-
-  // Wide adds are cut into three segments of 16 bits, and the upper two are
-  // formed for a carry of 0 and of 1 and chosen by the carry below them. One
-  // carry chain of 37 bits or more misses the clock at the slow corner.
-  // Callers sign-extend to SelectWidth and keep the bits they need.
-  localparam int unsigned SelectWidth = 48;
-  localparam int unsigned SelectSegment = 16;
-
-  function automatic logic [SelectWidth-1:0] select_add(logic [SelectWidth-1:0] a,
-                                                        logic [SelectWidth-1:0] b, logic carry_in);
-    logic [  SelectSegment:0] low;
-    logic [  SelectSegment:0] middle_clear;
-    logic [  SelectSegment:0] middle_set;
-    logic [SelectSegment-1:0] high_clear;
-    logic [SelectSegment-1:0] high_set;
-    logic [  SelectSegment:0] middle;
-    low = {1'b0, a[SelectSegment-1:0]} + {1'b0, b[SelectSegment-1:0]} +
-        (SelectSegment + 1)'(carry_in);
-    middle_clear = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
-        {1'b0, b[2*SelectSegment-1:SelectSegment]};
-    middle_set = {1'b0, a[2*SelectSegment-1:SelectSegment]} +
-        {1'b0, b[2*SelectSegment-1:SelectSegment]} + (SelectSegment + 1)'(1);
-    high_clear = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment];
-    high_set = a[SelectWidth-1:2*SelectSegment] + b[SelectWidth-1:2*SelectSegment] +
-        SelectSegment'(1);
-    middle = low[SelectSegment] ? middle_set : middle_clear;
-    return {
-      middle[SelectSegment] ? high_set : high_clear,
-      middle[SelectSegment-1:0],
-      low[SelectSegment-1:0]
-    };
-  endfunction
-
-  // Four addends in one stage: two carry-save rows, then the split add. Each
-  // carry row has a free low bit, which takes one carry-in.
-  function automatic logic [SelectWidth-1:0] select_add4(
-      logic [SelectWidth-1:0] a, logic [SelectWidth-1:0] b, logic [SelectWidth-1:0] c,
-      logic [SelectWidth-1:0] d, logic [1:0] carry_in);
-    localparam int unsigned Top = SelectWidth - 2;
-    logic [SelectWidth-1:0] sum_first;
-    logic [SelectWidth-1:0] carry_first;
-    logic [SelectWidth-1:0] sum_second;
-    logic [SelectWidth-1:0] carry_second;
-    sum_first = a ^ b ^ c;
-    carry_first = {
-      (a[Top:0] & b[Top:0]) | (a[Top:0] & c[Top:0]) | (b[Top:0] & c[Top:0]), carry_in[0]
-    };
-    sum_second = sum_first ^ carry_first ^ d;
-    carry_second = {
-      (sum_first[Top:0] & carry_first[Top:0]) | (sum_first[Top:0] & d[Top:0]) |
-          (carry_first[Top:0] & d[Top:0]),
-      carry_in[1]
-    };
-    return select_add(sum_second, carry_second, 1'b0);
   endfunction
 
   // Register stages of mtn_cmac after its products

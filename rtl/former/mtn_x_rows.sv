@@ -62,7 +62,7 @@ module mtn_x_rows
   } row_tag_t;
 
   logic        [     Stages-1:0] valid_q;
-  row_tag_t                      tag_q       [Stages];
+  row_tag_t                      tag_q         [Stages];
 
   // ===========================================================================
   // Row shift
@@ -70,23 +70,23 @@ module mtn_x_rows
 
   acc_row_t                      sum_q;
   logic        [   AccWidth-1:0] magnitude_q;
-  logic        [   AccWidth-1:0] magnitude;
+  logic        [   AccWidth-1:0] row_magnitude;
   logic signed [AmountWidth-1:0] x_shift;
   logic signed [ExpSumWidth-1:0] c_exp;
 
   // Ones' complement magnitudes have the leading bit of the largest value
   always_comb begin
-    magnitude = '0;
+    row_magnitude = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (lane < int'(layers_i)) begin
-        magnitude = magnitude | (in_sum_i[lane].i[AccWidth-1] ? ~in_sum_i[lane].i : in_sum_i[lane].i) |
-            (in_sum_i[lane].q[AccWidth-1] ? ~in_sum_i[lane].q : in_sum_i[lane].q);
+        row_magnitude = row_magnitude | AccWidth'(magnitude(WideWidth'(in_sum_i[lane].i))) |
+            AccWidth'(magnitude(WideWidth'(in_sum_i[lane].q)));
       end
     end
   end
 
   assign x_shift = clamp_amount(
-      ExpSumWidth'($signed({1'b0, magnitude_length(magnitude_q)})) - ExpSumWidth'(XTarget)
+      ExpSumWidth'($signed({1'b0, bit_length(WideWidth'(magnitude_q))})) - ExpSumWidth'(XTarget)
   );
   assign c_exp = c_base_i + ExpSumWidth'(x_shift);
 
@@ -131,7 +131,7 @@ module mtn_x_rows
 
   always_ff @(posedge clk_i) begin
     sum_q       <= in_sum_i;
-    magnitude_q <= magnitude;
+    magnitude_q <= row_magnitude;
     round_q     <= (x_shift >= AmountWidth'(1));
     for (int lane = 0; lane < Lanes; lane++) begin
       aligned_q[lane].i      <= align(WideWidth'(sum_q[lane].i), x_shift);
@@ -265,7 +265,7 @@ module mtn_x_rows
   logic signed [CmacWidth-1:0] off_energy_q[2];
   logic signed [PairWidth-1:0] diag_energy_q;
   logic signed [RWidth-1:0] energy_q;
-  logic [BitlenWidth-1:0] energy_length_q;
+  logic [EnergyLengthWidth-1:0] energy_length_q;
 
   assign energy_k[0] = k_row_o;
   assign energy_y[0] = y_row_o;
@@ -311,30 +311,21 @@ module mtn_x_rows
   // ===========================================================================
 
   logic signed [ExpSumWidth-1:0] level_scale;
-  logic signed [ExpSumWidth-1:0] level_value;
-  logic signed [ExpSumWidth-1:0] level_shift;
-  logic signed [ExpSumWidth-1:0] level_exp;
+  logic signed [ ShiftWidth-1:0] level_exp;
 
-  always_comb begin
-    level_scale = tag_q[Stages-1].c_exp;
-    level_value = ExpSumWidth'($signed({1'b0, energy_length_q})) - ExpSumWidth'(TShift) -
-        level_scale;
-    level_shift = ((level_value + ExpSumWidth'(1)) >>> 1) - ExpSumWidth'(SHeadroom);
-    level_exp = level_shift + level_scale;
-    if (level_exp < ExpSumWidth'(WExpMin)) begin
-      level_exp = ExpSumWidth'(WExpMin);
-    end else if (level_exp > ExpSumWidth'(WExpMax)) begin
-      level_exp = ExpSumWidth'(WExpMax);
-    end
-    if (failed_i) begin
-      level_exp = '0;
-    end
-  end
+  assign level_scale = tag_q[Stages-1].c_exp;
+
+  mtn_layer_shift u_layer_shift (
+      .length_i(energy_length_q),
+      .c_i     (level_scale),
+      .zero_i  (failed_i),
+      .w_exp_o (level_exp),
+      .shift_o (layer_shift_o)
+  );
 
   assign layer_valid_o = valid_q[Stages-1];
   assign layer_index_o = tag_q[Stages-1].row;
-  assign layer_w_exp_o = ShiftWidth'(level_exp);
-  assign layer_shift_o = clamp_amount(level_exp - level_scale);
+  assign layer_w_exp_o = level_exp;
 
   // ===========================================================================
   // Assertions

@@ -7,6 +7,10 @@
 
 module mtn_monitor_phi
   import mtn_pkg::*;
+  import mtn_round_pkg::MsbWidth;
+  import mtn_round_pkg::WideWidth;
+  import mtn_round_pkg::bit_length;
+  import mtn_round_pkg::msb18;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -32,35 +36,12 @@ module mtn_monitor_phi
   localparam int unsigned RatioWidth = 17;
   localparam int unsigned QProductWidth = 2 * RatioWidth;
   localparam int unsigned AlignWidth = QProductWidth + 6;
-  localparam int unsigned MsbWidth = 5;
   localparam int unsigned AmountWidth = 7;
 
   localparam logic signed [MantWidth-1:0] DiagFloor = 18'sd16;
   localparam logic [RatioWidth-1:0] RecipMax = RatioWidth'((1 << RatioWidth) - 1);
   localparam logic [PhiWidth-1:0] PhiMax = '1;
   localparam logic signed [AmountWidth-1:0] AmountOne = AmountWidth'(1);
-
-  function automatic logic [MsbWidth-1:0] msb18(logic [MantWidth-1:0] value);
-    logic [MsbWidth-1:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < MantWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        position = MsbWidth'(bit_index);
-      end
-    end
-    return position;
-  endfunction
-
-  function automatic logic [OffBitsWidth-1:0] bitlen_off(logic [OffWidth-1:0] value);
-    logic [OffBitsWidth-1:0] length;
-    length = '0;
-    for (int bit_index = 0; bit_index < OffWidth; bit_index++) begin
-      if (value[bit_index]) begin
-        length = OffBitsWidth'(bit_index + 1);
-      end
-    end
-    return length;
-  endfunction
 
   // ===========================================================================
   // Off-diagonal energy
@@ -170,7 +151,7 @@ module mtn_monitor_phi
   logic [    OffWidth-1:0] off;
 
   assign off        = tree_q[TreeLevels][0];
-  assign off_length = bitlen_off(off);
+  assign off_length = OffBitsWidth'(bit_length(WideWidth'(off)));
 
   // Stages 9 to 13
   logic        [              4:0] late_valid_q;

@@ -118,10 +118,14 @@ module mtn_neumann_array
         end
         if ((ArrayAddends >> (2 * level)) == 2) begin
           tree_i_q[level][lane][0] <= AccWidth'(select_add(
-              SelectWidth'(tree_i_q[level-1][lane][0]), SelectWidth'(tree_i_q[level-1][lane][1])
+              SelectWidth'(tree_i_q[level-1][lane][0]),
+              SelectWidth'(tree_i_q[level-1][lane][1]),
+              1'b0
           ));
           tree_q_q[level][lane][0] <= AccWidth'(select_add(
-              SelectWidth'(tree_q_q[level-1][lane][0]), SelectWidth'(tree_q_q[level-1][lane][1])
+              SelectWidth'(tree_q_q[level-1][lane][0]),
+              SelectWidth'(tree_q_q[level-1][lane][1]),
+              1'b0
           ));
         end
       end

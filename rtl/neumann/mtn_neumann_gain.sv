@@ -91,19 +91,18 @@ module mtn_neumann_gain
   // Row energy and layer shift
   // ===========================================================================
 
-  logic        [        RStages-1:0] r_valid_q;
-  logic signed [    ExpSumWidth-1:0] r_c_q       [           RStages];
-  logic        [LayerIndexWidth-1:0] r_row_q     [           RStages];
-  row18_t                            r_y_q       [           RStages];
-  row18_t                            r_k_q       [           RStages];
-  logic signed [         RWidth-1:0] r_tree_q    [EnergyTreeLevels+1] [EnergyAddends];
-  logic        [    BitlenWidth-1:0] r_length;
-  logic signed [    ExpSumWidth-1:0] level_c;
-  logic signed [    ExpSumWidth-1:0] level_value;
-  logic signed [    ExpSumWidth-1:0] level_shift;
-  logic signed [    ExpSumWidth-1:0] level_exp;
-  logic signed [     ShiftWidth-1:0] out_w_exp_q;
-  logic signed [    AmountWidth-1:0] out_shift_q;
+  logic        [          RStages-1:0] r_valid_q;
+  logic signed [      ExpSumWidth-1:0] r_c_q       [           RStages];
+  logic        [  LayerIndexWidth-1:0] r_row_q     [           RStages];
+  row18_t                              r_y_q       [           RStages];
+  row18_t                              r_k_q       [           RStages];
+  logic signed [           RWidth-1:0] r_tree_q    [EnergyTreeLevels+1] [EnergyAddends];
+  logic        [EnergyLengthWidth-1:0] r_length;
+  logic signed [      ExpSumWidth-1:0] level_c;
+  logic signed [       ShiftWidth-1:0] level_exp;
+  logic signed [      AmountWidth-1:0] level_shift;
+  logic signed [       ShiftWidth-1:0] out_w_exp_q;
+  logic signed [      AmountWidth-1:0] out_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,28 +142,26 @@ module mtn_neumann_gain
         ));
       end
       if ((EnergyAddends >> (2 * level - 2)) == 2) begin
-        r_tree_q[level][0] <= RWidth
-            '(select_add(SelectWidth'(r_tree_q[level-1][0]), SelectWidth'(r_tree_q[level-1][1])));
+        r_tree_q[level][0] <= RWidth'(select_add(SelectWidth'(r_tree_q[level-1][0]),
+                                                 SelectWidth'(r_tree_q[level-1][1]), 1'b0));
       end
     end
 
-    out_w_exp_q <= ShiftWidth'(level_exp);
-    out_shift_q <= clamp_amount(level_exp - level_c);
+    out_w_exp_q <= level_exp;
+    out_shift_q <= level_shift;
   end
 
   assign r_length = bitlen_energy(r_tree_q[EnergyTreeLevels][0]);
 
-  always_comb begin
-    level_c     = r_c_q[RStages-2];
-    level_value = ExpSumWidth'($signed({1'b0, r_length})) - ExpSumWidth'(TShift) - level_c;
-    level_shift = ((level_value + ExpSumWidth'(1)) >>> 1) - ExpSumWidth'(SHeadroom);
-    level_exp   = level_shift + level_c;
-    if (level_exp < ExpSumWidth'(WExpMin)) begin
-      level_exp = ExpSumWidth'(WExpMin);
-    end else if (level_exp > ExpSumWidth'(WExpMax)) begin
-      level_exp = ExpSumWidth'(WExpMax);
-    end
-  end
+  assign level_c  = r_c_q[RStages-2];
+
+  mtn_layer_shift u_layer_shift (
+      .length_i(r_length),
+      .c_i     (level_c),
+      .zero_i  (1'b0),
+      .w_exp_o (level_exp),
+      .shift_o (level_shift)
+  );
 
   assign out_valid_o = r_valid_q[RStages-1];
   assign out_row_o   = r_row_q[RStages-1];

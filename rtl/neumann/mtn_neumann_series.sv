@@ -73,8 +73,12 @@ module mtn_neumann_series
       base_i = (LayerIndexWidth'(lane) == s_in_row) ? (AccWidth'(1) <<< DiagShift) : '0;
       base_i = base_i - (AccWidth'(f_row_i[lane].i) <<< OffShift);
       base_q = -(AccWidth'(f_row_i[lane].q) <<< OffShift);
-      s1_sum_q[lane].i <= AccWidth'(select_add(SelectWidth'(base_i), SelectWidth'(p_i[lane].i)));
-      s1_sum_q[lane].q <= AccWidth'(select_add(SelectWidth'(base_q), SelectWidth'(p_i[lane].q)));
+      s1_sum_q[lane].i <= AccWidth'(select_add(
+          SelectWidth'(base_i), SelectWidth'(p_i[lane].i), 1'b0
+      ));
+      s1_sum_q[lane].q <= AccWidth'(select_add(
+          SelectWidth'(base_q), SelectWidth'(p_i[lane].q), 1'b0
+      ));
     end
     s1_row_q <= s_in_row;
   end
@@ -82,14 +86,15 @@ module mtn_neumann_series
   always_comb begin
     s1_or = '0;
     for (int lane = 0; lane < MaxLayers; lane++) begin
-      s1_or = s1_or | magnitude(s1_sum_q[lane].i) | magnitude(s1_sum_q[lane].q);
+      s1_or = s1_or | AccWidth'(magnitude(WideWidth'(s1_sum_q[lane].i))) |
+          AccWidth'(magnitude(WideWidth'(s1_sum_q[lane].q)));
     end
   end
 
   always_ff @(posedge clk_i) begin
     s2_row_q <= s1_row_q;
     s2_sum_q <= s1_sum_q;
-    s2_xs_q  <= AmountWidth'(bitlen_acc(s1_or)) - AmountWidth'(RowTarget);
+    s2_xs_q  <= AmountWidth'(bit_length(WideWidth'(s1_or))) - AmountWidth'(RowTarget);
     s3_row_q <= s2_row_q;
     s3_xs_q  <= s2_xs_q;
     for (int lane = 0; lane < MaxLayers; lane++) begin

@@ -137,7 +137,6 @@ check, with its reason. None of them fails `make ci`.
 - Layout (`make pnr`) and the netlist equivalence check were not run.
 - Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
 - In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
-- The Neumann unit and the former still each compute the layer shift of their inverse rows (Filter Former Arithmetic, section 4.5) in their own logic, where one shared module would do.
 - Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
 - Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
