@@ -41,7 +41,7 @@ module mtn_neumann_operands
     output logic       g_release_o,
     output logic       issue_valid_o,
     output array_tag_t issue_tag_o,
-    output row18_t     issue_u_o,
+    output u_groups_t  issue_u_o,
     output matrix18_t  issue_v_o
 );
 
@@ -124,16 +124,19 @@ module mtn_neumann_operands
   // F bank and the pass for F^2
   // ===========================================================================
 
-  matrix18_t                       f_bank_q;
-  logic                            square_active_q;
-  logic      [LayerIndexWidth-1:0] square_row_q;
-  row18_t                          square_u_q;
-  logic                            square_issue;
-  logic                            gain_issue;
+  matrix18_t                                       f_bank_q;
+  logic                                            square_active_q;
+  logic      [LayerIndexWidth-1:0]                 square_row_q;
+  row18_t                                          square_u_q;
+  logic                                            square_issue;
+  logic                                            gain_issue;
 
-  // One copy of y_valid_i per term selects that term's operands, so that no
-  // single flop drives the operand select of the whole array
-  (* keep *)logic      [      MaxLayers-1:0] gain_select_q;
+  // Every term has its own copies of the operand selects, one per lane for v
+  // and one per lane group for u, with the layer mask folded into the v
+  // selects. Each multiplier input is then an AND-OR of two registers.
+  (* keep *)logic      [      MaxLayers-1:0][LaneGroups-1:0] u_gain_q;
+  (* keep *)logic      [      MaxLayers-1:0][ MaxLayers-1:0] v_gain_q;
+  (* keep *)logic      [      MaxLayers-1:0][ MaxLayers-1:0] v_square_q;
 
   // Rows of Y enter the array as soon as they are formed, ahead of F^2
   assign gain_issue   = y_valid_i;
@@ -145,11 +148,15 @@ module mtn_neumann_operands
     if (!rst_ni) begin
       square_active_q <= 1'b0;
       square_row_q    <= '0;
-      gain_select_q   <= '0;
+      u_gain_q        <= '0;
+      v_gain_q        <= '0;
+      v_square_q      <= '0;
     end else if (clear_i) begin
       square_active_q <= 1'b0;
       square_row_q    <= '0;
-      gain_select_q   <= '0;
+      u_gain_q        <= '0;
+      v_gain_q        <= '0;
+      v_square_q      <= '0;
     end else begin
       if (fr3_valid_q && (terms_i == 2'd3) &&
           (LayerCountWidth'(fr3_row_q) == layers_i - 1'b1)) begin
@@ -161,7 +168,11 @@ module mtn_neumann_operands
         end
         square_row_q <= square_row_q + 1'b1;
       end
-      gain_select_q <= {MaxLayers{y_early_valid_i}};
+      u_gain_q <= {(MaxLayers * LaneGroups) {y_early_valid_i}};
+      for (int term = 0; term < MaxLayers; term++) begin
+        v_gain_q[term]   <= {MaxLayers{y_early_valid_i && mask_i[term]}};
+        v_square_q[term] <= {MaxLayers{!y_early_valid_i && mask_i[term]}};
+      end
     end
   end
 
@@ -187,17 +198,35 @@ module mtn_neumann_operands
   always_comb begin
     issue_tag_o.pass = gain_issue ? PassGain : PassSquare;
     issue_tag_o.row  = gain_issue ? y_row_i : square_row_q;
+    for (int group = 0; group < LaneGroups; group++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        issue_u_o[group][term] = u_gain_q[term][group] ? y_i[term] : square_u_q[term];
+      end
+    end
     for (int term = 0; term < MaxLayers; term++) begin
-      issue_u_o[term] = gain_select_q[term] ? y_i[term] : square_u_q[term];
-      if (!mask_i[term]) begin
-        issue_v_o[term] = '0;
-      end else begin
-        issue_v_o[term] = gain_select_q[term] ? g_bank_i[term] : f_bank_q[term];
+      for (int lane = 0; lane < MaxLayers; lane++) begin
+        issue_v_o[term][lane] = ({$bits(cplx18_t) {v_gain_q[term][lane]}} & g_bank_i[term][lane]) |
+            ({$bits(cplx18_t) {v_square_q[term][lane]}} & f_bank_q[term][lane]);
       end
     end
   end
 
-  `MTN_ASSERT(neumann_gain_select_copies, gain_select_q == {MaxLayers{y_valid_i}})
+`ifndef SYNTHESIS
+  logic [MaxLayers-1:0][MaxLayers-1:0] v_gain_expected;
+  logic [MaxLayers-1:0][MaxLayers-1:0] v_square_expected;
+
+  always_comb begin
+    for (int term = 0; term < MaxLayers; term++) begin
+      v_gain_expected[term]   = {MaxLayers{y_valid_i && mask_i[term]}};
+      v_square_expected[term] = {MaxLayers{!y_valid_i && mask_i[term]}};
+    end
+  end
+
+  `MTN_ASSERT(neumann_u_select_copies, u_gain_q == {(MaxLayers * LaneGroups) {y_valid_i}})
+  `MTN_ASSERT(
+      neumann_v_select_copies,
+      issue_valid_o |-> ((v_gain_q == v_gain_expected) && (v_square_q == v_square_expected)))
+`endif
   `MTN_ASSERT(neumann_square_only_k3, square_issue |-> (terms_i == 2'd3))
 
 endmodule
