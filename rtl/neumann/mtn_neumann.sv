@@ -41,6 +41,21 @@ module mtn_neumann
 
   typedef logic [1:0] terms_t;
 
+  // Group and read control, reset and cleared to ControlIdle
+  typedef struct packed {
+    logic                       busy;
+    logic                       check_taken;
+    logic                       cur_ctx;
+    logic                       grp_ctx;
+    logic [ReservedWidth-1:0]   reserved;
+    logic                       f_active;
+    logic [LayerIndexWidth-1:0] f_read_row;
+  } control_t;
+
+  localparam control_t ControlIdle = '0;
+
+  control_t                          control_q;
+
   // ===========================================================================
   // A rows, reciprocals and G rows
   // ===========================================================================
@@ -51,12 +66,9 @@ module mtn_neumann
   group_tag_t                        ctx_tag;
   recip_row_t                        ctx_rc;
   msb_row_t                          ctx_msb;
-  logic                              busy_q;
-  logic                              cur_ctx_q;
-  logic                              grp_ctx_q;
   logic                              release_ctx;
   logic                              f_read;
-  logic        [LayerIndexWidth-1:0] f_read_row_q;
+  logic                              f_last_read;
   logic        [LayerIndexWidth-1:0] f_read_row;
   logic        [LayerCountWidth-1:0] f_read_m;
   logic                              f_read_ctx;
@@ -77,7 +89,7 @@ module mtn_neumann
       .g_valid_i   (g_valid_i),
       .g_i         (g_i),
       .g_ready_o   (g_ready_o),
-      .select_ctx_i(cur_ctx_q),
+      .select_ctx_i(control_q.cur_ctx),
       .ctx_ready_o (ctx_ready),
       .ctx_failed_o(ctx_failed),
       .ctx_rows_o  (ctx_rows),
@@ -99,10 +111,8 @@ module mtn_neumann
   // Group start
   // ===========================================================================
 
-  logic         [  ReservedWidth-1:0] reserved_q;
   logic         [LayerCountWidth-1:0] grp_m_q;
   terms_t                             grp_terms_q;
-  logic                               check_taken_q;
   group_check_t                       grp_check_q;
   logic                               grp_failed_q;
   group_tag_t                         grp_tag_q;
@@ -131,36 +141,36 @@ module mtn_neumann
   // the unit at most 15 cycles after the group's last A row, while the first
   // output row leaves at least 18 cycles after the start, so the start does
   // not wait for them.
-  assign start = !busy_q && ctx_ready && g_full && (32'(reserved_q) + 32'(ctx_rows) <= OutRows);
-  assign check_ready_o = busy_q && !check_taken_q;
+  assign start = !control_q.busy && ctx_ready && g_full && (32'(control_q.reserved) + 32'(ctx_rows) <= OutRows);
+  assign check_ready_o = control_q.busy && !control_q.check_taken;
   assign inv_pop = inv_valid_o && inv_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q        <= 1'b0;
-      check_taken_q <= 1'b0;
-      cur_ctx_q     <= 1'b0;
-      grp_ctx_q     <= 1'b0;
-      reserved_q    <= '0;
+      control_q <= ControlIdle;
     end else if (job_clear_i) begin
-      busy_q        <= 1'b0;
-      check_taken_q <= 1'b0;
-      cur_ctx_q     <= 1'b0;
-      grp_ctx_q     <= 1'b0;
-      reserved_q    <= '0;
+      control_q <= ControlIdle;
     end else begin
       if (start) begin
-        busy_q        <= 1'b1;
-        check_taken_q <= 1'b0;
-        cur_ctx_q     <= !cur_ctx_q;
-        grp_ctx_q     <= cur_ctx_q;
+        control_q.busy        <= 1'b1;
+        control_q.check_taken <= 1'b0;
+        control_q.cur_ctx     <= !control_q.cur_ctx;
+        control_q.grp_ctx     <= control_q.cur_ctx;
       end else if (last_push) begin
-        busy_q <= 1'b0;
+        control_q.busy <= 1'b0;
       end
       if (check_valid_i && check_ready_o) begin
-        check_taken_q <= 1'b1;
+        control_q.check_taken <= 1'b1;
       end
-      reserved_q <= reserved_q + (start ? ReservedWidth'(ctx_rows) : '0) - ReservedWidth'(inv_pop);
+      control_q.reserved <= control_q.reserved + (start ? ReservedWidth'(ctx_rows) : '0) -
+          ReservedWidth'(inv_pop);
+
+      if (f_last_read) begin
+        control_q.f_active <= 1'b0;
+      end else if (f_read) begin
+        control_q.f_active   <= 1'b1;
+        control_q.f_read_row <= f_read_row + 1'b1;
+      end
     end
   end
 
@@ -194,33 +204,13 @@ module mtn_neumann
   // Reads of the A rows
   // ===========================================================================
 
-  logic f_active_q;
-  logic f_last_read;
-
   // Row 0 is read in the cycle of the start, row r from the row counter
-  assign f_read      = start || f_active_q;
-  assign f_read_row  = start ? '0 : f_read_row_q;
+  assign f_read      = start || control_q.f_active;
+  assign f_read_row  = start ? '0 : control_q.f_read_row;
   assign f_last_read = f_read && (LayerCountWidth'(f_read_row) == f_read_m - 1'b1);
   assign f_read_m    = start ? ctx_rows : grp_m_q;
-  assign f_read_ctx  = start ? cur_ctx_q : grp_ctx_q;
+  assign f_read_ctx  = start ? control_q.cur_ctx : control_q.grp_ctx;
   assign release_ctx = f_last_read;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f_active_q   <= 1'b0;
-      f_read_row_q <= '0;
-    end else if (job_clear_i) begin
-      f_active_q   <= 1'b0;
-      f_read_row_q <= '0;
-    end else begin
-      if (f_last_read) begin
-        f_active_q <= 1'b0;
-      end else if (f_read) begin
-        f_active_q   <= 1'b1;
-        f_read_row_q <= f_read_row + 1'b1;
-      end
-    end
-  end
 
   // ===========================================================================
   // Rows of F and array operands
@@ -399,9 +389,9 @@ module mtn_neumann
   // ===========================================================================
 
   `MTN_ASSERT(neumann_g_held, y_valid |-> g_full)
-  `MTN_ASSERT(neumann_reserved, push |-> (reserved_q != '0))
-  `MTN_ASSERT(neumann_busy_push, push |-> busy_q)
-  `MTN_ASSERT(neumann_check_in_time, push |-> check_taken_q)
+  `MTN_ASSERT(neumann_reserved, push |-> (control_q.reserved != '0))
+  `MTN_ASSERT(neumann_busy_push, push |-> control_q.busy)
+  `MTN_ASSERT(neumann_check_in_time, push |-> control_q.check_taken)
   `MTN_ASSERT_HANDSHAKE(neumann_inv, inv_valid_o, inv_ready_i || job_clear_i, inv_o)
   `MTN_ASSERT_KNOWN(neumann_inv_valid_known, inv_valid_o)
 

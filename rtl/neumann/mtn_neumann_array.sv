@@ -46,10 +46,8 @@ module mtn_neumann_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (clear_i) begin
-      valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], issue_valid_i};
+      valid_q <= {valid_q[Stages-2:0], issue_valid_i} & {Stages{!clear_i}};
     end
   end
 

@@ -56,12 +56,9 @@ module mtn_neumann_gain
     if (!rst_ni) begin
       k1_valid_q <= 1'b0;
       k2_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      k1_valid_q <= 1'b0;
-      k2_valid_q <= 1'b0;
     end else begin
-      k1_valid_q <= p_valid_i;
-      k2_valid_q <= k1_valid_q;
+      k1_valid_q <= p_valid_i && !clear_i;
+      k2_valid_q <= k1_valid_q && !clear_i;
     end
   end
 
@@ -107,10 +104,8 @@ module mtn_neumann_gain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= '0;
-    end else if (clear_i) begin
-      r_valid_q <= '0;
     end else begin
-      r_valid_q <= {r_valid_q[RStages-2:0], k2_valid_q};
+      r_valid_q <= {r_valid_q[RStages-2:0], k2_valid_q} & {RStages{!clear_i}};
     end
   end
 

@@ -49,10 +49,18 @@ module mtn_neumann_load
   // A rows and diagonal reciprocals
   // ===========================================================================
 
-  logic                              load_ctx_q;
-  logic        [       Contexts-1:0] full_q;
-  logic        [       Contexts-1:0] ready_q;
-  logic        [       Contexts-1:0] failed_q;
+  // Load control, reset and cleared to ControlIdle
+  typedef struct packed {
+    logic                       load_ctx;
+    logic [LayerIndexWidth-1:0] load_row;
+    logic [Contexts-1:0]        full;
+    logic [Contexts-1:0]        ready;
+    logic [Contexts-1:0]        failed;
+  } control_t;
+
+  localparam control_t ControlIdle = '0;
+
+  control_t                          control_q;
   group_tag_t                        tag_q           [      Contexts];
   logic        [LayerCountWidth-1:0] rows_q          [      Contexts];
   logic        [     RecipWidth-1:0] rc_q            [      Contexts] [MaxLayers];
@@ -69,46 +77,30 @@ module mtn_neumann_load
   logic        [     RecipLatency:0] ld_tiny_q;
   logic        [LayerIndexWidth-1:0] ld_row_q        [RecipLatency+1];
   logic        [       MsbWidth-1:0] ld_msb_q        [RecipLatency+1];
-  logic        [LayerIndexWidth-1:0] load_row_q;
   logic        [      MantWidth-1:0] recip;
   logic        [     RecipWidth-1:0] recip_clamped;
 
-  assign a_ready_o = !full_q[load_ctx_q];
+  assign a_ready_o = !control_q.full[control_q.load_ctx];
   assign a_accept  = a_valid_i && a_ready_o;
   assign diag      = a_i.a[a_i.row].i;
   assign diag_msb  = msb18(diag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_ctx_q      <= 1'b0;
-      load_row_q      <= '0;
-      full_q          <= '0;
-      ready_q         <= '0;
-      failed_q        <= '0;
-      ld_valid_q      <= 1'b0;
-      ld_valid_pipe_q <= '0;
-      rows_q          <= '{default: '0};
-      tag_q           <= '{default: '0};
+      control_q <= ControlIdle;
+      rows_q    <= '{default: '0};
+      tag_q     <= '{default: '0};
     end else if (clear_i) begin
-      load_ctx_q      <= 1'b0;
-      load_row_q      <= '0;
-      full_q          <= '0;
-      ready_q         <= '0;
-      failed_q        <= '0;
-      ld_valid_q      <= 1'b0;
-      ld_valid_pipe_q <= '0;
+      control_q <= ControlIdle;
     end else begin
-      ld_valid_q      <= a_accept;
-      ld_valid_pipe_q <= {ld_valid_pipe_q[RecipLatency-1:1], ld_valid_q};
-
       if (a_accept) begin
-        load_row_q <= a_i.last ? '0 : load_row_q + 1'b1;
+        control_q.load_row <= a_i.last ? '0 : control_q.load_row + 1'b1;
       end
       if (a_accept && a_i.last) begin
-        full_q[load_ctx_q] <= 1'b1;
-        rows_q[load_ctx_q] <= LayerCountWidth'(a_i.row) + LayerCountWidth'(1);
-        tag_q[load_ctx_q]  <= a_i.tag;
-        load_ctx_q         <= !load_ctx_q;
+        control_q.full[control_q.load_ctx] <= 1'b1;
+        rows_q[control_q.load_ctx]         <= LayerCountWidth'(a_i.row) + LayerCountWidth'(1);
+        tag_q[control_q.load_ctx]          <= a_i.tag;
+        control_q.load_ctx                 <= !control_q.load_ctx;
       end
 
       // Reciprocal written back, context ready after its last row
@@ -118,18 +110,28 @@ module mtn_neumann_load
         msb_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <=
             ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
         if (ld_tiny_q[RecipLatency]) begin
-          failed_q[ld_ctx_q[RecipLatency]] <= 1'b1;
+          control_q.failed[ld_ctx_q[RecipLatency]] <= 1'b1;
         end
         if (ld_last_q[RecipLatency]) begin
-          ready_q[ld_ctx_q[RecipLatency]] <= 1'b1;
+          control_q.ready[ld_ctx_q[RecipLatency]] <= 1'b1;
         end
       end
 
       if (release_i) begin
-        full_q[read_ctx_i]   <= 1'b0;
-        ready_q[read_ctx_i]  <= 1'b0;
-        failed_q[read_ctx_i] <= 1'b0;
+        control_q.full[read_ctx_i]   <= 1'b0;
+        control_q.ready[read_ctx_i]  <= 1'b0;
+        control_q.failed[read_ctx_i] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_valid_q      <= 1'b0;
+      ld_valid_pipe_q <= '0;
+    end else begin
+      ld_valid_q <= a_accept && !clear_i;
+      ld_valid_pipe_q <= {ld_valid_pipe_q[RecipLatency-1:1], ld_valid_q} & {RecipLatency{!clear_i}};
     end
   end
 
@@ -139,7 +141,7 @@ module mtn_neumann_load
     if (a_accept) begin
       ld_xm_q      <= (diag <= DiagFloor) ? MantWidth'(1 << (MantWidth - 1)) :
           MantWidth'(diag << (MsbWidth'(MantWidth - 1) - diag_msb));
-      ld_ctx_q[0] <= load_ctx_q;
+      ld_ctx_q[0] <= control_q.load_ctx;
       ld_last_q[0] <= a_i.last;
       ld_tiny_q[0] <= (diag <= DiagFloor);
       ld_row_q[0] <= a_i.row;
@@ -171,7 +173,7 @@ module mtn_neumann_load
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .write_en_i  (a_accept),
-      .write_addr_i({load_ctx_q, a_i.row}),
+      .write_addr_i({control_q.load_ctx, a_i.row}),
       .write_data_i(a_i.a),
       .read_en_i   (read_i),
       .read_addr_i ({read_ctx_i, read_row_i}),
@@ -191,8 +193,8 @@ module mtn_neumann_load
   assign fresh        = ld_valid_pipe_q[RecipLatency] && (ld_ctx_q[RecipLatency] == select_ctx_i);
   assign fresh_rc     = ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
   assign fresh_msb    = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
-  assign ctx_ready_o  = ready_q[select_ctx_i] || (fresh && ld_last_q[RecipLatency]);
-  assign ctx_failed_o = failed_q[select_ctx_i] || (fresh && ld_tiny_q[RecipLatency]);
+  assign ctx_ready_o  = control_q.ready[select_ctx_i] || (fresh && ld_last_q[RecipLatency]);
+  assign ctx_failed_o = control_q.failed[select_ctx_i] || (fresh && ld_tiny_q[RecipLatency]);
   assign ctx_rows_o   = rows_q[select_ctx_i];
   assign ctx_tag_o    = tag_q[select_ctx_i];
 
@@ -213,6 +215,7 @@ module mtn_neumann_load
   // ===========================================================================
 
   logic                            g_full_q;
+  logic                            g_last;
   matrix18_t                       g_bank_q;
   logic signed [ExponentWidth-1:0] g_exp_q;
 
@@ -221,18 +224,16 @@ module mtn_neumann_load
   assign g_bank_o  = g_bank_q;
   assign g_exp_o   = g_exp_q;
 
+  assign g_last    = g_valid_i && g_ready_o && g_i.last;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       g_full_q <= 1'b0;
       g_exp_q  <= '0;
-    end else if (clear_i) begin
-      g_full_q <= 1'b0;
     end else begin
-      if (g_valid_i && g_ready_o && g_i.last) begin
-        g_full_q <= 1'b1;
-        g_exp_q  <= g_i.g_exponent;
-      end else if (g_release_i) begin
-        g_full_q <= 1'b0;
+      g_full_q <= !clear_i && (g_last || (g_full_q && !g_release_i));
+      if (g_last && !clear_i) begin
+        g_exp_q <= g_i.g_exponent;
       end
     end
   end
@@ -245,7 +246,7 @@ module mtn_neumann_load
     end
   end
 
-  `MTN_ASSERT(neumann_rows_in_order, a_accept && !clear_i |-> (a_i.row == load_row_q))
+  `MTN_ASSERT(neumann_rows_in_order, a_accept && !clear_i |-> (a_i.row == control_q.load_row))
   `MTN_ASSERT_KNOWN(neumann_a_ready_known, a_ready_o)
 
 endmodule

@@ -66,14 +66,10 @@ module mtn_neumann_operands
       fr1_valid_q <= 1'b0;
       fr2_valid_q <= 1'b0;
       fr3_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      fr1_valid_q <= 1'b0;
-      fr2_valid_q <= 1'b0;
-      fr3_valid_q <= 1'b0;
     end else begin
-      fr1_valid_q <= read_i;
-      fr2_valid_q <= fr1_valid_q;
-      fr3_valid_q <= fr2_valid_q;
+      fr1_valid_q <= read_i && !clear_i;
+      fr2_valid_q <= fr1_valid_q && !clear_i;
+      fr3_valid_q <= fr2_valid_q && !clear_i;
     end
   end
 
@@ -129,6 +125,8 @@ module mtn_neumann_operands
   logic      [LayerIndexWidth-1:0]                 square_row_q;
   row18_t                                          square_u_q;
   logic                                            square_issue;
+  logic                                            square_start;
+  logic                                            square_last;
   logic                                            gain_issue;
 
   // Every term has its own copies of the operand selects, one per lane for v
@@ -139,10 +137,14 @@ module mtn_neumann_operands
   (* keep *)logic      [      MaxLayers-1:0][ MaxLayers-1:0] v_square_q;
 
   // Rows of Y enter the array as soon as they are formed, ahead of F^2
-  assign gain_issue   = y_valid_i;
+  assign gain_issue = y_valid_i;
   assign square_issue = square_active_q && !gain_issue;
-  assign g_release_o  = gain_issue && (LayerCountWidth'(y_row_i) == layers_i - 1'b1);
-  assign series_f_o   = f_bank_q[series_row_i];
+  assign g_release_o = gain_issue && (LayerCountWidth'(y_row_i) == layers_i - 1'b1);
+  assign series_f_o = f_bank_q[series_row_i];
+
+  assign square_start = fr3_valid_q && (terms_i == 2'd3) &&
+      (LayerCountWidth'(fr3_row_q) == layers_i - 1'b1);
+  assign square_last = LayerCountWidth'(square_row_q) == layers_i - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,27 +153,18 @@ module mtn_neumann_operands
       u_gain_q        <= '0;
       v_gain_q        <= '0;
       v_square_q      <= '0;
-    end else if (clear_i) begin
-      square_active_q <= 1'b0;
-      square_row_q    <= '0;
-      u_gain_q        <= '0;
-      v_gain_q        <= '0;
-      v_square_q      <= '0;
     end else begin
-      if (fr3_valid_q && (terms_i == 2'd3) &&
-          (LayerCountWidth'(fr3_row_q) == layers_i - 1'b1)) begin
-        square_active_q <= 1'b1;
-        square_row_q    <= '0;
+      square_active_q <= !clear_i && (square_start || (square_active_q &&
+                                                        !(square_issue && square_last)));
+      if (clear_i || square_start) begin
+        square_row_q <= '0;
       end else if (square_issue) begin
-        if (LayerCountWidth'(square_row_q) == layers_i - 1'b1) begin
-          square_active_q <= 1'b0;
-        end
         square_row_q <= square_row_q + 1'b1;
       end
-      u_gain_q <= {(MaxLayers * LaneGroups) {y_early_valid_i}};
+      u_gain_q <= {(MaxLayers * LaneGroups) {y_early_valid_i && !clear_i}};
       for (int term = 0; term < MaxLayers; term++) begin
-        v_gain_q[term]   <= {MaxLayers{y_early_valid_i && mask_i[term]}};
-        v_square_q[term] <= {MaxLayers{!y_early_valid_i && mask_i[term]}};
+        v_gain_q[term]   <= {MaxLayers{y_early_valid_i && mask_i[term] && !clear_i}};
+        v_square_q[term] <= {MaxLayers{!y_early_valid_i && mask_i[term] && !clear_i}};
       end
     end
   end

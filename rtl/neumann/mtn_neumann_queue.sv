@@ -27,50 +27,54 @@ module mtn_neumann_queue
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned BufferCountWidth = $clog2(BufferDepth + 1);
 
-  logic     [       AddrWidth-1:0] write_ptr_q;
-  logic     [       AddrWidth-1:0] read_ptr_q;
-  logic     [      CountWidth-1:0] stored_q;
-  logic                            read_q;
-  logic                            read_en;
-  logic                            bypass;
-  logic                            direct;
-  logic                            buffer_valid;
-  inv_row_t                        buffer_head;
-  logic                            ram_write;
-  logic     [BufferCountWidth-1:0] buffer_count;
-  logic                            buffer_push;
-  logic                            buffer_ready;
-  inv_row_t                        ram_row;
-  inv_row_t                        buffer_in;
+  // Pointers and count, reset and cleared to PointersIdle
+  typedef struct packed {
+    logic [AddrWidth-1:0]  write_ptr;
+    logic [AddrWidth-1:0]  read_ptr;
+    logic [CountWidth-1:0] stored;
+  } pointers_t;
+
+  localparam pointers_t PointersIdle = '0;
+
+  pointers_t                        pointers_q;
+  logic                             read_q;
+  logic                             read_en;
+  logic                             bypass;
+  logic                             direct;
+  logic                             buffer_valid;
+  inv_row_t                         buffer_head;
+  logic                             ram_write;
+  logic      [BufferCountWidth-1:0] buffer_count;
+  logic                             buffer_push;
+  logic                             buffer_ready;
+  inv_row_t                         ram_row;
+  inv_row_t                         buffer_in;
 
   // A row goes straight to the output buffer when nothing is queued before it,
   // and straight to the output when the buffer is empty as well
-  assign bypass    = push_i && (stored_q == '0) && !read_q &&
+  assign bypass    = push_i && (pointers_q.stored == '0) && !read_q &&
                      (buffer_count < BufferCountWidth'(BufferDepth));
   assign direct = bypass && (buffer_count == '0);
   assign ram_write = push_i && !bypass;
-  assign read_en = (stored_q != '0) && (32'(buffer_count) + 32'(read_q) < BufferDepth);
+  assign read_en = (pointers_q.stored != '0) && (32'(buffer_count) + 32'(read_q) < BufferDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      stored_q    <= '0;
-      read_q      <= 1'b0;
-    end else if (clear_i) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      stored_q    <= '0;
-      read_q      <= 1'b0;
+      pointers_q <= PointersIdle;
+      read_q     <= 1'b0;
     end else begin
-      read_q <= read_en;
-      if (ram_write) begin
-        write_ptr_q <= write_ptr_q + AddrWidth'(1);
+      read_q <= read_en && !clear_i;
+      if (clear_i) begin
+        pointers_q <= PointersIdle;
+      end else begin
+        if (ram_write) begin
+          pointers_q.write_ptr <= pointers_q.write_ptr + AddrWidth'(1);
+        end
+        if (read_en) begin
+          pointers_q.read_ptr <= pointers_q.read_ptr + AddrWidth'(1);
+        end
+        pointers_q.stored <= pointers_q.stored + CountWidth'(ram_write) - CountWidth'(read_en);
       end
-      if (read_en) begin
-        read_ptr_q <= read_ptr_q + AddrWidth'(1);
-      end
-      stored_q <= stored_q + CountWidth'(ram_write) - CountWidth'(read_en);
     end
   end
 
@@ -81,10 +85,10 @@ module mtn_neumann_queue
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .write_en_i  (ram_write),
-      .write_addr_i(write_ptr_q),
+      .write_addr_i(pointers_q.write_ptr),
       .write_data_i(row_i),
       .read_en_i   (read_en),
-      .read_addr_i (read_ptr_q),
+      .read_addr_i (pointers_q.read_ptr),
       .read_data_o (ram_row)
   );
 
@@ -110,7 +114,7 @@ module mtn_neumann_queue
   assign out_valid_o = buffer_valid || direct;
   assign out_o       = buffer_valid ? buffer_head : row_i;
 
-  `MTN_ASSERT(queue_no_overflow, ram_write |-> (stored_q < CountWidth'(Depth)))
+  `MTN_ASSERT(queue_no_overflow, ram_write |-> (pointers_q.stored < CountWidth'(Depth)))
   `MTN_ASSERT(queue_buffer_room, buffer_push |-> buffer_ready)
   `MTN_ASSERT(queue_one_source, !(read_q && bypass))
 

@@ -151,24 +151,15 @@ module mtn_neumann_series
       x2_valid_q <= 1'b0;
       y1_valid_q <= 1'b0;
       y2_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-      x1_valid_q <= 1'b0;
-      x2_valid_q <= 1'b0;
-      y1_valid_q <= 1'b0;
-      y2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= s_in_valid;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
-      x1_valid_q <= s4_valid_q || short_valid_i;
-      x2_valid_q <= x1_valid_q;
-      y1_valid_q <= x2_valid_q;
-      y2_valid_q <= y1_valid_q;
+      s1_valid_q <= s_in_valid && !clear_i;
+      s2_valid_q <= s1_valid_q && !clear_i;
+      s3_valid_q <= s2_valid_q && !clear_i;
+      s4_valid_q <= s3_valid_q && !clear_i;
+      x1_valid_q <= (s4_valid_q || short_valid_i) && !clear_i;
+      x2_valid_q <= x1_valid_q && !clear_i;
+      y1_valid_q <= x2_valid_q && !clear_i;
+      y2_valid_q <= y1_valid_q && !clear_i;
     end
   end
 
