@@ -470,6 +470,9 @@ The sequences are listed below.
                     readiness and gaps on every port
    divergence       phi on both sides of 1, with and without fallback, k = 2 and
                     3, zero diagonal entries
+   floored          one and two diagonals at or below the floor in k = 1, 2 and
+                    3 without fallback, with and without noise, and a group
+                    with every diagonal floored
    auto             C(N, M) on both sides of tau a and phi on both sides of a
    clear            clears during input, series and output, each followed by a
                     clean job, with no state left after the clear
@@ -478,7 +481,8 @@ The sequences are listed below.
 
 The run fails if no group was failed, fallen back, divergent, not divergent,
 sent to the series by auto mode, sent to the Cholesky array by auto mode,
-or above a with the bound met.
+or above a with the bound met. It also fails if any of k = 1, 2 and 3 saw
+no group with exactly one erased layer or no group with exactly two.
 
 7. Reference Model Tests
 ========================

@@ -61,7 +61,7 @@ module mtn_neumann
   // ===========================================================================
 
   logic                              ctx_ready;
-  logic                              ctx_failed;
+  logic        [      MaxLayers-1:0] ctx_tiny;
   logic        [LayerCountWidth-1:0] ctx_rows;
   group_tag_t                        ctx_tag;
   recip_row_t                        ctx_rc;
@@ -91,7 +91,7 @@ module mtn_neumann
       .g_ready_o   (g_ready_o),
       .select_ctx_i(control_q.cur_ctx),
       .ctx_ready_o (ctx_ready),
-      .ctx_failed_o(ctx_failed),
+      .ctx_tiny_o  (ctx_tiny),
       .ctx_rows_o  (ctx_rows),
       .ctx_tag_o   (ctx_tag),
       .ctx_rc_o    (ctx_rc),
@@ -123,6 +123,9 @@ module mtn_neumann
   recip_row_t                         grp_rc_q;
   msb_row_t                           grp_msb_q;
   logic         [      MaxLayers-1:0] grp_mask_q;
+  logic         [      MaxLayers-1:0] grp_erased_q;
+  logic         [      MaxLayers-1:0] ctx_mask;
+  logic                               ctx_failed;
   terms_t                             job_terms;
   logic                               last_push;
   logic                               inv_pop;
@@ -142,8 +145,16 @@ module mtn_neumann
   // output row leaves at least 18 cycles after the start, so the start does
   // not wait for them.
   assign start = !control_q.busy && ctx_ready && g_full && (32'(control_q.reserved) + 32'(ctx_rows) <= OutRows);
+  // The group fails only when every one of its layers is erased
+  always_comb begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
+      ctx_mask[lane] = (LayerCountWidth'(lane) < ctx_rows);
+    end
+  end
+
+  assign ctx_failed    = ((ctx_tiny | ~ctx_mask) == '1);
   assign check_ready_o = control_q.busy && !control_q.check_taken;
-  assign inv_pop = inv_valid_o && inv_ready_i;
+  assign inv_pop       = inv_valid_o && inv_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,9 +198,10 @@ module mtn_neumann
       grp_eg_q           <= g_exp;
       grp_es_q           <= job_ctx_i.tmpl.es;
       grp_msb_q          <= ctx_msb;
+      grp_mask_q         <= ctx_mask;
+      grp_erased_q       <= ctx_tiny & ctx_mask;
       for (int lane = 0; lane < MaxLayers; lane++) begin
-        grp_mask_q[lane] <= (LayerCountWidth'(lane) < ctx_rows);
-        grp_rc_q[lane]   <= (LayerCountWidth'(lane) < ctx_rows) ? ctx_rc[lane] : '0;
+        grp_rc_q[lane] <= ctx_mask[lane] ? ctx_rc[lane] : '0;
       end
     end
   end
@@ -363,11 +375,15 @@ module mtn_neumann
     push_row.flags.fallback  = grp_check_q.fallback;
     push_row.row             = gain_row;
     push_row.last            = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
-    if (!grp_failed_q) begin
+    // Column i of K is cleared for an erased layer i, row i of an erased layer
+    // is all zero
+    if (!grp_failed_q && !grp_erased_q[gain_row]) begin
       push_row.y     = gain_y;
-      push_row.k     = gain_k;
       push_row.w_exp = gain_w_exp;
       push_row.shift = gain_shift;
+      for (int lane = 0; lane < MaxLayers; lane++) begin
+        push_row.k[lane] = grp_erased_q[lane] ? '0 : gain_k[lane];
+      end
     end
   end
 

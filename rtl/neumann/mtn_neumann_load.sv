@@ -24,7 +24,7 @@ module mtn_neumann_load
 
     input  logic                             select_ctx_i,
     output logic                             ctx_ready_o,
-    output logic                             ctx_failed_o,
+    output logic       [      MaxLayers-1:0] ctx_tiny_o,
     output logic       [LayerCountWidth-1:0] ctx_rows_o,
     output group_tag_t                       ctx_tag_o,
     output recip_row_t                       ctx_rc_o,
@@ -55,7 +55,6 @@ module mtn_neumann_load
     logic [LayerIndexWidth-1:0] load_row;
     logic [Contexts-1:0]        full;
     logic [Contexts-1:0]        ready;
-    logic [Contexts-1:0]        failed;
   } control_t;
 
   localparam control_t ControlIdle = '0;
@@ -65,6 +64,7 @@ module mtn_neumann_load
   logic        [LayerCountWidth-1:0] rows_q          [      Contexts];
   logic        [     RecipWidth-1:0] rc_q            [      Contexts] [MaxLayers];
   logic        [       MsbWidth-1:0] msb_q           [      Contexts] [MaxLayers];
+  logic        [      MaxLayers-1:0] tiny_q          [      Contexts];
   logic                              a_accept;
   logic signed [      MantWidth-1:0] diag;
   logic        [       MsbWidth-1:0] diag_msb;
@@ -79,6 +79,9 @@ module mtn_neumann_load
   logic        [       MsbWidth-1:0] ld_msb_q        [RecipLatency+1];
   logic        [      MantWidth-1:0] recip;
   logic        [     RecipWidth-1:0] recip_clamped;
+  logic                              fresh;
+  logic        [     RecipWidth-1:0] fresh_rc;
+  logic        [       MsbWidth-1:0] fresh_msb;
 
   assign a_ready_o = !control_q.full[control_q.load_ctx];
   assign a_accept  = a_valid_i && a_ready_o;
@@ -105,22 +108,17 @@ module mtn_neumann_load
 
       // Reciprocal written back, context ready after its last row
       if (ld_valid_pipe_q[RecipLatency]) begin
-        rc_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <=
-            ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
-        msb_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <=
-            ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
-        if (ld_tiny_q[RecipLatency]) begin
-          control_q.failed[ld_ctx_q[RecipLatency]] <= 1'b1;
-        end
+        rc_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]]   <= fresh_rc;
+        msb_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]]  <= fresh_msb;
+        tiny_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <= ld_tiny_q[RecipLatency];
         if (ld_last_q[RecipLatency]) begin
           control_q.ready[ld_ctx_q[RecipLatency]] <= 1'b1;
         end
       end
 
       if (release_i) begin
-        control_q.full[read_ctx_i]   <= 1'b0;
-        control_q.ready[read_ctx_i]  <= 1'b0;
-        control_q.failed[read_ctx_i] <= 1'b0;
+        control_q.full[read_ctx_i]  <= 1'b0;
+        control_q.ready[read_ctx_i] <= 1'b0;
       end
     end
   end
@@ -166,6 +164,11 @@ module mtn_neumann_load
 
   assign recip_clamped = (recip > MantWidth'(RecipMax)) ? RecipMax : RecipWidth'(recip);
 
+  // A diagonal at or below the floor erases its layer. Its reciprocal is
+  // zero, which clears row and column i of X, and p_i is held at TinyMsb.
+  assign fresh_rc      = ld_tiny_q[RecipLatency] ? '0 : recip_clamped;
+  assign fresh_msb     = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
+
   mtn_ram_1r1w #(
       .Width($bits(row18_t)),
       .Depth(ARamDepth)
@@ -184,28 +187,23 @@ module mtn_neumann_load
   // Context for a group start
   // ===========================================================================
 
-  logic                  fresh;
-  logic [RecipWidth-1:0] fresh_rc;
-  logic [  MsbWidth-1:0] fresh_msb;
-
   // A group may start in the cycle its last reciprocal is written, which
   // takes that reciprocal from the write-back rather than from rc_q
-  assign fresh        = ld_valid_pipe_q[RecipLatency] && (ld_ctx_q[RecipLatency] == select_ctx_i);
-  assign fresh_rc     = ld_tiny_q[RecipLatency] ? RecipMax : recip_clamped;
-  assign fresh_msb    = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
-  assign ctx_ready_o  = control_q.ready[select_ctx_i] || (fresh && ld_last_q[RecipLatency]);
-  assign ctx_failed_o = control_q.failed[select_ctx_i] || (fresh && ld_tiny_q[RecipLatency]);
-  assign ctx_rows_o   = rows_q[select_ctx_i];
-  assign ctx_tag_o    = tag_q[select_ctx_i];
+  assign fresh       = ld_valid_pipe_q[RecipLatency] && (ld_ctx_q[RecipLatency] == select_ctx_i);
+  assign ctx_ready_o = control_q.ready[select_ctx_i] || (fresh && ld_last_q[RecipLatency]);
+  assign ctx_rows_o  = rows_q[select_ctx_i];
+  assign ctx_tag_o   = tag_q[select_ctx_i];
 
   always_comb begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
       if (fresh && (ld_row_q[RecipLatency] == LayerIndexWidth'(lane))) begin
-        ctx_rc_o[lane]  = fresh_rc;
-        ctx_msb_o[lane] = fresh_msb;
+        ctx_rc_o[lane]   = fresh_rc;
+        ctx_msb_o[lane]  = fresh_msb;
+        ctx_tiny_o[lane] = ld_tiny_q[RecipLatency];
       end else begin
-        ctx_rc_o[lane]  = rc_q[select_ctx_i][lane];
-        ctx_msb_o[lane] = msb_q[select_ctx_i][lane];
+        ctx_rc_o[lane]   = rc_q[select_ctx_i][lane];
+        ctx_msb_o[lane]  = msb_q[select_ctx_i][lane];
+        ctx_tiny_o[lane] = tiny_q[select_ctx_i][lane];
       end
     end
   end

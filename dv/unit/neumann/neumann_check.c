@@ -121,6 +121,7 @@ typedef struct {
   int terms;
   /* Neumann unit */
   int failed;
+  int erased[DIM];
   int y_re[DIM][DIM], y_im[DIM][DIM];
   int k_re[DIM][DIM], k_im[DIM][DIM];
   int c[DIM];
@@ -281,14 +282,18 @@ static void neumann(nm_case_t *cs)
   int p[DIM];
   int k = cs->terms;
 
-  cs->failed = 0;
+  /* A diagonal at or below the floor erases its layer: its reciprocal is
+   * zero, and the group fails only when every layer is erased */
+  int erased_count = 0;
+  memset(cs->erased, 0, sizeof(cs->erased));
   memset(fr, 0, sizeof(fr));
   memset(fi, 0, sizeof(fi));
   for (int i = 0; i < m; i++) {
     int64_t d = cs->a_re[i][i];
     if (d <= 16) {
-      cs->failed = 1;
-      rc[i] = 131071;
+      cs->erased[i] = 1;
+      erased_count++;
+      rc[i] = 0;
       p[i] = 4;
     } else {
       p[i] = msb64(d);
@@ -298,9 +303,10 @@ static void neumann(nm_case_t *cs)
       }
     }
   }
+  cs->failed = (erased_count == m);
   for (int i = 0; i < m; i++) {
     for (int j = 0; j < m; j++) {
-      if (j != i) {
+      if (j != i && !cs->erased[i] && !cs->erased[j]) {
         fr[i][j] = sat18(rnd((int64_t)cs->a_re[i][j] * rc[j], p[j] + 1));
         fi[i][j] = sat18(rnd((int64_t)cs->a_im[i][j] * rc[j], p[j] + 1));
       }
@@ -358,6 +364,20 @@ static void neumann(nm_case_t *cs)
     cs->w_exp[i] = w;
     cs->shift[i] = (int)clamp64(w - cs->c[i], -20, 60);
   }
+  for (int i = 0; i < m; i++) {
+    for (int j = 0; j < DIM; j++) {
+      if (cs->erased[i] || cs->erased[j]) {
+        cs->y_re[i][j] = 0;
+        cs->y_im[i][j] = 0;
+        cs->k_re[i][j] = 0;
+        cs->k_im[i][j] = 0;
+      }
+    }
+    if (cs->erased[i]) {
+      cs->w_exp[i] = 0;
+      cs->shift[i] = 0;
+    }
+  }
   if (cs->failed) {
     memset(cs->y_re, 0, sizeof(cs->y_re));
     memset(cs->y_im, 0, sizeof(cs->y_im));
@@ -373,7 +393,9 @@ static void neumann(nm_case_t *cs)
  * ============================================================================= */
 
 /* kind 0: i.i.d. channel, 1: one all-zero column, 2: strong diagonal,
- * 3: every column close to the first one */
+ * 3: every column close to the first one, 4: two all-zero columns (arg and
+ * the layer after it), 5: every column zero, 6: column arg at 1/256 of the
+ * others, which floors its diagonal but leaves its row of A and G nonzero */
 int nm_add_random(int n, int m, int kind, int arg)
 {
   static int h_re[MAX_ANT][DIM], h_im[MAX_ANT][DIM];
@@ -396,8 +418,17 @@ int nm_add_random(int n, int m, int kind, int arg)
   for (int a = 0; a < n; a++) {
     for (int l = 0; l < m; l++) {
       double s = scale;
-      if (kind == 1 && l == arg) {
+      if ((kind == 1 || kind == 4) && l == arg) {
         s = 0.0;
+      }
+      if (kind == 4 && l == (arg + 1) % m) {
+        s = 0.0;
+      }
+      if (kind == 5) {
+        s = 0.0;
+      }
+      if (kind == 6 && l == arg) {
+        s = scale / 256.0;
       }
       if (kind == 2) {
         /* Layer l mostly on antenna l: the off-diagonal part is small */
@@ -433,6 +464,14 @@ int nm_fallback(int c) { return cases[c].fallback; }
 int nm_route_neumann(int c) { return cases[c].neumann; }
 int nm_terms(int c) { return cases[c].terms; }
 int nm_failed(int c) { return cases[c].failed; }
+int nm_erased(int c)
+{
+  int count = 0;
+  for (int i = 0; i < cases[c].m; i++) {
+    count += cases[c].erased[i];
+  }
+  return count;
+}
 int nm_y(int c, int r, int k, int imag) { return imag ? cases[c].y_im[r][k] : cases[c].y_re[r][k]; }
 int nm_k(int c, int r, int k, int imag) { return imag ? cases[c].k_im[r][k] : cases[c].k_re[r][k]; }
 int nm_w_exp(int c, int r) { return cases[c].w_exp[r]; }

@@ -60,6 +60,7 @@ module tb_neumann;
   import "DPI-C" function int nm_route_neumann(input int c);
   import "DPI-C" function int nm_terms(input int c);
   import "DPI-C" function int nm_failed(input int c);
+  import "DPI-C" function int nm_erased(input int c);
   import "DPI-C" function int nm_y(
     input int c,
     input int r,
@@ -197,6 +198,7 @@ module tb_neumann;
   int     groups_neumann;
   int     groups_cholesky;
   int     groups_failed;
+  int     groups_erased       [1:3] [1:2];
   int     groups_fallback;
   int     groups_divergent;
   int     groups_calm;
@@ -553,6 +555,9 @@ module tb_neumann;
       groups_failed++;
       return;
     end
+    if (nm_erased(c) == 1 || nm_erased(c) == 2) begin
+      groups_erased[nm_terms(c)][nm_erased(c)]++;
+    end
     if (nm_divergent(c) == 0) begin
       real y_error;
       real k_error;
@@ -768,6 +773,7 @@ module tb_neumann;
     groups_neumann    = 0;
     groups_cholesky   = 0;
     groups_failed     = 0;
+    groups_erased     = '{default: 0};
     groups_fallback   = 0;
     groups_divergent  = 0;
     groups_calm       = 0;
@@ -899,6 +905,30 @@ module tb_neumann;
     end
     noise    = 4096;
 
+    // Floored diagonals without fallback: one or two erased layers in k = 1, 2
+    // and 3, and a group with every layer floored, which fails
+    for (int step = 0; step < 6; step++) begin
+      int m;
+      terms    = 1 + step % 3;
+      mode     = (terms == 1) ? int'(INV_MATCHED) : int'(INV_NEUMANN);
+      fallback = 0;
+      noise    = (step < 3) ? 0 : 4096;
+      m        = (step < 3) ? 8 : 16;
+      set_job(step < 3 ? 32 : 64, m);
+      add_case(1, nm_rand(m));
+      add_case(4, nm_rand(m));
+      add_case(0, 0);
+      add_case(4, m - 1);
+      add_case(1, 0);
+      add_case(6, nm_rand(m));
+      add_case(6, nm_rand(m));
+      if (step < 3) begin
+        add_case(5, 0);
+      end
+      run_job("floored");
+    end
+    noise = 4096;
+
     // Auto mode: C(N, M) on both sides of tau a, and phi on both sides of a
     mode     = int'(INV_AUTO);
     terms    = 3;
@@ -945,6 +975,13 @@ module tb_neumann;
     $display("auto with the bound met and phi above a: %0d groups", auto_above_level);
     $display("worst Y error %g, worst K error %g, worst phi error %g of its limit", worst_y,
              worst_k, worst_phi);
+    for (int k = 1; k <= 3; k++) begin
+      $display("k %0d: %0d groups with one layer erased, %0d with two", k, groups_erased[k][1],
+               groups_erased[k][2]);
+      if (groups_erased[k][1] == 0 || groups_erased[k][2] == 0) begin
+        error($sformatf("k %0d: no group with one or with two erased layers", k));
+      end
+    end
     if (groups_failed == 0 || groups_fallback == 0 || groups_divergent == 0 || groups_calm == 0 ||
         auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0) begin
       error("a route or a special case was not exercised");

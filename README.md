@@ -55,7 +55,8 @@ samples. Software drives it through an APB4 register file.
   the job-level bound of Theorem 3.1 of the reference paper, auto mode and
   the fallback of divergent Neumann groups to Cholesky.
 - Neumann unit with LUT-seeded diagonal reciprocals and the explicit series
-  for k = 1 (matched filter), 2 and 3, and the gain matrix of its groups.
+  for k = 1 (matched filter), 2 and 3, and the gain matrix of its groups. A
+  layer whose diagonal is at or below the floor is erased on its own.
 - Cholesky array with two interleaved matrices, LUT-seeded square-root and
   inverse-square-root units, one Newton step, and retry with diagonal
   loading on pivot underflow.
@@ -136,7 +137,6 @@ check, with its reason. None of them fails `make ci`.
 - Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The remaining paths were not mended, because a further whole-block run did not fit in the release.
 - Layout (`make pnr`) and the netlist equivalence check were not run.
 - Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
-- In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
 - Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
