@@ -122,6 +122,9 @@ estimate and its worst register path.
    mtn_gram      2905fa7 540,209   74,994    79,173     -3       beat_q to g_pe.prod_ii_q (multiply)
    mtn_demapper  9931161 382,845   59,468    48,470     -209     RE pipeline behind the advance enable
    mtn_cholesky  938e6fb 171,587   35,148    24,010     28       g_lane.acc_q to acc_q (column sum)
+   mtn_neumann   53ab6d1 1,063,977 97,967    139,380    41       u_operands.u_gain_q to
+                                                                 u_array.product_qq_q (operand select
+                                                                 and multiply)
    mtn_dma       69a16e5 47,289    14,738    15,945     9        u_sample_walker.burst_addr_q to
                                                                  burst_addr_q
    mtn_registers 69a16e5 18,927    6,913     3,441      35       error_count_q to error_count_q
@@ -134,6 +137,16 @@ nets of 16 or more register pins, in which its single RE stall enable
 copied 19 times, one copy per LLR unit and packer stage, and a unit run of
 the demapper after that change gave -30 ps on a reciprocal path of the
 SINR lanes. Neither miss appears in the whole-block runs of section 2.
+
+The Neumann operand select missed by 5 ps in the whole block at c16f062,
+when one select register per term drove all 16 lanes through the layer
+mask. At 53ab6d1 each term has its own u select per group of four lanes
+and its own v select per lane, with the layer mask folded into the v
+selects, so every multiplier input is a two-way select of registers. The
+unit run at that commit meets the clock by 41 ps on this path, which is
+now the unit's worst. The unit run took 13 minutes of processor time and
+3.5 GB. The whole block was not run again, and no unit run of the Neumann
+unit before the change was completed for comparison.
 
 4. Memories
 ===========
