@@ -16,7 +16,7 @@ module mtn_neumann_array
 
     input logic       issue_valid_i,
     input array_tag_t issue_tag_i,
-    input row18_t     u_i,
+    input u_groups_t  u_i,
     input matrix18_t  v_i,
 
     output logic       out_valid_o,
@@ -46,10 +46,8 @@ module mtn_neumann_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (clear_i) begin
-      valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], issue_valid_i};
+      valid_q <= {valid_q[Stages-2:0], issue_valid_i} & {Stages{!clear_i}};
     end
   end
 
@@ -67,10 +65,10 @@ module mtn_neumann_array
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
       for (int term = 0; term < MaxLayers; term++) begin
-        product_rr_q[lane][term] <= u_i[term].i * v_i[term][lane].i;
-        product_qq_q[lane][term] <= u_i[term].q * v_i[term][lane].q;
-        product_rq_q[lane][term] <= u_i[term].i * v_i[term][lane].q;
-        product_qr_q[lane][term] <= u_i[term].q * v_i[term][lane].i;
+        product_rr_q[lane][term] <= u_i[lane/GroupLanes][term].i * v_i[term][lane].i;
+        product_qq_q[lane][term] <= u_i[lane/GroupLanes][term].q * v_i[term][lane].q;
+        product_rq_q[lane][term] <= u_i[lane/GroupLanes][term].i * v_i[term][lane].q;
+        product_qr_q[lane][term] <= u_i[lane/GroupLanes][term].q * v_i[term][lane].i;
       end
     end
   end
@@ -118,10 +116,14 @@ module mtn_neumann_array
         end
         if ((ArrayAddends >> (2 * level)) == 2) begin
           tree_i_q[level][lane][0] <= AccWidth'(select_add(
-              SelectWidth'(tree_i_q[level-1][lane][0]), SelectWidth'(tree_i_q[level-1][lane][1])
+              SelectWidth'(tree_i_q[level-1][lane][0]),
+              SelectWidth'(tree_i_q[level-1][lane][1]),
+              1'b0
           ));
           tree_q_q[level][lane][0] <= AccWidth'(select_add(
-              SelectWidth'(tree_q_q[level-1][lane][0]), SelectWidth'(tree_q_q[level-1][lane][1])
+              SelectWidth'(tree_q_q[level-1][lane][0]),
+              SelectWidth'(tree_q_q[level-1][lane][1]),
+              1'b0
           ));
         end
       end
