@@ -375,9 +375,12 @@ module mtn_neumann
     push_row.flags.fallback  = grp_check_q.fallback;
     push_row.row             = gain_row;
     push_row.last            = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
-    // Column i of K is cleared for an erased layer i, row i of an erased layer
-    // is all zero
-    if (!grp_failed_q && !grp_erased_q[gain_row]) begin
+    // Column i of K is cleared for an erased layer i. Row i of an erased layer
+    // is zero with the lowest exponent, so that it never sets the common
+    // exponent of a downlink group.
+    if (!grp_failed_q && grp_erased_q[gain_row]) begin
+      push_row.w_exp = ShiftWidth'(WExpMin);
+    end else if (!grp_failed_q) begin
       push_row.y     = gain_y;
       push_row.w_exp = gain_w_exp;
       push_row.shift = gain_shift;

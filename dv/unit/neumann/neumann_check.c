@@ -373,8 +373,10 @@ static void neumann(nm_case_t *cs)
         cs->k_im[i][j] = 0;
       }
     }
+    /* The lowest exponent keeps an erased row out of a downlink group's
+     * common exponent */
     if (cs->erased[i]) {
-      cs->w_exp[i] = 0;
+      cs->w_exp[i] = -64;
       cs->shift[i] = 0;
     }
   }
