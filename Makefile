@@ -158,7 +158,7 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
-TOP_KNOWN_FAILING ?= neumann_zero_diag zero_layer_uplink zero_layer_downlink
+TOP_KNOWN_FAILING ?=
 
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \

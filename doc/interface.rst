@@ -391,7 +391,9 @@ at job start would otherwise queue in front of the Cholesky array.
    2      31:16  failed groups in the job
    ====== ====== ===========================================================
 
-Reading the completion words with the FIFO empty returns zero. A pop of an
+Flag 2 is set by an uplink group with an erased layer and by a failed
+group of either direction. Reading the completion words with the FIFO
+empty returns zero. A pop of an
 empty FIFO ends with PSLVERR.
 
 The events counted by the counters are listed below.

@@ -183,8 +183,8 @@ listed below.
    ====== ================ ===================================================
    0      retry            a group with retries
    1      failed group     a group with failed set
-   2      erased layer     a failed group (low-mu erasures are not reported on
-                           the group event port)
+   2      erased layer     a group with an erased layer or with failed set,
+                           in either direction
    3      divergence       a group with divergent set
    4      fallback         a group with fallback set
    5      deadline flagged late under deadline_flag_only

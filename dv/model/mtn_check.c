@@ -234,7 +234,9 @@ static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *gro
     summary->flags |= MTN_FLAG_FAILED;
   }
 
-  /* Low mu or a failed group */
+  /* An erased layer, or a failed group in either direction */
+  if (group->failed)
+    summary->flags |= MTN_FLAG_ERASED;
   for (i = 0; i < job->M; i++)
     if (group->erased[i])
       summary->flags |= MTN_FLAG_ERASED;
