@@ -174,10 +174,12 @@ module mtn_norm_samples
   // ===========================================================================
 
   // The constants are read once as the block enters and travel with it, so
-  // the bank is free once the group's last block is in
+  // the bank is free once the group's last block is in. The multiplier input
+  // is copied per lane and kept, because one register reached 96 multipliers
+  // and its fan-out missed the clock.
   logic         [ BetaWidth-1:0] mant0_q;
   logic         [ BetaWidth-1:0] mant1_q;
-  logic         [ BetaWidth-1:0] mant2_q;
+  (* keep *)logic         [ BetaWidth-1:0] mant2_q         [Lanes];
   logic signed  [ShiftWidth-1:0] shift0_q;
   group_const_t                  entry_const;
   logic                          release_valid_q;
@@ -196,7 +198,9 @@ module mtn_norm_samples
       mant0_q  <= BetaWidth'(entry_const.beta_mant);
       shift0_q <= entry_const.beta_shift;
       mant1_q  <= mant0_q;
-      mant2_q  <= mant1_q;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        mant2_q[lane] <= mant1_q;
+      end
     end
   end
 
@@ -266,25 +270,25 @@ module mtn_norm_samples
         part_high3_q[lane].i <= $signed(
             scaled2_q[lane].i[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[BetaWidth-1:SplitLow]}
+            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
         );
         part_high3_q[lane].q <= $signed(
             scaled2_q[lane].q[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[BetaWidth-1:SplitLow]}
+            {1'b0, mant2_q[lane][BetaWidth-1:SplitLow]}
         );
         part_low3_q[lane].i <= $signed(
             scaled2_q[lane].i[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[SplitLow-1:0]}
+            {1'b0, mant2_q[lane][SplitLow-1:0]}
         );
         part_low3_q[lane].q <= $signed(
             scaled2_q[lane].q[ScaledWidth-1:SplitLow]
         ) * $signed(
-            {1'b0, mant2_q[SplitLow-1:0]}
+            {1'b0, mant2_q[lane][SplitLow-1:0]}
         );
-        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q;
-        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q;
+        low3_q[lane].i <= scaled2_q[lane].i[SplitLow-1:0] * mant2_q[lane];
+        low3_q[lane].q <= scaled2_q[lane].q[SplitLow-1:0] * mant2_q[lane];
       end
     end
   end
