@@ -205,12 +205,11 @@ module mtn_gram
         logic signed [   PairWidth-1:0] pair_q_q;
         cplx_gram_t                     acc       [Banks];
 
-        // conj(h_r) h_c
+        // conj(h_r) h_c. The products load on every edge and are read only in
+        // the cycle after beat_valid_q, so no enable sits behind the multipliers.
         always_ff @(posedge clk_i) begin
-          if (beat_valid_q) begin
-            prod_ii_q <= beat_q[Copy][r].i * beat_q[Copy][c].i;
-            prod_qq_q <= beat_q[Copy][r].q * beat_q[Copy][c].q;
-          end
+          prod_ii_q <= beat_q[Copy][r].i * beat_q[Copy][c].i;
+          prod_qq_q <= beat_q[Copy][r].q * beat_q[Copy][c].q;
           if (prod_valid_q) begin
             pair_i_q <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);
           end
@@ -221,10 +220,8 @@ module mtn_gram
           logic signed [ProductWidth-1:0] prod_qi_q;
 
           always_ff @(posedge clk_i) begin
-            if (beat_valid_q) begin
-              prod_iq_q <= beat_q[Copy][r].i * beat_q[Copy][c].q;
-              prod_qi_q <= beat_q[Copy][r].q * beat_q[Copy][c].i;
-            end
+            prod_iq_q <= beat_q[Copy][r].i * beat_q[Copy][c].q;
+            prod_qi_q <= beat_q[Copy][r].q * beat_q[Copy][c].i;
             if (prod_valid_q) begin
               pair_q_q <= PairWidth'(prod_iq_q) - PairWidth'(prod_qi_q);
             end
