@@ -189,7 +189,10 @@ With the memory in order at 200 cycles and every ready high, the write
 engine sustains one W beat per cycle at N = 64 with 128-byte records,
 with up to 49 bursts awaiting B (dv/unit/dma, job write_rate). The W
 channel is driven from the W register, so no read multiplexer lies
-between a flop and wr_w_o.
+between a flop and wr_w_o. ARVALID, RREADY, AWVALID, WVALID and BREADY
+each leave a flop that drives only the port, beside the flop that the
+engine itself reads, because the block's output delay leaves no time for
+the internal load.
 
 6. Abort Sequence
 =================

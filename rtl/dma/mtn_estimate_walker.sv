@@ -30,32 +30,38 @@ module mtn_estimate_walker
   // Walk state
   // ===========================================================================
 
-  logic                       active_q;
-  logic                       neumann_lead_q;
-  logic [       SeqWidth-1:0] group_q;
-  logic [       SeqWidth-1:0] last_group_q;
-  logic [         SeqWidth:0] released_q;
-  logic [   AxiAddrWidth-1:0] group_addr_q;
-  logic [   AxiAddrWidth-1:0] burst_addr_q;
-  logic [   AxiAddrWidth-1:0] stride_q;
-  logic [ChunkBeatsWidth-1:0] remain_q;
-  logic [ChunkBeatsWidth-1:0] rows_q;
-  logic [GroupBeatsWidth-1:0] group_beats_q;
-  logic [ BeatIndexWidth-1:0] first_beat_q;
-  logic [   BeatIndexWidth:0] beat_limit_q;
-  logic                       slot_free_q;
-  logic [   SpacingWidth-1:0] spacing_q;
-  logic [   SpacingWidth-1:0] spacing_reload_q;
+  typedef struct packed {
+    logic                       active;
+    logic                       neumann_lead;
+    logic [SeqWidth-1:0]        group;
+    logic [SeqWidth-1:0]        last_group;
+    logic [AxiAddrWidth-1:0]    group_addr;
+    logic [AxiAddrWidth-1:0]    burst_addr;
+    logic [AxiAddrWidth-1:0]    stride;
+    logic [ChunkBeatsWidth-1:0] remain;
+    logic [ChunkBeatsWidth-1:0] rows;
+    logic [GroupBeatsWidth-1:0] group_beats;
+    logic [BeatIndexWidth-1:0]  first_beat;
+  } walk_t;
 
-  logic [ChunkBeatsWidth-1:0] start_chunk_beats;
-  logic                       start_neumann;
-  logic [BurstBeatsWidth-1:0] beats;
-  logic                       group_end;
-  logic                       group_start;
-  logic                       spaced;
-  logic                       accept;
-  logic [      LeadWidth-1:0] lead;
-  logic [         SeqWidth:0] groups_held;
+  localparam walk_t WalkIdle = '0;
+
+  walk_t                       walk_q;
+  logic  [         SeqWidth:0] released_q;
+  logic  [   BeatIndexWidth:0] beat_limit_q;
+  logic                        slot_free_q;
+  logic  [   SpacingWidth-1:0] spacing_q;
+  logic  [   SpacingWidth-1:0] spacing_reload_q;
+
+  logic  [ChunkBeatsWidth-1:0] start_chunk_beats;
+  logic                        start_neumann;
+  logic  [BurstBeatsWidth-1:0] beats;
+  logic                        group_end;
+  logic                        group_start;
+  logic                        spaced;
+  logic                        accept;
+  logic  [      LeadWidth-1:0] lead;
+  logic  [         SeqWidth:0] groups_held;
 
   always_comb begin
     case (job_ctx_i.antenna_count)
@@ -76,17 +82,17 @@ module mtn_estimate_walker
                          ((job_ctx_i.tmpl.inverse_mode == INV_NEUMANN) ||
                           (job_ctx_i.tmpl.inverse_mode == INV_MATCHED));
 
-  assign lead = neumann_lead_q ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
-  assign groups_held = {1'b0, group_q} - released_q;
+  assign lead = walk_q.neumann_lead ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
+  assign groups_held = {1'b0, walk_q.group} - released_q;
 
-  assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], remain_q);
-  assign group_end = (ChunkBeatsWidth'(beats) == remain_q);
+  assign beats = burst_beats(walk_q.burst_addr[BeatShift+:PageBeatWidth], walk_q.remain);
+  assign group_end = (ChunkBeatsWidth'(beats) == walk_q.remain);
 
-  assign group_start = (remain_q == rows_q);
+  assign group_start = (walk_q.remain == walk_q.rows);
   assign spaced = !group_start || (spacing_q == '0);
 
-  assign req_valid_o = active_q && slot_free_q && spaced && ({1'b0, first_beat_q} < beat_limit_q);
-  assign req_o.addr = burst_addr_q;
+  assign req_valid_o = walk_q.active && slot_free_q && spaced && ({1'b0, walk_q.first_beat} < beat_limit_q);
+  assign req_o.addr = walk_q.burst_addr;
   assign req_o.beats = beats;
   assign req_o.kind = READ_DATA;
   assign accept = req_valid_o && req_ready_i;
@@ -139,54 +145,34 @@ module mtn_estimate_walker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q       <= 1'b0;
-      neumann_lead_q <= 1'b0;
-      group_q        <= '0;
-      last_group_q   <= '0;
-      group_addr_q   <= '0;
-      burst_addr_q   <= '0;
-      stride_q       <= '0;
-      remain_q       <= '0;
-      rows_q         <= '0;
-      group_beats_q  <= '0;
-      first_beat_q   <= '0;
+      walk_q <= WalkIdle;
     end else if (job_clear_i) begin
-      active_q       <= 1'b0;
-      neumann_lead_q <= 1'b0;
-      group_q        <= '0;
-      last_group_q   <= '0;
-      group_addr_q   <= '0;
-      burst_addr_q   <= '0;
-      stride_q       <= '0;
-      remain_q       <= '0;
-      rows_q         <= '0;
-      group_beats_q  <= '0;
-      first_beat_q   <= '0;
+      walk_q <= WalkIdle;
     end else if (job_start_i) begin
-      active_q <= (job_ctx_i.group_count != '0);
-      neumann_lead_q <= start_neumann;
-      group_q <= '0;
-      last_group_q <= job_ctx_i.group_count - 1'b1;
-      group_addr_q <= job_ctx_i.desc.estimate_base;
-      burst_addr_q <= job_ctx_i.desc.estimate_base;
-      stride_q <= job_ctx_i.desc.group_stride;
-      remain_q <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      rows_q <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      group_beats_q  <= GroupBeatsWidth'(start_chunk_beats) * GroupBeatsWidth'(job_ctx_i.desc.symbol_count);
-      first_beat_q <= '0;
+      walk_q.active <= (job_ctx_i.group_count != '0);
+      walk_q.neumann_lead <= start_neumann;
+      walk_q.group <= '0;
+      walk_q.last_group <= job_ctx_i.group_count - 1'b1;
+      walk_q.group_addr <= job_ctx_i.desc.estimate_base;
+      walk_q.burst_addr <= job_ctx_i.desc.estimate_base;
+      walk_q.stride <= job_ctx_i.desc.group_stride;
+      walk_q.remain <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.rows <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.group_beats  <= GroupBeatsWidth'(start_chunk_beats) * GroupBeatsWidth'(job_ctx_i.desc.symbol_count);
+      walk_q.first_beat <= '0;
     end else if (accept) begin
       if (group_end) begin
-        group_q      <= group_q + 1'b1;
-        group_addr_q <= group_addr_q + stride_q;
-        burst_addr_q <= group_addr_q + stride_q;
-        remain_q     <= rows_q;
-        first_beat_q <= first_beat_q + BeatIndexWidth'(group_beats_q);
-        if (group_q == last_group_q) begin
-          active_q <= 1'b0;
+        walk_q.group      <= walk_q.group + 1'b1;
+        walk_q.group_addr <= walk_q.group_addr + walk_q.stride;
+        walk_q.burst_addr <= walk_q.group_addr + walk_q.stride;
+        walk_q.remain     <= walk_q.rows;
+        walk_q.first_beat <= walk_q.first_beat + BeatIndexWidth'(walk_q.group_beats);
+        if (walk_q.group == walk_q.last_group) begin
+          walk_q.active <= 1'b0;
         end
       end else begin
-        burst_addr_q <= burst_addr_q + (AxiAddrWidth'(beats) << BeatShift);
-        remain_q     <= remain_q - ChunkBeatsWidth'(beats);
+        walk_q.burst_addr <= walk_q.burst_addr + (AxiAddrWidth'(beats) << BeatShift);
+        walk_q.remain     <= walk_q.remain - ChunkBeatsWidth'(beats);
       end
     end
   end
@@ -198,10 +184,10 @@ module mtn_estimate_walker
   `MTN_ASSERT_HANDSHAKE(estimate_req, req_valid_o, req_ready_i, req_o)
   `MTN_ASSERT_KNOWN(estimate_req_valid_known, req_valid_o)
   `MTN_ASSERT(estimate_slot_limit, req_valid_o |-> (groups_held < (SeqWidth + 1)'(HSlots)))
-  `MTN_ASSERT(estimate_release_order, hslot_release_i |-> (released_q < {1'b0, group_q}))
+  `MTN_ASSERT(estimate_release_order, hslot_release_i |-> (released_q < {1'b0, walk_q.group}))
   `MTN_ASSERT(
       estimate_burst_in_page,
       req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
-  `MTN_COVER(estimate_slots_full, active_q && (groups_held == (SeqWidth + 1)'(HSlots)))
+  `MTN_COVER(estimate_slots_full, walk_q.active && (groups_held == (SeqWidth + 1)'(HSlots)))
 
 endmodule

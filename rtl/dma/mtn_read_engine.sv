@@ -53,11 +53,19 @@ module mtn_read_engine
   // Burst slots, one per AXI ID, allocated and retired in issue order
   // ===========================================================================
 
-  logic       [      SlotWidth-1:0] issue_slot_q;
-  logic       [      SlotWidth-1:0] retire_slot_q;
-  logic       [        SlotWidth:0] slots_used_q;
-  logic       [   RobAddrWidth-1:0] rob_alloc_q;
-  logic       [     RobAddrWidth:0] rob_free_q;
+  typedef struct packed {
+    logic [SlotWidth-1:0]       issue_slot;
+    logic [SlotWidth-1:0]       retire_slot;
+    logic [SlotWidth:0]         slots_used;
+    logic [RobAddrWidth-1:0]    rob_alloc;
+    logic [RobAddrWidth:0]      rob_free;
+    logic [BurstBeatsWidth-1:0] retire_count;
+    logic [RobAddrWidth-1:0]    release_ptr;
+  } ledger_t;
+
+  localparam ledger_t LedgerIdle = '{rob_free: (RobAddrWidth + 1)'(RobDepth), default: '0};
+
+  ledger_t                          ledger_q;
 
   logic       [   RobAddrWidth-1:0] slot_base_q    [Bursts];
   logic       [BurstBeatsWidth-1:0] slot_beats_q   [Bursts];
@@ -68,12 +76,15 @@ module mtn_read_engine
   logic                             arvalid_q;
   logic                             rready_q;
 
+  // The ports have their own flops, because the block's output delay leaves
+  // no room for the internal loads of arvalid_q and rready_q
+  (* keep *)logic                             arvalid_port_q;
+  (* keep *)logic                             rready_port_q;
+
   logic                             accept;
   logic                             ar_free;
 
   // Release side
-  logic       [   RobAddrWidth-1:0] release_ptr_q;
-  logic       [BurstBeatsWidth-1:0] retire_count_q;
   logic                             release_read;
   logic                             retire_last;
   logic                             read_pending_q;
@@ -105,36 +116,41 @@ module mtn_read_engine
   // dropped, so no walker is left holding one when the job is cleared.
   assign ar_free = !arvalid_q || arready_i;
   assign req_ready_o = rready_q && (abort_i || (ar_free &&
-                       (slots_used_q != (SlotWidth + 1)'(Bursts)) &&
-                       (rob_free_q >= (RobAddrWidth + 1)'(req_i.beats))));
+                       (ledger_q.slots_used != (SlotWidth + 1)'(Bursts)) &&
+                       (ledger_q.rob_free >= (RobAddrWidth + 1)'(req_i.beats))));
   assign accept = req_valid_i && req_ready_o && !abort_i;
 
   assign ar_o = ar_q;
-  assign arvalid_o = arvalid_q;
-  assign rready_o = rready_q;
+  assign arvalid_o = arvalid_port_q;
+  assign rready_o = rready_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-      ar_q      <= '0;
-      rready_q  <= 1'b0;
-    end else if (clear_i) begin
-      arvalid_q <= 1'b0;
-      ar_q      <= '0;
-      rready_q  <= 1'b1;
+      arvalid_q      <= 1'b0;
+      arvalid_port_q <= 1'b0;
+      ar_q           <= '0;
+      rready_q       <= 1'b0;
+      rready_port_q  <= 1'b0;
     end else begin
-      rready_q <= 1'b1;
-      if (accept) begin
-        arvalid_q  <= 1'b1;
-        ar_q.id    <= AxiIdWidth'(issue_slot_q);
-        ar_q.addr  <= req_i.addr;
-        ar_q.len   <= AxiLenWidth'(req_i.beats - 1'b1);
-        ar_q.size  <= AxiSize64;
-        ar_q.burst <= AxiBurstIncr;
-        ar_q.cache <= '0;
-        ar_q.prot  <= '0;
+      rready_q      <= 1'b1;
+      rready_port_q <= 1'b1;
+      if (clear_i) begin
+        arvalid_q      <= 1'b0;
+        arvalid_port_q <= 1'b0;
+        ar_q           <= '0;
+      end else if (accept) begin
+        arvalid_q      <= 1'b1;
+        arvalid_port_q <= 1'b1;
+        ar_q.id        <= AxiIdWidth'(ledger_q.issue_slot);
+        ar_q.addr      <= req_i.addr;
+        ar_q.len       <= AxiLenWidth'(req_i.beats - 1'b1);
+        ar_q.size      <= AxiSize64;
+        ar_q.burst     <= AxiBurstIncr;
+        ar_q.cache     <= '0;
+        ar_q.prot      <= '0;
       end else if (arready_i) begin
-        arvalid_q <= 1'b0;
+        arvalid_q      <= 1'b0;
+        arvalid_port_q <= 1'b0;
       end
     end
   end
@@ -143,44 +159,32 @@ module mtn_read_engine
   // Slot bookkeeping
   // ===========================================================================
 
-  assign retire_last = (retire_count_q + 1'b1) == slot_beats_q[retire_slot_q];
+  assign retire_last = (ledger_q.retire_count + 1'b1) == slot_beats_q[ledger_q.retire_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_slot_q   <= '0;
-      retire_slot_q  <= '0;
-      slots_used_q   <= '0;
-      rob_alloc_q    <= '0;
-      rob_free_q     <= (RobAddrWidth + 1)'(RobDepth);
-      retire_count_q <= '0;
-      release_ptr_q  <= '0;
+      ledger_q <= LedgerIdle;
     end else if (clear_i) begin
-      issue_slot_q   <= '0;
-      retire_slot_q  <= '0;
-      slots_used_q   <= '0;
-      rob_alloc_q    <= '0;
-      rob_free_q     <= (RobAddrWidth + 1)'(RobDepth);
-      retire_count_q <= '0;
-      release_ptr_q  <= '0;
+      ledger_q <= LedgerIdle;
     end else begin
       if (accept) begin
-        issue_slot_q <= issue_slot_q + 1'b1;
-        rob_alloc_q  <= rob_alloc_q + RobAddrWidth'(req_i.beats);
+        ledger_q.issue_slot <= ledger_q.issue_slot + 1'b1;
+        ledger_q.rob_alloc  <= ledger_q.rob_alloc + RobAddrWidth'(req_i.beats);
       end
 
       if (release_read) begin
-        release_ptr_q <= release_ptr_q + 1'b1;
+        ledger_q.release_ptr <= ledger_q.release_ptr + 1'b1;
         if (retire_last) begin
-          retire_slot_q  <= retire_slot_q + 1'b1;
-          retire_count_q <= '0;
+          ledger_q.retire_slot  <= ledger_q.retire_slot + 1'b1;
+          ledger_q.retire_count <= '0;
         end else begin
-          retire_count_q <= retire_count_q + 1'b1;
+          ledger_q.retire_count <= ledger_q.retire_count + 1'b1;
         end
       end
 
-      slots_used_q <= slots_used_q + (SlotWidth + 1)'(accept)
+      ledger_q.slots_used <= ledger_q.slots_used + (SlotWidth + 1)'(accept)
                     - (SlotWidth + 1)'(release_read && retire_last);
-      rob_free_q   <= rob_free_q + (RobAddrWidth + 1)'(release_read)
+      ledger_q.rob_free   <= ledger_q.rob_free + (RobAddrWidth + 1)'(release_read)
                     - (accept ? (RobAddrWidth + 1)'(req_i.beats) : '0);
     end
   end
@@ -199,10 +203,10 @@ module mtn_read_engine
         slot_recv_q[r_slot_q] <= slot_recv_q[r_slot_q] + 1'b1;
       end
       if (accept) begin
-        slot_base_q[issue_slot_q]  <= rob_alloc_q;
-        slot_beats_q[issue_slot_q] <= req_i.beats;
-        slot_recv_q[issue_slot_q]  <= '0;
-        slot_kind_q[issue_slot_q]  <= req_i.kind;
+        slot_base_q[ledger_q.issue_slot]  <= ledger_q.rob_alloc;
+        slot_beats_q[ledger_q.issue_slot] <= req_i.beats;
+        slot_recv_q[ledger_q.issue_slot]  <= '0;
+        slot_kind_q[ledger_q.issue_slot]  <= req_i.kind;
       end
     end
   end
@@ -246,7 +250,7 @@ module mtn_read_engine
       beat_error_q <= '0;
     end else begin
       if (release_read) begin
-        beat_valid_q[release_ptr_q] <= 1'b0;
+        beat_valid_q[ledger_q.release_ptr] <= 1'b0;
       end
       if (r_valid_q) begin
         beat_valid_q[r_write_addr] <= 1'b1;
@@ -265,7 +269,7 @@ module mtn_read_engine
       .write_addr_i(r_write_addr),
       .write_data_i(r_data_q),
       .read_en_i   (release_read),
-      .read_addr_i (release_ptr_q),
+      .read_addr_i (ledger_q.release_ptr),
       .read_data_o (rob_read_data)
   );
 
@@ -275,7 +279,7 @@ module mtn_read_engine
 
   // The output FIFO has room for every read in flight, so a one-cycle RAM
   // latency never costs a beat per cycle.
-  assign release_read = beat_valid_q[release_ptr_q] &&
+  assign release_read = beat_valid_q[ledger_q.release_ptr] &&
                         ((out_count + OutCountWidth'(read_pending_q)) < OutCountWidth'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -290,8 +294,8 @@ module mtn_read_engine
     end else begin
       read_pending_q <= release_read;
       if (release_read) begin
-        read_error_q <= beat_error_q[release_ptr_q];
-        read_kind_q  <= slot_kind_q[retire_slot_q];
+        read_error_q <= beat_error_q[ledger_q.release_ptr];
+        read_kind_q  <= slot_kind_q[ledger_q.retire_slot];
       end
     end
   end
@@ -319,7 +323,7 @@ module mtn_read_engine
   assign out_error_o   = out_word[AxiDataWidth];
   assign out_kind_o    = read_kind_e'(out_word[AxiDataWidth+1]);
 
-  assign outstanding_o = (slots_used_q != '0) || arvalid_q;
+  assign outstanding_o = (ledger_q.slots_used != '0) || arvalid_q;
   assign idle_o        = !outstanding_o && !out_valid_o && !read_pending_q && !r_valid_q;
 
   // ===========================================================================
@@ -354,7 +358,7 @@ module mtn_read_engine
 
 `ifndef SYNTHESIS
   logic [SlotWidth-1:0] r_slot_age;
-  assign r_slot_age = r_i.id[SlotWidth-1:0] - retire_slot_q;
+  assign r_slot_age = r_i.id[SlotWidth-1:0] - ledger_q.retire_slot;
 `endif
 
   `MTN_ASSERT_HANDSHAKE(read_ar, arvalid_o, arready_i, ar_o)
@@ -371,22 +375,22 @@ module mtn_read_engine
   `MTN_ASSERT(read_req_beats,
               req_valid_i |-> (req_i.beats != '0) && (req_i.beats <= BurstBeatsWidth'(AxiMaxBurst)))
   `MTN_ASSERT(read_r_id_range, rvalid_i |-> (32'(r_i.id) < Bursts))
-  `MTN_ASSERT(read_r_outstanding, rvalid_i |-> ((SlotWidth + 1)'(r_slot_age) < slots_used_q))
+  `MTN_ASSERT(read_r_outstanding, rvalid_i |-> ((SlotWidth + 1)'(r_slot_age) < ledger_q.slots_used))
   `MTN_ASSERT(
       read_r_last,
       r_valid_q |-> (r_last_q == ((slot_recv_q[r_slot_q] + 1'b1) == slot_beats_q[r_slot_q])))
   `MTN_ASSERT(read_r_overrun, r_valid_q |-> (slot_recv_q[r_slot_q] < slot_beats_q[r_slot_q]))
   `MTN_ASSERT(read_rob_no_overwrite, r_valid_q |-> !beat_valid_q[r_write_addr])
-  `MTN_ASSERT(read_rob_release_valid, release_read |-> beat_valid_q[release_ptr_q])
-  `MTN_ASSERT(read_rob_free_range, rob_free_q <= (RobAddrWidth + 1)'(RobDepth))
-  `MTN_ASSERT(read_slots_range, slots_used_q <= (SlotWidth + 1)'(Bursts))
+  `MTN_ASSERT(read_rob_release_valid, release_read |-> beat_valid_q[ledger_q.release_ptr])
+  `MTN_ASSERT(read_rob_free_range, ledger_q.rob_free <= (RobAddrWidth + 1)'(RobDepth))
+  `MTN_ASSERT(read_slots_range, ledger_q.slots_used <= (SlotWidth + 1)'(Bursts))
   `MTN_ASSERT(read_out_no_overflow, read_pending_q |-> out_fifo_ready)
-  `MTN_ASSERT(read_release_in_window, release_read |-> (slots_used_q != '0))
+  `MTN_ASSERT(read_release_in_window, release_read |-> (ledger_q.slots_used != '0))
   `MTN_ASSERT(read_due_range, beats_due_q <= (RobAddrWidth + 1)'(RobDepth))
   `MTN_ASSERT(read_r_due, rvalid_i |-> (beats_due_q != '0))
   `MTN_ASSERT(read_no_ar_in_abort, abort_i && $past(abort_i) |-> !(arvalid_o && !$past(arvalid_o)))
   `MTN_COVER(read_abort_with_due, abort_i && !$past(abort_i) && (beats_due_q != '0))
-  `MTN_COVER(read_slots_full, slots_used_q == (SlotWidth + 1)'(Bursts))
-  `MTN_COVER(read_rob_full, rob_free_q == '0)
+  `MTN_COVER(read_slots_full, ledger_q.slots_used == (SlotWidth + 1)'(Bursts))
+  `MTN_COVER(read_rob_full, ledger_q.rob_free == '0)
 
 endmodule

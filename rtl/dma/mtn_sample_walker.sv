@@ -32,39 +32,45 @@ module mtn_sample_walker
   // Walk state
   // ===========================================================================
 
-  logic                       active_q;
-  logic [       SeqWidth-1:0] group_q;
-  logic [       SeqWidth-1:0] last_group_q;
-  logic [    SymbolWidth-1:0] symbol_q;
-  logic [    SymbolWidth-1:0] last_symbol_q;
-  logic [   AxiAddrWidth-1:0] group_addr_q;
-  logic [   AxiAddrWidth-1:0] symbol_addr_q;
-  logic [   AxiAddrWidth-1:0] burst_addr_q;
-  logic [   AxiAddrWidth-1:0] stride_q;
-  logic [ChunkBeatsWidth-1:0] remain_q;
-  logic [ChunkBeatsWidth-1:0] chunk_beats_q;
-  logic [ChunkBeatsWidth-1:0] full_chunk_beats_q;
-  logic [ChunkBeatsWidth-1:0] short_chunk_beats_q;
-  logic [ BeatIndexWidth-1:0] beat_index_q;
-  logic [                1:0] beat_weight_q;
-  logic [ChunkBeatsWidth-1:0] burst_cap_q;
-  logic [     TokenWidth-1:0] tokens_q;
+  typedef struct packed {
+    logic                       active;
+    logic [SeqWidth-1:0]        group;
+    logic [SeqWidth-1:0]        last_group;
+    logic [SymbolWidth-1:0]     symbol;
+    logic [SymbolWidth-1:0]     last_symbol;
+    logic [AxiAddrWidth-1:0]    group_addr;
+    logic [AxiAddrWidth-1:0]    symbol_addr;
+    logic [AxiAddrWidth-1:0]    burst_addr;
+    logic [AxiAddrWidth-1:0]    stride;
+    logic [ChunkBeatsWidth-1:0] remain;
+    logic [ChunkBeatsWidth-1:0] chunk_beats;
+    logic [ChunkBeatsWidth-1:0] full_chunk_beats;
+    logic [ChunkBeatsWidth-1:0] short_chunk_beats;
+    logic [BeatIndexWidth-1:0]  beat_index;
+    logic [1:0]                 beat_weight;
+    logic [ChunkBeatsWidth-1:0] burst_cap;
+  } walk_t;
+
+  localparam walk_t WalkIdle = '0;
+
+  walk_t                       walk_q;
+  logic  [     TokenWidth-1:0] tokens_q;
 
   // Pacing limits, one cycle behind the application, which only delays issue
-  logic [   BeatIndexWidth:0] beat_limit_q;
-  logic [         SeqWidth:0] committed_q;
+  logic  [   BeatIndexWidth:0] beat_limit_q;
+  logic  [         SeqWidth:0] committed_q;
 
-  logic [ChunkBeatsWidth-1:0] start_full_beats;
-  logic [ChunkBeatsWidth-1:0] start_short_beats;
-  logic [                1:0] start_weight;
-  logic [ChunkBeatsWidth-1:0] capped_remain;
-  logic [     TokenWidth-1:0] cost;
-  logic                       paced;
-  logic [BurstBeatsWidth-1:0] beats;
-  logic                       chunk_end;
-  logic                       group_end;
-  logic                       accept;
-  logic [   AxiAddrWidth-1:0] next_group_addr;
+  logic  [ChunkBeatsWidth-1:0] start_full_beats;
+  logic  [ChunkBeatsWidth-1:0] start_short_beats;
+  logic  [                1:0] start_weight;
+  logic  [ChunkBeatsWidth-1:0] capped_remain;
+  logic  [     TokenWidth-1:0] cost;
+  logic                        paced;
+  logic  [BurstBeatsWidth-1:0] beats;
+  logic                        chunk_end;
+  logic                        group_end;
+  logic                        accept;
+  logic  [   AxiAddrWidth-1:0] next_group_addr;
 
   // Chunk beats per group: subcarriers times N/16 in uplink, one beat per
   // subcarrier in downlink
@@ -97,18 +103,18 @@ module mtn_sample_walker
   // beats, plus a bucket of TokenCap positions. Otherwise a burst that lands
   // at one beat a cycle waits in the reorder buffer for most of its own
   // length, and the RE latency grows with it.
-  assign capped_remain = (remain_q < burst_cap_q) ? remain_q : burst_cap_q;
-  assign beats = burst_beats(burst_addr_q[BeatShift+:PageBeatWidth], capped_remain);
-  assign cost = TokenWidth'(beats) << beat_weight_q;
-  assign paced = (beat_weight_q == '0) || (tokens_q >= cost);
-  assign chunk_end = (ChunkBeatsWidth'(beats) == remain_q);
-  assign group_end = chunk_end && (symbol_q == last_symbol_q);
-  assign next_group_addr = group_addr_q + (AxiAddrWidth'(chunk_beats_q) << BeatShift);
+  assign capped_remain = (walk_q.remain < walk_q.burst_cap) ? walk_q.remain : walk_q.burst_cap;
+  assign beats = burst_beats(walk_q.burst_addr[BeatShift+:PageBeatWidth], capped_remain);
+  assign cost = TokenWidth'(beats) << walk_q.beat_weight;
+  assign paced = (walk_q.beat_weight == '0) || (tokens_q >= cost);
+  assign chunk_end = (ChunkBeatsWidth'(beats) == walk_q.remain);
+  assign group_end = chunk_end && (walk_q.symbol == walk_q.last_symbol);
+  assign next_group_addr = walk_q.group_addr + (AxiAddrWidth'(walk_q.chunk_beats) << BeatShift);
 
-  assign req_valid_o = active_q && paced &&
-                       ({1'b0, beat_index_q} < beat_limit_q) &&
-                       ({1'b0, group_q} < committed_q);
-  assign req_o.addr = burst_addr_q;
+  assign req_valid_o = walk_q.active && paced &&
+                       ({1'b0, walk_q.beat_index} < beat_limit_q) &&
+                       ({1'b0, walk_q.group} < committed_q);
+  assign req_o.addr = walk_q.burst_addr;
   assign req_o.beats = beats;
   assign req_o.kind = READ_DATA;
   assign accept = req_valid_o && req_ready_i;
@@ -148,94 +154,64 @@ module mtn_sample_walker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q            <= 1'b0;
-      group_q             <= '0;
-      last_group_q        <= '0;
-      symbol_q            <= '0;
-      last_symbol_q       <= '0;
-      group_addr_q        <= '0;
-      symbol_addr_q       <= '0;
-      burst_addr_q        <= '0;
-      stride_q            <= '0;
-      remain_q            <= '0;
-      chunk_beats_q       <= '0;
-      full_chunk_beats_q  <= '0;
-      short_chunk_beats_q <= '0;
-      beat_index_q        <= '0;
-      beat_weight_q       <= '0;
-      burst_cap_q         <= '0;
+      walk_q <= WalkIdle;
     end else if (job_clear_i) begin
-      active_q            <= 1'b0;
-      group_q             <= '0;
-      last_group_q        <= '0;
-      symbol_q            <= '0;
-      last_symbol_q       <= '0;
-      group_addr_q        <= '0;
-      symbol_addr_q       <= '0;
-      burst_addr_q        <= '0;
-      stride_q            <= '0;
-      remain_q            <= '0;
-      chunk_beats_q       <= '0;
-      full_chunk_beats_q  <= '0;
-      short_chunk_beats_q <= '0;
-      beat_index_q        <= '0;
-      beat_weight_q       <= '0;
-      burst_cap_q         <= '0;
+      walk_q <= WalkIdle;
     end else if (job_start_i) begin
-      active_q            <= (job_ctx_i.group_count != '0);
-      group_q             <= '0;
-      last_group_q        <= job_ctx_i.group_count - 1'b1;
-      symbol_q            <= '0;
-      last_symbol_q       <= job_ctx_i.desc.symbol_count - 1'b1;
-      group_addr_q        <= job_ctx_i.desc.sample_base;
-      symbol_addr_q       <= job_ctx_i.desc.sample_base;
-      burst_addr_q        <= job_ctx_i.desc.sample_base;
-      stride_q            <= job_ctx_i.desc.sample_stride;
-      full_chunk_beats_q  <= start_full_beats;
-      short_chunk_beats_q <= start_short_beats;
+      walk_q.active            <= (job_ctx_i.group_count != '0);
+      walk_q.group             <= '0;
+      walk_q.last_group        <= job_ctx_i.group_count - 1'b1;
+      walk_q.symbol            <= '0;
+      walk_q.last_symbol       <= job_ctx_i.desc.symbol_count - 1'b1;
+      walk_q.group_addr        <= job_ctx_i.desc.sample_base;
+      walk_q.symbol_addr       <= job_ctx_i.desc.sample_base;
+      walk_q.burst_addr        <= job_ctx_i.desc.sample_base;
+      walk_q.stride            <= job_ctx_i.desc.sample_stride;
+      walk_q.full_chunk_beats  <= start_full_beats;
+      walk_q.short_chunk_beats <= start_short_beats;
       if (job_ctx_i.group_count == SeqWidth'(1)) begin
-        remain_q      <= start_short_beats;
-        chunk_beats_q <= start_short_beats;
+        walk_q.remain      <= start_short_beats;
+        walk_q.chunk_beats <= start_short_beats;
       end else begin
-        remain_q      <= start_full_beats;
-        chunk_beats_q <= start_full_beats;
+        walk_q.remain      <= start_full_beats;
+        walk_q.chunk_beats <= start_full_beats;
       end
-      beat_index_q <= '0;
+      walk_q.beat_index <= '0;
       // The application counts a downlink beat as N/16 positions, one per
       // cycle of its RE, so the leads keep their meaning in cycles
       if (job_ctx_i.tmpl.direction == DIR_DOWNLINK) begin
-        beat_weight_q <= start_weight;
-        burst_cap_q   <= ChunkBeatsWidth'(AxiMaxBurst) >> start_weight;
+        walk_q.beat_weight <= start_weight;
+        walk_q.burst_cap   <= ChunkBeatsWidth'(AxiMaxBurst) >> start_weight;
       end else begin
-        beat_weight_q <= '0;
-        burst_cap_q   <= ChunkBeatsWidth'(AxiMaxBurst);
+        walk_q.beat_weight <= '0;
+        walk_q.burst_cap   <= ChunkBeatsWidth'(AxiMaxBurst);
       end
     end else if (accept) begin
-      beat_index_q <= beat_index_q + (BeatIndexWidth'(beats) << beat_weight_q);
+      walk_q.beat_index <= walk_q.beat_index + (BeatIndexWidth'(beats) << walk_q.beat_weight);
       if (group_end) begin
         // Next group starts one chunk further on, at symbol 0
-        group_q       <= group_q + 1'b1;
-        symbol_q      <= '0;
-        group_addr_q  <= next_group_addr;
-        symbol_addr_q <= next_group_addr;
-        burst_addr_q  <= next_group_addr;
-        if (group_q == last_group_q) begin
-          active_q <= 1'b0;
+        walk_q.group       <= walk_q.group + 1'b1;
+        walk_q.symbol      <= '0;
+        walk_q.group_addr  <= next_group_addr;
+        walk_q.symbol_addr <= next_group_addr;
+        walk_q.burst_addr  <= next_group_addr;
+        if (walk_q.group == walk_q.last_group) begin
+          walk_q.active <= 1'b0;
         end
-        if ((group_q + 1'b1) == last_group_q) begin
-          remain_q      <= short_chunk_beats_q;
-          chunk_beats_q <= short_chunk_beats_q;
+        if ((walk_q.group + 1'b1) == walk_q.last_group) begin
+          walk_q.remain      <= walk_q.short_chunk_beats;
+          walk_q.chunk_beats <= walk_q.short_chunk_beats;
         end else begin
-          remain_q <= full_chunk_beats_q;
+          walk_q.remain <= walk_q.full_chunk_beats;
         end
       end else if (chunk_end) begin
-        symbol_q      <= symbol_q + 1'b1;
-        symbol_addr_q <= symbol_addr_q + stride_q;
-        burst_addr_q  <= symbol_addr_q + stride_q;
-        remain_q      <= chunk_beats_q;
+        walk_q.symbol      <= walk_q.symbol + 1'b1;
+        walk_q.symbol_addr <= walk_q.symbol_addr + walk_q.stride;
+        walk_q.burst_addr  <= walk_q.symbol_addr + walk_q.stride;
+        walk_q.remain      <= walk_q.chunk_beats;
       end else begin
-        burst_addr_q <= burst_addr_q + (AxiAddrWidth'(beats) << BeatShift);
-        remain_q     <= remain_q - ChunkBeatsWidth'(beats);
+        walk_q.burst_addr <= walk_q.burst_addr + (AxiAddrWidth'(beats) << BeatShift);
+        walk_q.remain     <= walk_q.remain - ChunkBeatsWidth'(beats);
       end
     end
   end
@@ -250,10 +226,10 @@ module mtn_sample_walker
   `MTN_ASSERT(
       sample_burst_in_page,
       req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
-  `MTN_ASSERT(sample_start_idle, job_start_i |-> !active_q)
-  `MTN_ASSERT(sample_tokens_cover, accept && beat_weight_q != '0 |-> tokens_q >= cost)
+  `MTN_ASSERT(sample_start_idle, job_start_i |-> !walk_q.active)
+  `MTN_ASSERT(sample_tokens_cover, accept && walk_q.beat_weight != '0 |-> tokens_q >= cost)
   `MTN_COVER(
       sample_page_split,
-      accept && !chunk_end && (ChunkBeatsWidth'(beats) < remain_q) && (beats < BurstBeatsWidth'(AxiMaxBurst)))
+      accept && !chunk_end && (ChunkBeatsWidth'(beats) < walk_q.remain) && (beats < BurstBeatsWidth'(AxiMaxBurst)))
 
 endmodule

@@ -107,26 +107,32 @@ module mtn_write_engine
   );
 
   // Open burst
-  logic                           open_valid_q;
-  logic                           open_sealed_q;
-  logic     [   AxiAddrWidth-1:0] open_addr_q;
-  logic     [  BeatAddrWidth-1:0] open_next_q;
-  logic     [BurstBeatsWidth-1:0] open_beats_q;
-  logic     [       AgeWidth-1:0] open_age_q;
+  typedef struct packed {
+    logic                       valid;
+    logic                       sealed;
+    logic [AxiAddrWidth-1:0]    addr;
+    logic [BeatAddrWidth-1:0]   next;
+    logic [BurstBeatsWidth-1:0] beats;
+    logic [AgeWidth-1:0]        age;
+  } open_burst_t;
 
-  logic                           take_rep;
-  logic                           beat_valid;
-  wr_beat_t                       beat;
-  logic                           joinable;
-  logic                           close_want;
-  logic                           close_ok;
-  logic                           accept;
-  logic                           beat_page_end;
-  logic                           seal;
+  localparam open_burst_t OpenIdle = '0;
+
+  open_burst_t                open_q;
+
+  logic                       take_rep;
+  logic                       beat_valid;
+  wr_beat_t                   beat;
+  logic                       joinable;
+  logic                       close_want;
+  logic                       close_ok;
+  logic                       accept;
+  logic                       beat_page_end;
+  logic                       seal;
 
   // A report waits while an LLR burst is still growing, so LLR bursts stay
   // long, but only for ReportWait cycles to keep its own hold time bounded.
-  logic     [       AgeWidth-1:0] rep_wait_q;
+  logic        [AgeWidth-1:0] rep_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,7 +144,7 @@ module mtn_write_engine
     end
   end
 
-  assign take_rep = rep_valid && (!llr_valid || !open_valid_q || open_sealed_q ||
+  assign take_rep = rep_valid && (!llr_valid || !open_q.valid || open_q.sealed ||
                                   (rep_wait_q >= AgeWidth'(ReportWait)));
   assign beat_valid = take_rep || llr_valid;
   assign beat = take_rep ? rep_beat : llr_beat;
@@ -162,13 +168,13 @@ module mtn_write_engine
 
   assign stage_room = (stage_count_q != (StageAddrWidth + 1)'(StageDepth));
   assign beat_page_end = (beat.addr[BeatShift+:PageBeatWidth] == {PageBeatWidth{1'b1}});
-  assign joinable      = open_valid_q && !open_sealed_q &&
-                         (open_age_q < AgeWidth'(CloseAge)) &&
-                         (beat.addr[AxiAddrWidth-1:BeatShift] == open_next_q);
-  assign close_want    = open_valid_q &&
-                         (open_sealed_q || (open_age_q >= AgeWidth'(CloseAge)) || (beat_valid && !joinable));
+  assign joinable      = open_q.valid && !open_q.sealed &&
+                         (open_q.age < AgeWidth'(CloseAge)) &&
+                         (beat.addr[AxiAddrWidth-1:BeatShift] == open_q.next);
+  assign close_want    = open_q.valid &&
+                         (open_q.sealed || (open_q.age >= AgeWidth'(CloseAge)) || (beat_valid && !joinable));
   assign close_ok = close_want && burst_ready;
-  assign accept = beat_valid && stage_room && (joinable || !open_valid_q || close_ok) && !abort_i;
+  assign accept = beat_valid && stage_room && (joinable || !open_q.valid || close_ok) && !abort_i;
 
   // An abort empties the skids and drops their beats. The clear that ends
   // it drops a beat that entered in the last cycle of the abort, so no
@@ -178,40 +184,30 @@ module mtn_write_engine
 
   // Sealed bursts close next cycle, so at most one burst closes per cycle
   assign seal = beat.flush || beat.last || beat_page_end ||
-                (joinable && (open_beats_q == BurstBeatsWidth'(AxiMaxBurst - 1)));
+                (joinable && (open_q.beats == BurstBeatsWidth'(AxiMaxBurst - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_valid_q  <= 1'b0;
-      open_sealed_q <= 1'b0;
-      open_addr_q   <= '0;
-      open_next_q   <= '0;
-      open_beats_q  <= '0;
-      open_age_q    <= '0;
+      open_q <= OpenIdle;
     end else if (clear_i) begin
-      open_valid_q  <= 1'b0;
-      open_sealed_q <= 1'b0;
-      open_addr_q   <= '0;
-      open_next_q   <= '0;
-      open_beats_q  <= '0;
-      open_age_q    <= '0;
+      open_q <= OpenIdle;
     end else if (accept && joinable) begin
-      open_sealed_q <= seal;
-      open_next_q   <= open_next_q + 1'b1;
-      open_beats_q  <= open_beats_q + 1'b1;
-      open_age_q    <= open_age_q + 1'b1;
+      open_q.sealed <= seal;
+      open_q.next   <= open_q.next + 1'b1;
+      open_q.beats  <= open_q.beats + 1'b1;
+      open_q.age    <= open_q.age + 1'b1;
     end else if (accept) begin
-      open_valid_q  <= 1'b1;
-      open_sealed_q <= seal;
-      open_addr_q   <= beat.addr;
-      open_next_q   <= beat.addr[AxiAddrWidth-1:BeatShift] + 1'b1;
-      open_beats_q  <= BurstBeatsWidth'(1);
-      open_age_q    <= '0;
+      open_q.valid  <= 1'b1;
+      open_q.sealed <= seal;
+      open_q.addr   <= beat.addr;
+      open_q.next   <= beat.addr[AxiAddrWidth-1:BeatShift] + 1'b1;
+      open_q.beats  <= BurstBeatsWidth'(1);
+      open_q.age    <= '0;
     end else if (close_ok) begin
-      open_valid_q  <= 1'b0;
-      open_sealed_q <= 1'b0;
-    end else if (open_valid_q && (open_age_q != {AgeWidth{1'b1}})) begin
-      open_age_q <= open_age_q + 1'b1;
+      open_q.valid  <= 1'b0;
+      open_q.sealed <= 1'b0;
+    end else if (open_q.valid && (open_q.age != {AgeWidth{1'b1}})) begin
+      open_q.age <= open_q.age + 1'b1;
     end
   end
 
@@ -224,7 +220,7 @@ module mtn_write_engine
       .clear_i    (clear_i),
       .in_valid_i (close_ok && !aw_bypass),
       .in_ready_o (burst_ready),
-      .in_data_i  ({open_addr_q, open_beats_q}),
+      .in_data_i  ({open_q.addr, open_q.beats}),
       .out_valid_o(burst_valid),
       .out_ready_i(aw_load && burst_valid),
       .out_data_o (burst_head),
@@ -283,6 +279,7 @@ module mtn_write_engine
   logic                       aw_fire;
   logic                       b_fire;
   logic                       awvalid_q;
+  logic                       bready_q;
   logic [   AxiAddrWidth-1:0] aw_addr_q;
   logic [BurstBeatsWidth-1:0] aw_beats_q;
   logic [    AxiLenWidth-1:0] aw_len_q;
@@ -303,13 +300,20 @@ module mtn_write_engine
   assign aw_load = aw_free && (burst_valid || close_ok);
   assign aw_fire = awvalid_q && awready_i;
 
+  // AWVALID, WVALID and BREADY leave their own flops, because the block's
+  // output delay leaves no room for the internal loads of the valid flops
+  (* keep *) logic awvalid_port_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awvalid_q <= 1'b0;
+      awvalid_q      <= 1'b0;
+      awvalid_port_q <= 1'b0;
     end else if (clear_i) begin
-      awvalid_q <= 1'b0;
+      awvalid_q      <= 1'b0;
+      awvalid_port_q <= 1'b0;
     end else if (!awvalid_q || awready_i) begin
-      awvalid_q <= aw_load;
+      awvalid_q      <= aw_load;
+      awvalid_port_q <= aw_load;
     end
   end
 
@@ -328,18 +332,18 @@ module mtn_write_engine
   end
 
   // AWLEN is registered with the burst, so every AW field leaves a flop
-  assign load_beats = burst_valid ? burst_head.beats : open_beats_q;
+  assign load_beats = burst_valid ? burst_head.beats : open_q.beats;
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      aw_addr_q  <= burst_valid ? burst_head.addr : open_addr_q;
+      aw_addr_q  <= burst_valid ? burst_head.addr : open_q.addr;
       aw_beats_q <= load_beats;
       aw_len_q   <= AxiLenWidth'(load_beats - 1'b1);
       aw_id_q    <= next_id_q;
     end
   end
 
-  assign awvalid_o  = awvalid_q;
+  assign awvalid_o  = awvalid_port_q;
   assign aw_o.id    = AxiIdWidth'(aw_id_q);
   assign aw_o.addr  = aw_addr_q;
   assign aw_o.len   = aw_len_q;
@@ -347,7 +351,7 @@ module mtn_write_engine
   assign aw_o.burst = AxiBurstIncr;
   assign aw_o.cache = '0;
   assign aw_o.prot  = '0;
-  assign b_fire     = bvalid_i && bready_o;
+  assign b_fire     = bvalid_i && bready_q;
 
   mtn_fifo #(
       .Width(BurstBeatsWidth),
@@ -378,6 +382,8 @@ module mtn_write_engine
   logic                     w_load;
   logic                     wvalid_q;
   logic [     StageWidth:0] w_word_q;
+
+  (* keep *)logic                     wvalid_port_q;
 
   assign w_last = (w_count_q + 1'b1) == wq_beats;
   assign stage_read = wq_valid &&
@@ -422,11 +428,14 @@ module mtn_write_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wvalid_q <= 1'b0;
+      wvalid_q      <= 1'b0;
+      wvalid_port_q <= 1'b0;
     end else if (clear_i) begin
-      wvalid_q <= 1'b0;
+      wvalid_q      <= 1'b0;
+      wvalid_port_q <= 1'b0;
     end else if (!wvalid_q || wready_i) begin
-      wvalid_q <= w_fifo_valid;
+      wvalid_q      <= w_fifo_valid;
+      wvalid_port_q <= w_fifo_valid;
     end
   end
 
@@ -440,7 +449,7 @@ module mtn_write_engine
     end
   end
 
-  assign wvalid_o = wvalid_q;
+  assign wvalid_o = wvalid_port_q;
   assign w_o.data = w_word_q[AxiDataWidth-1:0];
   assign w_o.strb = w_word_q[AxiDataWidth+:AxiStrbWidth];
   assign w_o.last = w_word_q[StageWidth];
@@ -449,36 +458,40 @@ module mtn_write_engine
   // Responses
   // ===========================================================================
 
-  logic bready_q;
   logic error_q;
   logic idle_q;
 
-  assign bready_o = bready_q;
+  (* keep *)logic bready_port_q;
+
+  assign bready_o = bready_port_q;
   assign error_o  = error_q;
   assign idle_o   = idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_pending_q <= '0;
-      bready_q    <= 1'b0;
-      error_q     <= 1'b0;
-      idle_q      <= 1'b0;
+      b_pending_q   <= '0;
+      bready_q      <= 1'b0;
+      bready_port_q <= 1'b0;
+      error_q       <= 1'b0;
+      idle_q        <= 1'b0;
     end else if (clear_i) begin
-      b_pending_q <= '0;
-      bready_q    <= 1'b1;
-      error_q     <= 1'b0;
-      idle_q      <= 1'b0;
+      b_pending_q   <= '0;
+      bready_q      <= 1'b1;
+      bready_port_q <= 1'b1;
+      error_q       <= 1'b0;
+      idle_q        <= 1'b0;
     end else begin
       bready_q <= 1'b1;
+      bready_port_q <= 1'b1;
       b_pending_q <= b_pending_q + PendingWidth'(aw_load) - PendingWidth'(b_fire);
       error_q <= b_fire && (b_i.resp != AxiRespOkay);
-      idle_q      <= !llr_valid_i && !rep_valid_i && !llr_valid && !rep_valid && !open_valid_q && (stage_count_q == '0) &&
+      idle_q      <= !llr_valid_i && !rep_valid_i && !llr_valid && !rep_valid && !open_q.valid && (stage_count_q == '0) &&
                      !burst_valid && !awvalid_q && !wq_valid && !read_pending_q &&
                      !w_fifo_valid && !wvalid_q && (b_pending_q == '0) && !aw_load;
     end
   end
 
-  assign outstanding_o = (b_pending_q != '0) || (stage_count_q != '0) || open_valid_q;
+  assign outstanding_o = (b_pending_q != '0) || (stage_count_q != '0) || open_q.valid;
   assign quiet_o = !awvalid_q && !wq_valid && !read_pending_q && !w_fifo_valid && !wvalid_q &&
                    (b_pending_q == '0);
 
@@ -500,7 +513,7 @@ module mtn_write_engine
       awvalid_o |-> ({1'b0, aw_o.addr[BeatShift+:PageBeatWidth]} + aw_o.len[PageBeatWidth:0] < (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(
       write_open_len,
-      open_valid_q |-> (open_beats_q != '0) && (open_beats_q <= BurstBeatsWidth'(AxiMaxBurst)))
+      open_q.valid |-> (open_q.beats != '0) && (open_q.beats <= BurstBeatsWidth'(AxiMaxBurst)))
   `MTN_ASSERT(write_stage_range, stage_count_q <= (StageAddrWidth + 1)'(StageDepth))
   `MTN_ASSERT(write_b_expected, bvalid_i |-> (b_pending_q != '0) && (32'(b_i.id) < WriteIds))
   `MTN_ASSERT(write_no_aw_in_abort, abort_i |-> !aw_load)
@@ -512,8 +525,8 @@ module mtn_write_engine
   `MTN_ASSERT(write_wlen_room, aw_fire |-> wq_ready)
   `MTN_ASSERT(
       write_hold_bound,
-      open_valid_q && (open_age_q >= AgeWidth'(CloseAge)) && burst_ready |=> !open_valid_q || (open_age_q == '0))
-  `MTN_COVER(write_close_on_age, close_ok && !open_sealed_q && (open_age_q >= AgeWidth'(CloseAge)))
+      open_q.valid && (open_q.age >= AgeWidth'(CloseAge)) && burst_ready |=> !open_q.valid || (open_q.age == '0))
+  `MTN_COVER(write_close_on_age, close_ok && !open_q.sealed && (open_q.age >= AgeWidth'(CloseAge)))
   `MTN_COVER(write_full_burst, aw_fire && (aw_o.len == AxiLenWidth'(AxiMaxBurst - 1)))
   `MTN_COVER(write_stage_full, stage_count_q == (StageAddrWidth + 1)'(StageDepth))
 
