@@ -127,6 +127,9 @@ reads as zero.
 IRQ_STATUS bits are set from the event pulses of the scheduler, from a
 refused push and from the rising edges of STATUS.DRAINED and
 STATUS.QUIESCED. A set and a clear in the same cycle leave the bit set.
+irq_o is driven by a flop of its own, which is loaded from the next values
+of IRQ_STATUS and IRQ_ENABLE, so the line follows them in the same cycle
+with no gate before the port.
 
 JOB_COUNT, ERROR_COUNT, RETRY_COUNT and FAILURE_COUNT count from the
 completion record. FALLBACK_COUNT counts the fallback event of each group

@@ -53,16 +53,21 @@ module mtn_registers
   logic setup;
   logic access;
 
+  // PREADY has a flop of its own, so the port carries no internal load
+  (* keep *)logic ready_port_q;
+
   // PREADY stays low during reset and rises at the first clock edge after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      ready_q      <= 1'b0;
+      ready_port_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q      <= 1'b1;
+      ready_port_q <= 1'b1;
     end
   end
 
-  assign pready_o = ready_q;
+  assign pready_o = ready_port_q;
   assign setup    = psel_i && !penable_i;
   assign access   = psel_i && penable_i && ready_q;
 
@@ -384,6 +389,9 @@ module mtn_registers
 
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_d;
+  logic [IrqBits-1:0] irq_status_d;
+  logic               irq_q;
   logic [IrqBits-1:0] irq_event;
   logic [IrqBits-1:0] irq_set;
   logic [IrqBits-1:0] irq_clear;
@@ -403,28 +411,33 @@ module mtn_registers
     irq_event[IrqDeadlineMiss] = events_i.deadline_miss;
   end
 
-  assign irq_set   = irq_event | (IrqBits'(push_refuse) << IrqPushRefused);
+  assign irq_set = irq_event | (IrqBits'(push_refuse) << IrqPushRefused);
 
   assign irq_clear = (write && (sel_q == SEL_IRQ_STATUS)) ? pwdata_i[IrqBits-1:0] : '0;
 
   // A new event wins over a clear in the same cycle
+  assign irq_enable_d = (write && (sel_q == SEL_IRQ_ENABLE)) ? pwdata_i[IrqBits-1:0] : irq_enable_q;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+
+  // The line leaves its own flop, loaded from the next status and enable, so
+  // that it follows them in the same cycle with no gate before the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
       irq_status_q <= '0;
+      irq_q        <= 1'b0;
       drained_q    <= 1'b0;
       quiesced_q   <= 1'b0;
     end else begin
-      if (write && (sel_q == SEL_IRQ_ENABLE)) begin
-        irq_enable_q <= pwdata_i[IrqBits-1:0];
-      end
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_enable_q <= irq_enable_d;
+      irq_status_q <= irq_status_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
       drained_q    <= status_i.drained;
       quiesced_q   <= status_i.quiesced;
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign irq_o = irq_q;
 
   // The FIFO ready is never low by construction and only feeds the check
   // below. Retries and failures are counted from the record instead.
