@@ -64,95 +64,92 @@ module mtn_product_stage
   // Group control
   // ===========================================================================
 
-  state_e                             state_q;
-  logic       [        PassWidth-1:0] pass_q;
-  logic       [AntennaIndexWidth-1:0] antenna_q;
-  logic       [       HSlotWidth-1:0] hslot_q;
-  logic       [        BankWidth-1:0] bank_q;
-  slot_meta_t                         meta_q;
+  typedef struct packed {
+    state_e                       state;
+    logic [PassWidth-1:0]         pass;
+    logic [AntennaIndexWidth-1:0] antenna;
+    logic [HSlotWidth-1:0]        hslot;
+    logic [BankWidth-1:0]         bank;
+    slot_meta_t                   meta;
+  } group_t;
 
-  logic       [        PassWidth-1:0] last_pass;
-  logic       [AntennaIndexWidth-1:0] last_antenna;
-  logic                               issue;
-  logic                               issue_last;
-  logic                               pass_start;
-  logic                               start;
-  logic                               pipe_busy;
-  logic                               last_write;
+  // StIdle with every field zero
+  localparam group_t GroupIdle = '0;
+
+  group_t                         group_q;
+
+  logic   [        PassWidth-1:0] last_pass;
+  logic   [AntennaIndexWidth-1:0] last_antenna;
+  logic                           issue;
+  logic                           issue_last;
+  logic                           pass_start;
+  logic                           start;
+  logic                           pipe_busy;
+  logic                           last_write;
 
   // A group may start on its first pass alone. Its second pass waits until
   // the slot holds the whole group.
-  assign last_pass    = PassWidth'(layers_i > LayerCountWidth'(BlockLayers));
+  assign last_pass = PassWidth'(layers_i > LayerCountWidth'(BlockLayers));
   assign last_antenna = AntennaIndexWidth'(antennas_i - 1'b1);
-  assign start        = (state_q == StIdle) && slot_head_i && free_bank_valid_i;
-  assign issue        = start || ((state_q == StRun) && ((pass_q == '0) || slot_valid_i));
-  assign issue_last   = issue && (pass_q == last_pass) && (antenna_q == last_antenna);
-  assign pass_start   = issue && (antenna_q == '0);
+  assign start = (group_q.state == StIdle) && slot_head_i && free_bank_valid_i;
+  assign issue = start || ((group_q.state == StRun) && ((group_q.pass == '0) || slot_valid_i));
+  assign issue_last = issue && (group_q.pass == last_pass) && (group_q.antenna == last_antenna);
+  assign pass_start = issue && (group_q.antenna == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      pass_q    <= '0;
-      antenna_q <= '0;
-      hslot_q   <= '0;
-      bank_q    <= '0;
-      meta_q    <= '0;
+      group_q <= GroupIdle;
     end else if (clear_i) begin
-      state_q   <= StIdle;
-      pass_q    <= '0;
-      antenna_q <= '0;
-      hslot_q   <= '0;
-      bank_q    <= '0;
-      meta_q    <= '0;
+      group_q <= GroupIdle;
     end else begin
       if (hslot_release_o) begin
-        hslot_q <= (hslot_q == HSlotWidth'(HSlots - 1)) ? '0 : hslot_q + 1'b1;
+        group_q.hslot <= (group_q.hslot == HSlotWidth'(HSlots - 1)) ? '0 : group_q.hslot + 1'b1;
       end
       // Layer data of the second pass is complete when that pass starts.
       // Rows of the first pass are written once, so taking the slot again
       // leaves their shifts unchanged.
       if (pass_start) begin
-        meta_q <= slot_meta_i;
+        group_q.meta <= slot_meta_i;
       end
       if (start) begin
-        bank_q <= free_bank_i;
+        group_q.bank <= free_bank_i;
       end
 
       if (issue) begin
-        if (antenna_q == last_antenna) begin
-          antenna_q <= '0;
-          if (pass_q == last_pass) begin
-            pass_q <= '0;
+        if (group_q.antenna == last_antenna) begin
+          group_q.antenna <= '0;
+          if (group_q.pass == last_pass) begin
+            group_q.pass <= '0;
           end else begin
-            pass_q <= pass_q + 1'b1;
+            group_q.pass <= group_q.pass + 1'b1;
           end
         end else begin
-          antenna_q <= antenna_q + 1'b1;
+          group_q.antenna <= group_q.antenna + 1'b1;
         end
       end
 
-      unique case (state_q)
+      unique case (group_q.state)
         StIdle: begin
           if (start) begin
-            state_q <= StRun;
+            group_q.state <= StRun;
           end
         end
         StRun: begin
           if (issue_last) begin
-            state_q <= StDrain;
+            group_q.state <= StDrain;
           end
         end
         StDrain: begin
           if (!pipe_busy || last_write) begin
-            state_q <= StInfo;
+            group_q.state <= StInfo;
           end
         end
         StInfo: begin
           if (info_ready_i) begin
-            state_q <= StIdle;
+            group_q.state <= StIdle;
           end
         end
-        default: state_q <= StIdle;
+        default: group_q.state <= StIdle;
       endcase
     end
   end
@@ -161,8 +158,8 @@ module mtn_product_stage
   // changes the published free bank cannot slip in between.
   assign bank_claim_o     = start;
   assign hbuf_read_en_o   = issue;
-  assign hbuf_read_slot_o = hslot_q;
-  assign hbuf_read_row_o  = antenna_q;
+  assign hbuf_read_slot_o = group_q.hslot;
+  assign hbuf_read_row_o  = group_q.antenna;
 
   // ===========================================================================
   // Pipeline tags
@@ -172,7 +169,7 @@ module mtn_product_stage
   pipe_tag_t [PipeStages-1:0] pipe_tag_q;
   pipe_tag_t                  issue_tag;
 
-  assign issue_tag = '{last: issue_last, pass: pass_q, antenna: antenna_q};
+  assign issue_tag = '{last: issue_last, pass: group_q.pass, antenna: group_q.antenna};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,9 +201,10 @@ module mtn_product_stage
   logic [BlockLayers-1:0][2*QSumWidth-1:0] q_sums;
 
   always_comb begin
-    h_terms = '0;
-    for (int term = 0; term < MaxLayers; term++) begin
-      h_terms[0][term] = hbuf_read_data_i[term];
+    for (int layer = 0; layer < BlockLayers; layer++) begin
+      for (int term = 0; term < MaxLayers; term++) begin
+        h_terms[layer][term] = hbuf_read_data_i[term];
+      end
     end
     for (int layer = 0; layer < BlockLayers; layer++) begin
       for (int term = 0; term < MaxLayers; term++) begin
@@ -221,14 +219,15 @@ module mtn_product_stage
     end
   end
 
-  // Products against conj(h), one H row shared by the eight layers
+  // Products against conj(h). Every layer loads its own copy of the H row,
+  // because one shared copy reached 16 multipliers and missed the clock.
   mtn_cmac #(
       .Outputs(BlockLayers),
       .SumTerms(MaxLayers),
       .AWidth(MantWidth),
       .BWidth(SampleWidth),
       .ConjB(1'b1),
-      .SharedB(1'b1),
+      .SharedB(1'b0),
       .WideLevels(1'b1)
   ) u_cmac (
       .clk_i (clk_i),
@@ -251,7 +250,9 @@ module mtn_product_stage
 
   always_comb begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
-      layer_amount[layer] = meta_q.shift[{pipe_tag_q[SumStage].pass, BlockIndexWidth'(layer)}];
+      layer_amount[layer] = group_q.meta.shift[{
+        pipe_tag_q[SumStage].pass, BlockIndexWidth'(layer)
+      }];
     end
   end
 
@@ -337,7 +338,7 @@ module mtn_product_stage
   // Layer 0 of a block is written in the cycle the block completes, with its
   // last antenna taken from the rounding register
   always_comb begin
-    coef_write_o.bank = bank_q;
+    coef_write_o.bank = group_q.bank;
     if (block_done) begin
       coef_write_o.addr = {
         coef_tag.pass, BlockIndexWidth'(0), coef_tag.antenna[AntennaIndexWidth-1:BlockIndexWidth]
@@ -419,13 +420,13 @@ module mtn_product_stage
   // Filter information
   // ===========================================================================
 
-  assign info_valid_o = (state_q == StInfo);
+  assign info_valid_o = (group_q.state == StInfo);
 
   always_comb begin
-    info_o.tag   = meta_q.tag;
-    info_o.flags = meta_q.flags;
-    info_o.bank  = bank_q;
-    info_o.w_exp = meta_q.w_exp;
+    info_o.tag   = group_q.meta.tag;
+    info_o.flags = group_q.meta.flags;
+    info_o.bank  = group_q.bank;
+    info_o.w_exp = group_q.meta.w_exp;
     for (int layer = 0; layer < MaxLayers; layer++) begin
       info_o.w_norm[layer] = norm_q[layer];
     end
@@ -446,15 +447,16 @@ module mtn_product_stage
 
   `MTN_ASSERT(product_info_hold, info_stall |=> info_valid_o && $stable(info_o))
   `MTN_ASSERT(product_claim_free, bank_claim_o |-> free_bank_valid_i)
-  `MTN_ASSERT(product_write_owned, coef_write_valid_o |-> (state_q inside {StRun, StDrain}))
-  `MTN_ASSERT(product_idle_counters, (state_q == StIdle) |-> (antenna_q == '0) && (pass_q == '0))
-  `MTN_ASSERT(product_second_pass_whole, issue && (pass_q != '0) |-> slot_valid_i)
+  `MTN_ASSERT(product_write_owned, coef_write_valid_o |-> (group_q.state inside {StRun, StDrain}))
+  `MTN_ASSERT(product_idle_counters,
+              (group_q.state == StIdle) |-> (group_q.antenna == '0) && (group_q.pass == '0))
+  `MTN_ASSERT(product_second_pass_whole, issue && (group_q.pass != '0) |-> slot_valid_i)
   `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q)
-  `MTN_ASSERT(product_antennas, (state_q != StIdle) |-> antennas_legal)
+  `MTN_ASSERT(product_antennas, (group_q.state != StIdle) |-> antennas_legal)
   `MTN_ASSERT(product_release_owned, slot_release_o |-> slot_valid_i)
-  `MTN_COVER(product_two_passes, issue_last && (pass_q != '0))
+  `MTN_COVER(product_two_passes, issue_last && (group_q.pass != '0))
   `MTN_COVER(product_early_start, start && !slot_valid_i)
-  `MTN_COVER(product_second_pass_wait, (state_q == StRun) && !issue)
+  `MTN_COVER(product_second_pass_wait, (group_q.state == StRun) && !issue)
   `MTN_COVER(product_info_stall, info_valid_o && !info_ready_i)
 
 endmodule

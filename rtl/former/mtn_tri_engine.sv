@@ -28,13 +28,19 @@ module mtn_tri_engine
   localparam int unsigned Stages = 3 + Levels;
   localparam int unsigned SumWidth = ProductWidth + 1 + Levels;
 
-  logic        [Stages-1:0] valid_q;
-  logic        [Stages-1:0] first_q;
-  logic        [Stages-1:0] last_q;
-  engine_tag_t [Stages-1:0] tag_q;
-  acc_row_t                 acc_q;
-  logic                     out_valid_q;
-  engine_tag_t              out_tag_q;
+  typedef struct packed {
+    logic [Stages-1:0]        valid;
+    logic [Stages-1:0]        first;
+    logic [Stages-1:0]        last;
+    engine_tag_t [Stages-1:0] tag;
+    logic                     out_valid;
+    engine_tag_t              out_tag;
+  } pipe_t;
+
+  localparam pipe_t PipeIdle = '0;
+
+  pipe_t    pipe_q;
+  acc_row_t acc_q;
 
   // ===========================================================================
   // Control pipeline
@@ -42,26 +48,16 @@ module mtn_tri_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      first_q     <= '0;
-      last_q      <= '0;
-      tag_q       <= '0;
-      out_valid_q <= 1'b0;
-      out_tag_q   <= '0;
+      pipe_q <= PipeIdle;
     end else if (clear_i) begin
-      valid_q     <= '0;
-      first_q     <= '0;
-      last_q      <= '0;
-      tag_q       <= '0;
-      out_valid_q <= 1'b0;
-      out_tag_q   <= '0;
+      pipe_q <= PipeIdle;
     end else begin
-      valid_q     <= {valid_q[Stages-2:0], in_valid_i};
-      first_q     <= {first_q[Stages-2:0], in_first_i};
-      last_q      <= {last_q[Stages-2:0], in_last_i};
-      tag_q       <= {tag_q[Stages-2:0], in_tag_i};
-      out_valid_q <= valid_q[Stages-1] && last_q[Stages-1];
-      out_tag_q   <= tag_q[Stages-1];
+      pipe_q.valid     <= {pipe_q.valid[Stages-2:0], in_valid_i};
+      pipe_q.first     <= {pipe_q.first[Stages-2:0], in_first_i};
+      pipe_q.last      <= {pipe_q.last[Stages-2:0], in_last_i};
+      pipe_q.tag       <= {pipe_q.tag[Stages-2:0], in_tag_i};
+      pipe_q.out_valid <= pipe_q.valid[Stages-1] && pipe_q.last[Stages-1];
+      pipe_q.out_tag   <= pipe_q.tag[Stages-1];
     end
   end
 
@@ -103,13 +99,13 @@ module mtn_tri_engine
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[Stages-1]) begin
+    if (pipe_q.valid[Stages-1]) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         logic signed [SumWidth-1:0] sum_re;
         logic signed [SumWidth-1:0] sum_im;
         sum_re = sums[lane][SumWidth-1:0];
         sum_im = sums[lane][2*SumWidth-1:SumWidth];
-        if (first_q[Stages-1]) begin
+        if (pipe_q.first[Stages-1]) begin
           acc_q[lane].i <= AccWidth'(sum_re);
           acc_q[lane].q <= AccWidth'(sum_im);
         end else begin
@@ -124,8 +120,8 @@ module mtn_tri_engine
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_tag_o   = out_tag_q;
+  assign out_valid_o = pipe_q.out_valid;
+  assign out_tag_o   = pipe_q.out_tag;
   assign out_sum_o   = acc_q;
 
   // ===========================================================================

@@ -62,77 +62,83 @@ module mtn_tri_stage
   // Group state
   // ===========================================================================
 
-  state_e                             state_q;
-  logic         [LayerIndexWidth-1:0] row_q;
-  logic         [     ChunkWidth-1:0] chunk_q;
-  logic                               wait_q;
-  logic                               l_done_q;
-  logic         [LayerCountWidth-1:0] l_rows_q;
-  logic         [LayerCountWidth-1:0] t_rows_q;
-  group_tag_t                         load_tag_q;
-  group_flags_t                       load_flags_q;
-  logic signed  [     ShiftWidth-1:0] load_min_q;
-  group_tag_t                         tag_q;
-  group_flags_t                       flags_q;
-  logic signed  [    ExpSumWidth-1:0] block_exp_q;
-  logic signed  [    ExpSumWidth-1:0] c_base_q;
+  typedef struct packed {
+    state_e                        state;
+    logic [LayerIndexWidth-1:0]    row;
+    logic [ChunkWidth-1:0]         chunk;
+    logic                          waiting;
+    logic                          l_done;
+    logic [LayerCountWidth-1:0]    l_rows;
+    logic [LayerCountWidth-1:0]    t_rows;
+    group_tag_t                    load_tag;
+    group_flags_t                  load_flags;
+    logic signed [ShiftWidth-1:0]  load_min;
+    group_tag_t                    tag;
+    group_flags_t                  flags;
+    logic signed [ExpSumWidth-1:0] block_exp;
+    logic signed [ExpSumWidth-1:0] c_base;
+    logic                          noise_ready;
+    // Group in the X pipeline
+    logic                          x_busy;
+    group_tag_t                    x_tag;
+    group_flags_t                  x_flags;
+    logic signed [ExpSumWidth-1:0] x_c_base;
+    logic [NoiseWidth-1:0]         x_noise_mant;
+    logic signed [ExpSumWidth-1:0] x_noise_exp;
+    logic [LayerCountWidth-1:0]    layers_done;
+  } seq_t;
 
-  // Group in the X pipeline
-  logic                               x_busy_q;
-  group_tag_t                         x_tag_q;
-  group_flags_t                       x_flags_q;
-  logic signed  [    ExpSumWidth-1:0] x_c_base_q;
-  logic         [     NoiseWidth-1:0] x_noise_mant_q;
-  logic signed  [    ExpSumWidth-1:0] x_noise_exp_q;
-  logic         [LayerCountWidth-1:0] layers_done_q;
+  // StLoad with every field zero
+  localparam seq_t SeqIdle = '0;
 
-  logic         [      RinvWidth-1:0] rinv_q         [MaxLayers];
-  logic signed  [     ShiftWidth-1:0] rinv_exp_q     [MaxLayers];
-  logic signed  [    AmountWidth-1:0] sub_amount_q   [MaxLayers];
-  logic signed  [    AmountWidth-1:0] diag_amount_q  [MaxLayers];
+  seq_t                              seq_q;
 
-  row18_t       [          Terms-1:0] lt_read;
-  row18_t       [          Terms-1:0] lt_pivot_part;
-  row18_t                             lt_pivot;
-  logic         [LayerIndexWidth-1:0] last_row;
-  logic         [     ChunkWidth-1:0] last_chunk_all;
-  logic         [     ChunkWidth-1:0] sub_last_chunk;
-  logic         [LayerCountWidth-1:0] sub_needed;
-  logic signed  [    ExpSumWidth-1:0] window_top;
-  logic signed  [    ExpSumWidth-1:0] group_exp;
-  logic                               l_accept;
-  logic                               t_write;
-  logic         [LayerIndexWidth-1:0] t_write_row;
-  row18_t                             t_write_data;
-  logic                               layer_done;
-  logic                               commit;
-  logic                               noise_done;
-  logic         [     NoiseWidth-1:0] noise_mant;
-  logic signed  [    ExpSumWidth-1:0] noise_exp;
-  logic                               noise_ready_q;
+  logic        [      RinvWidth-1:0] rinv_q         [MaxLayers];
+  logic signed [     ShiftWidth-1:0] rinv_exp_q     [MaxLayers];
+  logic signed [    AmountWidth-1:0] sub_amount_q   [MaxLayers];
+  logic signed [    AmountWidth-1:0] diag_amount_q  [MaxLayers];
+
+  row18_t      [          Terms-1:0] lt_read;
+  row18_t      [          Terms-1:0] lt_pivot_part;
+  row18_t                            lt_pivot;
+  logic        [LayerIndexWidth-1:0] last_row;
+  logic        [     ChunkWidth-1:0] last_chunk_all;
+  logic        [     ChunkWidth-1:0] sub_last_chunk;
+  logic        [LayerCountWidth-1:0] sub_needed;
+  logic signed [    ExpSumWidth-1:0] window_top;
+  logic signed [    ExpSumWidth-1:0] group_exp;
+  logic                              l_accept;
+  logic                              t_write;
+  logic        [LayerIndexWidth-1:0] t_write_row;
+  row18_t                            t_write_data;
+  logic                              layer_done;
+  logic                              commit;
+  logic                              noise_done;
+  logic        [     NoiseWidth-1:0] noise_mant;
+  logic signed [    ExpSumWidth-1:0] noise_exp;
 
   assign last_row = LayerIndexWidth'(layers_i - 1'b1);
   assign last_chunk_all = ChunkWidth'(last_row >> TermIndexWidth);
   // A chunk may issue once every T row that it reads has been written
-  assign sub_needed = (LayerCountWidth'({chunk_q, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) <
-                       LayerCountWidth'(row_q)) ?
-      LayerCountWidth'({chunk_q, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) :
-      LayerCountWidth'(row_q);
-  assign sub_last_chunk = (row_q == '0) ? '0 : ChunkWidth'((row_q - 1'b1) >> TermIndexWidth);
+  assign sub_needed = (LayerCountWidth'({seq_q.chunk, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) <
+                       LayerCountWidth'(seq_q.row)) ?
+      LayerCountWidth'({seq_q.chunk, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) :
+      LayerCountWidth'(seq_q.row);
+  assign sub_last_chunk = (seq_q.row == '0) ? '0 : ChunkWidth'((seq_q.row - 1'b1) >> TermIndexWidth);
   // L and T share the row store, so the next group loads once X has read T
-  assign l_ready_o = (state_q == StLoad) && !l_done_q;
+  assign l_ready_o = (seq_q.state == StLoad) && !seq_q.l_done;
   assign l_accept = l_valid_i && l_ready_o;
   // A layer far weaker than the others would take every bit from them, so
   // the group exponent is the largest one within a window above the smallest,
   // and a layer above the window saturates instead.
-  assign window_top = ExpSumWidth'(load_min_q) + ExpSumWidth'(ExpWindow);
+  assign window_top = ExpSumWidth'(seq_q.load_min) + ExpSumWidth'(ExpWindow);
 
   // Largest eligible exponent, as a balanced tree
   logic signed [ExpSumWidth-1:0] exp_tree[TreeLevels+1][MaxLayers];
 
   always_comb begin
     for (int layer = 0; layer < MaxLayers; layer++) begin
-      exp_tree[0][layer] = ExpSumWidth'(load_min_q);
+      exp_tree[0][layer] = ExpSumWidth'(seq_q.load_min);
       if ((layer < int'(layers_i)) && (ExpSumWidth'(rinv_exp_q[layer]) <= window_top)) begin
         exp_tree[0][layer] = ExpSumWidth'(rinv_exp_q[layer]);
       end
@@ -158,11 +164,11 @@ module mtn_tri_stage
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .start_i    (state_q == StExp),
+      .start_i    (seq_q.state == StExp),
       .noise_i    (noise_i),
       .load_step_i(load_step_i),
-      .retries_i  (load_flags_q.retries),
-      .exponent_i (load_tag_q.exponent),
+      .retries_i  (seq_q.load_flags.retries),
+      .exponent_i (seq_q.load_tag.exponent),
       .done_o     (noise_done),
       .mant_o     (noise_mant),
       .exp_o      (noise_exp)
@@ -183,20 +189,20 @@ module mtn_tri_stage
     issue_valid = 1'b0;
     issue_first = 1'b0;
     issue_last  = 1'b0;
-    issue_tag   = '{phase: PhaseSub, row: row_q};
+    issue_tag   = '{phase: PhaseSub, row: seq_q.row};
     issue_coef  = '0;
     issue_rows  = '0;
 
-    unique case (state_q)
+    unique case (seq_q.state)
       StSub: begin
         // The T row being written is forwarded, which saves a cycle per row
-        issue_valid = !wait_q && ((t_rows_q + LayerCountWidth'(t_write)) >= sub_needed);
-        issue_first = (chunk_q == '0);
-        issue_last  = (chunk_q == sub_last_chunk);
+        issue_valid = !seq_q.waiting && ((seq_q.t_rows + LayerCountWidth'(t_write)) >= sub_needed);
+        issue_first = (seq_q.chunk == '0);
+        issue_last  = (seq_q.chunk == sub_last_chunk);
         for (int term = 0; term < Terms; term++) begin
           logic [LayerIndexWidth:0] index;
-          index = {1'b0, chunk_q, TermIndexWidth'(term)};
-          if (index < {1'b0, row_q}) begin
+          index = {1'b0, seq_q.chunk, TermIndexWidth'(term)};
+          if (index < {1'b0, seq_q.row}) begin
             issue_coef[term] = lt_pivot[index[LayerIndexWidth-1:0]];
             issue_rows[term] = (t_write && (t_write_row == index[LayerIndexWidth-1:0])) ?
                 t_write_data : lt_read[term];
@@ -205,15 +211,15 @@ module mtn_tri_stage
       end
       StX: begin
         issue_valid = 1'b1;
-        issue_first = (chunk_q == ChunkWidth'(row_q >> TermIndexWidth));
-        issue_last  = (chunk_q == last_chunk_all);
-        issue_tag   = '{phase: PhaseX, row: row_q};
+        issue_first = (seq_q.chunk == ChunkWidth'(seq_q.row >> TermIndexWidth));
+        issue_last  = (seq_q.chunk == last_chunk_all);
+        issue_tag   = '{phase: PhaseX, row: seq_q.row};
         for (int term = 0; term < Terms; term++) begin
           logic [LayerIndexWidth:0] index;
-          index = {1'b0, chunk_q, TermIndexWidth'(term)};
+          index = {1'b0, seq_q.chunk, TermIndexWidth'(term)};
           if (index < (LayerIndexWidth + 1)'(layers_i)) begin
-            issue_coef[term].i = lt_read[term][row_q].i;
-            issue_coef[term].q = -lt_read[term][row_q].q;
+            issue_coef[term].i = lt_read[term][seq_q.row].i;
+            issue_coef[term].q = -lt_read[term][seq_q.row].q;
             issue_rows[term]   = lt_read[term];
           end
         end
@@ -228,157 +234,115 @@ module mtn_tri_stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StLoad;
-      row_q          <= '0;
-      chunk_q        <= '0;
-      wait_q         <= 1'b0;
-      l_done_q       <= 1'b0;
-      l_rows_q       <= '0;
-      t_rows_q       <= '0;
-      load_tag_q     <= '0;
-      load_flags_q   <= '0;
-      load_min_q     <= '0;
-      tag_q          <= '0;
-      flags_q        <= '0;
-      block_exp_q    <= '0;
-      c_base_q       <= '0;
-      noise_ready_q  <= 1'b0;
-      x_busy_q       <= 1'b0;
-      x_tag_q        <= '0;
-      x_flags_q      <= '0;
-      x_c_base_q     <= '0;
-      x_noise_mant_q <= '0;
-      x_noise_exp_q  <= '0;
-      layers_done_q  <= '0;
+      seq_q <= SeqIdle;
     end else if (clear_i) begin
-      state_q        <= StLoad;
-      row_q          <= '0;
-      chunk_q        <= '0;
-      wait_q         <= 1'b0;
-      l_done_q       <= 1'b0;
-      l_rows_q       <= '0;
-      t_rows_q       <= '0;
-      load_tag_q     <= '0;
-      load_flags_q   <= '0;
-      load_min_q     <= '0;
-      tag_q          <= '0;
-      flags_q        <= '0;
-      block_exp_q    <= '0;
-      c_base_q       <= '0;
-      noise_ready_q  <= 1'b0;
-      x_busy_q       <= 1'b0;
-      x_tag_q        <= '0;
-      x_flags_q      <= '0;
-      x_c_base_q     <= '0;
-      x_noise_mant_q <= '0;
-      x_noise_exp_q  <= '0;
-      layers_done_q  <= '0;
+      seq_q <= SeqIdle;
     end else begin
       // Row loading
       if (l_accept) begin
-        l_rows_q <= l_rows_q + 1'b1;
+        seq_q.l_rows <= seq_q.l_rows + 1'b1;
         if (l_i.row == '0) begin
-          load_tag_q   <= l_i.tag;
-          load_flags_q <= l_i.flags;
-          load_min_q   <= l_i.rinv_exp;
-        end else if (l_i.rinv_exp < load_min_q) begin
-          load_min_q <= l_i.rinv_exp;
+          seq_q.load_tag   <= l_i.tag;
+          seq_q.load_flags <= l_i.flags;
+          seq_q.load_min   <= l_i.rinv_exp;
+        end else if (l_i.rinv_exp < seq_q.load_min) begin
+          seq_q.load_min <= l_i.rinv_exp;
         end
         if (l_i.last) begin
-          l_done_q <= 1'b1;
+          seq_q.l_done <= 1'b1;
         end
       end
       if (t_write) begin
-        t_rows_q <= t_rows_q + 1'b1;
+        seq_q.t_rows <= seq_q.t_rows + 1'b1;
       end
       if (noise_done) begin
-        noise_ready_q <= 1'b1;
+        seq_q.noise_ready <= 1'b1;
       end
       if (commit) begin
-        layers_done_q <= '0;
-        x_busy_q      <= 1'b0;
+        seq_q.layers_done <= '0;
+        seq_q.x_busy      <= 1'b0;
       end else if (layer_done) begin
-        layers_done_q <= layers_done_q + 1'b1;
+        seq_q.layers_done <= seq_q.layers_done + 1'b1;
       end
 
-      unique case (state_q)
+      unique case (seq_q.state)
         StLoad: begin
-          if (l_done_q) begin
-            state_q <= StExp;
+          if (seq_q.l_done) begin
+            seq_q.state <= StExp;
           end
         end
         StExp: begin
-          block_exp_q   <= group_exp;
-          noise_ready_q <= 1'b0;
-          state_q       <= StPrep;
+          seq_q.block_exp   <= group_exp;
+          seq_q.noise_ready <= 1'b0;
+          seq_q.state       <= StPrep;
         end
         StPrep: begin
-          tag_q <= load_tag_q;
-          flags_q <= load_flags_q;
-          c_base_q <= (block_exp_q <<< 1) - ExpSumWidth'(CBias) - ExpSumWidth'(XShift) -
-              ExpSumWidth'(load_tag_q.exponent);
-          l_done_q <= 1'b0;
-          l_rows_q <= '0;
-          t_rows_q <= '0;
-          row_q <= '0;
-          chunk_q <= '0;
-          wait_q <= 1'b0;
-          state_q <= StSub;
+          seq_q.tag <= seq_q.load_tag;
+          seq_q.flags <= seq_q.load_flags;
+          seq_q.c_base <= (seq_q.block_exp <<< 1) - ExpSumWidth'(CBias) - ExpSumWidth'(XShift) -
+              ExpSumWidth'(seq_q.load_tag.exponent);
+          seq_q.l_done <= 1'b0;
+          seq_q.l_rows <= '0;
+          seq_q.t_rows <= '0;
+          seq_q.row <= '0;
+          seq_q.chunk <= '0;
+          seq_q.waiting <= 1'b0;
+          seq_q.state <= StSub;
         end
         StSub: begin
           if (issue_valid) begin
-            chunk_q <= issue_last ? '0 : chunk_q + 1'b1;
-            if (issue_last && (row_q == last_row)) begin
-              wait_q <= 1'b1;
+            seq_q.chunk <= issue_last ? '0 : seq_q.chunk + 1'b1;
+            if (issue_last && (seq_q.row == last_row)) begin
+              seq_q.waiting <= 1'b1;
             end else if (issue_last) begin
-              row_q <= row_q + 1'b1;
+              seq_q.row <= seq_q.row + 1'b1;
             end
           end
-          if (wait_q && (t_rows_q == layers_i)) begin
-            state_q <= StXWait;
+          if (seq_q.waiting && (seq_q.t_rows == layers_i)) begin
+            seq_q.state <= StXWait;
           end
         end
         // The previous group must have committed and the Y slot must be free
         StXWait: begin
           if (out_grant_i) begin
-            state_q        <= StX;
-            row_q          <= '0;
-            chunk_q        <= '0;
-            x_busy_q       <= 1'b1;
-            x_tag_q        <= tag_q;
-            x_flags_q      <= flags_q;
-            x_c_base_q     <= c_base_q;
-            x_noise_mant_q <= noise_mant;
-            x_noise_exp_q  <= noise_exp;
+            seq_q.state        <= StX;
+            seq_q.row          <= '0;
+            seq_q.chunk        <= '0;
+            seq_q.x_busy       <= 1'b1;
+            seq_q.x_tag        <= seq_q.tag;
+            seq_q.x_flags      <= seq_q.flags;
+            seq_q.x_c_base     <= seq_q.c_base;
+            seq_q.x_noise_mant <= noise_mant;
+            seq_q.x_noise_exp  <= noise_exp;
           end
         end
         StX: begin
           if (issue_last) begin
-            if (row_q == last_row) begin
-              state_q <= StLoad;
-              row_q   <= '0;
-              chunk_q <= '0;
+            if (seq_q.row == last_row) begin
+              seq_q.state <= StLoad;
+              seq_q.row   <= '0;
+              seq_q.chunk <= '0;
             end else begin
-              row_q   <= row_q + 1'b1;
-              chunk_q <= ChunkWidth'((row_q + 1'b1) >> TermIndexWidth);
+              seq_q.row   <= seq_q.row + 1'b1;
+              seq_q.chunk <= ChunkWidth'((seq_q.row + 1'b1) >> TermIndexWidth);
             end
           end else begin
-            chunk_q <= chunk_q + 1'b1;
+            seq_q.chunk <= seq_q.chunk + 1'b1;
           end
         end
-        default: state_q <= StLoad;
+        default: seq_q.state <= StLoad;
       endcase
     end
   end
 
   // X waits for the G rows of its group, which K reads one per row
-  assign out_request_o = (state_q == StXWait) && !x_busy_q && noise_ready_q &&
+  assign out_request_o = (seq_q.state == StXWait) && !seq_q.x_busy && seq_q.noise_ready &&
       (g_count_i >= GStoreCountWidth'(layers_i));
-  assign out_seq_o = tag_q.seq;
-  assign commit = x_busy_q && (layers_done_q == layers_i);
+  assign out_seq_o = seq_q.tag.seq;
+  assign commit = seq_q.x_busy && (seq_q.layers_done == layers_i);
   assign commit_o = commit;
-  assign commit_tag_o = x_tag_q;
-  assign commit_flags_o = x_flags_q;
+  assign commit_tag_o = seq_q.x_tag;
+  assign commit_flags_o = seq_q.x_flags;
 
   // ===========================================================================
   // Row storage
@@ -390,10 +354,10 @@ module mtn_tri_stage
       rinv_exp_q[l_i.row]   <= l_i.rinv_exp;
       sub_amount_q[l_i.row] <= clamp_amount(ExpSumWidth'(UBias) - ExpSumWidth'(l_i.rinv_exp));
     end
-    if (state_q == StPrep) begin
+    if (seq_q.state == StPrep) begin
       for (int layer = 0; layer < MaxLayers; layer++) begin
-        diag_amount_q[layer] <=
-            clamp_amount(block_exp_q + ExpSumWidth'(DiagBias) - ExpSumWidth'(rinv_exp_q[layer]));
+        diag_amount_q[layer] <= clamp_amount(
+            seq_q.block_exp + ExpSumWidth'(DiagBias) - ExpSumWidth'(rinv_exp_q[layer]));
       end
     end
   end
@@ -413,11 +377,11 @@ module mtn_tri_stage
       end
     end
 
-    assign lt_read[term]       = bank_q[chunk_q];
-    assign lt_pivot_part[term] = bank_q[row_q[LayerIndexWidth-1:TermIndexWidth]];
+    assign lt_read[term]       = bank_q[seq_q.chunk];
+    assign lt_pivot_part[term] = bank_q[seq_q.row[LayerIndexWidth-1:TermIndexWidth]];
   end
 
-  assign lt_pivot = lt_pivot_part[row_q[TermIndexWidth-1:0]];
+  assign lt_pivot = lt_pivot_part[seq_q.row[TermIndexWidth-1:0]];
 
   // ===========================================================================
   // Engine
@@ -471,10 +435,10 @@ module mtn_tri_stage
       .clear_i      (clear_i),
       .layers_i     (layers_i),
       .es_i         (es_i),
-      .failed_i     (x_flags_q.failed),
-      .c_base_i     (x_c_base_q),
-      .noise_mant_i (x_noise_mant_q),
-      .noise_exp_i  (x_noise_exp_q),
+      .failed_i     (seq_q.x_flags.failed),
+      .c_base_i     (seq_q.x_c_base),
+      .noise_mant_i (seq_q.x_noise_mant),
+      .noise_exp_i  (seq_q.x_noise_exp),
       .g_pop_o      (g_pop_o),
       .g_row_i      (g_pop_row_i),
       .g_exponent_i (g_pop_exponent_i),
@@ -508,14 +472,14 @@ module mtn_tri_stage
   assign layers_legal = (layers_i != '0) && (layers_i <= LayerCountWidth'(MaxLayers));
 `endif
 
-  `MTN_ASSERT_KNOWN(tri_state_known, state_q)
-  `MTN_ASSERT(tri_rows_in_order, row_accept |-> (LayerCountWidth'(l_i.row) == l_rows_q))
+  `MTN_ASSERT_KNOWN(tri_state_known, seq_q.state)
+  `MTN_ASSERT(tri_rows_in_order, row_accept |-> (LayerCountWidth'(l_i.row) == seq_q.l_rows))
   `MTN_ASSERT(tri_last_row, row_accept |-> (l_i.last == (l_i.row == last_row)))
-  `MTN_ASSERT(tri_rows_owned, (row_valid_o || layer_valid_o) |-> x_busy_q)
+  `MTN_ASSERT(tri_rows_owned, (row_valid_o || layer_valid_o) |-> seq_q.x_busy)
   `MTN_ASSERT(tri_grant_requested, out_grant_i |-> out_request_o)
-  `MTN_ASSERT(tri_layers_range, (l_valid_i || (state_q != StLoad)) |-> layers_legal)
-  `MTN_COVER(tri_failed_group, commit_o && x_flags_q.failed)
-  `MTN_COVER(tri_retried_group, commit_o && (x_flags_q.retries != '0))
-  `MTN_COVER(tri_sub_during_x_drain, (state_q == StSub) && x_busy_q)
+  `MTN_ASSERT(tri_layers_range, (l_valid_i || (seq_q.state != StLoad)) |-> layers_legal)
+  `MTN_COVER(tri_failed_group, commit_o && seq_q.x_flags.failed)
+  `MTN_COVER(tri_retried_group, commit_o && (seq_q.x_flags.retries != '0))
+  `MTN_COVER(tri_sub_during_x_drain, (seq_q.state == StSub) && seq_q.x_busy)
 
 endmodule
