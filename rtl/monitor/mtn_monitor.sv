@@ -67,9 +67,10 @@ module mtn_monitor
     row18_t                          a;
   } stored_row_t;
 
+  // The readers take the A field only, so the output FIFO holds no G field
   typedef struct packed {
-    logic      neumann;
-    gram_row_t row;
+    logic        neumann;
+    stored_row_t row;
   } out_row_t;
 
   // ===========================================================================
@@ -321,9 +322,17 @@ module mtn_monitor
 
   assign chol_valid_o  = out_valid && !out_head.neumann;
   assign neu_a_valid_o = out_valid && out_head.neumann;
-  assign chol_o        = out_head.row;
-  assign neu_a_o       = out_head.row;
-  assign out_pop       = out_head.neumann ? neu_a_ready_i : chol_ready_i;
+  always_comb begin
+    chol_o            = '0;
+    chol_o.tag        = out_head.row.tag;
+    chol_o.g_exponent = out_head.row.g_exponent;
+    chol_o.row        = out_head.row.row;
+    chol_o.last       = out_head.row.last;
+    chol_o.a          = out_head.row.a;
+  end
+
+  assign neu_a_o = chol_o;
+  assign out_pop = out_head.neumann ? neu_a_ready_i : chol_ready_i;
 
   // ===========================================================================
   // Group value phi
