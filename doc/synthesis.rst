@@ -135,6 +135,41 @@ copied 19 times, one copy per LLR unit and packer stage, and a unit run of
 the demapper after that change gave -30 ps on a reciprocal path of the
 SINR lanes. Neither miss appears in the whole-block runs of section 2.
 
+The changes of the second round in section 5 were checked by the unit runs
+below. Because synthesis spends any slack on area, a unit run at the
+uncertainty of section 1 lands within a few picoseconds of zero whatever
+the depth of its paths. Runs were therefore also made with 70 ps of
+uncertainty, 20 ps over section 1, so that a met clock there leaves at
+least 20 ps of margin. The DMA runs give the AXI ports of the unit the
+block's delays of 60% of the period and its other ports the 5% of a unit
+run.
+
+.. table:: Unit runs of the second round
+
+   ============== ======= =========== ======= ========= ========= ======= =========================================
+   Unit           Commit  Uncertainty Cells   Registers Area um^2 Slack   Worst path
+   ============== ======= =========== ======= ========= ========= ======= =========================================
+   mtn_normalizer 0cccc28 50 ps       87,920  12,177    10,829    1 ps    u_samples.mant2_q to part_low3_q
+   mtn_normalizer 0e7cb9d 50 ps       89,050  12,432    10,960    6 ps    u_samples.mant2_q to part_low3_q
+   mtn_normalizer 0cccc28 70 ps       87,692  12,177    10,819    8 ps    u_samples.mant2_q to part_low3_q
+   mtn_normalizer 0e7cb9d 70 ps       89,913  12,432    11,013    2 ps    u_samples.mant2_q to part_low3_q
+   mtn_dma        0cccc28 70 ps       45,375  14,515    15,790    3 ps    rd1_arready_i to
+                                                                          u_estimate_engine.slot_beats_q
+   mtn_dma        c06185b 70 ps       46,486  14,522    15,823    1 ps    u_sample_walker.walk_q to walk_q
+   mtn_gram       5d8930d 70 ps       529,147 74,930    77,957    12 ps   beat_q to g_pe.prod_qq_q (multiply)
+   mtn_former     6e0de7b 70 ps       980,645 121,199   130,102   6 ps    u_tri_stage.u_engine.u_cmac.b_im_q to
+                                                                          partial_q (multiply)
+   ============== ======= =========== ======= ========= ========= ======= =========================================
+
+Every unit run of the table meets the clock, the runs before the changes
+included, and none of them reproduces the misses of the whole block in
+section 2. The worst AXI output of the DMA run at c06185b (wr_aw_o) has
+123 ps to spare at 70 ps, and its worst AXI input (rd0_arready_i) 11 ps.
+In the former run the complex multiply of the product stage is no longer
+among the four worst register paths. Whether the normalizer, read ready
+and product stage paths have gained their margin in the block is known
+only from the next whole-block run.
+
 4. Memories
 ===========
 
@@ -181,34 +216,45 @@ The arrays below stay in registers.
    u_former L and T rows          16 x 576          9,216      the triangular engine reads four T rows and an
                                                                L row a cycle
    u_neumann G and F operands     2 x 16 x 576      18,432     the product array reads every row a cycle
-   u_monitor.u_out.storage_q      4 x 1,213         4,852      four-row output FIFO, not moved behind the
-                                                               wrapper
    ============================== ================= ========== ==============================================
+
+The output FIFO of the monitor (u_monitor.u_out) holds only the fields that
+the Cholesky array and the Neumann unit read, without the G field of the
+Gram row, which the monitor never fills. Its four rows of 637 bits (2,548)
+stay in registers at full rate.
 
 5. Timing Changes
 =================
 
-The changes below were made to the units of the Gram array, the Cholesky
-array and the demapper. None changes a result bit. The latencies of the
-Gram drain (22 cycles), the Cholesky array (392 cycles idle, 485 cycles
-with back-to-back input) and the demapper (commit after 18 cycles, RE to
-LLR stage output in 13 cycles) are unchanged in the unit testbenches.
+The changes below were made to the units for the clock. None changes a
+result bit, and none adds a pipeline stage. The latencies of the Gram
+drain (22 cycles), the Cholesky array (392 cycles idle, 485 cycles with
+back-to-back input) and the demapper (commit after 18 cycles, RE to LLR
+stage output in 13 cycles) are unchanged in the unit testbenches.
 
 .. table:: Changes for the clock
 
-   ============= =================================================================
-   Unit          Change
-   ============= =================================================================
-   mtn_gram      output rows held in RAM queues, nine credits per port for one
-                 row per cycle, one operand copy per PE diagonal (16 in place of
-                 4)
-   mtn_cholesky  pair sums formed as a carry select at bit 19, column to scale
-                 picked a cycle ahead of the multipliers
-   mtn_demapper  LLR factor and grid scale constant picked a stage ahead of their
-                 multipliers, LLR shift picked a stage ahead of its shifters,
-                 mantissa copies of the two parts kept apart, next group start
-                 formed ahead of the last RE of a group
-   ============= =================================================================
+   ============== =================================================================
+   Unit           Change
+   ============== =================================================================
+   mtn_gram       output rows held in RAM queues, nine credits per port for one
+                  row per cycle, one operand copy per PE diagonal (16 in place of
+                  4), products loaded on every edge without an enable
+   mtn_cholesky   pair sums formed as a carry select at bit 19, column to scale
+                  picked a cycle ahead of the multipliers
+   mtn_demapper   LLR factor and grid scale constant picked a stage ahead of their
+                  multipliers, LLR shift picked a stage ahead of its shifters,
+                  mantissa copies of the two parts kept apart, next group start
+                  formed ahead of the last RE of a group
+   mtn_normalizer beta mantissa copied once per lane ahead of the scale products
+                  (16 copies in place of one)
+   mtn_former     H row operands of the product stage copied once per layer (8
+                  copies in place of one)
+   mtn_dma        ARVALID, RREADY, AWVALID, WVALID and BREADY driven by flops
+                  that drive only the port
+   mtn_registers  irq_o driven by a flop, loaded from the next IRQ_STATUS and
+                  IRQ_ENABLE, and PREADY by a flop that drives only the port
+   ============== =================================================================
 
 The Gram accumulator keeps its split at bit 20. The low half adds in the
 pair stage and hands its carry to the high half one cycle later, and every

@@ -135,7 +135,7 @@ check, with its reason. None of them fails `make ci`.
 
 - Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The remaining paths were not mended, because a further whole-block run did not fit in the release.
 - Layout (`make pnr`) and the netlist equivalence check were not run.
-- Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
+- Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - mtn_neumann.sv holds 662 lines of logic, past the house limit of about 600, and is to be split. The Neumann unit and the former still each compute the layer shift of their inverse rows (Filter Former Arithmetic, section 4.5) in their own logic, where one shared module would do.
 - Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
