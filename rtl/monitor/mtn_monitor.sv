@@ -132,39 +132,46 @@ module mtn_monitor
   // Input and row buffer
   // ===========================================================================
 
+  typedef struct packed {
+    logic [Slots-1:0]                    complete;
+    logic [Slots-1:0]                    decided;
+    logic [Slots-1:0][RowCountWidth-1:0] written;
+    logic                                write_slot;
+    logic                                read_slot;
+    logic [RowCountWidth-1:0]            read_row;
+    logic                                read_valid;
+    logic                                dec_slot;
+    logic [Slots-1:0]                    slot_neumann;
+    group_check_t [Slots-1:0]            slot_check;
+    logic [NoteCountWidth-1:0]           pending;
+  } buffer_t;
+
+  localparam buffer_t BufferIdle = '0;
+
+  buffer_t                           buffer_q;
   logic                              accept;
   logic                              note_room;
-  logic         [         Slots-1:0] complete_q;
-  logic         [         Slots-1:0] decided_q;
-  logic         [ RowCountWidth-1:0] written_q        [Slots];
-  logic                              write_slot_q;
-  logic                              read_slot_q;
-  logic         [ RowCountWidth-1:0] read_row_q;
   logic                              read_en;
   logic                              read_last;
   logic                              read_route_known;
-  logic                              read_valid_q;
   logic                              read_stamp_q;
   logic                              read_neumann_q;
   group_check_t                      read_check_q;
-  logic                              dec_slot_q;
   logic                              phi_valid;
   logic                              dec_neumann;
   group_check_t                      dec_check;
-  logic         [         Slots-1:0] slot_neumann_q;
-  group_check_t                      slot_check_q     [Slots];
   stored_row_t                       write_row;
   stored_row_t                       read_row;
   logic         [ OutCountWidth-1:0] out_count;
-  logic         [NoteCountWidth-1:0] pending_q;
   logic                              bypass;
   logic         [NoteCountWidth-1:0] check_count;
   logic         [NoteCountWidth-1:0] route_count;
 
   // Groups accepted but not yet decided each owe one entry in both queues
-  assign note_room = (32'(pending_q) + 32'(check_count) < NoteDepth) &&
-                     (32'(pending_q) + 32'(route_count) < NoteDepth);
-  assign a_ready_o = !complete_q[write_slot_q] && ((written_q[write_slot_q] != '0) || note_room);
+  assign note_room = (32'(buffer_q.pending) + 32'(check_count) < NoteDepth) &&
+                     (32'(buffer_q.pending) + 32'(route_count) < NoteDepth);
+  assign a_ready_o = !buffer_q.complete[buffer_q.write_slot] &&
+                     ((buffer_q.written[buffer_q.write_slot] != '0) || note_room);
   assign accept = a_valid_i && a_ready_o;
 
   assign write_row.tag = a_i.tag;
@@ -180,65 +187,51 @@ module mtn_monitor
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .write_en_i  (accept),
-      .write_addr_i({write_slot_q, a_i.row}),
+      .write_addr_i({buffer_q.write_slot, a_i.row}),
       .write_data_i(write_row),
       .read_en_i   (read_en),
-      .read_addr_i ({read_slot_q, read_row_q[LayerIndexWidth-1:0]}),
+      .read_addr_i ({buffer_q.read_slot, buffer_q.read_row[LayerIndexWidth-1:0]}),
       .read_data_o (read_row)
   );
 
   // Read a row once it is written and its route is known. The last row of a
   // Cholesky group also waits for phi, because it carries phi in its tag. The
   // Neumann unit gets phi on its own port, so its rows do not wait.
-  assign read_route_known = static_q || decided_q[read_slot_q];
-  assign read_last = complete_q[read_slot_q] &&
-                     (read_row_q == written_q[read_slot_q] - RowCountWidth'(1));
-  assign read_en = (read_row_q < written_q[read_slot_q]) && read_route_known &&
-                   (!read_last || decided_q[read_slot_q] || (static_q && static_neumann_q)) &&
-                   (32'(out_count) + 32'(read_valid_q) < OutDepth);
+  assign read_route_known = static_q || buffer_q.decided[buffer_q.read_slot];
+  assign read_last = buffer_q.complete[buffer_q.read_slot] &&
+                     (buffer_q.read_row ==
+                      buffer_q.written[buffer_q.read_slot] - RowCountWidth'(1));
+  assign read_en = (buffer_q.read_row < buffer_q.written[buffer_q.read_slot]) &&
+                   read_route_known &&
+                   (!read_last || buffer_q.decided[buffer_q.read_slot] ||
+                    (static_q && static_neumann_q)) &&
+                   (32'(out_count) + 32'(buffer_q.read_valid) < OutDepth);
 
   // A row of a group whose route is fixed goes straight to the output when the
   // reader has caught up, which saves the two cycles through the buffer
-  assign bypass = accept && static_q && (read_slot_q == write_slot_q) &&
-                  (read_row_q == written_q[write_slot_q]) && !read_valid_q &&
+  assign bypass = accept && static_q && (buffer_q.read_slot == buffer_q.write_slot) &&
+                  (buffer_q.read_row == buffer_q.written[buffer_q.write_slot]) &&
+                  !buffer_q.read_valid &&
                   (out_count < OutCountWidth'(OutDepth)) && (!a_i.last || static_neumann_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      complete_q     <= '0;
-      decided_q      <= '0;
-      written_q      <= '{default: '0};
-      write_slot_q   <= 1'b0;
-      read_slot_q    <= 1'b0;
-      read_row_q     <= '0;
-      read_valid_q   <= 1'b0;
-      dec_slot_q     <= 1'b0;
-      slot_neumann_q <= '0;
-      slot_check_q   <= '{default: '0};
-      pending_q      <= '0;
+      buffer_q <= BufferIdle;
     end else if (job_clear_i) begin
-      complete_q     <= '0;
-      decided_q      <= '0;
-      written_q      <= '{default: '0};
-      write_slot_q   <= 1'b0;
-      read_slot_q    <= 1'b0;
-      read_row_q     <= '0;
-      read_valid_q   <= 1'b0;
-      dec_slot_q     <= 1'b0;
-      slot_neumann_q <= '0;
-      slot_check_q   <= '{default: '0};
-      pending_q      <= '0;
+      buffer_q <= BufferIdle;
     end else begin
-      read_valid_q <= read_en;
-      pending_q    <= pending_q + NoteCountWidth'(accept && (written_q[write_slot_q] == '0)) -
+      buffer_q.read_valid <= read_en;
+      buffer_q.pending <= buffer_q.pending +
+          NoteCountWidth'(accept && (buffer_q.written[buffer_q.write_slot] == '0)) -
           NoteCountWidth'(phi_valid);
 
       // Writer
       if (accept) begin
-        written_q[write_slot_q] <= written_q[write_slot_q] + RowCountWidth'(1);
+        buffer_q.written[buffer_q.write_slot] <=
+            buffer_q.written[buffer_q.write_slot] + RowCountWidth'(1);
         if (a_i.last) begin
-          complete_q[write_slot_q] <= 1'b1;
-          write_slot_q             <= !write_slot_q;
+          buffer_q.complete[buffer_q.write_slot] <= 1'b1;
+          buffer_q.write_slot                    <= !buffer_q.write_slot;
         end
       end
 
@@ -246,23 +239,23 @@ module mtn_monitor
       // unit by a fixed route may have left its slot already.
       if (phi_valid) begin
         if (!(static_q && static_neumann_q)) begin
-          decided_q[dec_slot_q] <= 1'b1;
+          buffer_q.decided[buffer_q.dec_slot] <= 1'b1;
         end
-        slot_neumann_q[dec_slot_q] <= dec_neumann;
-        slot_check_q[dec_slot_q]   <= dec_check;
-        dec_slot_q                 <= !dec_slot_q;
+        buffer_q.slot_neumann[buffer_q.dec_slot] <= dec_neumann;
+        buffer_q.slot_check[buffer_q.dec_slot]   <= dec_check;
+        buffer_q.dec_slot                        <= !buffer_q.dec_slot;
       end
 
       // Reader, which the clear of a finished slot must follow
       if (read_en || bypass) begin
         if (read_en ? read_last : a_i.last) begin
-          read_row_q              <= '0;
-          read_slot_q             <= !read_slot_q;
-          complete_q[read_slot_q] <= 1'b0;
-          decided_q[read_slot_q]  <= 1'b0;
-          written_q[read_slot_q]  <= '0;
+          buffer_q.read_row                     <= '0;
+          buffer_q.read_slot                    <= !buffer_q.read_slot;
+          buffer_q.complete[buffer_q.read_slot] <= 1'b0;
+          buffer_q.decided[buffer_q.read_slot]  <= 1'b0;
+          buffer_q.written[buffer_q.read_slot]  <= '0;
         end else begin
-          read_row_q <= read_row_q + RowCountWidth'(1);
+          buffer_q.read_row <= buffer_q.read_row + RowCountWidth'(1);
         end
       end
     end
@@ -270,9 +263,10 @@ module mtn_monitor
 
   always_ff @(posedge clk_i) begin
     if (read_en) begin
-      read_neumann_q <= static_q ? static_neumann_q : slot_neumann_q[read_slot_q];
-      read_check_q   <= slot_check_q[read_slot_q];
-      read_stamp_q   <= read_last && !(static_q ? static_neumann_q : slot_neumann_q[read_slot_q]);
+      read_neumann_q <= static_q ? static_neumann_q : buffer_q.slot_neumann[buffer_q.read_slot];
+      read_check_q <= buffer_q.slot_check[buffer_q.read_slot];
+      read_stamp_q   <= read_last &&
+          !(static_q ? static_neumann_q : buffer_q.slot_neumann[buffer_q.read_slot]);
     end
   end
 
@@ -311,7 +305,7 @@ module mtn_monitor
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
-      .in_valid_i (read_valid_q || bypass),
+      .in_valid_i (buffer_q.read_valid || bypass),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),
       .out_valid_o(out_valid),
@@ -438,15 +432,17 @@ module mtn_monitor
   // Assertions
   // ===========================================================================
 
-  `MTN_ASSERT(monitor_rows_in_order,
-              accept && !job_clear_i |-> (RowCountWidth'(a_i.row) == written_q[write_slot_q]))
+  `MTN_ASSERT(
+      monitor_rows_in_order,
+      accept && !job_clear_i |-> (RowCountWidth'(a_i.row) == buffer_q.written[buffer_q.write_slot]))
   `MTN_ASSERT(monitor_check_room, (phi_valid && dec_neumann) |-> check_in_ready)
   `MTN_ASSERT(monitor_route_room, (phi_valid && !static_q) |-> route_in_ready)
-  `MTN_ASSERT(monitor_out_room, (read_valid_q || bypass) |-> out_in_ready)
-  `MTN_ASSERT(monitor_one_source, !(read_valid_q && bypass))
-  `MTN_ASSERT(monitor_decision_slot,
-              (phi_valid && !(static_q && static_neumann_q)) |-> !decided_q[dec_slot_q])
-  `MTN_ASSERT(monitor_pending, phi_valid |-> (pending_q != '0))
+  `MTN_ASSERT(monitor_out_room, (buffer_q.read_valid || bypass) |-> out_in_ready)
+  `MTN_ASSERT(monitor_one_source, !(buffer_q.read_valid && bypass))
+  `MTN_ASSERT(
+      monitor_decision_slot,
+      (phi_valid && !(static_q && static_neumann_q)) |-> !buffer_q.decided[buffer_q.dec_slot])
+  `MTN_ASSERT(monitor_pending, phi_valid |-> (buffer_q.pending != '0))
   `MTN_ASSERT(monitor_static_route, (phi_valid && static_q) |-> (dec_neumann == static_neumann_q))
   `MTN_ASSERT_HANDSHAKE(monitor_chol, chol_valid_o, chol_ready_i || job_clear_i, chol_o)
   `MTN_ASSERT_HANDSHAKE(monitor_neu_a, neu_a_valid_o, neu_a_ready_i || job_clear_i, neu_a_o)
