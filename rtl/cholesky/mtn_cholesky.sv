@@ -538,45 +538,43 @@ module mtn_cholesky
   // Output buffer
   // ===========================================================================
 
-  logic                               out_valid_q;
-  logic         [LayerIndexWidth-1:0] out_row_q;
-  logic         [LayerCountWidth-1:0] out_rows_q;
-  group_tag_t                         out_tag_q;
-  group_flags_t                       out_flags_q;
-  cplx18_t                            out_matrix     [Lanes] [Lanes];
-  logic         [      RinvWidth-1:0] out_rinv_mant_q[Lanes];
-  logic signed  [     ShiftWidth-1:0] out_rinv_exp_q [Lanes];
+  typedef struct packed {
+    logic                       valid;
+    logic [LayerIndexWidth-1:0] row;
+    logic [LayerCountWidth-1:0] rows;
+    group_tag_t                 tag;
+    group_flags_t               flags;
+  } out_state_t;
+
+  localparam out_state_t OutIdle = '0;
+
+  out_state_t                   out_q;
+  cplx18_t                      out_matrix     [Lanes] [Lanes];
+  logic        [ RinvWidth-1:0] out_rinv_mant_q[Lanes];
+  logic signed [ShiftWidth-1:0] out_rinv_exp_q [Lanes];
 
   assign out_take = l_valid_o && l_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_row_q   <= '0;
-      out_rows_q  <= '0;
-      out_tag_q   <= '0;
-      out_flags_q <= '0;
+      out_q <= OutIdle;
     end else if (job_clear_i) begin
-      out_valid_q <= 1'b0;
-      out_row_q   <= '0;
-      out_rows_q  <= '0;
-      out_tag_q   <= '0;
-      out_flags_q <= '0;
+      out_q <= OutIdle;
     end else if (out_copy) begin
-      out_valid_q           <= 1'b1;
-      out_row_q             <= '0;
-      out_rows_q            <= rows_q[ctx_out_q];
-      out_tag_q             <= tag_q[ctx_out_q];
-      out_flags_q           <= '0;
-      out_flags_q.retries   <= attempt_q[ctx_out_q];
-      out_flags_q.failed    <= failed_q[ctx_out_q];
-      out_flags_q.mode      <= INV_CHOLESKY;
-      out_flags_q.divergent <= tag_q[ctx_out_q].divergent;
-      out_flags_q.fallback  <= tag_q[ctx_out_q].fallback;
+      out_q.valid           <= 1'b1;
+      out_q.row             <= '0;
+      out_q.rows            <= rows_q[ctx_out_q];
+      out_q.tag             <= tag_q[ctx_out_q];
+      out_q.flags           <= '0;
+      out_q.flags.retries   <= attempt_q[ctx_out_q];
+      out_q.flags.failed    <= failed_q[ctx_out_q];
+      out_q.flags.mode      <= INV_CHOLESKY;
+      out_q.flags.divergent <= tag_q[ctx_out_q].divergent;
+      out_q.flags.fallback  <= tag_q[ctx_out_q].fallback;
     end else if (out_take) begin
-      out_row_q <= out_row_q + 1'b1;
+      out_q.row <= out_q.row + 1'b1;
       if (l_o.last) begin
-        out_valid_q <= 1'b0;
+        out_q.valid <= 1'b0;
       end
     end
   end
@@ -610,18 +608,18 @@ module mtn_cholesky
     end
   end
 
-  assign l_valid_o = out_valid_q;
+  assign l_valid_o = out_q.valid;
 
   always_comb begin
     l_o           = '0;
-    l_o.tag       = out_tag_q;
-    l_o.flags     = out_flags_q;
-    l_o.row       = out_row_q;
-    l_o.last      = (LayerCountWidth'(out_row_q) == out_rows_q - 1'b1);
-    l_o.rinv_mant = out_rinv_mant_q[out_row_q];
-    l_o.rinv_exp  = out_rinv_exp_q[out_row_q];
+    l_o.tag       = out_q.tag;
+    l_o.flags     = out_q.flags;
+    l_o.row       = out_q.row;
+    l_o.last      = (LayerCountWidth'(out_q.row) == out_q.rows - 1'b1);
+    l_o.rinv_mant = out_rinv_mant_q[out_q.row];
+    l_o.rinv_exp  = out_rinv_exp_q[out_q.row];
     for (int c = 0; c < Lanes; c++) begin
-      l_o.l[c] = out_matrix[out_row_q][c];
+      l_o.l[c] = out_matrix[out_q.row][c];
     end
   end
 
