@@ -112,7 +112,17 @@ module mtn_gram
   // Product pipeline control
   // ===========================================================================
 
-  logic    beat_valid_q;
+  typedef struct packed {
+    logic beat_valid;
+    logic prod_valid;
+    logic pair_valid;
+    logic high_valid;
+    logic done;
+  } valid_pipe_t;
+
+  localparam valid_pipe_t PipeIdle = '0;
+
+  valid_pipe_t pipe_q;
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
@@ -120,40 +130,28 @@ module mtn_gram
   // that a copy feeds at most two PEs. With four copies the fan-out into the multipliers
   // took a quarter of the cycle. Keep stops synthesis merging them.
   (* keep *) beat16_t beat_q[OperandCopies];
-  logic    prod_valid_q;
   logic    prod_bank_q;
   logic    prod_first_q;
   logic    prod_last_q;
-  logic    pair_valid_q;
   logic    pair_bank_q;
   logic    pair_first_q;
   logic    pair_last_q;
-  logic    high_valid_q;
   logic    high_bank_q;
   logic    high_first_q;
   logic    high_last_q;
-  logic    done_q;
   logic    done_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-      prod_valid_q <= 1'b0;
-      pair_valid_q <= 1'b0;
-      high_valid_q <= 1'b0;
-      done_q       <= 1'b0;
+      pipe_q <= PipeIdle;
     end else if (job_clear_i) begin
-      beat_valid_q <= 1'b0;
-      prod_valid_q <= 1'b0;
-      pair_valid_q <= 1'b0;
-      high_valid_q <= 1'b0;
-      done_q       <= 1'b0;
+      pipe_q <= PipeIdle;
     end else begin
-      beat_valid_q <= take;
-      prod_valid_q <= beat_valid_q;
-      pair_valid_q <= prod_valid_q;
-      high_valid_q <= pair_valid_q;
-      done_q       <= high_valid_q && high_last_q;
+      pipe_q.beat_valid <= take;
+      pipe_q.prod_valid <= pipe_q.beat_valid;
+      pipe_q.pair_valid <= pipe_q.prod_valid;
+      pipe_q.high_valid <= pipe_q.pair_valid;
+      pipe_q.done       <= pipe_q.high_valid && high_last_q;
     end
   end
 
@@ -168,22 +166,22 @@ module mtn_gram
         end
       end
     end
-    if (beat_valid_q) begin
+    if (pipe_q.beat_valid) begin
       prod_bank_q  <= beat_bank_q;
       prod_first_q <= beat_first_q;
       prod_last_q  <= beat_last_q;
     end
-    if (prod_valid_q) begin
+    if (pipe_q.prod_valid) begin
       pair_bank_q  <= prod_bank_q;
       pair_first_q <= prod_first_q;
       pair_last_q  <= prod_last_q;
     end
-    if (pair_valid_q) begin
+    if (pipe_q.pair_valid) begin
       high_bank_q  <= pair_bank_q;
       high_first_q <= pair_first_q;
       high_last_q  <= pair_last_q;
     end
-    if (high_valid_q && high_last_q) begin
+    if (pipe_q.high_valid && high_last_q) begin
       done_bank_q <= high_bank_q;
     end
   end
@@ -206,11 +204,11 @@ module mtn_gram
         cplx_gram_t                     acc       [Banks];
 
         // conj(h_r) h_c. The products load on every edge and are read only in
-        // the cycle after beat_valid_q, so no enable sits behind the multipliers.
+        // the cycle after pipe_q.beat_valid, so no enable sits behind the multipliers.
         always_ff @(posedge clk_i) begin
           prod_ii_q <= beat_q[Copy][r].i * beat_q[Copy][c].i;
           prod_qq_q <= beat_q[Copy][r].q * beat_q[Copy][c].q;
-          if (prod_valid_q) begin
+          if (pipe_q.prod_valid) begin
             pair_i_q <= PairWidth'(prod_ii_q) + PairWidth'(prod_qq_q);
           end
         end
@@ -222,7 +220,7 @@ module mtn_gram
           always_ff @(posedge clk_i) begin
             prod_iq_q <= beat_q[Copy][r].i * beat_q[Copy][c].q;
             prod_qi_q <= beat_q[Copy][r].q * beat_q[Copy][c].i;
-            if (prod_valid_q) begin
+            if (pipe_q.prod_valid) begin
               pair_q_q <= PairWidth'(prod_iq_q) - PairWidth'(prod_qi_q);
             end
           end
@@ -250,7 +248,7 @@ module mtn_gram
                            {1'b0, pair_q_q[AccLowWidth-1:0]};
 
         always_ff @(posedge clk_i) begin
-          if (pair_valid_q) begin
+          if (pipe_q.pair_valid) begin
             low_i_q[pair_bank_q] <= low_i_sum[AccLowWidth-1:0];
             low_q_q[pair_bank_q] <= low_q_sum[AccLowWidth-1:0];
             carry_i_q            <= low_i_sum[AccLowWidth];
@@ -258,7 +256,7 @@ module mtn_gram
             pair_high_i_q        <= AccHighWidth'(pair_i_q >>> AccLowWidth);
             pair_high_q_q        <= AccHighWidth'(pair_q_q >>> AccLowWidth);
           end
-          if (high_valid_q) begin
+          if (pipe_q.high_valid) begin
             high_i_q[high_bank_q] <= (high_first_q ? '0 : high_i_q[high_bank_q]) +
                                      pair_high_i_q + AccHighWidth'(carry_i_q);
             high_q_q[high_bank_q] <= (high_first_q ? '0 : high_q_q[high_bank_q]) +
@@ -302,7 +300,7 @@ module mtn_gram
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (job_clear_i),
-      .valid_i     (done_q),
+      .valid_i     (pipe_q.done),
       .bank_i      (done_bank_q),
       .diag_i      (diag),
       .es_i        (es),
