@@ -100,18 +100,24 @@ module mtn_group_slots
   // Slot state
   // ===========================================================================
 
-  logic      [         YSlots-1:0] slot_leaving;
-  logic                            gain_last;
-  slot_t                           gain_slot_q;
-  logic      [LayerIndexWidth-1:0] gain_row_q;
-  logic                            gain_pending_q;
-  slot_t                           pending_slot_q;
-  logic      [LayerIndexWidth-1:0] pending_row_q;
-  logic      [ GainCountWidth-1:0] gain_count;
-  logic                            gain_in_ready;
-  logic      [ GainCountWidth-1:0] gain_credit;
-  gain_row_t                       gain_row;
-  logic      [LayerIndexWidth-1:0] last_row;
+  logic [YSlots-1:0] slot_leaving;
+  logic              gain_last;
+  typedef struct packed {
+    slot_t                      slot;
+    logic [LayerIndexWidth-1:0] row;
+    logic                       pending;
+    slot_t                      pending_slot;
+    logic [LayerIndexWidth-1:0] pending_row;
+  } gain_read_t;
+
+  localparam gain_read_t GainIdle = '0;
+
+  gain_read_t                       gain_q;
+  logic       [ GainCountWidth-1:0] gain_count;
+  logic                             gain_in_ready;
+  logic       [ GainCountWidth-1:0] gain_credit;
+  gain_row_t                        gain_row;
+  logic       [LayerIndexWidth-1:0] last_row;
 
   always_comb begin
     for (int slot = 0; slot < YSlots; slot++) begin
@@ -168,7 +174,7 @@ module mtn_group_slots
         read_ptr_q              <= read_ptr_q + 1'b1;
       end
       if (gain_last) begin
-        gain_done_q[pending_slot_q] <= 1'b1;
+        gain_done_q[gain_q.pending_slot] <= 1'b1;
       end
     end
   end
@@ -303,48 +309,40 @@ module mtn_group_slots
 
 
   assign last_row = LayerIndexWidth'(layers_i - 1'b1);
-  assign gain_credit = gain_count + GainCountWidth'(gain_pending_q);
-  assign k_read      = valid_q[gain_slot_q] && !gain_done_q[gain_slot_q] &&
+  assign gain_credit = gain_count + GainCountWidth'(gain_q.pending);
+  assign k_read      = valid_q[gain_q.slot] && !gain_done_q[gain_q.slot] &&
       (gain_credit < GainCountWidth'(GainDepth));
-  assign k_read_addr = KAddrWidth'({gain_slot_q, gain_row_q});
-  assign gain_last = gain_pending_q && (pending_row_q == last_row);
+  assign k_read_addr = KAddrWidth'({gain_q.slot, gain_q.row});
+  assign gain_last = gain_q.pending && (gain_q.pending_row == last_row);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_slot_q    <= '0;
-      gain_row_q     <= '0;
-      gain_pending_q <= 1'b0;
-      pending_slot_q <= '0;
-      pending_row_q  <= '0;
+      gain_q <= GainIdle;
     end else if (clear_i) begin
-      gain_slot_q    <= '0;
-      gain_row_q     <= '0;
-      gain_pending_q <= 1'b0;
-      pending_slot_q <= '0;
-      pending_row_q  <= '0;
+      gain_q <= GainIdle;
     end else begin
-      gain_pending_q <= k_read;
+      gain_q.pending <= k_read;
       if (k_read) begin
-        pending_slot_q <= gain_slot_q;
-        pending_row_q  <= gain_row_q;
-        if (gain_row_q == last_row) begin
-          gain_row_q  <= '0;
-          gain_slot_q <= gain_slot_q + 1'b1;
+        gain_q.pending_slot <= gain_q.slot;
+        gain_q.pending_row  <= gain_q.row;
+        if (gain_q.row == last_row) begin
+          gain_q.row  <= '0;
+          gain_q.slot <= gain_q.slot + 1'b1;
         end else begin
-          gain_row_q <= gain_row_q + 1'b1;
+          gain_q.row <= gain_q.row + 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    gain_row                  = '0;
-    gain_row.tag              = meta_q[pending_slot_q].tag;
-    gain_row.flags            = meta_q[pending_slot_q].flags;
-    gain_row.row              = pending_row_q;
-    gain_row.last             = (pending_row_q == last_row);
-    gain_row.k                = k_read_row;
-    gain_row.k[pending_row_q] = diag_q[pending_slot_q][pending_row_q];
+    gain_row                       = '0;
+    gain_row.tag                   = meta_q[gain_q.pending_slot].tag;
+    gain_row.flags                 = meta_q[gain_q.pending_slot].flags;
+    gain_row.row                   = gain_q.pending_row;
+    gain_row.last                  = (gain_q.pending_row == last_row);
+    gain_row.k                     = k_read_row;
+    gain_row.k[gain_q.pending_row] = diag_q[gain_q.pending_slot][gain_q.pending_row];
   end
 
   mtn_fifo #(
@@ -354,7 +352,7 @@ module mtn_group_slots
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (gain_pending_q),
+      .in_valid_i (gain_q.pending),
       .in_ready_o (gain_in_ready),
       .in_data_i  (gain_row),
       .out_valid_o(gain_valid_o),
@@ -391,7 +389,7 @@ module mtn_group_slots
               (inv_accept && (tri_row_valid_i || tri_layer_valid_i)) |-> (inv_slot != tri_slot_q))
   `MTN_ASSERT(slots_release_owned, release_i |-> read_valid_o)
   `MTN_ASSERT(slots_head_before_valid, read_valid_o |-> read_head_o)
-  `MTN_ASSERT(slots_gain_no_overflow, gain_pending_q |-> gain_in_ready)
+  `MTN_ASSERT(slots_gain_no_overflow, gain_q.pending |-> gain_in_ready)
   `MTN_COVER(slots_inv_after_tri, inv_accept && !valid_q[tri_slot_q] && (inv_slot != tri_slot_q))
   `MTN_COVER(slots_both_full, &valid_q)
   `MTN_COVER(slots_inv_refused_for_k, inv_valid_i && tri_row_valid_i)

@@ -120,11 +120,12 @@ module mtn_tri_stage
   assign last_row = LayerIndexWidth'(layers_i - 1'b1);
   assign last_chunk_all = ChunkWidth'(last_row >> TermIndexWidth);
   // A chunk may issue once every T row that it reads has been written
-  assign sub_needed = (LayerCountWidth'({seq_q.chunk, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) <
-                       LayerCountWidth'(seq_q.row)) ?
+  assign sub_needed = (LayerCountWidth'({seq_q.chunk, TermIndexWidth'(0)}) +
+                       LayerCountWidth'(Terms) < LayerCountWidth'(seq_q.row)) ?
       LayerCountWidth'({seq_q.chunk, TermIndexWidth'(0)}) + LayerCountWidth'(Terms) :
       LayerCountWidth'(seq_q.row);
-  assign sub_last_chunk = (seq_q.row == '0) ? '0 : ChunkWidth'((seq_q.row - 1'b1) >> TermIndexWidth);
+  assign sub_last_chunk = (seq_q.row == '0) ? '0 :
+      ChunkWidth'((seq_q.row - 1'b1) >> TermIndexWidth);
   // L and T share the row store, so the next group loads once X has read T
   assign l_ready_o = (seq_q.state == StLoad) && !seq_q.l_done;
   assign l_accept = l_valid_i && l_ready_o;
