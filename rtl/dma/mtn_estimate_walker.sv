@@ -91,7 +91,8 @@ module mtn_estimate_walker
   assign group_start = (walk_q.remain == walk_q.rows);
   assign spaced = !group_start || (spacing_q == '0);
 
-  assign req_valid_o = walk_q.active && slot_free_q && spaced && ({1'b0, walk_q.first_beat} < beat_limit_q);
+  assign req_valid_o = walk_q.active && slot_free_q && spaced &&
+                       ({1'b0, walk_q.first_beat} < beat_limit_q);
   assign req_o.addr = walk_q.burst_addr;
   assign req_o.beats = beats;
   assign req_o.kind = READ_DATA;

@@ -172,7 +172,8 @@ module mtn_write_engine
                          (open_q.age < AgeWidth'(CloseAge)) &&
                          (beat.addr[AxiAddrWidth-1:BeatShift] == open_q.next);
   assign close_want    = open_q.valid &&
-                         (open_q.sealed || (open_q.age >= AgeWidth'(CloseAge)) || (beat_valid && !joinable));
+                         (open_q.sealed || (open_q.age >= AgeWidth'(CloseAge)) ||
+                          (beat_valid && !joinable));
   assign close_ok = close_want && burst_ready;
   assign accept = beat_valid && stage_room && (joinable || !open_q.valid || close_ok) && !abort_i;
 
