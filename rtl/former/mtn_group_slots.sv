@@ -381,6 +381,76 @@ module mtn_group_slots
   end
 `endif
 
+  // ===========================================================================
+  // Merge order
+  // ===========================================================================
+
+  // The proof asserts these flags as they are, so each check stays a single
+  // expression. A group is complete when its source has committed it or
+  // handed in its last row, and it is kept by the slot of its sequence
+  // number until the product stage releases it.
+`ifndef SYNTHESIS
+  logic  [       SeqWidth-1:0] read_count_q;
+  logic  [       SeqWidth-1:0] gain_group_q;
+  logic  [LayerIndexWidth-1:0] gain_row_count_q;
+  logic  [         YSlots-1:0] complete_q;
+  logic                        complete_tri;
+  logic                        complete_inv;
+  slot_t                       read_slot;
+  logic                        merge_read_in_order;
+  logic                        merge_read_complete;
+  logic                        merge_complete_presented;
+  logic                        merge_gain_in_order;
+
+  assign complete_tri = tri_commit_i;
+  assign complete_inv = inv_accept && inv_i.last;
+  assign read_slot    = slot_t'(read_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_q     <= '0;
+      gain_group_q     <= '0;
+      gain_row_count_q <= '0;
+      complete_q       <= '0;
+    end else if (clear_i) begin
+      read_count_q     <= '0;
+      gain_group_q     <= '0;
+      gain_row_count_q <= '0;
+      complete_q       <= '0;
+    end else begin
+      if (release_i) begin
+        read_count_q          <= read_count_q + 1'b1;
+        complete_q[read_slot] <= 1'b0;
+      end
+      if (complete_tri) begin
+        complete_q[slot_t'(tri_commit_tag_i.seq)] <= 1'b1;
+      end
+      if (complete_inv) begin
+        complete_q[inv_slot] <= 1'b1;
+      end
+      if (gain_valid_o && gain_ready_i) begin
+        gain_row_count_q <= gain_o.last ? '0 : gain_row_count_q + 1'b1;
+        if (gain_o.last) begin
+          gain_group_q <= gain_group_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign merge_read_in_order = !(read_head_o || read_valid_o) ||
+      (read_meta_o.tag.seq == read_count_q);
+  assign merge_read_complete = !read_valid_o || complete_q[read_slot];
+  assign merge_complete_presented = !complete_q[read_slot] || read_valid_o;
+  assign merge_gain_in_order = !gain_valid_o ||
+      ((gain_o.tag.seq == gain_group_q) && (gain_o.row == gain_row_count_q) &&
+       (gain_o.last == (gain_row_count_q == last_row)));
+`endif
+
+  `MTN_ASSERT(slots_merge_read_in_order, merge_read_in_order)
+  `MTN_ASSERT(slots_merge_read_complete, merge_read_complete)
+  `MTN_ASSERT(slots_merge_complete_presented, merge_complete_presented)
+  `MTN_ASSERT(slots_merge_gain_in_order, merge_gain_in_order)
+
   `MTN_ASSERT(slots_inv_rows_in_order, inv_accept |-> (LayerCountWidth'(inv_i.row) == inv_rows_q))
   `MTN_ASSERT(slots_inv_last_row, inv_accept |-> (inv_i.last == (inv_i.row == last_row)))
   `MTN_ASSERT(slots_tri_write_owned,
