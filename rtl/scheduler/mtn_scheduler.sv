@@ -587,4 +587,76 @@ module mtn_scheduler
   `MTN_ASSERT(record_balance, (jobs_taken_q - records_written_q) <= 1)
 `endif
 
+  // ===========================================================================
+  // Abort time
+  // ===========================================================================
+
+  // The proof asserts these flags as they are. The cost of an abort counts
+  // the cycles from the abort cycle, leaving out those spent in ABORT while
+  // the DMA is still owed beats or responses, whose number the DMA bounds.
+`ifndef SYNTHESIS
+  localparam int unsigned AbortStartCycles = 3;
+  localparam int unsigned AbortRecordCycles = 3;
+  localparam int unsigned AbortFetchCycles = 5;
+
+  logic       sequence_cause;
+  logic       abort_waiting;
+  logic       no_next_fetch;
+  logic       abort_pending_q;
+  logic [1:0] abort_wait_q;
+  logic       abort_track_q;
+  logic [2:0] abort_cost_q;
+  logic       abort_starts_in_time;
+  logic       abort_record_in_time;
+  logic       abort_fetch_in_time;
+
+  // Tracking ends at the next descriptor request, or when no job can be
+  // popped, or when the popped job fails its address check
+  assign no_next_fetch = (state_q == SCHED_IDLE) &&
+      (!queue_valid || ctrl_i.quiesce || flush_i || (state_d == SCHED_FINISH));
+  assign sequence_cause = cause_now && !end_q &&
+      ((state_q == SCHED_START) || (state_q == SCHED_RUN));
+  assign abort_waiting = (state_q == SCHED_ABORT) && !abort_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_pending_q <= 1'b0;
+      abort_wait_q    <= '0;
+      abort_track_q   <= 1'b0;
+      abort_cost_q    <= '0;
+    end else begin
+      if (sequence_cause) begin
+        abort_pending_q <= 1'b1;
+        abort_wait_q    <= 2'd1;
+      end else if (job_abort_o) begin
+        abort_pending_q <= 1'b0;
+      end else if (abort_pending_q && (abort_wait_q != '1)) begin
+        abort_wait_q <= abort_wait_q + 1'b1;
+      end
+
+      if (sequence_cause) begin
+        abort_track_q <= 1'b1;
+        abort_cost_q  <= 3'd1;
+      end else if (abort_track_q) begin
+        if (desc_req_valid_o || no_next_fetch) begin
+          abort_track_q <= 1'b0;
+        end else if (!abort_waiting && (abort_cost_q != '1)) begin
+          abort_cost_q <= abort_cost_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign abort_starts_in_time = !abort_pending_q || job_abort_o ||
+      (32'(abort_wait_q) < AbortStartCycles);
+  assign abort_record_in_time = !(abort_track_q && finish) ||
+      (32'(abort_cost_q) <= AbortRecordCycles);
+  assign abort_fetch_in_time = !(abort_track_q && desc_req_valid_o) ||
+      (32'(abort_cost_q) <= AbortFetchCycles);
+`endif
+
+  `MTN_ASSERT(abort_start_bound, abort_starts_in_time)
+  `MTN_ASSERT(abort_record_bound, abort_record_in_time)
+  `MTN_ASSERT(abort_fetch_bound, abort_fetch_in_time)
+
 endmodule
