@@ -224,15 +224,24 @@ SBY                ?= sby
 FORMAL_TASKS       ?= prove_write prove_constants bmc cover
 FORMAL_OPEN        ?= prove_published prove_free prove_slice prove_re prove_pool prove_states
 COVERAGE_TOP_TESTS ?= smoke:1 random:1
+MERGE_TASKS        ?= induct cover
+ABORT_TASKS        ?= prove_start prove_record prove_fetch
+ABORT_SLOW         ?= cover
 
 formal:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_TASKS)
 	formal/faults.sh $(BUILD)/formal/faults
+	$(SBY) -f --prefix $(BUILD)/formal/group_merge -j $(JOBS) formal/group_merge.sby $(MERGE_TASKS)
+	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_TASKS)
+	formal/faults_order.sh $(BUILD)/formal/faults_order
 
-# Unbounded proofs that time out today, listed in the README's known issues
+# Unbounded proofs that time out today, listed in the README's known issues,
+# and the abort cover task, which takes about ten minutes to reach and write
+# its traces
 formal-prove:
 	mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_SLOW)
 	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_OPEN)
 
 coverage:

@@ -7,16 +7,20 @@
 prove_start prove
 prove_record prove
 prove_fetch prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: timeout 900
+bmc: mode bmc
+bmc: depth 32
 cover: mode cover
 cover: depth 32
 
 [engines]
 prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
