@@ -23,8 +23,12 @@ killed=0
 survived=0
 broken=0
 
+# Ids given on the command line limit the run to their rows
+only=" $* "
+
 while IFS=$'\t' read -r id unit class file line old new test; do
   [[ "$id" =~ ^[0-9]+$ ]] || continue
+  [ "$#" -eq 0 ] || [[ "$only" == *" $id "* ]] || continue
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"

@@ -19,12 +19,16 @@ passed=0
 
 # Ids given on the command line run from their own proof files
 if [ "$#" -gt 0 ]; then
-  list=$(for id in "$@"; do printf '%s\tdv/mutants/equivalence/%s.eqy\n' "$id" "$id"; done)
+  list=$(for id in "$@"; do
+    proof=dv/mutants/equivalence/$id.ys
+    [ -f "$proof" ] || proof=dv/mutants/equivalence/$id.eqy
+    printf '%s\t%s\n' "$id" "$proof"
+  done)
 else
   list=$(cat "$proved")
 fi
 
-while IFS=$'\t' read -r id proof; do
+while IFS=$'\t' read -r id proof _; do
   [[ "$id" =~ ^[0-9]+$ ]] || continue
 
   # Mutated copy of the one file
@@ -46,8 +50,29 @@ while IFS=$'\t' read -r id proof; do
   NEW_LINE="$indent$new" LINE_NO="$line" \
     perl -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$file" > "$out/$id/$file"
 
-  # Proof
+  # Proof, by eqy or, for a Yosys script, by identical netlists of both sides
   start=$SECONDS
+  if [[ "$proof" == *.ys ]]; then
+    # Each side runs in its own process and tree, because Yosys numbers its
+    # internal names across one session
+    status=0
+    for side in gold gate; do
+      rm -rf "${out:?}/$id/$side"
+      mkdir -p "$out/$id/$side"
+      cp -r rtl "$out/$id/$side"/
+      [ "$side" = gate ] && cp "$out/$id/$file" "$out/$id/$side/$file"
+      (cd "$out/$id/$side" && yosys -q -s "$OLDPWD/$proof") > "$out/$id/$side.log" 2>&1 || status=1
+    done
+    if [ "$status" -eq 0 ] && [ -s "$out/$id/gold/netlist.il" ] &&
+       cmp -s "$out/$id/gold/netlist.il" "$out/$id/gate/netlist.il"; then
+      echo "mutant $id: proved equivalent, identical netlists ($((SECONDS - start)) s)"
+      passed=$((passed + 1))
+    else
+      echo "mutant $id: NOT PROVED (a side failed or the netlists differ, see $out/$id)"
+      failed=$((failed + 1))
+    fi
+    continue
+  fi
   eqy -f -d "$out/$id/eqy" "$proof" > "$out/$id/eqy.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ] && [ -f "$out/$id/eqy/PASS" ]; then
