@@ -93,7 +93,8 @@ Verilator and the simulator, the top-level regression in the simulator with
 its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
 undriven or multiply driven nets), `coverage` (line and branch coverage in
 Verilator), `formal` (the filter-bank proof at four antennas and two layers,
-with a planted fault for each property) and `mutants` (the table of
+the order of the former's group merge, the scheduler's share of the abort
+time bound, and a planted fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI. Layout is not
 set up yet.
@@ -125,7 +126,7 @@ runs every top-level test named in the table.
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
 | Line and branch coverage of the RTL | 90% each | 98.8% lines, 97.0% branches | `make coverage` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
 
 ## Known issues
@@ -142,5 +143,5 @@ check, with its reason. None of them fails `make ci`.
 - Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
-- Mutant 16 survives without a test or a finished proof. It changes the reset value of a register that is read only after it has been loaded, so it is believed equivalent, but its equivalence proof did not finish in 20 minutes. `make mutants` prints it as a known issue.
+- The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Formal Proofs, section 8.3).
 - The top-level tests cannot see mu above 1 in neumann_k3 (it checks bit exactness and routing only), auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, the values of bytes written by an aborted job are not compared (only their addresses), and the exact expiry cycle of a deadline is checked only in the registers unit test (Matane-MIMO Verification, section 9).
