@@ -144,7 +144,9 @@ module mtn_neumann
   // the unit at most 15 cycles after the group's last A row, while the first
   // output row leaves at least 18 cycles after the start, so the start does
   // not wait for them.
-  assign start = !control_q.busy && ctx_ready && g_full && (32'(control_q.reserved) + 32'(ctx_rows) <= OutRows);
+  assign start = !control_q.busy && ctx_ready && g_full &&
+                 (32'(control_q.reserved) + 32'(ctx_rows) <= OutRows);
+
   // The group fails only when every one of its layers is erased
   always_comb begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
@@ -375,8 +377,9 @@ module mtn_neumann
     push_row.flags.fallback  = grp_check_q.fallback;
     push_row.row             = gain_row;
     push_row.last            = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
-    // Column i of K is cleared for an erased layer i, row i of an erased layer
-    // is all zero
+
+    // An erased layer gets a zero row. Its column of Y is already zero, but its
+    // column of K is cleared here because G can still hold that column.
     if (!grp_failed_q && !grp_erased_q[gain_row]) begin
       push_row.y     = gain_y;
       push_row.w_exp = gain_w_exp;
