@@ -241,7 +241,7 @@ module mtn_neumann
   row18_t                            y_row_data;
   logic                              issue_valid;
   array_tag_t                        issue_tag;
-  u_groups_t                         issue_u;
+  matrix18_t                         issue_u;
   matrix18_t                         issue_v;
   logic                              array_valid;
   array_tag_t                        array_tag;

@@ -16,7 +16,7 @@ module mtn_neumann_array
 
     input logic       issue_valid_i,
     input array_tag_t issue_tag_i,
-    input u_groups_t  u_i,
+    input matrix18_t  u_i,
     input matrix18_t  v_i,
 
     output logic       out_valid_o,
@@ -65,10 +65,10 @@ module mtn_neumann_array
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < MaxLayers; lane++) begin
       for (int term = 0; term < MaxLayers; term++) begin
-        product_rr_q[lane][term] <= u_i[lane/GroupLanes][term].i * v_i[term][lane].i;
-        product_qq_q[lane][term] <= u_i[lane/GroupLanes][term].q * v_i[term][lane].q;
-        product_rq_q[lane][term] <= u_i[lane/GroupLanes][term].i * v_i[term][lane].q;
-        product_qr_q[lane][term] <= u_i[lane/GroupLanes][term].q * v_i[term][lane].i;
+        product_rr_q[lane][term] <= u_i[lane][term].i * v_i[term][lane].i;
+        product_qq_q[lane][term] <= u_i[lane][term].q * v_i[term][lane].q;
+        product_rq_q[lane][term] <= u_i[lane][term].i * v_i[term][lane].q;
+        product_qr_q[lane][term] <= u_i[lane][term].q * v_i[term][lane].i;
       end
     end
   end

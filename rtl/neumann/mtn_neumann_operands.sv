@@ -41,7 +41,7 @@ module mtn_neumann_operands
     output logic       g_release_o,
     output logic       issue_valid_o,
     output array_tag_t issue_tag_o,
-    output u_groups_t  issue_u_o,
+    output matrix18_t  issue_u_o,
     output matrix18_t  issue_v_o
 );
 
@@ -120,21 +120,22 @@ module mtn_neumann_operands
   // F bank and the pass for F^2
   // ===========================================================================
 
-  matrix18_t                                       f_bank_q;
-  logic                                            square_active_q;
-  logic      [LayerIndexWidth-1:0]                 square_row_q;
-  row18_t                                          square_u_q;
-  logic                                            square_issue;
-  logic                                            square_start;
-  logic                                            square_last;
-  logic                                            gain_issue;
+  matrix18_t                                      f_bank_q;
+  logic                                           square_active_q;
+  logic      [LayerIndexWidth-1:0]                square_row_q;
+  row18_t                                         square_u_q;
+  logic                                           square_issue;
+  logic                                           square_start;
+  logic                                           square_last;
+  logic                                           gain_issue;
 
-  // Every term has its own copies of the operand selects, one per lane for v
-  // and one per lane group for u, with the layer mask folded into the v
-  // selects. Each multiplier input is then an AND-OR of two registers.
-  (* keep *)logic      [      MaxLayers-1:0][LaneGroups-1:0] u_gain_q;
-  (* keep *)logic      [      MaxLayers-1:0][ MaxLayers-1:0] v_gain_q;
-  (* keep *)logic      [      MaxLayers-1:0][ MaxLayers-1:0] v_square_q;
+  // Every term and lane has its own copies of the operand selects, with the
+  // layer mask folded into the v selects, so each multiplier input is an
+  // AND-OR of two registers. A u select shared by four lanes left its output
+  // driving 64 multiplier pins.
+  (* keep *)logic      [      MaxLayers-1:0][MaxLayers-1:0] u_gain_q;
+  (* keep *)logic      [      MaxLayers-1:0][MaxLayers-1:0] v_gain_q;
+  (* keep *)logic      [      MaxLayers-1:0][MaxLayers-1:0] v_square_q;
 
   // Rows of Y enter the array as soon as they are formed, ahead of F^2
   assign gain_issue = y_valid_i;
@@ -161,7 +162,7 @@ module mtn_neumann_operands
       end else if (square_issue) begin
         square_row_q <= square_row_q + 1'b1;
       end
-      u_gain_q <= {(MaxLayers * LaneGroups) {y_early_valid_i && !clear_i}};
+      u_gain_q <= {(MaxLayers * MaxLayers) {y_early_valid_i && !clear_i}};
       for (int term = 0; term < MaxLayers; term++) begin
         v_gain_q[term]   <= {MaxLayers{y_early_valid_i && mask_i[term] && !clear_i}};
         v_square_q[term] <= {MaxLayers{!y_early_valid_i && mask_i[term] && !clear_i}};
@@ -191,9 +192,9 @@ module mtn_neumann_operands
   always_comb begin
     issue_tag_o.pass = gain_issue ? PassGain : PassSquare;
     issue_tag_o.row  = gain_issue ? y_row_i : square_row_q;
-    for (int group = 0; group < LaneGroups; group++) begin
+    for (int lane = 0; lane < MaxLayers; lane++) begin
       for (int term = 0; term < MaxLayers; term++) begin
-        issue_u_o[group][term] = u_gain_q[term][group] ? y_i[term] : square_u_q[term];
+        issue_u_o[lane][term] = u_gain_q[term][lane] ? y_i[term] : square_u_q[term];
       end
     end
     for (int term = 0; term < MaxLayers; term++) begin
@@ -215,7 +216,7 @@ module mtn_neumann_operands
     end
   end
 
-  `MTN_ASSERT(neumann_u_select_copies, u_gain_q == {(MaxLayers * LaneGroups) {y_valid_i}})
+  `MTN_ASSERT(neumann_u_select_copies, u_gain_q == {(MaxLayers * MaxLayers) {y_valid_i}})
   `MTN_ASSERT(
       neumann_v_select_copies,
       issue_valid_o |-> ((v_gain_q == v_gain_expected) && (v_square_q == v_square_expected)))

@@ -17,8 +17,6 @@ package mtn_neumann_pkg;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
   localparam int unsigned RecipWidth = 17;
-  localparam int unsigned LaneGroups = 4;
-  localparam int unsigned GroupLanes = MaxLayers / LaneGroups;
   localparam int unsigned TermLevels = $clog2(MaxLayers);
   localparam int unsigned EnergyLevels = $clog2(2 * MaxLayers);
 
@@ -55,7 +53,6 @@ package mtn_neumann_pkg;
 
   typedef cplx_acc_t [MaxLayers-1:0] acc_row_t;
   typedef row18_t [MaxLayers-1:0] matrix18_t;
-  typedef row18_t [LaneGroups-1:0] u_groups_t;
   typedef logic [MaxLayers-1:0][RecipWidth-1:0] recip_row_t;
   typedef logic [MaxLayers-1:0][MsbWidth-1:0] msb_row_t;
 
