@@ -122,9 +122,9 @@ estimate and its worst register path.
    mtn_gram      2905fa7 540,209   74,994    79,173     -3       beat_q to g_pe.prod_ii_q (multiply)
    mtn_demapper  9931161 382,845   59,468    48,470     -209     RE pipeline behind the advance enable
    mtn_cholesky  938e6fb 171,587   35,148    24,010     28       g_lane.acc_q to acc_q (column sum)
-   mtn_neumann   53ab6d1 1,063,977 97,967    139,380    41       u_operands.u_gain_q to
-                                                                 u_array.product_qq_q (operand select
-                                                                 and multiply)
+   mtn_neumann   4cc26ca 1,084,984 98,205    141,074    22       u_series.y2_y_q to
+                                                                 u_array.product_rq_q (operand and
+                                                                 multiply)
    mtn_dma       69a16e5 47,289    14,738    15,945     9        u_sample_walker.burst_addr_q to
                                                                  burst_addr_q
    mtn_registers 69a16e5 18,927    6,913     3,441      35       error_count_q to error_count_q
@@ -140,13 +140,27 @@ SINR lanes. Neither miss appears in the whole-block runs of section 2.
 
 The Neumann operand select missed by 5 ps in the whole block at c16f062,
 when one select register per term drove all 16 lanes through the layer
-mask. At 53ab6d1 each term has its own u select per group of four lanes
-and its own v select per lane, with the layer mask folded into the v
-selects, so every multiplier input is a two-way select of registers. The
-unit run at that commit meets the clock by 41 ps on this path, which is
-now the unit's worst. The unit run took 13 minutes of processor time and
-3.5 GB. The whole block was not run again, and no unit run of the Neumann
-unit before the change was completed for comparison.
+mask. Three unit runs followed, which are listed below. The whole block was
+not run again, and no unit run of the Neumann unit before the change was
+completed for comparison.
+
+.. table:: Unit runs of mtn_neumann after the operand select change
+
+   ======= ============================================== ======== ==============================
+   Commit  Operand selects                                Slack    Worst register path
+   ======= ============================================== ======== ==============================
+   53ab6d1 v per term and lane with the mask folded in,   41 ps    u_operands.u_gain_q to
+           u per term and group of four lanes                      u_array.product_qq_q
+   3240493 as 53ab6d1, with the control registers folded  3 ps     u_operands.u_gain_q to
+           and the per-layer erasure                               u_array.product_rq_q
+   4cc26ca v and u per term and lane                      22 ps    u_series.y2_y_q to
+                                                                   u_array.product_rq_q
+   ======= ============================================== ======== ==============================
+
+At 3240493 the output of a u select shared by four lanes drove 64
+multiplier pins. With a u select per lane, every multiplier input is an
+AND-OR of two registers and the select is no longer on the worst path. The
+run at 4cc26ca took 14 minutes of processor time and 4.0 GB.
 
 4. Memories
 ===========

@@ -134,7 +134,7 @@ runs every top-level test named in the table.
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The Neumann operand select now has its own select registers per term and lane group, and a unit run at 53ab6d1 meets the clock on it by 41 ps (Matane-MIMO Synthesis Results, section 3). The whole block was not run again. The other paths were not mended, because a further whole-block run did not fit in the release.
+- Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The Neumann operand select now has its own select registers per term and lane, and a unit run at 4cc26ca meets the clock by 22 ps, with the select off the worst path (Matane-MIMO Synthesis Results, section 3). The whole block was not run again. The other paths were not mended, because a further whole-block run did not fit in the release.
 - Layout (`make pnr`) and the netlist equivalence check were not run.
 - neumann_zero_diag fails. A diagonal at or below the floor now erases only its own layer in the Neumann unit, while the reference model and this test still expect the whole group to fail (every layer erased, failed flag set). With N = 16, M = 4 and one noiseless zero column, the block reports no failed group and the scoreboard counts 416 mismatches against the model. The test runs and is listed in TOP_KNOWN_FAILING until the model and the test follow the per-layer rule.
 - Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
