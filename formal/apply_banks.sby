@@ -3,43 +3,34 @@
 # Filter-bank ownership of mtn_apply at MaxN = 4, MaxM = 2
 # =============================================================================
 
-# One unbounded task per property keeps each proof to its own cone of logic
+# One induction proves the eight properties with their helper invariants
 [tasks]
-prove_write prove
-prove_constants prove
-prove_published prove
-prove_free prove
-prove_slice prove
-prove_re prove
-prove_pool prove
-prove_states prove
+prove
 bmc
 cover
 
 [options]
 prove: mode prove
-prove: timeout 1800
+prove: depth 3
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_fifo.sv mtn_apply_pkg.sv mtn_filter_banks.sv mtn_re_assembly.sv mtn_adder_tree.sv mtn_mac_array.sv mtn_re_fifo.sv mtn_apply.sv mtn_apply_formal.sv --top mtn_apply_formal
 prep -top mtn_apply_formal
-prove_write: chformal -assert -remove c:* c:write_into_claimed %d
-prove_constants: chformal -assert -remove c:* c:held_constants_kept %d
-prove_published: chformal -assert -remove c:* c:published_bank_free %d
-prove_free: chformal -assert -remove c:* c:free_bank_published %d
-prove_slice: chformal -assert -remove c:* c:slice_in_own_bank %d
-prove_re: chformal -assert -remove c:* c:re_in_own_bank %d
-prove_pool: chformal -assert -remove c:* c:pool_conserved %d
-prove_states: chformal -assert -remove c:* c:states_match_ports %d
+
+# The proof frees samples, coefficients and taps, since no property reads
+# them and their multipliers would dominate the solver's time.
+prove: flatten
+prove: cutpoint w:u_apply.taps w:u_apply.coefs w:u_apply.samples
+prove: opt_clean
 
 [files]
 formal/mtn_formal_assert.svh

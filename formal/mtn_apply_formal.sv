@@ -5,6 +5,7 @@
 
 module mtn_apply_formal
   import mtn_pkg::*;
+  import mtn_apply_pkg::*;
 (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -178,6 +179,251 @@ module mtn_apply_formal
                                     u_apply.re_in_own_bank);
   held_constants_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                          u_apply.held_constants_kept);
+
+  // ===========================================================================
+  // Strengthening invariants
+  // ===========================================================================
+
+  // Induction assumes these in the steps before the one it checks, so each
+  // is asserted and proved beside the property of its task. Together they
+  // relate the bank states to the commit queue and to every slice in flight.
+
+  localparam int unsigned RingDepth  = 9;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned PipeStages = 5;
+  localparam int unsigned Positions  = 1 + RingDepth + PipeStages + 1;
+
+  typedef struct packed {
+    logic [SliceWidth-1:0] block;
+    logic                  last_block;
+    re_out_t               re;
+  } out_entry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [BankWidth-1:0] bank;
+    logic [SeqWidth-1:0]  seq;
+    logic                 last_of_group;
+    logic                 last_slice;
+  } flight_t;
+
+  flight_t             flight [Positions];
+  out_entry_t          ring_entry;
+  out_entry_t          head_entry;
+  slice_meta_t         stage_meta;
+  slice_meta_t         array_meta;
+  logic [4:0]          ring_index;
+  logic [1:0]          queue_index;
+  logic [BankWidth-1:0] queue_bank [QueueDepth];
+  int unsigned         queued_banks;
+
+  logic inv_idle_empty;
+  logic inv_geometry;
+  logic inv_out_fifo;
+  logic inv_commit_queue;
+  logic inv_bank_flags;
+  logic inv_queue_banks;
+  logic inv_flight_banks;
+  logic inv_flight_order;
+
+  // Slices in flight, oldest first: output head, output ring, array stages
+  // from the tap back, then the issue register
+  always_comb begin
+    head_entry = out_entry_t'(u_apply.u_out_fifo.head_q);
+    flight[0].valid         = u_apply.u_out_fifo.head_valid_q;
+    flight[0].bank          = head_entry.re.tag.bank;
+    flight[0].seq           = head_entry.re.tag.seq;
+    flight[0].last_of_group = head_entry.re.tag.last_of_group;
+    flight[0].last_slice    = head_entry.last_block;
+
+    for (int unsigned entry = 0; entry < RingDepth; entry++) begin
+      ring_index = 5'(u_apply.u_out_fifo.read_ptr_q) + 5'(entry);
+      if (ring_index >= 5'(RingDepth)) begin
+        ring_index = ring_index - 5'(RingDepth);
+      end
+      ring_entry = out_entry_t'(u_apply.u_out_fifo.ring_q[ring_index]);
+      flight[1+entry].valid         = 32'(u_apply.u_out_fifo.ring_count_q) > entry;
+      flight[1+entry].bank          = ring_entry.re.tag.bank;
+      flight[1+entry].seq           = ring_entry.re.tag.seq;
+      flight[1+entry].last_of_group = ring_entry.re.tag.last_of_group;
+      flight[1+entry].last_slice    = ring_entry.last_block;
+    end
+
+    for (int unsigned stage = 0; stage < PipeStages; stage++) begin
+      stage_meta = u_apply.u_mac_array.meta_q[PipeStages-stage];
+      flight[1+RingDepth+stage].valid         = stage_meta.valid;
+      flight[1+RingDepth+stage].bank          = stage_meta.tag.bank;
+      flight[1+RingDepth+stage].seq           = stage_meta.tag.seq;
+      flight[1+RingDepth+stage].last_of_group = stage_meta.tag.last_of_group;
+      flight[1+RingDepth+stage].last_slice    = stage_meta.last_slice;
+    end
+
+    flight[Positions-1].valid         = u_apply.u_re_assembly.busy_q;
+    flight[Positions-1].bank          = u_apply.u_re_assembly.tag_q.bank;
+    flight[Positions-1].seq           = u_apply.u_re_assembly.tag_q.seq;
+    flight[Positions-1].last_of_group = u_apply.u_re_assembly.tag_q.last_of_group;
+    flight[Positions-1].last_slice    = u_apply.u_re_assembly.slice_q ==
+                                        u_apply.u_re_assembly.last_slice_q;
+  end
+
+  // Idle between jobs
+  always_comb begin
+    inv_idle_empty = !u_apply.u_re_assembly.active_q || running_q;
+    if (!running_q) begin
+      for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+        if (u_apply.u_filter_banks.state_q[bank] != BANK_FREE || last_taken_q[bank]) begin
+          inv_idle_empty = 1'b0;
+        end
+      end
+      for (int unsigned position = 0; position < Positions; position++) begin
+        if (flight[position].valid) begin
+          inv_idle_empty = 1'b0;
+        end
+      end
+      if (commits_q != '0 || u_apply.u_re_assembly.group_q != '0) begin
+        inv_idle_empty = 1'b0;
+      end
+    end
+  end
+
+  // Slice geometry of the running job
+  always_comb begin
+    inv_geometry = u_apply.u_re_assembly.mode_q == '0 &&
+                   u_apply.u_re_assembly.last_slice_q ==
+                   SliceWidth'(u_apply.u_re_assembly.downlink_q) &&
+                   (!u_apply.u_re_assembly.busy_q ||
+                    u_apply.u_re_assembly.slice_q <= u_apply.u_re_assembly.last_slice_q);
+    for (int unsigned stage = 1; stage <= PipeStages; stage++) begin
+      array_meta = u_apply.u_mac_array.meta_q[stage];
+      if (array_meta.valid &&
+          (array_meta.slice > u_apply.u_re_assembly.last_slice_q ||
+           array_meta.last_slice != (array_meta.slice == u_apply.u_re_assembly.last_slice_q))) begin
+        inv_geometry = 1'b0;
+      end
+    end
+  end
+
+  // Output FIFO pointers
+  logic [4:0] ring_end;
+
+  assign ring_end = 5'(u_apply.u_out_fifo.read_ptr_q) + 5'(u_apply.u_out_fifo.ring_count_q);
+
+  assign inv_out_fifo = u_apply.u_out_fifo.read_ptr_q < 4'(RingDepth) &&
+                        u_apply.u_out_fifo.ring_count_q <= 4'(RingDepth) &&
+                        5'(u_apply.u_out_fifo.write_ptr_q) ==
+                        (ring_end >= 5'(RingDepth) ? ring_end - 5'(RingDepth) : ring_end) &&
+                        (u_apply.u_out_fifo.ring_count_q == '0 ||
+                         u_apply.u_out_fifo.head_valid_q);
+
+  // Commit queue pointers and its count against the commits seen
+  assign inv_commit_queue =
+      32'(u_apply.u_filter_banks.u_commit_queue.count_q) < FilterBanks + 1 &&
+      u_apply.u_filter_banks.u_commit_queue.write_ptr_q ==
+      2'(u_apply.u_filter_banks.u_commit_queue.read_ptr_q +
+         u_apply.u_filter_banks.u_commit_queue.count_q) &&
+      commits_q == u_apply.u_re_assembly.group_q +
+                   SeqWidth'(u_apply.u_filter_banks.u_commit_queue.count_q);
+
+  // Bank states against the port records of both modules and the former
+  always_comb begin
+    inv_bank_flags = 1'b1;
+    for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+      if (u_apply.u_filter_banks.state_q[bank] > BANK_DRAINING ||
+          former_owned_q[bank] != (u_apply.u_filter_banks.state_q[bank] == BANK_CLAIMED) ||
+          u_apply.u_filter_banks.port_claimed_q[bank] != former_owned_q[bank] ||
+          u_apply.u_filter_banks.port_held_q[bank] != u_apply.port_held_q[bank] ||
+          u_apply.port_held_q[bank] !=
+          (u_apply.u_filter_banks.state_q[bank] inside {BANK_COMMITTED, BANK_ACTIVE,
+                                                      BANK_DRAINING}) ||
+          (last_taken_q[bank] &&
+           (u_apply.u_filter_banks.state_q[bank] != BANK_DRAINING || !u_apply.port_done_q[bank])) ||
+          (u_apply.port_held_q[bank] && u_apply.port_done_q[bank] && !last_taken_q[bank]) ||
+          (u_apply.u_filter_banks.state_q[bank] inside {BANK_COMMITTED, BANK_ACTIVE} &&
+           u_apply.port_done_q[bank]) ||
+          (u_apply.port_held_q[bank] &&
+           u_apply.bank_const_o[bank].seq != u_apply.port_seq_q[bank])) begin
+        inv_bank_flags = 1'b0;
+      end
+    end
+  end
+
+  // Queue entries are the committed banks in group order, only the oldest
+  // of them active
+  always_comb begin
+    inv_queue_banks = 1'b1;
+    queued_banks    = 0;
+    for (int unsigned bank = 0; bank < FilterBanks; bank++) begin
+      if (u_apply.u_filter_banks.state_q[bank] inside {BANK_COMMITTED, BANK_ACTIVE}) begin
+        queued_banks++;
+      end
+    end
+    if (32'(u_apply.u_filter_banks.u_commit_queue.count_q) != queued_banks) begin
+      inv_queue_banks = 1'b0;
+    end
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      queue_index       = 2'(u_apply.u_filter_banks.u_commit_queue.read_ptr_q + 2'(entry));
+      queue_bank[entry] = u_apply.u_filter_banks.u_commit_queue.storage_q[queue_index];
+    end
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      if (32'(u_apply.u_filter_banks.u_commit_queue.count_q) > entry) begin
+        if (32'(queue_bank[entry]) >= FilterBanks ||
+            u_apply.port_seq_q[queue_bank[entry]] !=
+            u_apply.u_re_assembly.group_q + SeqWidth'(entry) ||
+            !(u_apply.u_filter_banks.state_q[queue_bank[entry]] == BANK_COMMITTED ||
+              (entry == 0 &&
+               u_apply.u_filter_banks.state_q[queue_bank[entry]] == BANK_ACTIVE))) begin
+          inv_queue_banks = 1'b0;
+        end
+        for (int unsigned other = 0; other < entry; other++) begin
+          if (queue_bank[other] == queue_bank[entry]) begin
+            inv_queue_banks = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Every slice in flight belongs to an issued group whose bank is held
+  always_comb begin
+    inv_flight_banks = 1'b1;
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (flight[position].valid &&
+          (32'(flight[position].bank) >= FilterBanks ||
+           !(u_apply.u_filter_banks.state_q[flight[position].bank] inside {BANK_ACTIVE,
+                                                                         BANK_DRAINING}) ||
+           !u_apply.port_held_q[flight[position].bank] ||
+           u_apply.port_done_q[flight[position].bank] ||
+           u_apply.port_seq_q[flight[position].bank] != flight[position].seq ||
+           (flight[position].last_of_group &&
+            u_apply.u_filter_banks.state_q[flight[position].bank] != BANK_DRAINING))) begin
+        inv_flight_banks = 1'b0;
+      end
+    end
+  end
+
+  // Behind a slice of a group's last RE comes only the rest of that RE,
+  // and nothing of its bank follows the RE's last slice
+  always_comb begin
+    inv_flight_order = 1'b1;
+    for (int unsigned older = 0; older < Positions; older++) begin
+      for (int unsigned younger = older + 1; younger < Positions; younger++) begin
+        if (flight[older].valid && flight[younger].valid &&
+            flight[older].bank == flight[younger].bank && flight[older].last_of_group &&
+            (flight[older].last_slice || !flight[younger].last_of_group)) begin
+          inv_flight_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  idle_empty : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_idle_empty);
+  geometry : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_geometry);
+  out_fifo : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_out_fifo);
+  commit_queue : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_commit_queue);
+  bank_flags : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_bank_flags);
+  queue_banks : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_queue_banks);
+  flight_banks : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_flight_banks);
+  flight_order : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_flight_order);
 
   // ===========================================================================
   // Reachability
