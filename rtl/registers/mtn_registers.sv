@@ -602,4 +602,57 @@ module mtn_registers
   `MTN_COVER(cover_abort_ignored, events_i.abort_ignored)
   `MTN_COVER(cover_flush, flush_o)
 
+  // ===========================================================================
+  // Record order and push forwarding
+  // ===========================================================================
+
+  // The proof asserts the same rules on a watched record, so each is also a
+  // single expression here.
+`ifndef SYNTHESIS
+  localparam int unsigned SlotWidth = $clog2(CompletionDepth);
+
+  logic        [CountWidth-1:0] record_written_q;
+  logic        [CountWidth-1:0] record_popped_q;
+  completion_t                  record_copy_q    [CompletionDepth];
+  logic                         record_pop;
+  logic                         record_in_order;
+  logic        [  TagWidth-1:0] accepted_tag_q;
+
+  assign record_pop = pop_request && head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_written_q <= '0;
+      record_popped_q  <= '0;
+      accepted_tag_q   <= '0;
+    end else begin
+      if (completion_valid_i) begin
+        record_written_q <= record_written_q + 1'b1;
+      end
+      if (record_pop) begin
+        record_popped_q <= record_popped_q + 1'b1;
+      end
+      if (push_accept) begin
+        accepted_tag_q <= push_tag_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (completion_valid_i) begin
+      record_copy_q[record_written_q[SlotWidth-1:0]] <= completion_i;
+    end
+  end
+
+  assign record_in_order = !record_pop || head_raw == record_copy_q[record_popped_q[SlotWidth-1:0]];
+`endif
+
+  // Records leave in the order they were written, each once
+  `MTN_ASSERT(completion_in_order, record_in_order)
+  `MTN_ASSERT(completion_pops_written, record_pop |-> record_written_q != record_popped_q)
+
+  // A push reaches the scheduler once, after its accepted access, with its tag
+  `MTN_ASSERT(push_after_accept, push_valid_o |-> $past(push_accept))
+  `MTN_ASSERT(push_tag_kept, push_valid_o |-> push_o.tag == accepted_tag_q)
+
 endmodule
