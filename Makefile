@@ -221,19 +221,22 @@ test: test-model test-units test-units-sim test-top test-top-verilator
 # =============================================================================
 
 SBY                ?= sby
-FORMAL_TASKS       ?= prove_write prove_constants bmc cover
-FORMAL_OPEN        ?= prove_published prove_free prove_slice prove_re prove_pool prove_states
 COVERAGE_TOP_TESTS ?= smoke:1 random:1
 
 formal:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_TASKS)
-	formal/faults.sh $(BUILD)/formal/faults
+	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby prove bmc cover
+	$(SBY) -f --prefix $(BUILD)/formal/registers_completion -j $(JOBS) \
+	  formal/registers_completion.sby prove bmc cover
+	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) \
+	  formal/write_engine.sby prove_bursts bmc cover
+	FAULT_JOBS=$(JOBS) formal/faults.sh $(BUILD)/formal/faults
 
-# Unbounded proofs that time out today, listed in the README's known issues
+# The write engine's beat properties past the CI depth, where each further
+# cycle of bmc costs minutes
 formal-prove:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_OPEN)
+	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) formal/write_engine.sby bmc_deep
 
 coverage:
 	UNIT_SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(BUILD)/cov \
