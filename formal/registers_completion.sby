@@ -24,6 +24,8 @@ cover: smtbmc yices
 [script]
 read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_fifo.sv mtn_regs_pkg.sv mtn_template_bank.sv mtn_registers.sv mtn_registers_formal.sv --top mtn_registers_formal
 prep -top mtn_registers_formal
+memory_map
+opt -fast
 
 [files]
 formal/mtn_formal_assert.svh
