@@ -223,11 +223,13 @@ test: test-model test-units test-units-sim test-top test-top-verilator
 SBY                ?= sby
 COVERAGE_TOP_TESTS ?= smoke:1 random:1
 
+# The bmc tasks of the two unbounded proofs add nothing to them, so only the
+# planted faults run those
 formal:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby prove bmc cover
+	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby prove cover
 	$(SBY) -f --prefix $(BUILD)/formal/registers_completion -j $(JOBS) \
-	  formal/registers_completion.sby prove bmc cover
+	  formal/registers_completion.sby prove cover
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) \
 	  formal/write_engine.sby prove_bursts bmc cover
 	FAULT_JOBS=$(JOBS) formal/faults.sh $(BUILD)/formal/faults
