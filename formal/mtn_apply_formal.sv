@@ -185,8 +185,8 @@ module mtn_apply_formal
   // ===========================================================================
 
   // Induction assumes these in the steps before the one it checks, so each
-  // is asserted and proved beside the property of its task. Together they
-  // relate the bank states to the commit queue and to every slice in flight.
+  // is asserted and proved with the properties. Together they relate the
+  // bank states to the commit queue and to every slice in flight.
 
   localparam int unsigned RingDepth  = 9;
   localparam int unsigned QueueDepth = 4;
