@@ -1,9 +1,30 @@
-=====================================
-Formal Proof of the Filter Banks
-=====================================
+===========================
+Matane-MIMO Formal Proofs
+===========================
 
 1. Design
 =========
+
+Three parts of the block are proved formally: the filter-bank ownership of
+the filter application, the completion FIFO with its push reservation in
+the register file, and the beats and bursts of the DMA write engine. Each
+proof runs on the RTL as shipped, elaborated in its own harness under
+formal/, which drives every input freely within the interface contract
+listed with the proof and asserts the properties.
+
+Every property is written for the proof as a clocked assertion of a single
+expression, because the proof's front end reads no sequence operators. The
+same rule is a concurrent assertion in the RTL, so the unit and top-level
+tests check it in the simulator and in Verilator. An unbounded result comes
+from k-induction. Where a property is not inductive on its own, the harness
+adds helper invariants as further assertions, which the same induction
+proves, so no helper is ever assumed.
+
+2. Filter Banks
+===============
+
+2.1 Ownership
+-------------
 
 The filter application holds three filter banks. The former claims the bank
 that the unit publishes as free, writes its coefficients and commits it with
@@ -13,29 +34,21 @@ last RE of the group has left the demapper. A bank must never be written
 from its commit to its release, and every RE must read the bank committed
 for its own group.
 
-The proof runs on the RTL of mtn_apply elaborated at MaxN = 4 and MaxM = 2,
-with every submodule as shipped. At that size an RE is one beat of four
-antennas, the array has eight MACs and two four-input trees, and the output
-FIFO keeps its ten entries. The harness (formal/mtn_apply_formal.sv) drives
-every input freely within the interface contract of section 3 and asserts
-the flags of section 2.
+The proof runs on mtn_apply elaborated at MaxN = 4 and MaxM = 2, with every
+submodule as shipped. At that size an RE is one beat of four antennas, the
+array has eight MACs and two four-input trees, and the output FIFO keeps
+its ten entries. A bank is taken as claimed from the cycle after
+bank_claim_i until its commit, and as held from the cycle after its commit
+until the cycle after its release.
 
-2. Properties
-=============
+2.2 Properties
+--------------
 
 Each property is a flag computed in the RTL under ```ifndef SYNTHESIS``. It
-compares the unit's own state and pipeline with a record of the bank traffic
-seen at the ports of the unit. Simulation checks every flag as a
-concurrent assertion on every cycle, in the unit and top-level tests, with
-the simulator and with Verilator. The proof asserts the same flags as
-clocked single-expression assertions, because its front end reads no
-sequence operators.
+compares the unit's state and pipeline with a record of the bank traffic
+seen at the ports of the unit. The properties are listed below.
 
-A bank is taken as claimed from the cycle after bank_claim_i until its
-commit, and as held from the cycle after its commit until the cycle after
-its release. The properties are listed below.
-
-.. table:: Properties
+.. table:: Filter-bank properties
 
    ===================== ================= ==========================================
    Property              Module            Statement
@@ -67,17 +80,17 @@ Together, write_into_claimed, held_constants_kept and slice_in_own_bank
 state the invariant: a bank is written only between its claim and its
 commit, and read only between its commit and its release.
 
-3. Interface Contract
-=====================
+2.3 Interface Contract
+----------------------
 
-The harness constrains the inputs with the assumptions below and with
-nothing else. Sample data, coefficient data, addresses, constants other than
-the sequence number, re_ready_i and the job geometry within its valid range
-are free on every cycle. The delay from the last RE of a group at the output
-to its release is free and unbounded, which stands for the demapper's
-pipeline. Releases may come in any order.
+The harness (formal/mtn_apply_formal.sv) constrains the inputs with the
+assumptions below and with nothing else. Sample data, coefficient data,
+addresses, constants other than the sequence number, re_ready_i and the job
+geometry within its valid range are free on every cycle. The delay from the
+last RE of a group at the output to its release is free and unbounded,
+which stands for the demapper's pipeline. Releases may come in any order.
 
-.. table:: Assumptions
+.. table:: Filter-bank assumptions
 
    ===================== =====================================================
    Assumption            Rule
@@ -103,99 +116,278 @@ pipeline. Releases may come in any order.
 
 A reset after the first cycle is not part of the proof. The unit testbench
 covers it by resetting one job in ten at a random cycle, with every flag of
-section 2 checked.
+section 2.2 checked.
 
-4. Method and Results
-=====================
+2.4 Helper Invariants
+---------------------
 
-formal/apply_banks.sby holds one unbounded task per property, a bounded task
-and a cover task. Each unbounded task keeps its own property alone and runs
-abc pdr on it, which either finds an inductive invariant, and so proves the
-property for every reachable state, or a counterexample. The bounded task
-bmc checks every property on every cycle up to 20 cycles from reset, with
-smtbmc and bitwuzla. In that depth a bank can be claimed, written,
-committed, read by its group, released and claimed again for the fourth
-group. The cover task reaches each of the situations below, so that the
-contract is known not to exclude them.
+The eight properties are proved together by one induction of depth 3, with
+the helper invariants below. They see every slice in flight as one list,
+oldest first: the head and the nine ring entries of the output FIFO, the
+five stages of the MAC array from the tap back, and the issue register of
+the RE assembly.
 
-.. table:: Cover points
+.. table:: Filter-bank helper invariants
 
-   ===================== ================================================ =====
-   Cover point           Situation                                        Step
-   ===================== ================================================ =====
-   all_banks_held        all three banks committed at once                7
-   write_beside_read     a coefficient write lands while a slice reads     6
-                         another bank
-   clear_in_use          job_clear_i with a bank in use                   6
-   bank_released         a release                                        13
-   bank_reclaimed        a released bank claimed again for the fourth      14
-                         group
-   ===================== ================================================ =====
+   ============== ==========================================================
+   Invariant      Statement
+   ============== ==========================================================
+   idle_empty     with no job running, every bank is free, nothing is in
+                  flight, and the commit and group counts are zero
+   geometry       the mode is zero, the last slice is 1 in downlink and 0 in
+                  uplink, and every slice number in flight is in range
+   out_fifo       the output FIFO's pointers and count agree, and a ring
+                  entry implies a head entry
+   commit_queue   the commit queue's pointers and count agree, and the
+                  commits seen equal the groups issued plus the queue count
+   bank_flags     the bank states agree with the former's ownership, with
+                  the port records of both modules and with the pending
+                  releases, and a held bank keeps the sequence number of its
+                  commit
+   queue_banks    the queue holds exactly the committed and active banks,
+                  each once, in group order from the group being issued,
+                  and only its head may be active
+   flight_banks   every slice in flight refers to an active or draining
+                  bank that is held, not yet done, committed for the
+                  slice's group, and draining if the slice belongs to the
+                  group's last RE
+   flight_order   behind a slice of a group's last RE there is only the
+                  rest of that RE, and nothing of its bank follows that
+                  RE's last slice
+   ============== ==========================================================
 
-``make formal`` runs the two unbounded tasks that complete, the bounded
-task, the cover task and the planted faults of section 5. The six other
-unbounded tasks reach their 30-minute limit without a result. They are run
-by ``make formal-prove``, which therefore fails, and until they return those
-six properties are proved to a depth of 20 cycles only. The results are
-listed below, with the wall time on an eight-core build machine.
+The induction frees the samples, the coefficients at the array and the
+taps (Yosys cutpoint), because no property or invariant reads them and
+their multipliers would dominate the solver's time. Freeing a signal only
+adds behaviour, so a pass carries over to the unit as shipped.
 
-.. table:: Results
+3. Completion FIFO
+==================
 
-   ================ ===================== ========================= ============
-   Task             Property              Result                    Time
-   ================ ===================== ========================= ============
-   prove_write      write_into_claimed    proved, unbounded         40 s
-   prove_constants  held_constants_kept   proved, unbounded         40 s
-   prove_published  published_bank_free   time-out, no result       30 min
-   prove_free       free_bank_published   time-out, no result       30 min
-   prove_slice      slice_in_own_bank     time-out, no result       30 min
-   prove_re         re_in_own_bank        time-out, no result       30 min
-   prove_pool       pool_conserved        time-out, no result       30 min
-   prove_states     states_match_ports    time-out, no result       30 min
-   bmc              all eight             pass, depth 20            2.4 min
-   cover            five cover points     all reached by step 14    43 s
-   ================ ===================== ========================= ============
+The register file holds the 32-entry completion FIFO and reserves an entry
+for every accepted push (Matane-MIMO Interface, section 4.2). The proof runs
+on mtn_registers as shipped, with the FIFO at its full depth of 32 because
+the depth is a package constant. Requests collide there as in the block: a
+push reaches the scheduler in the cycle a record is written, and a pop
+meets a record in the same cycle.
 
-The bank is therefore proved never to be written outside its claim, for
-every reachable state, and its constants never to change while it is held.
-That every read falls between the commit and the release of its own group
-is proved to a depth of 20 cycles.
+The harness (formal/mtn_registers_formal.sv) drives APB4 freely, with an
+access phase only after a setup phase and holding its address, direction
+and data. It stands for the scheduler with a count of the jobs it has taken
+and not yet ended. The assumptions are listed below.
+
+.. table:: Completion FIFO assumptions
+
+   ======================== =====================================================
+   Assumption               Rule
+   ======================== =====================================================
+   reset                    rst_ni is low in the first cycle and high afterwards
+   apb_access_follows_setup PENABLE exactly in the cycle after a setup phase or
+                            a waited access
+   apb_access_held          the access phase holds the setup phase's PADDR,
+                            PWRITE and PWDATA
+   push_taken               the scheduler takes every push it is offered
+   jobs_counted             jobs_outstanding_i is the number of jobs taken and
+                            not yet ended
+   record_for_job           a record is written only while such a job exists
+   ======================== =====================================================
+
+Records are numbered modulo 64 as they are written and as software pops
+them. A watched number is chosen freely at the start of the trace, and the
+record written under it is kept by the harness. The properties are listed
+below.
+
+.. table:: Completion FIFO properties
+
+   ========================== =================================================
+   Property                   Statement
+   ========================== =================================================
+   fifo_never_overflows       a record is never written while the FIFO is full
+   records_in_write_order     the record popped under the watched number is
+                              the one written under it, so records leave in
+                              the order written and each exactly once
+   push_tag_forwarded         a push reaches the scheduler with the tag last
+                              written to PUSH_CONFIG
+   push_from_descriptor_write a push reaches the scheduler only in the cycle
+                              after a PUSH_DESCRIPTOR write without PSLVERR
+   ========================== =================================================
+
+The induction (depth 3) adds five helper invariants: the FIFO's pointers
+agree with its count, the record numbers differ by the count, the reserved
+count (jobs, records and a push in flight) never exceeds 32, the setup-phase
+decode and room flag still hold in the access phase, and the watched record
+sits in the FIFO entry given by its number while it is unread.
+
+Note that the scheduler's own rule of one record per accepted job is an
+assumption here, not a result. Together with the properties it means that
+every accepted tag gets exactly one record, read in the order the scheduler
+writes it.
+
+4. Write Engine
+===============
+
+The write engine takes LLR and report beats into a 64-entry staging RAM of
+576 bits a word, forms bursts and writes them on AW and W. The proof runs on
+mtn_write_engine at its package sizes, which cannot be made smaller, so it
+proves a projection. It follows one watched beat, chosen freely by its
+number among the beats taken into the staging buffer, instead of the whole
+data. The staging RAM is replaced by a model (formal/mtn_ram_watch.sv) that
+keeps only the word at the watched beat's staging address and returns a
+free value for every other read. Only one data bit, also chosen freely, is
+compared, while the beat's address and all 64 strobe bits are compared in
+full. A free read value and a free choice only add behaviour, so a pass
+carries over to the engine with its RAM.
+
+The harness (formal/mtn_write_engine_formal.sv) takes AW handshakes into a
+list of bursts owed W beats and computes the address of every W beat from
+it. Its assumptions are listed below.
+
+.. table:: Write engine assumptions
+
+   ===================== =====================================================
+   Assumption            Rule
+   ===================== =====================================================
+   reset                 rst_ni is low in the first cycle and high afterwards
+   aligned               every beat address is aligned to 64 bytes
+   abort_until_clear     abort_i stays high until job_clear_i
+   clear_quiet           job_clear_i only while quiet_o is high
+   b_after_w             a B response only for a burst whose last W beat has
+                         been taken, with an ID below 4
+   ===================== =====================================================
+
+The properties are listed below. The rule for WSTRB is that of section
+10.4 of Matane-MIMO Interface: a beat keeps its own strobes, and only a
+beat loaded into the W register during the abort sequence has them all
+zero.
+
+.. table:: Write engine properties
+
+   ===================== =====================================================
+   Property              Statement
+   ===================== =====================================================
+   written_to_address    the W beat with the watched number goes to the
+                         watched beat's address, in the burst of its AW, and
+                         carries its data
+   wstrb_zero_in_abort   that W beat carries the watched beat's strobes, or
+                         zero strobes during an abort
+   written_once          W beats never outnumber the beats taken
+   idle_after_writes     when the engine reports idle, every beat taken has
+                         been written
+   wlast_on_length       WLAST is set exactly on the last beat that AWLEN
+                         gives
+   outstanding_bursts    no more than 64 bursts have an AW handshake without
+                         a B response
+   aw_queue_bound        no more than 16 bursts are owed W beats, which
+                         keeps the harness's list of bursts in range
+   ===================== =====================================================
+
+outstanding_bursts is proved unbounded by induction (depth 3) with one
+helper invariant (burst_counts): the bursts counted by the engine equal
+those waiting on AW plus those owed W beats plus those owed a B response,
+and stay at or below 64. The other properties are checked by bmc to a depth
+of 16 cycles in CI and of 20 cycles by ``make formal-prove``. A beat
+reaches W no sooner than six cycles after it is taken into the staging
+buffer, and the first beat is taken in cycle 2, so depth 16 covers the
+beats taken in cycles 2 to 9.
 
 5. Planted Faults
 =================
 
 A property that cannot fail proves nothing. formal/faults.sh copies the RTL
 to build/formal/faults, plants one fault per property in the copy, keeps
-only that property and runs the bmc task on it. Each row below passes only
-if its property fails. The faults are never applied to the RTL in the
-repository.
+only that property and runs the bmc task of its proof on it. Each row below
+passes only if its property fails. These faults are deliberate test bugs
+and are never applied to the RTL in the repository.
 
 .. table:: Planted faults
 
-   ===================== ================ ================================== ====
-   Property              File             Fault                              Step
-   ===================== ================ ================================== ====
-   write_into_claimed    mtn_filter_banks a write in the cycle of a clear      5
-                                          still reaches the bank flops
-   held_constants_kept   mtn_filter_banks a commit writes the constants of     6
-                                          every bank
-   published_bank_free   mtn_filter_banks every bank that is not claimed is    5
-                                          published
-   free_bank_published   mtn_filter_banks bank 0 is never published            5
-   slice_in_own_bank     mtn_re_assembly  every RE is tagged with bank 0       7
-   re_in_own_bank        mtn_re_assembly  last_of_group is set at the end of   13
-                                          the first chunk
-   pool_conserved        mtn_filter_banks the commit queue pops on every RE    6
-   states_match_ports    mtn_filter_banks a claim leaves the bank free         4
-   ===================== ================ ================================== ====
+   ========================== ================= ============================== ====
+   Property                   File              Fault                          Step
+   ========================== ================= ============================== ====
+   write_into_claimed         mtn_filter_banks  a write in the cycle of a      5
+                                                clear still reaches the bank
+                                                flops
+   held_constants_kept        mtn_filter_banks  a commit writes the constants  6
+                                                of every bank
+   published_bank_free        mtn_filter_banks  every bank that is not         5
+                                                claimed is published
+   free_bank_published        mtn_filter_banks  bank 0 is never published      5
+   slice_in_own_bank          mtn_re_assembly   every RE is tagged with bank 0 7
+   re_in_own_bank             mtn_re_assembly   last_of_group is set at the    13
+                                                end of the first chunk
+   pool_conserved             mtn_filter_banks  the commit queue pops on       6
+                                                every RE
+   states_match_ports         mtn_filter_banks  a claim leaves the bank free   4
+   fifo_never_overflows       mtn_fifo          the FIFO reports full at two   9
+                                                entries
+   records_in_write_order     mtn_registers     the FIFO pops on every record  8
+                                                written instead of on a pop
+   push_tag_forwarded         mtn_registers     the push carries the low bits  4
+                                                of the descriptor address as
+                                                its tag
+   push_from_descriptor_write mtn_registers     a refused push still reaches   4
+                                                the scheduler
+   written_to_address         mtn_write_engine  a beat joins the open burst    14
+                                                at two beats past its end
+   wstrb_zero_in_abort        mtn_write_engine  every last beat of a burst     10
+                                                loses its strobes
+   written_once               mtn_write_engine  every burst reads one beat     11
+                                                more than its length
+   idle_after_writes          mtn_write_engine  idle ignores the W FIFO, the   10
+                                                W register and the bursts
+                                                awaiting B
+   wlast_on_length            mtn_write_engine  AWLEN is one more than the     10
+                                                burst length
+   ========================== ================= ============================== ====
 
-6. Limits
+No fault is planted for outstanding_bursts or aw_queue_bound. The smallest
+fault of the 64-burst limit needs 65 bursts, about 130 cycles, beyond the
+reach of the bmc task.
+
+6. Results
+==========
+
+``make formal`` runs every task below and the planted faults of section 5,
+and fails on any result other than the one listed. The bmc tasks of the
+filter-bank and completion FIFO proofs (depths 20 and 12) serve only the
+planted faults, since the unbounded proofs cover them. The wall times below
+were measured by ``make formal`` with three jobs on an eight-core build
+machine that other jobs shared, and the proofs of one file ran side by
+side. The whole target took 8.0 minutes.
+
+.. table:: Results
+
+   ========================== ======================== ===================== ========
+   Task                       Properties               Result                Time
+   ========================== ======================== ===================== ========
+   apply_banks prove          eight filter-bank,       proved, unbounded     81 s
+                              eight helper
+   apply_banks cover          five cover points        all reached by step   60 s
+                                                       14
+   registers_completion prove four, five helper        proved, unbounded     38 s
+   registers_completion cover four cover points        all reached by step   2.1 min
+                                                       68
+   write_engine prove_bursts  outstanding_bursts and   proved, unbounded     10 s
+                              its helper
+   write_engine bmc           all eight                pass, depth 16        1.9 min
+   write_engine cover         three cover points       all reached by step   18 s
+                                                       11
+   faults                     seventeen faults         all caught            2.5 min
+   ========================== ======================== ===================== ========
+
+``make formal-prove`` runs the write engine's bmc to a depth of 20 cycles,
+which is too slow for CI because each cycle past 16 costs minutes. It has
+not been run to the end. A run that was stopped had checked steps 0 to 15
+in 2 minutes and was still in step 16 a minute later.
+
+7. Limits
 =========
 
-Six of the eight properties are proved to a depth of 20 cycles from reset
-only, and their unbounded proofs are open. Every result holds at MaxN = 4
-and MaxM = 2 only. At that size every RE is a single slice, so the slice
-counter of larger N is not exercised. The bank states and the commit queue
-do not depend on the size. The concurrent assertions of the RTL that use
-sequence operators are left out of the proof and are checked in simulation
-only.
+The filter-bank results hold at MaxN = 4 and MaxM = 2 only. At that size
+every uplink RE is a single slice, so the slice counter of larger N is not
+exercised, while the bank states and the commit queue do not depend on the
+size. The write engine is proved on a projection (one beat, one data bit, a
+one-word RAM model), and all its properties except outstanding_bursts only
+to the bmc depth. The completion FIFO proof takes the scheduler's rule of
+one record per accepted job as an assumption. The concurrent assertions of the RTL that use sequence
+operators are left out of the proofs and are checked in simulation only.

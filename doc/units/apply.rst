@@ -355,7 +355,6 @@ synthesized as a unit, and its paths are timed only by the whole block.
 
 The downlink coefficient select adds a fourth set of inputs to the operand
 multiplexer of every MAC, and its timing has not been synthesized. The bank
-invariant is checked formally at MaxN = 4 and MaxM = 2, in both directions
-(Formal Proof of the Filter Banks). Two of its
-properties are proved without bound and six only to a depth of 20 cycles.
-The unit has not been simulated at that size.
+invariant is proved without bound at MaxN = 4 and MaxM = 2, in both
+directions (Matane-MIMO Formal Proofs, section 2). The unit has not been
+simulated at that size.

@@ -92,8 +92,9 @@ reference model's self-tests and accuracy checks, every unit testbench in
 Verilator and the simulator, the top-level regression in the simulator with
 its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
 undriven or multiply driven nets), `coverage` (line and branch coverage in
-Verilator), `formal` (the filter-bank proof at four antennas and two layers,
-with a planted fault for each property) and `mutants` (the table of
+Verilator), `formal` (the proofs of the filter banks at four antennas and
+two layers, of the completion FIFO and of the write engine, with a planted
+fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI. Layout is not
 set up yet.
@@ -138,7 +139,7 @@ check, with its reason. None of them fails `make ci`.
 - Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
 - In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - mtn_neumann.sv holds 662 lines of logic, past the house limit of about 600, and is to be split. The Neumann unit and the former still each compute the layer shift of their inverse rows (Filter Former Arithmetic, section 4.5) in their own logic, where one shared module would do.
-- Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
+- The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
