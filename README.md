@@ -93,9 +93,10 @@ reference model's self-tests and accuracy checks, every unit testbench in
 Verilator and the simulator, the top-level regression in the simulator with
 its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
 undriven or multiply driven nets), `coverage` (line and branch coverage in
-Verilator), `formal` (the filter-bank proof at four antennas and two layers,
-the order of the former's group merge, the scheduler's share of the abort
-time bound, and a planted fault for each property) and `mutants` (the table of
+Verilator), `formal` (the proofs of the filter banks at four antennas and
+two layers, of the completion FIFO, of the write engine, of the order of
+the former's group merge and of the scheduler's share of the abort time
+bound, with a planted fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI. Layout is not
 set up yet.
@@ -138,9 +139,9 @@ check, with its reason. None of them fails `make ci`.
 - Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The Neumann operand select now has its own select registers per term and lane, and a unit run at 4cc26ca meets the clock by 22 ps, with the select off the worst path (Matane-MIMO Synthesis Results, section 3). The whole block was not run again. The other paths were not mended, because a further whole-block run did not fit in the release.
 - Layout (`make pnr`) and the netlist equivalence check were not run.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
-- Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
+- The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Throughput at group sizes 2, 4 and 6 is not measured.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
-- The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Formal Proofs, section 8.3).
+- The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3).
 - The top-level tests cannot see mu above 1 in neumann_k3 (it checks bit exactness and routing only), auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, the values of bytes written by an aborted job are not compared (only their addresses), and the exact expiry cycle of a deadline is checked only in the registers unit test (Matane-MIMO Verification, section 9).
