@@ -31,6 +31,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
 
 .PHONY: ci lint test elab synth coverage formal formal-prove mutants mutants-draw clean
 .PHONY: lint-verilator lint-slang lint-format test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
+.PHONY: test-throughput
 
 ci: tools-check lint test elab coverage formal mutants
 
@@ -156,6 +157,8 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
 
+TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
+
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
 TOP_KNOWN_FAILING ?=
@@ -215,6 +218,33 @@ use-case-1:
 	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
 
 test: test-model test-units test-units-sim test-top test-top-verilator
+
+# Full slots at N = 64 over group size, inverse and M, outside make ci. A
+# run is named INVERSE.sGROUP.mLAYERS, for example cholesky.s2.m16.
+THROUGHPUT_INVERSES ?= cholesky neumann2 neumann3 matched auto
+THROUGHPUT_GROUPS   ?= 2 4 6 12
+THROUGHPUT_LAYERS   ?= 16 8
+THROUGHPUT_JOBS     ?= 3
+THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,$(THROUGHPUT_GROUPS), \
+                         $(foreach layers,$(THROUGHPUT_LAYERS), \
+                           $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done)))
+
+$(BUILD)/throughput/%.done:
+	@mkdir -p $(BUILD)/throughput
+	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; log=$(BUILD)/throughput/$*.log; \
+	if $(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers,throughput) > $$log 2>&1; then \
+	  echo "PASS throughput $*"; \
+	elif [[ " $(TOP_KNOWN_FAILING) " == *" throughput.$* "* ]]; then \
+	  echo "KNOWN ISSUE throughput $* fails, see the README"; \
+	else \
+	  tail -30 $$log; echo "FAIL throughput $*"; exit 1; \
+	fi; \
+	grep -h '^MEASURE' $$log | sed "s/^/$*: /" || true; \
+	touch $@
+
+test-throughput:
+	rm -f $(BUILD)/throughput/*.done
+	$(MAKE) --no-print-directory -k -j$(THROUGHPUT_JOBS) $(THROUGHPUT_DONE)
 
 # =============================================================================
 # Formal proof and coverage

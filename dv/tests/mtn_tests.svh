@@ -582,6 +582,7 @@ endtask
 `include "mtn_tests_inverse.svh"
 `include "mtn_tests_downlink.svh"
 `include "mtn_abort_smoke.svh"
+`include "mtn_tests_gaps.svh"
 
 // ===========================================================================
 // Selection
@@ -631,6 +632,10 @@ task automatic run_test(string name);
     "downlink_saturate":      test_downlink_saturate();
     "mixed_random":           test_mixed_random();
     "abort_smoke":            test_abort_smoke();
+    "neumann_k3_mu":          test_neumann_k3_mu();
+    "deadline_exact":         test_deadline_exact();
+    "reset_block_alone":      test_reset_block_alone();
+    "throughput":             test_throughput();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
