@@ -617,6 +617,52 @@ same job, may exceed the 1,000-cycle bound by the retry time. Groups of an
 auto job leave the former in sequence order, so a Neumann group behind a
 Cholesky group waits for it and is held to the 1,000-cycle bound.
 
+7.4 Throughput
+--------------
+
+A job forms the filter of each group in the matrix stream (estimate fetch,
+Gram array, inverse and filter former) while the filter application runs
+the REs of earlier groups. The sustained group interval is therefore the
+larger of two times per group:
+
+* the application time, T S N/16 cycles, because the application takes
+  one RE every N/16 cycles and read master 0 delivers one sample beat per
+  cycle;
+* the matrix stream interval, the longest of the estimate walker's group
+  spacing of 16M cycles (section 5, ESTIMATE_LEAD), the Gram array's N
+  cycles, the estimate fetch of N beats on read master 1 at about 0.64 beat
+  per cycle, and the interval of the inverse unit the group takes.
+
+The unit intervals at N = 64 and M = 16 are 230 cycles for the Cholesky
+array, 206 for the triangular stage of the former, and 39 (k of 1 or 2) or
+75 (k = 3) for the Neumann unit. The estimate fetch takes about 100 cycles.
+At M = 16 the walker spacing of 256 cycles is the longest in every mode.
+At M = 8 the spacing is 128 cycles. The Cholesky and triangular intervals
+at M = 8 are not specified, and are taken to be at most their values at
+M = 16, so a Cholesky group at M = 8 lies between 128 and 230 cycles.
+
+The sustained group interval at N = 64 and T = 14 follows in the table
+below, in cycles. Auto mode is bounded as Cholesky mode, because groups
+leave the former in sequence order.
+
+.. table:: Sustained group interval, N = 64, T = 14
+
+   ============================== ========== ========== ===== ======
+   Mode and M                     S = 2      S = 4      S = 6 S = 12
+   ============================== ========== ========== ===== ======
+   every mode, M = 16             256        256        336   672
+   Neumann and matched filter,    128        224        336   672
+   M = 8
+   Cholesky and auto, M = 8       128 to 230 224 to 230 336   672
+   ============================== ========== ========== ===== ======
+
+At S of 2 and 4 with M = 16 the matrix stream limits the rate, and the
+application waits for filters. A full slot of 3,276 subcarriers then
+takes about 1,638 x 256 = 419,000 cycles at S = 2 and 210,000 cycles at
+S = 4, and the slot bound of section 7.3 holds at S = 6 and above only.
+From S = 6 the application limits the rate in every mode, and a slot takes
+about 183,500 cycles plus the time to fill the pipeline.
+
 8. Reset
 ========
 

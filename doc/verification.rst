@@ -38,6 +38,7 @@ The components are listed below.
    mtn_tests_inverse.svh   Neumann, matched filter and auto mode tests
    mtn_tests_downlink.svh  downlink tests
    mtn_abort_smoke.svh     abort_smoke
+   mtn_tests_gaps.svh      gain above one, exact expiry, block reset, throughput
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -190,10 +191,19 @@ that take them are listed below.
                               signal to leakage through H^T P           35 dB        downlink_slot
    ..._power_error_db         worst deviation over groups of the        0.1 dB       use_case_4,
                               precoder power from power_target                       downlink_slot
+   group_interval_mean        last sample beat of the first RE of       2% above the throughput
+                              consecutive groups on rd0, mean over the  interval of
+                              middle three quarters of the slot         Interface,
+                                                                        section 7.4
+   queued_expiry_to_record    expiry cycle P + d + 1 of a queued job,   19           deadline_exact
+                              cycle in which its record is written
    ========================== ========================================= ============ =====================
 
 The filter-ready limit is 250 cycles in use_case_2 and 1,000 cycles in
-every other test. The downlink names start with the name of the measured
+every other test. The throughput runs print job_cycles against the
+230,000-cycle limit at S = 6 and as a reported figure at other group
+sizes, and fail when group_interval_mean lies more than 1% below the
+interval of the Matane-MIMO Interface, section 7.4. The downlink names start with the name of the measured
 job (uc4_job0, uc4_job1 or downlink_slot).
 
 Read beats are mapped back to addresses through the outstanding bursts of
@@ -335,6 +345,17 @@ the second's outputs.
    reset_abort_flush      reset of block and memory 0 to 6 cycles into an no AR or AW handshake in the first
                           abort, and again during a flush, with every     cycles after the reset, reset values,
                           port busy and the memory readies held high      a fresh job bit exact after each
+   deadline_exact         a job of N 16, M 4, K 16 timed alone, then      OK exactly when the record would be
+                          pushed with deadlines 2 below to 1 above its    written by P + d, DEADLINE_MISS and its
+                          record cycle, then three queued jobs behind     IRQ bit otherwise, same timeline up to
+                          the long job with deadlines 1,500 to 1,502      the last B, queued record between
+                                                                          P + d + 1 and P + d + 20 and at the
+                                                                          same delay in every round
+   reset_block_alone      reset of the block alone, memory untouched, 0   no open burst at the reset, APB read
+                          to 3 cycles after QUIESCED in mid-traffic and   and memory readies in the first cycle,
+                          after an abort with every port busy, 0 to 12    no AXI valid or response in it, reset
+                          cycles into a flush of two queued jobs while    values, a fresh job bit exact after
+                          quiesced, and after an ignored ABORT            each
    ====================== =============================================== =========================================
 
 5.3 Inverse Modes
@@ -373,6 +394,10 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          fallback                                         (250) and re_latency
    use_case_2_k3         as use_case_2 with k = 3                         as use_case_2, filter_ready (1,000)
    use_case_2_matched    as use_case_2 in matched filter mode             as use_case_2, filter_ready (1,000)
+   neumann_k3_mu         neumann_k3's first job with mu_min 1.03, then    layers left unerased at k = 3, so mu
+                         the same channel in Cholesky mode and with       above 1, with nonzero LLRs, zero LLRs
+                         k = 2                                            in erased layers, every layer erased
+                                                                          in the other two jobs, flag 2
    ===================== ================================================ =========================================
 
 5.4 Downlink
@@ -405,6 +430,17 @@ drawn).
                      M, S, T, K, first subcarrier, k, fallback, a and     with reports
                      tau, reports on or off, random memory
    ================= ==================================================== =========================================
+
+5.5 Throughput
+--------------
+
+make test-throughput runs one full slot (N 64, T 14, K 3,276, 256-QAM,
+SNR 30 dB, fixed memory) for each inverse mode (Cholesky, Neumann with
+k = 2 and 3, matched filter, and auto with the largest tau and a), each
+group size of 2, 4, 6 and 12 and each M of 16 and 8, 40 runs in all. Each
+run is checked as any other job and measures job_cycles and
+group_interval_mean. The runs take about 20 minutes on three cores, so
+they stay outside make ci.
 
 6. Unit Testbenches
 ===================
@@ -551,6 +587,8 @@ line. The commands of the simulator are kept in tools/.
    make test-units, unit-NAME         unit testbenches in Verilator
    make test-units-sim, unit-sim-NAME unit testbenches in the simulator
    make test-model, test-accuracy     reference model tests
+   make test-throughput               the runs of section 5.5, three side by side
+                                      (THROUGHPUT_JOBS)
    ================================== ==============================================
 
 Each top-level run writes build/top-sim/TEST.SEED.log, and make prints its
@@ -564,8 +602,9 @@ the block from a random state. JOBS sets how many runs go side by side.
 
 The known gaps of the tests are listed below.
 
-* neumann_k3 cannot see a gain mu above 1 at the ports. It checks bit
-  exactness and routing only.
+* A gain mu above 1 shows at the ports only as a layer that mu_min above
+  1 leaves unerased, because the group report carries no mu. neumann_k3_mu
+  sees it so, and cannot tell by how much mu exceeds mu_min.
 * In neumann_fallback_slot every one of the 546 groups is divergent at
   N = 64 and M = 16, so the whole slot falls back and no Neumann group is
   timed there. use_case_2 times Neumann groups with fallback disabled.
@@ -575,11 +614,17 @@ The known gaps of the tests are listed below.
 * Deadline and record times come from polls of COMPLETION_COUNT, so the
   check that an OK record lies within its deadline can only err on the
   strict side. For the same reason a DEADLINE_MISS record written a few
-  cycles before its expiry would pass. The exact expiry cycle is checked in
-  the registers unit testbench only.
-* reset_abort_flush resets block and memory together. The AXI handshake in
-  the first cycle after reset is checked as "no handshake happens", with
-  the memory readies held high through reset.
+  cycles before its expiry would pass there. deadline_exact times records
+  from the rise of irq_o instead and checks the expiry cycle of a running
+  job exactly. A queued job shows its expiry only through its record, which
+  the interface allows up to 20 cycles late, so its exact cycle is checked
+  as a constant delay across deadlines one cycle apart.
+* reset_abort_flush resets block and memory together, because bursts are
+  open in an abort and the reset rules then require the bus to be reset
+  too. reset_block_alone leaves the memory as it is, and so resets the
+  block only where no burst is open: once QUIESCED shows after traffic or
+  an abort, and during a flush while quiesced. A block-alone reset inside
+  the abort sequence is outside the interface and is not run.
 * downlink_saturate requires only one clipped sample part.
 * The abort time bound is measured with the fixed memory only.
 * The outputs of a job that ends ABORTED, FLUSHED or DEADLINE_MISS are only

@@ -192,6 +192,12 @@ group failed or mu_i is not above zero or below the template minimum:
 
    erase_i = failed  or  kr <= 0  or  kr < 2 * mu_min
 
+For the exact inverse and the matched filter mu_i lies below 1 up to the
+rounding of K. The Neumann series with k = 3 overshoots and can give mu_i
+well above 1. The group report does not carry mu_i, so a gain above 1 can
+be seen at the ports only by setting mu_min above 1.0 (it reaches
+2 - 2^-15), which erases every layer whose gain is below it.
+
 For kr > 0 the grid scale 1 / (mu_i d_m) is
 
 .. code-block:: none
