@@ -224,10 +224,15 @@ test: test-model test-units test-units-sim test-top test-top-verilator
 THROUGHPUT_INVERSES ?= cholesky neumann2 neumann3 matched auto
 THROUGHPUT_GROUPS   ?= 2 4 6 12
 THROUGHPUT_LAYERS   ?= 16 8
+THROUGHPUT_EXTRA    ?= matched.s2.m10
 THROUGHPUT_JOBS     ?= 3
 THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,$(THROUGHPUT_GROUPS), \
                          $(foreach layers,$(THROUGHPUT_LAYERS), \
-                           $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done)))
+                           $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done))) \
+                       $(foreach run,$(THROUGHPUT_EXTRA),$(BUILD)/throughput/$(run).done)
+
+# Misses its derived group interval, listed in the README's known issues
+TOP_KNOWN_FAILING += throughput.matched.s2.m10
 
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput

@@ -59,8 +59,8 @@ endtask
 
 // mu_min just above 1.0 erases every layer whose gain is below it, so a
 // layer left unerased in the report shows mu above 1 at the ports. The
-// Cholesky and k = 2 runs of the same channel stay below 1 and lose every
-// layer.
+// Cholesky and k = 2 runs of the same channel stay below mu_min and lose
+// every layer.
 localparam int unsigned MuMinAboveOne = 16'h8400;
 
 typedef struct {
@@ -74,11 +74,8 @@ function automatic mu_counts_t count_erasures(mtn_job job);
   mu_counts_t counts = '{default: 0};
 
   for (int unsigned g = 0; g < job.group_count(); g++) begin
-    int unsigned mask = report_byte(
-        job, g, ReportMaskByte
-    ) | report_byte(
-        job, g, ReportMaskByte + 1
-    ) << 8;
+    int unsigned mask_high = report_byte(job, g, ReportMaskByte + 1);
+    int unsigned mask = report_byte(job, g, ReportMaskByte) | mask_high << 8;
     int unsigned first = g * job.group_size;
     int unsigned last = first + job.group_size;
 
@@ -461,34 +458,39 @@ endtask
 // ===========================================================================
 
 // One full slot at N = 64 with 256-QAM, selected by +INVERSE, +GROUP and
-// +LAYERS. The group interval is taken at rd0 from the last sample beat of
-// each group's first RE, over the middle three quarters of the slot.
+// +LAYERS, or a part of it with +SUBCARRIERS. The group interval is taken
+// at rd0 from the last sample beat of each group's first RE, over the
+// middle three quarters of the slot.
 localparam int unsigned SlotSymbols = 14;
 localparam int unsigned SlotSubcarriers = 3276;
 localparam int unsigned RequirementGroupSize = 6;
 
-// Sustained group interval from the unit intervals. The application takes T S N/16 cycles per group. The
-// matrix stream starts a group every 16M cycles at the estimate walker,
-// above the Gram array (N) and read master 1 (about 100 at N = 64), and the
-// Cholesky array (230) and triangular stage (206) at M = 16. Their values
-// at M = 8 are not specified, so a Cholesky group at M = 8 is bounded by
-// the M = 16 figures only.
+// Sustained group interval from the unit intervals. The application takes
+// T S N/16 cycles per group. The matrix stream starts a group every 16M
+// cycles at the estimate walker, and every group of every mode passes the
+// former's product stage, free again about 150 cycles after it starts. The
+// Cholesky array (230) and triangular stage (206) are given at M = 16 only,
+// so they bound a Cholesky group at M = 8 from above.
+localparam int unsigned ProductStageCycles = 150;
+localparam int unsigned CholeskyIntervalM16 = 230;
+
 function automatic void derived_interval(int unsigned mode, int unsigned layers,
                                          int unsigned group_size, output int unsigned lower,
                                          output int unsigned upper);
   int unsigned apply_cycles = SlotSymbols * group_size * 64 / 16;
-  int unsigned stream = 16 * layers;
-  int unsigned cholesky_bound = 230;
+  int unsigned walker = 16 * layers;
 
-  lower = apply_cycles > stream ? apply_cycles : stream;
-  upper = lower;
-  if ((mode == INV_CHOLESKY || mode == INV_AUTO) && cholesky_bound > upper) upper = cholesky_bound;
+  lower = apply_cycles > walker ? apply_cycles : walker;
+  upper = lower > ProductStageCycles ? lower : ProductStageCycles;
+  if ((mode == INV_CHOLESKY || mode == INV_AUTO) && CholeskyIntervalM16 > upper)
+    upper = CholeskyIntervalM16;
 endfunction
 
 task automatic test_throughput();
   string        inverse = "cholesky";
   int unsigned  group_size = RequirementGroupSize;
   int unsigned  layers = 16;
+  int unsigned  subcarriers = SlotSubcarriers;
   int unsigned  mode;
   int unsigned  terms = 2;
   mtn_job       job;
@@ -503,6 +505,7 @@ task automatic test_throughput();
   void'($value$plusargs("INVERSE=%s", inverse));
   void'($value$plusargs("GROUP=%d", group_size));
   void'($value$plusargs("LAYERS=%d", layers));
+  void'($value$plusargs("SUBCARRIERS=%d", subcarriers));
   case (inverse)
     "cholesky": mode = INV_CHOLESKY;
     "neumann2": mode = INV_NEUMANN;
@@ -528,7 +531,7 @@ task automatic test_throughput();
       group_size,
       Mod256Qam,
       SlotSymbols,
-      SlotSubcarriers
+      subcarriers
   );
   job.neumann_terms = terms;
   job.snr_centi_db = 3000;
@@ -546,7 +549,8 @@ task automatic test_throughput();
   setup_block();
   run_mode_job(job, counts, 1'b1);
 
-  if (group_size == RequirementGroupSize) u_tracker.report_job_cycles(UseCaseJobCycles);
+  if (group_size == RequirementGroupSize && subcarriers == SlotSubcarriers)
+    u_tracker.report_job_cycles(UseCaseJobCycles);
   else $display("MEASURE job_cycles %0d none REPORTED", u_tracker.job_end - u_tracker.job_start);
 
   // Group interval in the middle of the slot
