@@ -631,15 +631,18 @@ larger of two times per group:
 * the matrix stream interval, the longest of the estimate walker's group
   spacing of 16M cycles (section 5, ESTIMATE_LEAD), the Gram array's N
   cycles, the estimate fetch of N beats on read master 1 at about 0.64 beat
-  per cycle, and the interval of the inverse unit the group takes.
+  per cycle, the interval of the inverse unit the group takes, and that of
+  the former's product stage, which every group passes in every mode.
 
 The unit intervals at N = 64 and M = 16 are 230 cycles for the Cholesky
-array, 206 for the triangular stage of the former, and 39 (k of 1 or 2) or
-75 (k = 3) for the Neumann unit. The estimate fetch takes about 100 cycles.
-At M = 16 the walker spacing of 256 cycles is the longest in every mode.
-At M = 8 the spacing is 128 cycles. The Cholesky and triangular intervals
-at M = 8 are not specified, and are taken to be at most their values at
-M = 16, so a Cholesky group at M = 8 lies between 128 and 230 cycles.
+array, 206 for the triangular stage of the former, 39 (k of 1 or 2) or 75
+(k = 3) for the Neumann unit, and about 150 for the product stage. The
+estimate fetch takes about 100 cycles. At M = 16 the walker spacing of 256
+cycles is the longest in every mode. At M = 8 the spacing is 128 cycles,
+below the product stage. The unit intervals at M = 8 are not specified,
+and are taken to be at most their values at M = 16, so a group at M = 8
+lies between 128 and 150 cycles on the series and between 128 and 230
+cycles on the Cholesky array.
 
 The sustained group interval at N = 64 and T = 14 follows in the table
 below, in cycles. Auto mode is bounded as Cholesky mode, because groups
@@ -651,7 +654,7 @@ leave the former in sequence order.
    Mode and M                     S = 2      S = 4      S = 6 S = 12
    ============================== ========== ========== ===== ======
    every mode, M = 16             256        256        336   672
-   Neumann and matched filter,    128        224        336   672
+   Neumann and matched filter,    128 to 150 224        336   672
    M = 8
    Cholesky and auto, M = 8       128 to 230 224 to 230 336   672
    ============================== ========== ========== ===== ======

@@ -192,8 +192,9 @@ that take them are listed below.
    ..._power_error_db         worst deviation over groups of the        0.1 dB       use_case_4,
                               precoder power from power_target                       downlink_slot
    group_interval_mean        last sample beat of the first RE of       2% above the throughput
-                              consecutive groups on rd0, mean over the  interval of
-                              middle three quarters of the slot         Interface,
+                              consecutive groups on rd0, mean over the  largest
+                              middle three quarters of the slot         interval of
+                                                                        Interface,
                                                                         section 7.4
    queued_expiry_to_record    expiry cycle P + d + 1 of a queued job,   19           deadline_exact
                               cycle in which its record is written
@@ -203,7 +204,7 @@ The filter-ready limit is 250 cycles in use_case_2 and 1,000 cycles in
 every other test. The throughput runs print job_cycles against the
 230,000-cycle limit at S = 6 and as a reported figure at other group
 sizes, and fail when group_interval_mean lies more than 1% below the
-interval of the Matane-MIMO Interface, section 7.4. The downlink names start with the name of the measured
+smallest interval of the Matane-MIMO Interface, section 7.4. The downlink names start with the name of the measured
 job (uc4_job0, uc4_job1 or downlink_slot).
 
 Read beats are mapped back to addresses through the outstanding bursts of
@@ -437,10 +438,11 @@ drawn).
 make test-throughput runs one full slot (N 64, T 14, K 3,276, 256-QAM,
 SNR 30 dB, fixed memory) for each inverse mode (Cholesky, Neumann with
 k = 2 and 3, matched filter, and auto with the largest tau and a), each
-group size of 2, 4, 6 and 12 and each M of 16 and 8, 40 runs in all. Each
-run is checked as any other job and measures job_cycles and
-group_interval_mean. The runs take about 20 minutes on three cores, so
-they stay outside make ci.
+group size of 2, 4, 6 and 12 and each M of 16 and 8, and one more slot in
+matched filter mode at S = 2 and M = 10, 41 runs in all. Each run is
+checked as any other job and measures job_cycles and group_interval_mean.
+The 40 runs of the matrix took 29 minutes on three cores of a loaded
+machine, so they stay outside make ci.
 
 6. Unit Testbenches
 ===================

@@ -95,8 +95,9 @@ undriven or multiply driven nets), `coverage` (line and branch coverage in
 Verilator), `formal` (the filter-bank proof at four antennas and two layers,
 with a planted fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
-`make synth` synthesizes the full design and runs outside CI. Layout is not
-set up yet.
+`make synth` synthesizes the full design and runs outside CI, as does
+`make test-throughput`, which runs 40 full slots three at a time. Layout
+is not set up yet.
 
 ## Measured results
 
@@ -119,6 +120,9 @@ runs every top-level test named in the table.
 | Downlink leakage below signal at alpha = 0, N = 64, M = 8 (use_case_4, downlink_slot) | at least 35 dB | 59.5 to 62.6 dB | `make test-top` |
 | Downlink power per group against target (use_case_4, downlink_slot) | within 0.1 dB | 0.0 dB | `make test-top` |
 | Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 295 | `make test-top` |
+| Record of a running job against its deadline d, pushed in cycle P (deadline_exact) | OK exactly when written by P + d | exact, OK at d = 1,424 and 1,425, DEADLINE_MISS at 1,422 and 1,423 | `make test-top` |
+| Queued job, expiry in P + d + 1 to its record (deadline_exact) | at most 19 cycles | 2 cycles in each of three rounds | `make test-top` |
+| Layers left unerased with mu_min 1.03, N = 16, M = 8, SNR 40 dB (neumann_k3_mu) | reported | 51 of 64 at k = 3, none with Cholesky or k = 2 | `make test-top` |
 | Bit-true SINR against the double path, SNR up to 35 dB, N/M >= 2, every mode | within 0.2 dB | within 0.01 dB | `make test-accuracy` |
 | Neumann tail probability against the Theorem 3.1 bound, 4,000 groups per (N, M) | below the bound | no exceedance (99% upper limit 1.15e-3) | `make test-accuracy` |
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
@@ -127,6 +131,28 @@ runs every top-level test named in the table.
 | Line and branch coverage of the RTL | 90% each | 98.8% lines, 97.0% branches | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
+
+The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
+256-QAM) is given below for each inverse mode, M and group size S, as
+measured at read master 0 by `make test-throughput`, with the job cycles
+from the descriptor read in parentheses. The targets are the intervals of
+the Matane-MIMO Interface, section 7.4, and a run passes when its interval
+lies no more than 1% below the lower and 2% above the upper end of its
+target. The job-cycle bound of 230,000 applies at S = 6.
+
+| Mode | M | Target at S = 2, 4, 6, 12 | S = 2 | S = 4 | S = 6 | S = 12 |
+|---|---|---|---|---|---|---|
+| Cholesky | 16 | 256, 256, 336, 672 | 257.0 (422,670) | 257.0 (212,298) | 336.0 (185,237) | 672.0 (185,237) |
+| Cholesky | 8 | 128 to 230, 224 to 230, 336, 672 | 147.7 (243,195) | 224.0 (184,827) | 336.0 (184,827) | 672.0 (184,827) |
+| Neumann, k = 2 | 16 | 256, 256, 336, 672 | 257.0 (421,996) | 257.0 (211,624) | 336.0 (184,631) | 672.0 (184,631) |
+| Neumann, k = 2 | 8 | 128 to 150, 224, 336, 672 | 147.7 (242,906) | 224.0 (184,557) | 336.0 (184,557) | 672.0 (184,557) |
+| Neumann, k = 3 | 16 | 256, 256, 336, 672 | 257.0 (422,020) | 257.0 (211,648) | 336.0 (184,655) | 672.0 (184,655) |
+| Neumann, k = 3 | 8 | 128 to 150, 224, 336, 672 | 147.7 (242,922) | 224.0 (184,573) | 336.0 (184,573) | 672.0 (184,573) |
+| Matched filter | 16 | 256, 256, 336, 672 | 257.0 (421,996) | 257.0 (211,624) | 336.0 (184,631) | 672.0 (184,631) |
+| Matched filter | 8 | 128 to 150, 224, 336, 672 | 147.7 (242,906) | 224.0 (184,557) | 336.0 (184,557) | 672.0 (184,557) |
+| Auto | 16 | 256, 256, 336, 672 | 257.0 (422,685) | 257.0 (212,313) | 336.0 (185,252) | 672.0 (185,252) |
+| Auto | 8 | 128 to 230, 224 to 230, 336, 672 | 147.7 (243,183) | 224.0 (184,644) | 336.0 (184,580) | 672.0 (184,580) |
+| Matched filter | 10 | 160 at S = 2 | 169.0 (277,917) | | | |
 
 ## Known issues
 
@@ -139,8 +165,9 @@ check, with its reason. None of them fails `make ci`.
 - In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - mtn_neumann.sv holds 662 lines of logic, past the house limit of about 600, and is to be split. The Neumann unit and the former still each compute the layer shift of their inverse rows (Filter Former Arithmetic, section 4.5) in their own logic, where one shared module would do.
 - Six of the eight filter-bank properties are proved only to a depth of 20 cycles. Their unbounded proofs time out after 30 minutes (`make formal-prove`, outside CI).
-- Throughput at group sizes 2, 4 and 6 is not measured.
+- At S = 2 and M = 10 the group interval is 169 cycles (matched filter, run matched.s2.m10 of `make test-throughput`, in TOP_KNOWN_FAILING), above the 160 cycles of the estimate walker, the longest interval of the Matane-MIMO Interface, section 7.4. Inputs: N = 64, T = 14, K = 3,276, 256-QAM, SNR 30 dB, memory at a fixed 200 cycles. Expected at most 163.2 (160 plus 2%), seen 169.0, and 277,917 job cycles. At M = 8 the same runs give 147.7 cycles in every mode, within the product stage's 150 cycles, so M = 8 does not show whether the product stage or another limit sets that figure. The limit is not named in the unit documents. A possible cause is the three filter banks, each held from its claim through the sample fetch that starts only at its commit (200 cycles here) and the application of its group.
+- At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,670 cycles at S = 2 and 212,298 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound is specified at S = 6 only.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
 - Mutant 16 survives without a test or a finished proof. It changes the reset value of a register that is read only after it has been loaded, so it is believed equivalent, but its equivalence proof did not finish in 20 minutes. `make mutants` prints it as a known issue.
-- The top-level tests cannot see mu above 1 in neumann_k3 (it checks bit exactness and routing only), auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, the values of bytes written by an aborted job are not compared (only their addresses), and the exact expiry cycle of a deadline is checked only in the registers unit test (Matane-MIMO Verification, section 9).
+- auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, and the values of bytes written by an aborted job are not compared (only their addresses). A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
