@@ -204,8 +204,9 @@ The filter-ready limit is 250 cycles in use_case_2 and 1,000 cycles in
 every other test. The throughput runs print job_cycles against the
 230,000-cycle limit at S = 6 and as a reported figure at other group
 sizes, and fail when group_interval_mean lies more than 1% below the
-smallest interval of the Matane-MIMO Interface, section 7.4. The downlink names start with the name of the measured
-job (uc4_job0, uc4_job1 or downlink_slot).
+smallest interval of the Matane-MIMO Interface, section 7.4. The downlink
+names start with the name of the measured job (uc4_job0, uc4_job1 or
+downlink_slot).
 
 Read beats are mapped back to addresses through the outstanding bursts of
 their ID, and write beats through the write bursts in the order in which
@@ -616,9 +617,9 @@ The known gaps of the tests are listed below.
 * Deadline and record times come from polls of COMPLETION_COUNT, so the
   check that an OK record lies within its deadline can only err on the
   strict side. For the same reason a DEADLINE_MISS record written a few
-  cycles before its expiry would pass there. deadline_exact times records
-  from the rise of irq_o instead and checks the expiry cycle of a running
-  job exactly. A queued job shows its expiry only through its record, which
+  cycles before its expiry would pass there. deadline_exact takes the
+  record cycle as the cycle before irq_o rises (JOB_DONE enabled) and
+  checks the expiry cycle of a running job exactly. A queued job shows its expiry only through its record, which
   the interface allows up to 20 cycles late, so its exact cycle is checked
   as a constant delay across deadlines one cycle apart.
 * reset_abort_flush resets block and memory together, because bursts are
@@ -627,6 +628,9 @@ The known gaps of the tests are listed below.
   block only where no burst is open: once QUIESCED shows after traffic or
   an abort, and during a flush while quiesced. A block-alone reset inside
   the abort sequence is outside the interface and is not run.
+* The throughput runs cover M of 16 and 8 and one run at M = 10. The
+  M = 10 run misses its interval and is a known failure. Other M, N of 16
+  and 32 and the random memory are not run for throughput.
 * downlink_saturate requires only one clipped sample part.
 * The abort time bound is measured with the fixed memory only.
 * The outputs of a job that ends ABORTED, FLUSHED or DEADLINE_MISS are only
