@@ -447,7 +447,7 @@ task automatic test_reset_block_alone();
   u_apb.write(RegCtrl, 32'h1 << CtrlQuiesce);
   wait_quiesced_fast();
   u_apb.write(RegAbort, 16'h7777);
-  reset_block_alone("in the cycle after an ABORT write");
+  reset_block_alone("just after an ignored ABORT");
   fresh = new_job("after_ignored_abort_reset", Ant16, 2, 6, ModQpsk, 1, 12);
   prepare(fresh);
   run_single(fresh);
