@@ -636,8 +636,9 @@ larger of two times per group:
 
 The unit intervals at N = 64 and M = 16 are 230 cycles for the Cholesky
 array, 206 for the triangular stage of the former, 39 (k of 1 or 2) or 75
-(k = 3) for the Neumann unit, and about 150 for the product stage. The
-estimate fetch takes about 100 cycles. At M = 16 the walker spacing of 256
+(k = 3) for the Neumann unit, and about 150 for the product stage, as
+measured by make unit-chol, unit-former and unit-neumann. The estimate
+fetch takes about 100 cycles. At M = 16 the walker spacing of 256
 cycles is the longest in every mode. At M = 8 the spacing is 128 cycles,
 below the product stage. The unit intervals at M = 8 are not specified,
 and are taken to be at most their values at M = 16, so a group at M = 8
