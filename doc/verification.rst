@@ -442,8 +442,8 @@ k = 2 and 3, matched filter, and auto with the largest tau and a), each
 group size of 2, 4, 6 and 12 and each M of 16 and 8, and one more slot in
 matched filter mode at S = 2 and M = 10, 41 runs in all. Each run is
 checked as any other job and measures job_cycles and group_interval_mean.
-The 40 runs of the matrix took 29 minutes on three cores of a loaded
-machine, so they stay outside make ci.
+The 41 runs took 24 minutes on three cores of a loaded machine, so they
+stay outside make ci.
 
 6. Unit Testbenches
 ===================
