@@ -106,6 +106,7 @@ module mtn_axi_mem
   int unsigned     max_outstanding = 64;
   int unsigned     error_low = 1;
   int unsigned     error_high = 0;
+  logic [1:0]      error_resp = AxiRespSlverr;
   int unsigned     random_state = 1;
   bit              ready_in_reset = 1'b0;
 
@@ -139,14 +140,17 @@ module mtn_axi_mem
     ready_in_reset       = held;
   endfunction
 
-  function automatic void inject_read_error(int unsigned low, int unsigned high);
-    u_rd0.inject_error(low, high);
-    u_rd1.inject_error(low, high);
+  function automatic void inject_read_error(int unsigned low, int unsigned high,
+                                           logic [1:0] resp = AxiRespSlverr);
+    u_rd0.inject_error(low, high, resp);
+    u_rd1.inject_error(low, high, resp);
   endfunction
 
-  function automatic void inject_write_error(int unsigned low, int unsigned high);
+  function automatic void inject_write_error(int unsigned low, int unsigned high,
+                                            logic [1:0] resp = AxiRespSlverr);
     error_low  = low;
     error_high = high;
+    error_resp = resp;
   endfunction
 
   function automatic int open_bursts();
@@ -315,7 +319,7 @@ module mtn_axi_mem
         if (index >= 0) begin
           presented = response_queue[index].serial;
           wr_b_o.id   <= response_queue[index].id;
-          wr_b_o.resp <= response_queue[index].error ? AxiRespSlverr : AxiRespOkay;
+          wr_b_o.resp <= response_queue[index].error ? error_resp : AxiRespOkay;
           wr_bvalid_o <= 1'b1;
         end else begin
           wr_bvalid_o <= 1'b0;

@@ -42,6 +42,7 @@ module mtn_axi_rd_port
   int unsigned max_outstanding = 64;
   int unsigned error_low = 1;
   int unsigned error_high = 0;
+  logic  [1:0] error_resp = AxiRespSlverr;
   int unsigned random_state = 1;
   bit          ready_in_reset = 1'b0;
 
@@ -57,9 +58,11 @@ module mtn_axi_rd_port
     random_state  = seed | 1;
   endfunction
 
-  function automatic void inject_error(int unsigned low, int unsigned high);
+  function automatic void inject_error(int unsigned low, int unsigned high,
+                                      logic [1:0] resp = AxiRespSlverr);
     error_low  = low;
     error_high = high;
+    error_resp = resp;
   endfunction
 
   function automatic int unsigned draw();
@@ -169,7 +172,7 @@ module mtn_axi_rd_port
 
     mtn_mem_read_beat(pending[index].addr + AxiBeatBytes * pending[index].beat, words);
     beat.id   = pending[index].id;
-    beat.resp = pending[index].error ? AxiRespSlverr : AxiRespOkay;
+    beat.resp = pending[index].error ? error_resp : AxiRespOkay;
     beat.last = pending[index].beat == pending[index].len;
     for (int w = 0; w < 16; w++) beat.data[32*w+:32] = words[w];
     return beat;
