@@ -590,3 +590,85 @@ The known gaps of the tests are listed below.
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the
   count measured.
+
+10. Cover Points
+================
+
+The cover points are covergroups of the testbench (dv/tb/mtn_coverage.sv).
+They are sampled from the APB and AXI ports and from the testbench's own
+description of each pushed job, and nothing inside the block is read. A job
+is followed from its push on PUSH_DESCRIPTOR to the pop of its record. Its
+run is counted from the cycle its descriptor AR is presented on rd1, its
+descriptor phase ends with the descriptor beat, and its output bytes are
+counted from the strobes of its W beats. The job points are sampled when
+software pops a record with status OK, and the group reports of such a job
+are read from memory at that time. make coverage collects the points over
+every test of the regression, and a bin that no test hits fails it. Every
+point and bin is listed below.
+
+.. table:: Cover points
+
+   ======================= =============================================== =============================
+   Point                   Bins                                            Sampled
+   ======================= =============================================== =============================
+   direction               uplink, downlink                                record OK
+   inverse_mode            matched, neumann, cholesky, auto_mode           record OK
+   antennas                n16, n32, n64                                   record OK
+   direction_mode_antennas every direction, inverse mode and N (24)        record OK
+   layer_count             m1 to m16 (M)                                   record OK
+   group_size              s2 to s12 (S)                                   record OK
+   layer_modulation        qpsk, qam16, qam64, qam256 for each layer below record OK, uplink
+                           M, and mixed for a job with more than one
+   group_report            retry, fallback, divergent, failed              each group report of a job
+                                                                           whose record is OK
+   llr_saturated           positive (+127), negative (-127)                record OK, uplink, from the
+                                                                           strobed record bytes of its W
+                                                                           beats
+   channel_case            zero_column, collinear                          record OK
+   channel_direction       uplink, downlink                                record OK of a singular
+                                                                           channel
+   singular_channel        channel_case by channel_direction (4)           record OK
+   error_port              rd0, rd1, wr                                    R beat or B response not OKAY
+   error_kind              slverr, decerr                                  as error_port
+   bus_error               error_port by error_kind (6)                    as error_port
+   error_target            descriptor, samples, estimates, outputs         as error_port
+   abort_phase             no_job, queued, descriptor, inputs, outputs,    ABORT write
+                           responses, ending
+   abort_at_completion     completed, aborted                              record of a job aborted in
+                                                                           the responses phase
+   deadline_expiry         queued, running, ran_on                         record DEADLINE_MISS
+   flush_queue             empty, partial (1 to 15), full (16)             CTRL write with FLUSH
+   flush_completions       free (0 to 31), full (32 reserved)              CTRL write with FLUSH
+   flush_both_full         full (16 queued and 32 reserved)                CTRL write with FLUSH
+   axi_backpressure        rd0_ar, rd0_r, rd1_ar, rd1_r, wr_aw, wr_w, wr_b every cycle
+   axi_reorder             rd0, rd1, wr                                    R beat or B response
+   ======================= =============================================== =============================
+
+The abort phases are those of the Matane-MIMO Interface, section 10, as
+seen at the ports, for the job that the ABORT write names. no_job means
+that no pushed job with the tag is waiting for its record pop, and queued
+that its descriptor AR has not been presented. descriptor lasts until the
+descriptor beat is taken, inputs until the first strobed W beat of the job,
+outputs until every byte of its records and reports has been strobed, and
+responses from then until its record. ending is an abort of a job that has
+already met an abort, a flush or an error response.
+
+A queued job of flush_queue is one whose descriptor AR has not been
+presented, whose deadline has not passed, and whose descriptor address is
+aligned. The reserved count is the number of accepted pushes less the
+records popped since reset (Matane-MIMO Interface, section 4.2).
+deadline_expiry counts a record with flag 5 as ran_on, and otherwise as
+running when the descriptor AR of the job was presented.
+
+Back-pressure on AR, AW and W is a cycle in which the memory holds its
+ready low against a valid. On R it is a cycle with no beat presented while
+a burst of the port is partly returned. On B it is a cycle with no response
+presented while a burst has waited for its response longer than the
+memory's largest latency plus four cycles. The readies of R and B are
+driven by the block and are not cover points. A reordered response is an R
+beat of a burst that is not the oldest open burst of its port, or a B
+response of a burst that is not the oldest one waiting.
+
+A saturated LLR is a strobed byte of 0x7F or 0x81 in an LLR record of an
+uplink job. The singular channels are the model's channel kinds of the
+zero_column, collinear and downlink_singular tests.

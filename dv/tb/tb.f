@@ -6,4 +6,5 @@ dv/tb/mtn_apb_bfm.sv
 dv/tb/mtn_axi_rd_port.sv
 dv/tb/mtn_axi_mem.sv
 dv/tb/mtn_tracker.sv
+dv/tb/mtn_coverage.sv
 dv/tb/tb_top.sv

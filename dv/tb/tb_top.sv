@@ -188,6 +188,44 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Functional coverage
+  // ===========================================================================
+
+  mtn_coverage u_coverage (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .paddr_i      (paddr),
+    .pwdata_i     (pwdata),
+    .pready_i     (pready),
+    .prdata_i     (prdata),
+    .pslverr_i    (pslverr),
+    .rd0_ar_i     (rd0_ar),
+    .rd0_arvalid_i(rd0_arvalid),
+    .rd0_arready_i(rd0_arready),
+    .rd0_r_i      (rd0_r),
+    .rd0_rvalid_i (rd0_rvalid),
+    .rd0_rready_i (rd0_rready),
+    .rd1_ar_i     (rd1_ar),
+    .rd1_arvalid_i(rd1_arvalid),
+    .rd1_arready_i(rd1_arready),
+    .rd1_r_i      (rd1_r),
+    .rd1_rvalid_i (rd1_rvalid),
+    .rd1_rready_i (rd1_rready),
+    .wr_aw_i      (wr_aw),
+    .wr_awvalid_i (wr_awvalid),
+    .wr_awready_i (wr_awready),
+    .wr_w_i       (wr_w),
+    .wr_wvalid_i  (wr_wvalid),
+    .wr_wready_i  (wr_wready),
+    .wr_b_i       (wr_b),
+    .wr_bvalid_i  (wr_bvalid),
+    .wr_bready_i  (wr_bready)
+  );
+
+  // ===========================================================================
   // Cycle count and watchdog
   // ===========================================================================
 

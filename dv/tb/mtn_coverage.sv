@@ -1,0 +1,626 @@
+// =============================================================================
+// mtn_coverage.sv
+// Functional cover points seen at the block ports
+// =============================================================================
+
+module mtn_coverage
+  import mtn_pkg::*;
+  import mtn_tb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                    psel_i,
+  input logic                    penable_i,
+  input logic                    pwrite_i,
+  input logic [ApbAddrWidth-1:0] paddr_i,
+  input logic [ApbDataWidth-1:0] pwdata_i,
+  input logic                    pready_i,
+  input logic [ApbDataWidth-1:0] prdata_i,
+  input logic                    pslverr_i,
+
+  input axi_ax_t rd0_ar_i,
+  input logic    rd0_arvalid_i,
+  input logic    rd0_arready_i,
+  input axi_r_t  rd0_r_i,
+  input logic    rd0_rvalid_i,
+  input logic    rd0_rready_i,
+
+  input axi_ax_t rd1_ar_i,
+  input logic    rd1_arvalid_i,
+  input logic    rd1_arready_i,
+  input axi_r_t  rd1_r_i,
+  input logic    rd1_rvalid_i,
+  input logic    rd1_rready_i,
+
+  input axi_ax_t wr_aw_i,
+  input logic    wr_awvalid_i,
+  input logic    wr_awready_i,
+  input axi_w_t  wr_w_i,
+  input logic    wr_wvalid_i,
+  input logic    wr_wready_i,
+  input axi_b_t  wr_b_i,
+  input logic    wr_bvalid_i,
+  input logic    wr_bready_i
+);
+
+  // ===========================================================================
+  // Bin codes
+  // ===========================================================================
+
+  typedef enum int {
+    PhaseNoJob,
+    PhaseQueued,
+    PhaseDescriptor,
+    PhaseInputs,
+    PhaseOutputs,
+    PhaseResponses,
+    PhaseEnding
+  } phase_e;
+
+  typedef enum int {
+    PortRd0,
+    PortRd1,
+    PortWr
+  } port_e;
+
+  typedef enum int {
+    TargetDescriptor,
+    TargetSamples,
+    TargetEstimates,
+    TargetOutputs
+  } target_e;
+
+  typedef enum int {
+    ChannelRd0Ar,
+    ChannelRd0R,
+    ChannelRd1Ar,
+    ChannelRd1R,
+    ChannelWrAw,
+    ChannelWrW,
+    ChannelWrB
+  } channel_e;
+
+  typedef enum int {
+    ReportRetry,
+    ReportFallback,
+    ReportDivergent,
+    ReportFailed
+  } report_e;
+
+  typedef enum int {
+    ExpiryQueued,
+    ExpiryRunning,
+    ExpiryRanOn
+  } expiry_e;
+
+  localparam logic [1:0] RespDecerr = 2'b11;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned CompletionDepth = 32;
+
+  // A B response owed this long after its last W beat is held back by the
+  // memory, beyond the latency it drew
+  localparam int unsigned ResponseMargin = 4;
+
+  // ===========================================================================
+  // Covergroups
+  // ===========================================================================
+
+  covergroup cg_job with function sample (
+      bit downlink, int unsigned mode, int unsigned antenna_code, int unsigned layers,
+      int unsigned size
+  );
+    direction: coverpoint downlink {bins uplink = {0}; bins downlink = {1};}
+    inverse_mode: coverpoint mode {
+      bins matched = {0}; bins neumann = {1}; bins cholesky = {2}; bins auto_mode = {3};
+    }
+    antennas: coverpoint antenna_code {bins n16 = {0}; bins n32 = {1}; bins n64 = {2};}
+    direction_mode_antennas: cross direction, inverse_mode, antennas;
+    // One named bin per value, because Verilator numbers the bins of an
+    // array from zero
+    layer_count: coverpoint layers {
+      bins m1 = {1}; bins m2 = {2}; bins m3 = {3}; bins m4 = {4};
+      bins m5 = {5}; bins m6 = {6}; bins m7 = {7}; bins m8 = {8};
+      bins m9 = {9}; bins m10 = {10}; bins m11 = {11}; bins m12 = {12};
+      bins m13 = {13}; bins m14 = {14}; bins m15 = {15}; bins m16 = {16};
+    }
+    group_size: coverpoint size {
+      bins s2 = {2}; bins s3 = {3}; bins s4 = {4}; bins s5 = {5}; bins s6 = {6}; bins s7 = {7};
+      bins s8 = {8}; bins s9 = {9}; bins s10 = {10}; bins s11 = {11}; bins s12 = {12};
+    }
+  endgroup
+
+  covergroup cg_modulation with function sample (int unsigned code);
+    layer_modulation: coverpoint code {
+      bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2}; bins qam256 = {3}; bins mixed = {4};
+    }
+  endgroup
+
+  covergroup cg_report with function sample (int unsigned kind);
+    group_report: coverpoint kind {
+      bins retry = {ReportRetry};
+      bins fallback = {ReportFallback};
+      bins divergent = {ReportDivergent};
+      bins failed = {ReportFailed};
+    }
+  endgroup
+
+  covergroup cg_bus_error with function sample (
+      int unsigned port, logic [1:0] resp, int unsigned target
+  );
+    error_port: coverpoint port {bins rd0 = {PortRd0}; bins rd1 = {PortRd1}; bins wr = {PortWr};}
+    error_kind: coverpoint resp {bins slverr = {AxiRespSlverr}; bins decerr = {RespDecerr};}
+    bus_error: cross error_port, error_kind;
+    error_target: coverpoint target {
+      bins descriptor = {TargetDescriptor};
+      bins samples = {TargetSamples};
+      bins estimates = {TargetEstimates};
+      bins outputs = {TargetOutputs};
+    }
+  endgroup
+
+  covergroup cg_abort with function sample (int unsigned phase);
+    abort_phase: coverpoint phase {
+      bins no_job = {PhaseNoJob};
+      bins queued = {PhaseQueued};
+      bins descriptor = {PhaseDescriptor};
+      bins inputs = {PhaseInputs};
+      bins outputs = {PhaseOutputs};
+      bins responses = {PhaseResponses};
+      bins ending = {PhaseEnding};
+    }
+  endgroup
+
+  covergroup cg_abort_late with function sample (bit aborted);
+    abort_at_completion: coverpoint aborted {bins completed = {0}; bins aborted = {1};}
+  endgroup
+
+  covergroup cg_deadline with function sample (int unsigned kind);
+    deadline_expiry: coverpoint kind {
+      bins queued = {ExpiryQueued}; bins running = {ExpiryRunning}; bins ran_on = {ExpiryRanOn};
+    }
+  endgroup
+
+  covergroup cg_flush with function sample (int unsigned queued, int unsigned reserved);
+    flush_queue: coverpoint queued {
+      bins empty = {0}; bins partial = {[1 : QueueDepth - 1]}; bins full = {QueueDepth};
+    }
+    flush_completions: coverpoint reserved {
+      bins free = {[0 : CompletionDepth - 1]}; bins full = {CompletionDepth};
+    }
+    flush_both_full: coverpoint queued == QueueDepth && reserved == CompletionDepth {
+      bins full = {1};
+    }
+  endgroup
+
+  covergroup cg_channel with function sample (int unsigned channel);
+    axi_backpressure: coverpoint channel {
+      bins rd0_ar = {ChannelRd0Ar};
+      bins rd0_r = {ChannelRd0R};
+      bins rd1_ar = {ChannelRd1Ar};
+      bins rd1_r = {ChannelRd1R};
+      bins wr_aw = {ChannelWrAw};
+      bins wr_w = {ChannelWrW};
+      bins wr_b = {ChannelWrB};
+    }
+  endgroup
+
+  covergroup cg_reorder with function sample (int unsigned port);
+    axi_reorder: coverpoint port {bins rd0 = {PortRd0}; bins rd1 = {PortRd1}; bins wr = {PortWr};}
+  endgroup
+
+  covergroup cg_saturation with function sample (bit negative);
+    llr_saturated: coverpoint negative {bins positive = {0}; bins negative = {1};}
+  endgroup
+
+  covergroup cg_channel_kind with function sample (int kind, bit downlink);
+    channel_case: coverpoint kind {
+      bins zero_column = {ChannelZeroCol}; bins collinear = {ChannelCollinear};
+    }
+    channel_direction: coverpoint downlink {bins uplink = {0}; bins downlink = {1};}
+    singular_channel: cross channel_case, channel_direction;
+  endgroup
+
+  cg_job          job_cover = new();
+  cg_modulation   modulation_cover = new();
+  cg_report       report_cover = new();
+  cg_bus_error    bus_error_cover = new();
+  cg_abort        abort_cover = new();
+  cg_abort_late   abort_late_cover = new();
+  cg_deadline     deadline_cover = new();
+  cg_flush        flush_cover = new();
+  cg_channel      channel_cover = new();
+  cg_reorder      reorder_cover = new();
+  cg_saturation   saturation_cover = new();
+  cg_channel_kind channel_kind_cover = new();
+
+  // ===========================================================================
+  // Pushed jobs
+  // ===========================================================================
+
+  class pushed_job;
+    mtn_job          job;
+    int unsigned     tag;
+    int unsigned     descriptor_addr;
+    longint unsigned push_cycle;
+    int unsigned     deadline;
+    bit              fetched = 1'b0;
+    bit              described = 1'b0;
+    bit              ending = 1'b0;
+    bit              retired = 1'b0;
+    int unsigned     written_bytes = 0;
+    int              abort_phase = -1;
+    bit              saturated_positive = 1'b0;
+    bit              saturated_negative = 1'b0;
+
+    function bit expired(longint unsigned now);
+      return deadline != 0 && now > push_cycle + deadline;
+    endfunction
+
+    function bit queued(longint unsigned now);
+      return !fetched && !retired && descriptor_addr % AxiBeatBytes == 0 && !expired(now);
+    endfunction
+
+    function int unsigned total_bytes();
+      return job == null ? 0 : job.output_bytes();
+    endfunction
+  endclass
+
+  pushed_job       by_tag         [int unsigned];
+  pushed_job       push_order     [$];
+  pushed_job       running;
+  longint unsigned cycle = 0;
+  logic     [31:0] push_config = '0;
+  logic     [31:0] push_deadline = '0;
+  logic     [31:0] record_words   [3];
+  int unsigned     reserved = 0;
+  int              descriptor_id = -1;
+
+  function automatic int unsigned queued_jobs();
+    int unsigned total = 0;
+    foreach (push_order[i]) if (push_order[i].queued(cycle)) total++;
+    return total;
+  endfunction
+
+  function automatic void forget_jobs();
+    by_tag.delete();
+    push_order.delete();
+    running       = null;
+    reserved      = 0;
+    descriptor_id = -1;
+  endfunction
+
+  function automatic void pushed(int unsigned addr);
+    pushed_job entry = new();
+    entry.tag             = push_config[31:16];
+    entry.descriptor_addr = addr;
+    entry.push_cycle      = cycle;
+    entry.deadline        = push_deadline;
+    if (jobs_by_descriptor.exists(addr)) entry.job = jobs_by_descriptor[addr];
+    by_tag[entry.tag] = entry;
+    push_order.push_back(entry);
+    reserved++;
+  endfunction
+
+  // The descriptor fetch starts the oldest queued job of that address
+  function automatic void fetch_started(int unsigned addr);
+    foreach (push_order[i])
+    if (push_order[i].queued(cycle) && push_order[i].descriptor_addr == addr) begin
+      running         = push_order[i];
+      running.fetched = 1'b1;
+      return;
+    end
+  endfunction
+
+  function automatic phase_e abort_phase(int unsigned tag);
+    pushed_job entry;
+
+    if (!by_tag.exists(tag)) return PhaseNoJob;
+    entry = by_tag[tag];
+    if (!entry.fetched) return PhaseQueued;
+    if (entry.ending) return PhaseEnding;
+    if (!entry.described) return PhaseDescriptor;
+    if (entry.written_bytes == 0) return PhaseInputs;
+    if (entry.written_bytes < entry.total_bytes()) return PhaseOutputs;
+    return PhaseResponses;
+  endfunction
+
+  function automatic void aborted(int unsigned tag);
+    phase_e phase = abort_phase(tag);
+
+    abort_cover.sample(phase);
+    if (!by_tag.exists(tag)) return;
+    if (by_tag[tag].abort_phase < 0) by_tag[tag].abort_phase = phase;
+    if (phase inside {PhaseDescriptor, PhaseInputs, PhaseOutputs, PhaseResponses})
+      by_tag[tag].ending = 1'b1;
+  endfunction
+
+  function automatic void flushed();
+    flush_cover.sample(queued_jobs(), reserved);
+    foreach (push_order[i]) if (push_order[i].queued(cycle)) push_order[i].retired = 1'b1;
+    if (running != null) running.ending = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Completion records
+  // ===========================================================================
+
+  function automatic void sample_reports(mtn_job job);
+    for (int unsigned g = 0; g < job.group_count(); g++) begin
+      byte unsigned flags = mtn_mem_read_byte(job.report_base + 64 * g + ReportFlagsByte);
+      if (flags[5:4] != 0) report_cover.sample(ReportRetry);
+      if (flags[3]) report_cover.sample(ReportFallback);
+      if (flags[7]) report_cover.sample(ReportDivergent);
+      if (flags[ReportFailedBit]) report_cover.sample(ReportFailed);
+    end
+  endfunction
+
+  function automatic void sample_finished(pushed_job entry);
+    mtn_job job = entry.job;
+    bit     mixed = 1'b0;
+
+    job_cover.sample(job.downlink, job.inverse_mode, job.antenna_code, job.layers,
+                     job.group_size);
+    if (!job.downlink) begin
+      for (int unsigned m = 0; m < job.layers && m < 16; m++) begin
+        modulation_cover.sample(job.modulation[m]);
+        if (job.modulation[m] != job.modulation[0]) mixed = 1'b1;
+      end
+      if (mixed) modulation_cover.sample(4);
+      if (entry.saturated_positive) saturation_cover.sample(1'b0);
+      if (entry.saturated_negative) saturation_cover.sample(1'b1);
+    end
+    if (job.channel_kind == ChannelZeroCol || job.channel_kind == ChannelCollinear)
+      channel_kind_cover.sample(job.channel_kind, job.downlink);
+    if (job.report_base != 0) sample_reports(job);
+  endfunction
+
+  function automatic void popped();
+    int unsigned tag = record_words[0][15:0];
+    int unsigned status = record_words[0][19:16];
+    logic [11:0] flags = record_words[0][31:20];
+    pushed_job   entry;
+
+    if (reserved != 0) reserved--;
+    if (!by_tag.exists(tag)) return;
+    entry = by_tag[tag];
+    by_tag.delete(tag);
+    foreach (push_order[i])
+    if (push_order[i] == entry) begin
+      push_order.delete(i);
+      break;
+    end
+
+    if (status == JOB_DEADLINE_MISS)
+      deadline_cover.sample(
+          flags[FlagDeadlineLate] ? ExpiryRanOn : entry.fetched ? ExpiryRunning : ExpiryQueued);
+    if (entry.abort_phase == PhaseResponses) abort_late_cover.sample(status == JOB_ABORTED);
+    if (entry.job != null && status == JOB_OK) sample_finished(entry);
+  endfunction
+
+  // ===========================================================================
+  // Register accesses
+  // ===========================================================================
+
+  function automatic void register_access();
+    if (pwrite_i) begin
+      case (paddr_i)
+        RegPushConfig:   push_config = pwdata_i;
+        RegPushDeadline: push_deadline = pwdata_i;
+        RegPushDescriptor: if (!pslverr_i) pushed(pwdata_i);
+        RegAbort:        aborted(pwdata_i[15:0]);
+        RegCtrl:         if (pwdata_i[CtrlFlush]) flushed();
+        RegCompletionPop: if (!pslverr_i) popped();
+        default:         ;
+      endcase
+    end else begin
+      case (paddr_i)
+        RegCompletionWord0: record_words[0] = prdata_i;
+        RegCompletionWord1: record_words[1] = prdata_i;
+        RegCompletionWord2: record_words[2] = prdata_i;
+        default:            ;
+      endcase
+    end
+  endfunction
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+
+  // Open bursts of a port as serial numbers by ID, with the beats left
+  typedef struct {
+    int unsigned serial;
+    int unsigned left;
+    int unsigned len;
+  } burst_t;
+
+  burst_t      rd0_open         [64] [$];
+  burst_t      rd1_open         [64] [$];
+  int unsigned rd0_order        [$];
+  int unsigned rd1_order        [$];
+  int unsigned rd0_partial = 0;
+  int unsigned rd1_partial = 0;
+  int unsigned serial_next = 0;
+
+  function automatic void read_address(ref burst_t open[64][$], ref int unsigned order[$],
+                                       input axi_ax_t ar);
+    open[ar.id].push_back('{serial: serial_next, left: ar.len + 1, len: ar.len});
+    order.push_back(serial_next);
+    serial_next++;
+  endfunction
+
+  // Returns 1 when the beat belongs to a burst younger than the oldest open one
+  function automatic bit read_beat(ref burst_t open[64][$], ref int unsigned order[$],
+                                   ref int unsigned partial, input axi_r_t r);
+    bit overtaking;
+
+    if (open[r.id].size() == 0) return 1'b0;
+    overtaking = order.size() != 0 && order[0] != open[r.id][0].serial;
+    if (open[r.id][0].left == open[r.id][0].len + 1 && open[r.id][0].len != 0) partial++;
+    open[r.id][0].left--;
+    if (open[r.id][0].left == 0) begin
+      if (open[r.id][0].len != 0) partial--;
+      foreach (order[i])
+      if (order[i] == open[r.id][0].serial) begin
+        order.delete(i);
+        break;
+      end
+      void'(open[r.id].pop_front());
+    end
+    return overtaking;
+  endfunction
+
+  // ===========================================================================
+  // Write port
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned     id;
+    int unsigned     addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned done_cycle;
+  } write_burst_t;
+
+  typedef struct {
+    logic [AxiStrbWidth-1:0] strb;
+    logic [AxiDataWidth-1:0] data;
+  } write_beat_t;
+
+  write_burst_t write_open   [$];
+  write_beat_t  write_data   [$];
+  write_burst_t write_answer [$];
+
+  // A strobed byte of 0x7F or 0x81 in a record of an uplink job is a
+  // saturated LLR. Reports are skipped by the region check.
+  function automatic void look_for_saturation(int unsigned addr, write_beat_t beat);
+    mtn_job job;
+
+    if (running == null || running.job == null || running.job.downlink) return;
+    if (running.saturated_positive && running.saturated_negative) return;
+    job = running.job;
+    for (int b = 0; b < AxiStrbWidth; b++) begin
+      logic [7:0] value = beat.data[8*b+:8];
+      if (!beat.strb[b] || !(value == 8'h7F || value == 8'h81)) continue;
+      if (job.output_region(addr + b) < 0) continue;
+      if (value == 8'h7F) running.saturated_positive = 1'b1;
+      else running.saturated_negative = 1'b1;
+    end
+  endfunction
+
+  function automatic void pair_writes();
+    while (write_open.size() != 0 && write_data.size() != 0) begin
+      write_beat_t beat = write_data.pop_front();
+      int unsigned addr = write_open[0].addr + AxiBeatBytes * write_open[0].beat;
+
+      if (running != null) running.written_bytes += $countones(beat.strb);
+      look_for_saturation(addr, beat);
+      write_open[0].beat++;
+      if (write_open[0].beat > write_open[0].len) begin
+        write_burst_t done = write_open.pop_front();
+        done.done_cycle = cycle;
+        write_answer.push_back(done);
+      end
+    end
+  endfunction
+
+  function automatic void write_response(axi_b_t b);
+    foreach (write_answer[i])
+    if (write_answer[i].id == b.id) begin
+      if (i != 0) reorder_cover.sample(PortWr);
+      write_answer.delete(i);
+      return;
+    end
+  endfunction
+
+  // A response is held back when every burst older than the latency bound
+  // of the memory is still waiting and no B is presented
+  function automatic bit response_held();
+    return !wr_bvalid_i && write_answer.size() != 0 &&
+        cycle > write_answer[0].done_cycle + tb_top.u_mem.latency_max + ResponseMargin;
+  endfunction
+
+  // ===========================================================================
+  // Observation
+  // ===========================================================================
+
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (rst_ni !== 1'b1) begin
+      reset_seen = 1'b1;
+      forget_jobs();
+      foreach (rd0_open[i]) rd0_open[i].delete();
+      foreach (rd1_open[i]) rd1_open[i].delete();
+      rd0_order.delete();
+      rd1_order.delete();
+      rd0_partial = 0;
+      rd1_partial = 0;
+      write_open.delete();
+      write_data.delete();
+      write_answer.delete();
+    end else if (reset_seen) begin
+      // Registers
+      if (psel_i && penable_i && pready_i) register_access();
+
+      // Back-pressure of the memory
+      if (rd0_arvalid_i && !rd0_arready_i) channel_cover.sample(ChannelRd0Ar);
+      if (rd1_arvalid_i && !rd1_arready_i) channel_cover.sample(ChannelRd1Ar);
+      if (wr_awvalid_i && !wr_awready_i) channel_cover.sample(ChannelWrAw);
+      if (wr_wvalid_i && !wr_wready_i) channel_cover.sample(ChannelWrW);
+      if (!rd0_rvalid_i && rd0_partial != 0) channel_cover.sample(ChannelRd0R);
+      if (!rd1_rvalid_i && rd1_partial != 0) channel_cover.sample(ChannelRd1R);
+      if (response_held()) channel_cover.sample(ChannelWrB);
+
+      // Descriptor fetch, from the cycle its AR is presented
+      if (rd1_arvalid_i && (running == null || running.described || !running.fetched ||
+                            running.descriptor_addr != rd1_ar_i.addr))
+        fetch_started(rd1_ar_i.addr);
+      if (rd1_arvalid_i && rd1_arready_i && running != null && !running.described &&
+          running.descriptor_addr == rd1_ar_i.addr && descriptor_id < 0)
+        descriptor_id = rd1_ar_i.id;
+
+      // Read master 0
+      if (rd0_arvalid_i && rd0_arready_i) read_address(rd0_open, rd0_order, rd0_ar_i);
+      if (rd0_rvalid_i && rd0_rready_i) begin
+        if (read_beat(rd0_open, rd0_order, rd0_partial, rd0_r_i)) reorder_cover.sample(PortRd0);
+        if (rd0_r_i.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortRd0, rd0_r_i.resp, TargetSamples);
+          if (running != null) running.ending = 1'b1;
+        end
+      end
+
+      // Read master 1
+      if (rd1_arvalid_i && rd1_arready_i) read_address(rd1_open, rd1_order, rd1_ar_i);
+      if (rd1_rvalid_i && rd1_rready_i) begin
+        automatic bit descriptor = descriptor_id >= 0 && rd1_r_i.id == descriptor_id;
+        if (read_beat(rd1_open, rd1_order, rd1_partial, rd1_r_i)) reorder_cover.sample(PortRd1);
+        if (rd1_r_i.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortRd1, rd1_r_i.resp,
+                                 descriptor ? TargetDescriptor : TargetEstimates);
+          if (running != null) running.ending = 1'b1;
+        end
+        if (descriptor) begin
+          if (running != null) running.described = 1'b1;
+          descriptor_id = -1;
+        end
+      end
+
+      // Write master
+      if (wr_awvalid_i && wr_awready_i)
+        write_open.push_back('{id: wr_aw_i.id, addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0,
+                               done_cycle: 0});
+      if (wr_wvalid_i && wr_wready_i) write_data.push_back('{strb: wr_w_i.strb, data: wr_w_i.data});
+      pair_writes();
+      if (wr_bvalid_i && wr_bready_i) begin
+        write_response(wr_b_i);
+        if (wr_b_i.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortWr, wr_b_i.resp, TargetOutputs);
+          if (running != null) running.ending = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
