@@ -582,6 +582,7 @@ endtask
 `include "mtn_tests_inverse.svh"
 `include "mtn_tests_downlink.svh"
 `include "mtn_abort_smoke.svh"
+`include "mtn_tests_cover.svh"
 
 // ===========================================================================
 // Selection
@@ -631,6 +632,7 @@ task automatic run_test(string name);
     "downlink_saturate":      test_downlink_saturate();
     "mixed_random":           test_mixed_random();
     "abort_smoke":            test_abort_smoke();
+    "bus_errors_decerr":      test_bus_errors_decerr();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
