@@ -224,7 +224,7 @@ test: test-model test-units test-units-sim test-top test-top-verilator
 SBY                ?= sby
 FORMAL_TASKS       ?= prove_write prove_constants bmc cover
 FORMAL_OPEN        ?= prove_published prove_free prove_slice prove_re prove_pool prove_states
-COVERAGE_TOP_TESTS ?= smoke:1 random:1
+COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
 formal:
 	mkdir -p $(BUILD)/formal
@@ -237,9 +237,10 @@ formal-prove:
 	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_OPEN)
 
 coverage:
-	UNIT_SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(BUILD)/cov \
+	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \
+	  dv/coverage/run.sh $(BUILD)/cov \
 	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
-	  $(addprefix top:,$(COVERAGE_TOP_TESTS))
+	  $(foreach entry,$(COVERAGE_TOP_TESTS),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))
 
 # =============================================================================
 # Mutants

@@ -6,7 +6,8 @@
 #
 # Usage: run.sh OUT UNIT:FILELIST:TOP[:CSOURCE] ... [top:TEST:SEED ...]
 # The Makefile passes its unit table, so the builds match the unit tests.
-# The top-level tests share one build of the top-level testbench.
+# The top-level tests share one build of the top-level testbench, which also
+# collects the cover points of the test plan.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -59,23 +60,41 @@ done
 # Top-level testbench
 # =============================================================================
 
+# Tests in TOP_KNOWN_FAILING may fail. Their data is then left out.
+run_top() {
+  local test=$1 seed=$2 dir=$3
+  local data=$dir/$test.$seed.dat
+  rm -f "$data" "$dir/$test.$seed.failed"
+  if "$dir/obj/tb" +TEST=$test +SEED=$seed +verilator+seed+$seed \
+      +verilator+coverage+file+"$data" > "$dir/$test.$seed.log" 2>&1; then
+    echo "PASS coverage run top $test seed $seed"
+  elif [[ " ${TOP_KNOWN_FAILING:-} " == *" $test "* ]]; then
+    echo "KNOWN ISSUE coverage run top $test seed $seed fails, see the README"
+    rm -f "$data"
+  else
+    echo "FAIL coverage run top $test seed $seed"
+    rm -f "$data"
+    touch "$dir/$test.$seed.failed"
+  fi
+}
+
+top_data=()
 if ((${#top_tests[@]})); then
   dir=$out/top
   mkdir -p "$dir"
-  if verilator "${flags[@]}" -f dv/tb/tb.f dv/model/*.c dv/tb/*.c --top-module tb_top \
-      -Mdir "$dir/obj" -o tb > "$dir/build.log" 2>&1; then
+  if verilator "${flags[@]}" --coverage-user -f dv/tb/tb.f dv/model/*.c dv/tb/*.c \
+      --top-module tb_top -Mdir "$dir/obj" -o tb > "$dir/build.log" 2>&1; then
     for pair in "${top_tests[@]}"; do
-      test=${pair%%:*}
-      seed=${pair##*:}
-      if "$dir/obj/tb" +TEST=$test +SEED=$seed +verilator+seed+$seed \
-          +verilator+coverage+file+"$dir/$test.$seed.dat" > "$dir/$test.$seed.log" 2>&1; then
-        echo "PASS coverage run top $test seed $seed"
-      else
-        echo "FAIL coverage run top $test seed $seed"
-        status=1
-      fi
-      [[ -f $dir/$test.$seed.dat ]] && data+=("$dir/$test.$seed.dat")
+      while (($(jobs -rp | wc -l) >= jobs)); do wait -n || true; done
+      run_top "${pair%%:*}" "${pair##*:}" "$dir" &
     done
+    wait
+    for pair in "${top_tests[@]}"; do
+      run=$dir/${pair%%:*}.${pair##*:}
+      if [[ -f $run.failed ]]; then status=1; fi
+      if [[ -f $run.dat ]]; then top_data+=("$run.dat"); fi
+    done
+    data+=("${top_data[@]}")
   else
     echo "FAIL coverage build top"
     status=1
@@ -152,4 +171,19 @@ awk -v target=90 -v info="$out/merged.info" -v data="$out/merged.dat" '
   }
 ' $(sed -n 's/^SF://p' "$out/merged.info" | grep '^rtl/' | sort -u) "$out/merged.info" \
   "$out/merged.dat" | tee "$out/summary.txt" || status=1
+
+# =============================================================================
+# Cover points of the test plan
+# =============================================================================
+
+if ((${#top_tests[@]})); then
+  if ((${#top_data[@]})); then
+    verilator_coverage --write "$out/top.dat" "${top_data[@]}"
+    python3 dv/coverage/points.py doc/verification.rst "$out/top.dat" \
+      | tee "$out/points.txt" || status=1
+  else
+    echo "FAIL functional coverage: no data from the top-level runs"
+    status=1
+  fi
+fi
 exit $status
