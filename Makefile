@@ -156,6 +156,7 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
 TOP_TESTS += bus_errors_decerr
+TOP_TESTS += uplink_modes
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target

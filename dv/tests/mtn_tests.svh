@@ -633,6 +633,7 @@ task automatic run_test(string name);
     "mixed_random":           test_mixed_random();
     "abort_smoke":            test_abort_smoke();
     "bus_errors_decerr":      test_bus_errors_decerr();
+    "uplink_modes":           test_uplink_modes();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

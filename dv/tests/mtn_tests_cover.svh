@@ -50,3 +50,31 @@ task automatic test_bus_errors_decerr();
   u_apb.expect_read(RegErrorCount, 32'd4);
   u_apb.expect_read(RegJobCount, 32'd5);
 endtask
+
+// ===========================================================================
+// Every inverse mode on the uplink, N of 16, 32 and 64
+// ===========================================================================
+
+task automatic test_uplink_modes();
+  int unsigned index = 0;
+
+  watchdog_limit = 400_000;
+  setup_block();
+  for (int unsigned code = Ant16; code <= Ant64; code++)
+    for (int unsigned mode = INV_MATCHED; mode <= INV_AUTO; mode++) begin
+      mtn_job job = mode_job($sformatf("uplink_mode%0d_n%0d", mode, 16 << code), mode, code,
+                             rng_range(1, 4), rng_range(MinGroupSize, MaxGroupSize),
+                             rng_range(ModQpsk, Mod256Qam), 1, 0);
+      mode_counts_t counts;
+
+      job.subcarrier_count = job.group_size * rng_range(1, 2) + rng_range(1, job.group_size);
+      job.neumann_terms    = rng_range(2, 3);
+      job.fallback_enable  = index % 2;
+      job.neumann_level    = 16'h0200;
+      job.neumann_tau      = TauMax;
+      job.template_index   = index % Templates;
+      prepare(job);
+      run_mode_job(job, counts);
+      index++;
+    end
+endtask
