@@ -227,6 +227,11 @@ FORMAL_TASKS       ?= prove_write prove_constants bmc cover
 FORMAL_OPEN        ?= prove_published prove_free prove_slice prove_re prove_pool prove_states
 COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
+# Whole-slot tests run longest, so their coverage runs start first
+COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
+                       neumann_fallback_slot downlink_slot
+coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
+
 formal:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby $(FORMAL_TASKS)
@@ -241,7 +246,7 @@ coverage:
 	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \
 	  dv/coverage/run.sh $(BUILD)/cov \
 	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
-	  $(foreach entry,$(COVERAGE_TOP_TESTS),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))
+	  $(foreach entry,$(call coverage_order,$(COVERAGE_TOP_TESTS)),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))
 
 # =============================================================================
 # Mutants
