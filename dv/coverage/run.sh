@@ -67,7 +67,12 @@ run_top() {
   rm -f "$data" "$dir/$test.$seed.failed"
   if "$dir/obj/tb" +TEST=$test +SEED=$seed +verilator+seed+$seed \
       +verilator+coverage+file+"$data" > "$dir/$test.$seed.log" 2>&1; then
-    echo "PASS coverage run top $test seed $seed"
+    if [[ -f $data ]]; then
+      echo "PASS coverage run top $test seed $seed"
+    else
+      echo "FAIL coverage run top $test seed $seed wrote no data"
+      touch "$dir/$test.$seed.failed"
+    fi
   elif [[ " ${TOP_KNOWN_FAILING:-} " == *" $test "* ]]; then
     echo "KNOWN ISSUE coverage run top $test seed $seed fails, see the README"
     rm -f "$data"
