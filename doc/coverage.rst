@@ -16,6 +16,11 @@ The testbenches, the reference model and the RAM macro stand-ins under dv/
 are excluded by dv/coverage/coverage.vlt. The target is 90% of the lines and
 90% of the branches, for the RTL as a whole.
 
+The cover points of the test plan (Matane-MIMO Verification, section 10)
+are covergroups of the top-level testbench. They are collected over every
+test and seed of the top-level regression, and the target is every bin of
+every point hit at least once.
+
 2. Exclusions
 =============
 
@@ -34,73 +39,162 @@ excluded.
                                     taken in a passing run
    ================================ ==============================================
 
+The exclusion of dv/ applies to line coverage only. The covergroups of the
+testbench are counted.
+
 3. Running
 ==========
 
 ``make coverage`` runs dv/coverage/run.sh. It builds each unit testbench of
-the Makefile's unit table with its own file list and top, runs it on the
-unit seeds, then builds the top-level testbench once and runs the smoke test
-and the random test on seed 1. verilator_coverage merges the data into
-build/cov/merged.dat, writes build/cov/merged.info and annotated sources in
-build/cov/annotated, and the script prints the per-file and total figures to
-build/cov/summary.txt. A test that fails, or a total below the target, makes
-the target fail. The C++ is compiled at -O0, and the whole run takes about
-eight to eleven minutes on eight cores.
+the Makefile's unit table with its own file list and top and runs it on the
+unit seeds. It then builds the top-level testbench once, with line coverage
+and the covergroups enabled, and runs every test and seed of
+COVERAGE_TOP_TESTS, which is the regression of make test-top (TOP_TESTS)
+unless it is set. The top-level runs go side by side, JOBS at a time. A
+test listed in TOP_KNOWN_FAILING may fail, and its data is then left out.
 
-4. Results
-==========
+verilator_coverage merges the data into build/cov/merged.dat, writes
+build/cov/merged.info and annotated sources in build/cov/annotated, and
+the script prints the per-file and total line and branch figures to
+build/cov/summary.txt. The data of the top-level runs alone is merged into
+build/cov/top.dat, and dv/coverage/points.py prints the hit count of every
+bin to build/cov/points.txt. It takes the names of the points from the
+cover point table of the test plan.
 
-The figures below come from the unit testbenches on seeds 1 and 2 and the
-top-level tests smoke and random on seed 1, all of which passed, at the RTL
-of this release. The other top-level tests are not part of the run. The
+The target fails when a run fails or writes no data, when the line or
+branch total is below 90%, when a bin of the plan is not hit, when a point
+of the plan has no data or the data has a point that the plan does not
+name, and when a line of the data cannot be parsed. The C++ is compiled at
+-O0.
+
+4. Line and Branch Results
+==========================
+
+The figures below come from ``make coverage`` with JOBS=3 at commit
+40881a0, which ran the unit testbenches on seeds 1 and 2 and the 61 runs
+of the top-level regression of that commit. Every run passed. The
 exclusion of section 2 removed 85 lines and 42 branches, all of them in
-checks. The branches of the top module are the direction multiplexers of
-the downlink, whose downlink arms the two top-level tests of the run do not
-take.
+checks. The top module's branches are the direction multiplexers of the
+downlink, which the downlink tests now take.
 
 .. table:: Coverage by unit
 
    ============ ================= ================= ===========
    Folder       Lines             Branches          Target met
    ============ ================= ================= ===========
-   apply        347/347   100.0%  126/126   100.0%  yes
-   cholesky     350/366    95.6%  149/156    95.5%  yes
+   apply        354/356    99.4%  133/135    98.5%  yes
+   cholesky     353/370    95.4%  152/160    95.0%  yes
    common       43/43     100.0%  198/208    95.2%  yes
-   demapper     671/674    99.6%  184/186    98.9%  yes
-   dma          470/474    99.2%  195/197    99.0%  yes
-   former       778/799    97.4%  231/242    95.5%  yes
-   gram         317/320    99.1%  125/127    98.4%  yes
+   demapper     675/678    99.6%  188/190    98.9%  yes
+   dma          482/485    99.4%  206/211    97.6%  yes
+   former       788/814    96.8%  241/257    93.8%  yes
+   gram         319/322    99.1%  127/129    98.4%  yes
    monitor      222/222   100.0%  79/79     100.0%  yes
    neumann      466/469    99.4%  137/139    98.6%  yes
-   normalizer   342/343    99.7%  101/103    98.1%  yes
-   registers    232/232   100.0%  95/95     100.0%  yes
-   scheduler    311/315    98.7%  131/134    97.8%  yes
-   top          13/13     100.0%  13/26      50.0%  no
-   Total        4562/4617  98.8%  1764/1818  97.0%  yes
+   normalizer   343/346    99.1%  102/106    96.2%  yes
+   registers    236/237    99.6%  99/100     99.0%  yes
+   scheduler    319/324    98.5%  139/143    97.2%  yes
+   top          13/13     100.0%  26/26     100.0%  yes
+   Total        4613/4679  98.6%  1827/1883  97.0%  yes
    ============ ================= ================= ===========
 
-Every folder but the top meets the target. The files below 90% are
-mtn_chol_root (88% of lines and branches), mtn_cmac (87% of lines, 78% of
-branches), mtn_x_rows (76% of branches), mtn_neumann_gain (82% of
-branches) and mtn_ram_1r1w (83% of branches). The largest
-uncovered areas are listed below.
+Every folder meets the target. The files below 90% are mtn_x_rows (72% of
+branches), mtn_cmac (87% of lines, 78% of branches), mtn_neumann_gain (82%
+of branches), mtn_ram_1r1w (83% of branches), mtn_chol_root (88% of lines
+and branches) and mtn_g_store (88% of branches). The areas below were
+found in an earlier run of the same target. They were not read again
+against the annotation of this run.
 
 .. table:: Largest uncovered areas
 
    ================================ ===================================================
    Area                             Not reached
    ================================ ===================================================
-   mtn_chol_root                    13 lines and 6 branches: the LUT padding function,
-                                    the clamps of the root mantissas and the downward
-                                    shift of the wide L_jj
+   mtn_chol_root                    the LUT padding function, the clamps of the root
+                                    mantissas and the downward shift of the wide L_jj
    Saturation and clamp arms        mantissa and exponent clamps in mtn_cholesky,
                                     mtn_tri_stage, mtn_sinr_lane and mtn_gram_norm,
-                                    18 lines and 11 branches, because no test drives
-                                    values to those limits
+                                    because no test drives values to those limits
    Default arms of state cases      mtn_cholesky and mtn_tri_stage, unreachable with
                                     the declared states
-   mtn_ram_1r1w                     5 branches, the zero returned for a read past the
-                                    last entry, in five parameter sets
-   mtn_fifo                         3 branches, the clear, in three parameter sets
-                                    whose instances are never cleared
+   mtn_ram_1r1w                     the zero returned for a read past the last entry,
+                                    in several parameter sets
+   mtn_fifo                         the clear, in parameter sets whose instances are
+                                    never cleared
    ================================ ===================================================
+
+The run took 65 minutes of wall time on a machine shared with other jobs.
+The unit testbenches took 11 minutes, the top-level build 3 and the
+top-level runs 51. The top-level runs used 4,175 s of simulation CPU time
+in total, and the longest (use_case_2) 424 s, so on eight free cores the
+top-level runs take about 9 minutes when the whole-slot tests start first.
+
+5. Cover Point Results
+======================
+
+The hit counts below come from the same run, with the hits of
+uplink_modes (seed 1) added. That test was written after the run, because
+the run left one bin unhit (matched filter mode on the uplink at N = 16).
+It was run alone through dv/coverage/run.sh in the same build flow and
+passed, and its data was merged with verilator_coverage. With it, every
+one of the 122 bins of the 24 points is hit. A full ``make coverage`` run
+that includes uplink_modes has not been made.
+
+Note that the error points count R beats, and an error burst of the memory
+answers every one of its beats with the error. The back-pressure points
+count cycles.
+
+.. table:: Hits per cover point
+
+   ======================= ==================================================================
+   Point                   Hits per bin
+   ======================= ==================================================================
+   direction               downlink 29, uplink 222
+   inverse_mode            auto_mode 16, cholesky 205, matched 11, neumann 19
+   antennas                n16 101, n32 93, n64 57
+   direction_mode_antennas every bin hit, see the table below
+   layer_count             m1 55, m2 27, m3 12, m4 34, m5 50, m6 2, m7 7, m8 19, m9 7, m10 4,
+                           m11 7, m12 6, m13 3, m14 6, m15 4, m16 8
+   group_size              s2 60, s3 8, s4 71, s5 15, s6 47, s7 6, s8 8, s9 5, s10 11, s11
+                           12, s12 8
+   layer_modulation        mixed 94, qam16 380, qam256 261, qam64 216, qpsk 246
+   group_report            divergent 3,158, failed 4, fallback 559, retry 19
+   llr_saturated           negative 211, positive 210
+   channel_case            collinear 2, zero_column 4
+   channel_direction       downlink 2, uplink 4
+   singular_channel        collinear_x_downlink 1, collinear_x_uplink 1,
+                           zero_column_x_downlink 1, zero_column_x_uplink 3
+   error_port              rd0 56, rd1 50, wr 8
+   error_kind              decerr 24, slverr 90
+   bus_error               rd0_x_decerr 4, rd0_x_slverr 52, rd1_x_decerr 17, rd1_x_slverr 33,
+                           wr_x_decerr 3, wr_x_slverr 5
+   error_target            descriptor 2, estimates 48, outputs 8, samples 56
+   abort_phase             descriptor 6, ending 2, inputs 9, no_job 2, outputs 14, queued 1,
+                           responses 24
+   abort_at_completion     aborted 12, completed 12
+   deadline_expiry         queued 8, ran_on 2, running 2
+   flush_queue             empty 2, full 1, partial 1
+   flush_completions       free 3, full 1
+   flush_both_full         full 1
+   axi_backpressure        rd0_ar 2,934, rd0_r 29,058, rd1_ar 4,825, rd1_r 74,226, wr_aw
+                           7,058, wr_b 3, wr_w 8,446
+   axi_reorder             rd0 24,770, rd1 69,810, wr 5,429
+   ======================= ==================================================================
+
+The cross of direction, inverse mode and N is given below, in records
+with status OK.
+
+.. table:: Hits of direction_mode_antennas
+
+   ======================= ======= ======= =======
+   Direction and mode      n16     n32     n64
+   ======================= ======= ======= =======
+   uplink matched          1       2       3
+   uplink neumann          3       5       4
+   uplink cholesky         85      76      31
+   uplink auto_mode        3       2       7
+   downlink matched        1       2       2
+   downlink neumann        2       2       3
+   downlink cholesky       5       3       5
+   downlink auto_mode      1       1       2
+   ======================= ======= ======= =======

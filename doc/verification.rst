@@ -28,6 +28,7 @@ The components are listed below.
    mtn_axi_mem.sv          AXI4 slave for rd0, rd1 and wr over the memory image
    mtn_axi_rd_port.sv      one read port of the memory
    mtn_tracker.sv          open bursts, byte ownership, abort watch, measurements
+   mtn_coverage.sv         cover points of section 10
    mtn_tb_pkg.sv           model imports, register map, shared run state
    mtn_job.sv              template, descriptor, memory layout and scenario of a job
    mtn_scoreboard.sv       completion records, group reports and model comparison
@@ -38,6 +39,7 @@ The components are listed below.
    mtn_tests_inverse.svh   Neumann, matched filter and auto mode tests
    mtn_tests_downlink.svh  downlink tests
    mtn_abort_smoke.svh     abort_smoke
+   mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -268,6 +270,8 @@ The detection and register tests are listed below.
                      the descriptor                                       and JOB_COUNT, then a good job
    bus_errors        SLVERR on one sample beat, then on one LLR write     BUS_ERROR, READ_ERROR or WRITE_ERROR,
                                                                           ERROR_COUNT, then a good job
+   bus_errors_decerr DECERR on the descriptor, on one sample beat, on one as bus_errors, and as desc_errors for
+                     estimate row and on one LLR write                    the descriptor
    reset_mid_traffic reset of block and memory while LLRs are written,    reset values, fresh job passes, no open
                      then QUIESCE with a job queued and a reset of the    burst at QUIESCED, queued job not
                      block alone                                          started
@@ -373,6 +377,9 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          fallback                                         (250) and re_latency
    use_case_2_k3         as use_case_2 with k = 3                         as use_case_2, filter_ready (1,000)
    use_case_2_matched    as use_case_2 in matched filter mode             as use_case_2, filter_ready (1,000)
+   uplink_modes          12 short jobs, each mode at N of 16, 32 and 64,  the inverse-mode rule
+                         M 1 to 4, T 1, k 2 or 3, fallback in every
+                         other job, a = 2.0
    ===================== ================================================ =========================================
 
 5.4 Downlink
@@ -551,6 +558,9 @@ line. The commands of the simulator are kept in tools/.
    make test-units, unit-NAME         unit testbenches in Verilator
    make test-units-sim, unit-sim-NAME unit testbenches in the simulator
    make test-model, test-accuracy     reference model tests
+   make coverage                      line and branch coverage and the cover points
+                                      of section 10, every test of section 5 in
+                                      Verilator
    ================================== ==============================================
 
 Each top-level run writes build/top-sim/TEST.SEED.log, and make prints its

@@ -91,8 +91,8 @@ formatter's check of every RTL file), `test` (the
 reference model's self-tests and accuracy checks, every unit testbench in
 Verilator and the simulator, the top-level regression in the simulator with
 its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
-undriven or multiply driven nets), `coverage` (line and branch coverage in
-Verilator), `formal` (the filter-bank proof at four antennas and two layers,
+undriven or multiply driven nets), `coverage` (line and branch coverage and
+the cover points of the test plan, over every top-level test in Verilator), `formal` (the filter-bank proof at four antennas and two layers,
 with a planted fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI. Layout is not
@@ -124,7 +124,8 @@ runs every top-level test named in the table.
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
-| Line and branch coverage of the RTL | 90% each | 98.8% lines, 97.0% branches | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.6% lines, 97.0% branches | `make coverage` |
+| Cover points of the test plan, every top-level test | every bin hit | 121 of 122 bins, and 122 with uplink_modes added after the run | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
 
