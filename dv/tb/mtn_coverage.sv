@@ -98,8 +98,8 @@ module mtn_coverage
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned CompletionDepth = 32;
 
-  // A B response owed this long after its last W beat is held back by the
-  // memory, beyond the latency it drew
+  // Cycles past the memory's largest B latency before a missing response
+  // counts as held back
   localparam int unsigned ResponseMargin = 4;
 
   // ===========================================================================
