@@ -156,6 +156,8 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              use_case_2 use_case_2_k3 use_case_2_matched \
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
+TOP_TESTS += bus_errors_decerr
+TOP_TESTS += uplink_modes
 
 TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 
@@ -256,10 +258,15 @@ test-throughput:
 # =============================================================================
 
 SBY                ?= sby
-COVERAGE_TOP_TESTS ?= smoke:1 random:1
 MERGE_TASKS        ?= induct cover
 ABORT_TASKS        ?= prove_start prove_record prove_fetch
 ABORT_SLOW         ?= cover
+COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
+
+# Whole-slot tests run longest, so their coverage runs start first
+COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
+                       neumann_fallback_slot downlink_slot
+coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
 # The bmc tasks of the two unbounded proofs add nothing to them, so only the
 # planted faults run those
@@ -284,9 +291,10 @@ formal-prove:
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) formal/write_engine.sby bmc_deep
 
 coverage:
-	UNIT_SEEDS="$(UNIT_SEEDS)" dv/coverage/run.sh $(BUILD)/cov \
+	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \
+	  dv/coverage/run.sh $(BUILD)/cov \
 	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
-	  $(addprefix top:,$(COVERAGE_TOP_TESTS))
+	  $(foreach entry,$(call coverage_order,$(COVERAGE_TOP_TESTS)),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))
 
 # =============================================================================
 # Mutants

@@ -583,6 +583,7 @@ endtask
 `include "mtn_tests_downlink.svh"
 `include "mtn_abort_smoke.svh"
 `include "mtn_tests_gaps.svh"
+`include "mtn_tests_cover.svh"
 
 // ===========================================================================
 // Selection
@@ -638,6 +639,8 @@ task automatic run_test(string name);
     "deadline_exact":         test_deadline_exact();
     "reset_block_alone":      test_reset_block_alone();
     "throughput":             test_throughput();
+    "bus_errors_decerr":      test_bus_errors_decerr();
+    "uplink_modes":           test_uplink_modes();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
