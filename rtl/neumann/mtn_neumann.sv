@@ -379,18 +379,16 @@ module mtn_neumann
     push_row.last            = (LayerCountWidth'(gain_row) == grp_m_q - 1'b1);
 
     // An erased layer gets a zero row with the lowest exponent, so that it
-    // never sets the common exponent of a downlink group. Its column of Y is
-    // already zero, but its column of K is cleared here because G can still
-    // hold that column.
+    // never sets the common exponent of a downlink group. Its column of K is
+    // kept, because a weak layer with a nonzero column of G still leaks into
+    // the other layers and their SINR must count it.
     if (!grp_failed_q && grp_erased_q[gain_row]) begin
       push_row.w_exp = ShiftWidth'(WExpMin);
     end else if (!grp_failed_q) begin
       push_row.y     = gain_y;
+      push_row.k     = gain_k;
       push_row.w_exp = gain_w_exp;
       push_row.shift = gain_shift;
-      for (int lane = 0; lane < MaxLayers; lane++) begin
-        push_row.k[lane] = grp_erased_q[lane] ? '0 : gain_k[lane];
-      end
     end
   end
 

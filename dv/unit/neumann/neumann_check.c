@@ -364,18 +364,16 @@ static void neumann(nm_case_t *cs)
     cs->w_exp[i] = w;
     cs->shift[i] = (int)clamp64(w - cs->c[i], -20, 60);
   }
+  /* Only the row of an erased layer is cleared. Its column of Y is already
+   * zero, and its column of K stays as computed from G. */
   for (int i = 0; i < m; i++) {
-    for (int j = 0; j < DIM; j++) {
-      if (cs->erased[i] || cs->erased[j]) {
-        cs->y_re[i][j] = 0;
-        cs->y_im[i][j] = 0;
-        cs->k_re[i][j] = 0;
-        cs->k_im[i][j] = 0;
-      }
-    }
     /* The lowest exponent keeps an erased row out of a downlink group's
      * common exponent */
     if (cs->erased[i]) {
+      memset(cs->y_re[i], 0, sizeof(cs->y_re[i]));
+      memset(cs->y_im[i], 0, sizeof(cs->y_im[i]));
+      memset(cs->k_re[i], 0, sizeof(cs->k_re[i]));
+      memset(cs->k_im[i], 0, sizeof(cs->k_im[i]));
       cs->w_exp[i] = -64;
       cs->shift[i] = 0;
     }

@@ -205,6 +205,7 @@ module tb_neumann;
   int     auto_neumann;
   int     auto_cholesky;
   int     auto_above_level;
+  int     groups_leak;
   real    worst_y;
   real    worst_k;
   real    worst_phi;
@@ -513,6 +514,19 @@ module tb_neumann;
     rows_checked++;
   endtask
 
+  function automatic bit erased_gain_kept(int c);
+    for (int r = 0; r < case_m; r++) begin
+      for (int j = 0; j < case_m; j++) begin
+        if (nm_a(c, r, r, 0) > 16 && nm_a(c, j, j, 0) <= 16) begin
+          if (nm_k(c, r, j, 0) != 0 || nm_k(c, r, j, 1) != 0) begin
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_group(int c);
     real phi_error;
     if (nm_divergent(c) != 0) begin
@@ -557,6 +571,9 @@ module tb_neumann;
     end
     if (nm_erased(c) == 1 || nm_erased(c) == 2) begin
       groups_erased[nm_terms(c)][nm_erased(c)]++;
+    end
+    if (erased_gain_kept(c)) begin
+      groups_leak++;
     end
     if (nm_divergent(c) == 0) begin
       real y_error;
@@ -780,6 +797,7 @@ module tb_neumann;
     auto_neumann      = 0;
     auto_cholesky     = 0;
     auto_above_level  = 0;
+    groups_leak       = 0;
     worst_y           = 0.0;
     worst_k           = 0.0;
     worst_phi         = 0.0;
@@ -982,8 +1000,9 @@ module tb_neumann;
         error($sformatf("k %0d: no group with one or with two erased layers", k));
       end
     end
+    $display("erased layers with a nonzero column of K: %0d groups", groups_leak);
     if (groups_failed == 0 || groups_fallback == 0 || groups_divergent == 0 || groups_calm == 0 ||
-        auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0) begin
+        auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0 || groups_leak == 0) begin
       error("a route or a special case was not exercised");
     end
     if (errors != 0) begin
