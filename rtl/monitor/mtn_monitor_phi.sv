@@ -223,8 +223,11 @@ module mtn_monitor_phi
     s12_aligned_q   <= aligned;
     s12_amount_q    <= s11_amount_q;
 
-    // Stage 13: rounding and saturation
-    if (late_tiny_q[3] || (rounded > AlignWidth'(PhiMax))) begin
+    // Stage 13: rounding and saturation. A tiny row adds nothing, because the
+    // series erases that layer and inverts the others.
+    if (late_tiny_q[3]) begin
+      s13_term_q <= '0;
+    end else if (rounded > AlignWidth'(PhiMax)) begin
       s13_term_q <= PhiMax;
     end else begin
       s13_term_q <= PhiWidth'(rounded);
@@ -246,23 +249,34 @@ module mtn_monitor_phi
     rounded = (s12_amount_q >= AmountOne) ? ((s12_aligned_q + AlignWidth'(1)) >> 1) : s12_aligned_q;
   end
 
-  // Stage 14: saturating group sum
+  // Stage 14: saturating group sum. A group whose rows are all tiny has
+  // nothing left to invert and keeps phi at its maximum, so it is divergent.
   logic [PhiWidth-1:0] phi_q;
   logic [  PhiWidth:0] phi_sum;
   logic                phi_valid_q;
+  logic                all_tiny_q;
+  logic                all_tiny;
 
-  assign phi_sum = (late_first_q[4] ? '0 : {1'b0, phi_q}) + {1'b0, s13_term_q};
+  assign phi_sum  = (late_first_q[4] ? '0 : {1'b0, phi_q}) + {1'b0, s13_term_q};
+  assign all_tiny = late_tiny_q[4] && (late_first_q[4] || all_tiny_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phi_q       <= '0;
+      all_tiny_q  <= 1'b0;
       phi_valid_q <= 1'b0;
     end else if (clear_i) begin
       phi_q       <= '0;
+      all_tiny_q  <= 1'b0;
       phi_valid_q <= 1'b0;
     end else begin
       if (late_valid_q[4]) begin
-        phi_q <= phi_sum[PhiWidth] ? PhiMax : phi_sum[PhiWidth-1:0];
+        all_tiny_q <= all_tiny;
+        if ((late_last_q[4] && all_tiny) || phi_sum[PhiWidth]) begin
+          phi_q <= PhiMax;
+        end else begin
+          phi_q <= phi_sum[PhiWidth-1:0];
+        end
       end
       phi_valid_q <= late_valid_q[4] && late_last_q[4];
     end

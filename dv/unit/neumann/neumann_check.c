@@ -214,6 +214,7 @@ static void monitor(nm_case_t *cs)
 {
   int64_t sum = 0;
   int m = cs->m;
+  int tiny_count = 0;
   for (int i = 0; i < m; i++) {
     int64_t d = cs->a_re[i][i];
     int64_t off = 0;
@@ -225,7 +226,8 @@ static void monitor(nm_case_t *cs)
       }
     }
     if (d <= 16) {
-      t = 65535;
+      t = 0;
+      tiny_count++;
     } else {
       int p = msb64(d);
       int64_t rc = recip(d << (17 - p));
@@ -246,7 +248,7 @@ static void monitor(nm_case_t *cs)
     }
     sum += t;
   }
-  cs->phi = (int)((sum > 65535) ? 65535 : sum);
+  cs->phi = (int)((sum > 65535 || tiny_count == m) ? 65535 : sum);
   cs->divergent = cs->phi >= 256;
   cs->fallback = 0;
   cs->neumann = 0;
@@ -481,11 +483,14 @@ int nm_shift(int c, int r) { return cases[c].shift[r]; }
  * Double-precision checks
  * ============================================================================= */
 
-/* phi of the quantized matrix in double, for the monitor's own accuracy */
+/* phi of the quantized matrix in double, for the monitor's own accuracy.
+ * A tiny row adds nothing, and a group with every row tiny has no finite
+ * value. */
 double nm_phi_double(int c)
 {
   nm_case_t *cs = &cases[c];
   double phi = 0.0;
+  int tiny_count = 0;
   for (int i = 0; i < cs->m; i++) {
     double d = cs->a_re[i][i];
     double off = 0.0;
@@ -495,23 +500,29 @@ double nm_phi_double(int c)
       }
     }
     if (d <= 16.0) {
-      return 1.0e9;
+      tiny_count++;
+      continue;
     }
     phi += off / (d * d);
   }
-  return phi;
+  return (tiny_count == cs->m) ? 1.0e9 : phi;
 }
 
+static int erased_layer(const nm_case_t *cs, int i) { return cs->a_re[i][i] <= 16; }
+
 /* Largest row error of Y * 2^c against Es X of the series in double, relative
- * to the row norm, and the largest absolute error of K */
+ * to the row norm, and the largest absolute error of K. The series leaves out
+ * erased layers, so their rows of X are zero and they add nothing to the
+ * other rows, but their columns of K still carry G. */
 static void series_double(nm_case_t *cs, double xr[DIM][DIM], double xi[DIM][DIM])
 {
   int m = cs->m;
   double fr[DIM][DIM], fi[DIM][DIM], sr[DIM][DIM], si[DIM][DIM];
   for (int i = 0; i < m; i++) {
     for (int j = 0; j < m; j++) {
-      fr[i][j] = (i == j) ? 0.0 : cs->a_re[i][j] / (double)cs->a_re[j][j];
-      fi[i][j] = (i == j) ? 0.0 : cs->a_im[i][j] / (double)cs->a_re[j][j];
+      int skip = (i == j) || erased_layer(cs, i) || erased_layer(cs, j);
+      fr[i][j] = skip ? 0.0 : cs->a_re[i][j] / (double)cs->a_re[j][j];
+      fi[i][j] = skip ? 0.0 : cs->a_im[i][j] / (double)cs->a_re[j][j];
     }
   }
   for (int i = 0; i < m; i++) {
@@ -529,7 +540,8 @@ static void series_double(nm_case_t *cs, double xr[DIM][DIM], double xi[DIM][DIM
         }
       }
       /* Es X in units of A_true */
-      double scale = (job_es / 32768.0) / ((double)cs->a_re[i][i] * ldexp(1.0, cs->ea));
+      double scale = erased_layer(cs, i) ? 0.0 :
+                     (job_es / 32768.0) / ((double)cs->a_re[i][i] * ldexp(1.0, cs->ea));
       xr[i][j] = sr[i][j] * scale;
       xi[i][j] = si[i][j] * scale;
     }
@@ -544,6 +556,9 @@ double nm_y_error(int c)
   series_double(cs, xr, xi);
   for (int i = 0; i < cs->m; i++) {
     double err = 0.0, norm = 0.0;
+    if (erased_layer(cs, i)) {
+      continue;
+    }
     for (int j = 0; j < cs->m; j++) {
       double yr = ldexp((double)cs->y_re[i][j], cs->c[i]);
       double yi = ldexp((double)cs->y_im[i][j], cs->c[i]);

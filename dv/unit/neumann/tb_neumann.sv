@@ -205,6 +205,8 @@ module tb_neumann;
   int     auto_neumann;
   int     auto_cholesky;
   int     auto_above_level;
+  int     groups_one_tiny;
+  int     groups_all_tiny;
   int     groups_leak;
   real    worst_y;
   real    worst_k;
@@ -529,6 +531,15 @@ module tb_neumann;
 
   task automatic check_group(int c);
     real phi_error;
+    // A tiny row adds nothing to phi unless every row is tiny
+    if (nm_erased(c) == case_m) begin
+      groups_all_tiny++;
+      if (nm_phi(c) != 16'hffff || nm_divergent(c) == 0) begin
+        error($sformatf("case %0d: every row tiny but phi %0d", c, nm_phi(c)));
+      end
+    end else if (nm_erased(c) == 1 && nm_phi(c) < 16'hffff) begin
+      groups_one_tiny++;
+    end
     if (nm_divergent(c) != 0) begin
       groups_divergent++;
     end else begin
@@ -797,6 +808,8 @@ module tb_neumann;
     auto_neumann      = 0;
     auto_cholesky     = 0;
     auto_above_level  = 0;
+    groups_one_tiny   = 0;
+    groups_all_tiny   = 0;
     groups_leak       = 0;
     worst_y           = 0.0;
     worst_k           = 0.0;
@@ -1000,9 +1013,12 @@ module tb_neumann;
         error($sformatf("k %0d: no group with one or with two erased layers", k));
       end
     end
+    $display("tiny rows: %0d groups with one and a finite phi, %0d with all", groups_one_tiny,
+             groups_all_tiny);
     $display("erased layers with a nonzero column of K: %0d groups", groups_leak);
     if (groups_failed == 0 || groups_fallback == 0 || groups_divergent == 0 || groups_calm == 0 ||
-        auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0 || groups_leak == 0) begin
+        auto_neumann == 0 || auto_cholesky == 0 || auto_above_level == 0 ||
+        groups_one_tiny == 0 || groups_all_tiny == 0 || groups_leak == 0) begin
       error("a route or a special case was not exercised");
     end
     if (errors != 0) begin
