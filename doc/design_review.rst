@@ -154,9 +154,9 @@ case.
      - Auto mode picks Neumann only for a group that is not divergent (phi below 1).
      - auto_rule, auto_n16_m16, neumann unit test
    * - 21
-     - In Neumann mode without fallback, an all-zero channel column leaves a diagonal of only the noise term, and the unit fails the whole group where Cholesky erases only that layer.
+     - In Neumann mode without fallback, an all-zero channel column leaves a diagonal of only the noise term, and the unit fails the whole group. The Cholesky array has no erasure either. With N0 near zero the zero pivot fails the whole group unless a retry's loading lifts it.
      - medium
-     - The Neumann Unit Arithmetic (sections 4, 7 and 8) and the reference model now erase that layer alone, and the group fails only when every layer is erased. The RTL does not follow yet, so the tests below fail and are listed in the README's known issues. Fallback or auto mode send such a group to Cholesky, because its phi saturates.
+     - The Neumann Unit Arithmetic (sections 4, 7 and 8) and the reference model now erase that layer alone, and the group fails only when every layer is erased. A tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3), so fallback and auto mode no longer send such a group to Cholesky for its zero column alone. The column of K of an erased layer is kept, so the leak of a weak layer counts in the SINR of the others. The RTL does not follow yet, so the tests below fail and are listed in the README's known issues.
      - neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, model self-test
    * - 22
      - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.

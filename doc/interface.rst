@@ -534,9 +534,12 @@ of A and E = A - D, the Neumann series gives X = D^-1 - D^-1 E D^-1 for
 k = 2 and X = D^-1 - B + B D B with B = D^-1 E D^-1 for k = 3, and the
 matched filter gives X = D^-1. In the series, a layer whose diagonal entry
 of the normalized A is at most 2^-12 (an all-zero channel column with N0
-near zero) is erased on its own. Its row and column of X and K are zero,
-its LLRs are zero and its bit is set in the report's erased-layer mask,
-and the other layers are detected as if the layer were absent. The series
+near zero) is erased on its own. Its row and column of X are zero, and so
+is its row of K. Its column of K is kept, because a weak channel column
+still leaks into the other layers through the applied filter and their
+SINR must count that term. Its LLRs are zero and its bit is set in the
+report's erased-layer mask, and the other layers are detected as if the
+layer were absent apart from that leak. The series
 fails the group only when every layer is erased. Because the SINR and the
 bias removal use the K and W of the applied filter, they stay exact for
 the approximate inverse. The exact arithmetic is given in the arithmetic

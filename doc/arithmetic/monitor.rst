@@ -76,8 +76,12 @@ The energy is cut to 17 bits by truncation and multiplied by q_i:
    t_i  = min( rnd(om_i * q_i, u_i), 2^16 - 1 )
 
 t_i is the ratio off_i * 2^8 / d_i^2 of row i in unsigned Q8.8. The
-amount u_i lies in [-5, 33], and a negative amount is a left shift. A tiny
-row has t_i = 2^16 - 1.
+amount u_i lies in [-5, 33], and a negative amount is a left shift.
+
+A tiny row has t_i = 0. The Neumann unit erases its layer and inverts the
+rest (Neumann Unit Arithmetic, section 4), so phi describes the matrix
+that the series inverts. off_i of every other row still sums every j != i,
+including the tiny layer's column.
 
 3. Group Value and Divergence
 =============================
@@ -89,9 +93,18 @@ The group value is the saturated sum of the row terms:
    phi = min( sum over i < M of t_i, 2^16 - 1 )        (unsigned Q8.8)
    divergent = (phi >= 256)
 
-phi is written to tag.phi and the divergence flag to tag.divergent of the
-group, whatever its route. A group with a tiny diagonal entry always has
-phi = 2^16 - 1 and is divergent.
+When every row i < M is tiny, phi = 2^16 - 1 in place of the sum and the
+group is divergent. phi is written to tag.phi and the divergence flag to
+tag.divergent of the group, whatever its route.
+
+A group with some tiny rows is routed by the phi of its other rows. With
+fallback enabled, a forced series keeps a group with one zero channel
+column unless the other rows diverge, and auto mode can pick the series
+for it. The Cholesky
+array erases no layer of its own. With N0 = 0 a zero column leaves a zero
+pivot, and the group fails as a whole unless the diagonal loading of a
+retry lifts that pivot above the underflow limit (Cholesky Array
+Arithmetic, sections 2 and 4).
 
 4. Neumann Bound
 ================

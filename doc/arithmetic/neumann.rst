@@ -72,10 +72,11 @@ so that 1/d_i ~= rc_i * 2^(-17 - p_i).
 
 A layer whose diagonal lies at or below the floor (d_i <= 16) is erased,
 which is the case for an all-zero channel column when N0 is near zero. It
-takes rc_i = 0 and p_i = 4, and row i and column i of F, X, Y and K are
-zero. The other layers are computed exactly as if row i and column i of A
-were zero. A group is failed only when every layer i < M is erased.
-Section 8 gives the output rows of both cases.
+takes rc_i = 0 and p_i = 4. Row i and column i of F, X and Y are zero, and
+so is row i of K. Column i of K is formed as in section 6. The other
+layers are computed exactly as if row i and column i of A were zero. A
+group is failed only when every layer i < M is erased. Section 8 gives the
+output rows of both cases.
 
 5. Series
 =========
@@ -146,9 +147,13 @@ k_ij is K_ij = Es (X_true G)_ij with 16 fraction bits. Row i carries k_ij
 for j < M and zero for j >= M. The clamp of the amount changes no result
 (Filter Former Arithmetic, section 7).
 
-k_ij is zero when layer i or layer j is erased. Column j of G need not be
-zero for an erased layer j (a weak channel column), so the entries of its
-column of K are cleared rather than summed.
+Row i of K is zero when layer i is erased. For an erased layer j and a
+kept layer i, k_ij is formed by the same sum and rounding as every other
+entry. Column j of Y is zero, but column j of G need not be (a weak channel
+column above the floor of section 4). The sum then gives the leak of layer
+j into layer i through the applied filter, which the SINR of layer i must
+count. Clearing the column overstated that SINR by about 15 dB for a weak
+layer collinear with another.
 
 7. Layer Shift
 ==============
@@ -192,7 +197,8 @@ Row i (0 to M - 1) of inv_row_t is filled as listed below.
    ============== ===============================================================
 
 The row of an erased layer is still emitted. Its y, k and shift are zero
-and its w_exp is -64. Its k_ii = 0 makes the demapper erase the layer
+and its w_exp is -64. Its column of k in the other rows follows section 6.
+Its k_ii = 0 makes the demapper erase the layer
 (Demapper Arithmetic, section 5.4), which sets its bit in the report's
 erased-layer mask, while flags.erased of the row stays 0. In a downlink
 group the layer gets a zero precoder column, and the power of the other
