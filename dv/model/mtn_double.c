@@ -169,16 +169,21 @@ static void route(const mtn_job_t *job, mtn_group_double_t *group)
   double tau = job->neumann_tau / 65536.0;
   double phi = 0.0;
   int M = group->M;
+  int kept = 0;
   int i, j;
 
+  /* A row that the series erases adds nothing */
   for (i = 0; i < M; i++) {
     double row = 0.0, diagonal = group->a[i][i].re;
+    if (!(diagonal > 0.0))
+      continue;
     for (j = 0; j < M; j++)
       if (j != i)
         row += complex_abs2(group->a[i][j]);
-    phi += diagonal > 0.0 ? row / (diagonal * diagonal) : (row > 0.0 ? INFINITY : 0.0);
+    phi += row / (diagonal * diagonal);
+    kept++;
   }
-  group->phi = phi;
+  group->phi = kept ? phi : INFINITY;
   group->divergent = phi >= 1.0;
   group->fallback = 0;
 

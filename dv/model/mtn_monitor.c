@@ -67,6 +67,7 @@ void mtn_fixed_monitor(const mtn_job_t *job, mtn_group_fixed_t *group)
 {
   uint64_t phi = 0;
   int M = job->M;
+  int tiny = 0;
   int i, j, terms;
 
   for (i = 0; i < M; i++) {
@@ -77,8 +78,9 @@ void mtn_fixed_monitor(const mtn_job_t *job, mtn_group_fixed_t *group)
       if (j != i)
         off += square_term(group->a[i][j].re) + square_term(group->a[i][j].im);
 
+    /* A tiny row adds nothing, because the series erases it */
     if (!mtn_fixed_diagonal_recip(group->a[i][i].re, &p, &rc)) {
-      phi += PHI_MAX;
+      tiny++;
       continue;
     }
     q = (uint64_t)mtn_rnd((int64_t)(rc * rc), 17);
@@ -89,6 +91,8 @@ void mtn_fixed_monitor(const mtn_job_t *job, mtn_group_fixed_t *group)
     t = (uint64_t)mtn_rnd((int64_t)(om * q), u);
     phi += t > PHI_MAX ? PHI_MAX : t;
   }
+  if (tiny == M)
+    phi = PHI_MAX;
   group->phi = (uint32_t)(phi > PHI_MAX ? PHI_MAX : phi);
   group->divergent = group->phi >= PHI_ONE;
   group->fallback = 0;

@@ -190,9 +190,8 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
     for (j = 0; j < M; j++) {
       int64_t re = 0, im = 0;
 
-      /* Cleared even where a weak layer leaves a small column of G */
-      if (erased[j])
-        continue;
+      /* Kept for an erased layer j, because a weak column of G still leaks
+       * into row i through the applied filter and the SINR must count it */
       for (m = 0; m < M; m++) {
         re += (int64_t)group->y[i][m].re * group->g[m][j].re -
               (int64_t)group->y[i][m].im * group->g[m][j].im;

@@ -444,8 +444,11 @@ static int same_columns(int first, int second, int zero)
 
 static void test_corners(void)
 {
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
   job_spec_t spec = default_spec();
-  int handle, groups, retries, failures, flags;
+  mtn_job_t job;
+  int handle, groups, retries, failures, flags, report_phi;
 
   /* Collinear layers, no noise term, loading needed */
   spec.noise = 0;
@@ -466,16 +469,23 @@ static void test_corners(void)
   handle = build(&spec, 4, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
   expect(same_columns(1, 1, 1), "zero-column channel clears column 1");
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
-  /* A zero pivot is a tiny diagonal entry, so the group is also divergent */
   expect(failures == groups &&
-         flags == (MTN_FLAG_RETRY | MTN_FLAG_FAILED | MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
+         (flags & ~MTN_FLAG_DIVERGENCE) == (MTN_FLAG_RETRY | MTN_FLAG_FAILED | MTN_FLAG_ERASED) &&
          retries == 2 * groups && mtn_scenario_sign_errors(handle) == 0,
          "zero column fails and erases");
   mtn_scenario_write_expected(handle);
+  mtn_scenario_job(handle, &job);
+  mtn_fixed_group(&job, 0, &fixed);
+  mtn_double_group(&job, 0, &ideal);
+  report_phi = mtn_mem_read_byte(REPORT_BASE + 6) | mtn_mem_read_byte(REPORT_BASE + 7) << 8;
+  printf("  zero column: phi %.3f, double %.3f\n", report_phi / 256.0, ideal.phi);
   expect(mtn_scenario_check(handle) == 0 &&
-         mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6 | 1 << 7) &&
-         mtn_mem_read_byte(REPORT_BASE + 6) == 0xFF && mtn_mem_read_byte(REPORT_BASE + 7) == 0xFF,
+         (mtn_mem_read_byte(REPORT_BASE + 2) & 0x7F) == (MTN_INV_CHOLESKY | 2 << 4 | 1 << 6) &&
+         mtn_mem_read_byte(REPORT_BASE + 2) >> 7 == (report_phi >= 256) &&
+         report_phi == (int)fixed.phi && fabs(report_phi / 256.0 - ideal.phi) < 0.02,
          "failed group report");
+  expect(report_phi < 0xFFFF && isfinite(ideal.phi),
+         "tiny row leaves phi to the other rows");
   mtn_scenario_release(handle);
 
   /* Erased layers without a failed group */
@@ -689,9 +699,9 @@ static void test_series(void)
     for (g = 0; g < groups; g++)
       masks_ok = masks_ok && mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 4) == 0x02 &&
                  mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 5) == 0;
-    expect(failures == 0 && retries == 0 && flags == (MTN_FLAG_ERASED | MTN_FLAG_DIVERGENCE) &&
+    expect(failures == 0 && retries == 0 && (flags & ~MTN_FLAG_DIVERGENCE) == MTN_FLAG_ERASED &&
            mtn_scenario_check(handle) == 0 && masks_ok &&
-           mtn_mem_read_byte(REPORT_BASE + 2) == (MTN_INV_NEUMANN | 1 << 7),
+           (mtn_mem_read_byte(REPORT_BASE + 2) & 0x7F) == MTN_INV_NEUMANN,
            "series with a zero diagonal erases only that layer");
     mtn_scenario_release(handle);
   }
@@ -765,17 +775,44 @@ static int compare_reduced(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][M
   return differences;
 }
 
-/* Rows and columns of an erased layer are zero, and the layer is erased */
+/* Row i of K against row i of Y times column j of G, at the row's own
+ * exponent c_i = w_exp - shift. Uplink only, where w_exp is not moved to a
+ * common exponent. */
+static int gain_entry_wrong(const mtn_group_fixed_t *group, int M, int i, int j)
+{
+  int c = group->w_exp[i] - group->layer_shift[i];
+  int shift = -16 - c - group->g_exp;
+  int64_t re = 0, im = 0, limit = ((int64_t)1 << 17) - 1;
+  int m;
+
+  shift = shift < -20 ? -20 : shift > 60 ? 60 : shift;
+  for (m = 0; m < M; m++) {
+    re += (int64_t)group->y[i][m].re * group->g[m][j].re -
+          (int64_t)group->y[i][m].im * group->g[m][j].im;
+    im += (int64_t)group->y[i][m].re * group->g[m][j].im +
+          (int64_t)group->y[i][m].im * group->g[m][j].re;
+  }
+  re = mtn_clamp(mtn_rnd(re, shift), -limit, limit);
+  im = mtn_clamp(mtn_rnd(im, shift), -limit, limit);
+  return group->k[i][j].re != re || group->k[i][j].im != im;
+}
+
+/* Row of an erased layer and its column of Y are zero, its column of K is
+ * the product as for any entry, and the layer is erased */
 static int erased_entries(const mtn_job_t *job, uint32_t erased, const mtn_group_fixed_t *group)
 {
   int wrong = 0;
   int i, j, n;
 
   for (i = 0; i < job->M; i++)
-    for (j = 0; j < job->M; j++)
+    for (j = 0; j < job->M; j++) {
+      if (erased >> i & 1u)
+        wrong += group->k[i][j].re != 0 || group->k[i][j].im != 0;
       if ((erased >> i | erased >> j) & 1u)
-        wrong += group->y[i][j].re != 0 || group->y[i][j].im != 0 || group->k[i][j].re != 0 ||
-                 group->k[i][j].im != 0;
+        wrong += group->y[i][j].re != 0 || group->y[i][j].im != 0;
+      if (!(erased >> i & 1u) && (erased >> j & 1u) && job->direction == MTN_DIRECTION_UPLINK)
+        wrong += gain_entry_wrong(group, job->M, i, j);
+    }
   for (i = 0; i < job->M; i++) {
     if (!(erased >> i & 1u))
       continue;
@@ -867,7 +904,7 @@ static void test_erased_layers(void)
   {
     job_spec_t spec = default_spec();
     mtn_job_t job;
-    int handle, n, d_weak, differences, wrong;
+    int handle, n, i, d_weak, differences, wrong, leaks = 0;
     uint32_t column;
 
     spec.layers = 4;
@@ -887,10 +924,13 @@ static void test_erased_layers(void)
     d_weak = fixed.a[mtn_msb(column)][mtn_msb(column)].re;
     differences = compare_reduced(&job, h, column, &fixed);
     wrong = erased_entries(&job, column, &fixed) + fixed.failed;
-    printf("  weak column: diagonal %d, G column entry %d\n", d_weak,
-           fixed.g[0][mtn_msb(column)].re);
+    for (i = 0; i < job.M; i++)
+      leaks += fixed.k[i][mtn_msb(column)].re != 0 || fixed.k[i][mtn_msb(column)].im != 0;
+    printf("  weak column: diagonal %d, G column entry %d, %d rows of K with its leak\n", d_weak,
+           fixed.g[0][mtn_msb(column)].re, leaks);
     expect(zero_column_mask(&job, h) == 0 && d_weak > 0 && d_weak <= 16 && differences == 0 &&
-           wrong == 0, "a weak column at the floor is erased with its row and column of K");
+           wrong == 0 && leaks > 0,
+           "a weak column at the floor erases its row and leaks into the other rows of K");
     mtn_scenario_release(handle);
   }
 
@@ -917,6 +957,15 @@ static void test_erased_layers(void)
            (mtn_mem_read_byte(REPORT_BASE + 64u * 2u + 2) & 0x40) &&
            !(mtn_mem_read_byte(REPORT_BASE + 64u * 1u + 2) & 0x40) &&
            mtn_scenario_check(handle) == 0, name);
+
+    /* Every row tiny saturates phi */
+    snprintf(name, sizeof(name), "%s group with every layer erased is divergent",
+             direction ? "downlink" : "uplink");
+    expect((mtn_mem_read_byte(REPORT_BASE + 64u * 2u + 2) & 0x80) &&
+           mtn_mem_read_byte(REPORT_BASE + 64u * 2u + 6) == 0xFF &&
+           mtn_mem_read_byte(REPORT_BASE + 64u * 2u + 7) == 0xFF &&
+           !(mtn_mem_read_byte(REPORT_BASE + 64u * 1u + 7) == 0xFF &&
+             mtn_mem_read_byte(REPORT_BASE + 64u * 1u + 6) == 0xFF), name);
     mtn_scenario_release(handle);
   }
 }
