@@ -9,6 +9,7 @@ localparam int unsigned ReportFallbackBit = 3;
 localparam int unsigned ReportDivergentBit = 7;
 localparam int unsigned ReportPhiByte = 6;
 localparam int unsigned PhiOne = 256;
+localparam int unsigned PhiSaturated = 16'hFFFF;
 localparam int unsigned PhiMax = 16'hFFFF;
 localparam int unsigned TauMax = 16'hFFFF;
 
@@ -452,7 +453,7 @@ task automatic test_neumann_fallback_slot();
 endtask
 
 // A zero channel column, noiseless, gives a zero diagonal entry. The series
-// erases that layer alone, or with fallback the Cholesky array takes the group.
+// erases that layer alone, and phi and fallback follow the other rows.
 task automatic test_neumann_zero_diag();
   mtn_job erasing = mode_job("neumann_zero_diag", INV_NEUMANN, Ant16, 4, 4, Mod16Qam, 2, 16);
   mtn_job rescued = mode_job(
@@ -483,15 +484,20 @@ task automatic test_neumann_zero_diag();
              erasing.group_count(),
              singles
              ));
-  if (counts.divergent != erasing.group_count())
-    tb_error("a group with a zero diagonal is not divergent");
+  for (int unsigned g = 0; g < erasing.group_count(); g++)
+    if (report_phi(erasing, g) == PhiSaturated)
+      tb_error($sformatf("group %0d with one zero diagonal saturates phi", g));
 
+  // Fallback from the phi of the kept rows
   run_mode_job(rescued, counts);
-  if (counts.fallback != rescued.group_count())
-    tb_error(
-        $sformatf(
-        "%0d of %0d groups fell back with a zero diagonal", counts.fallback, rescued.group_count()
-        ));
+  check_erased_layers(rescued, singles, pairs, failed);
+  if (scoreboard.last_failures != 0 || counts.neumann == 0)
+    tb_error($sformatf(
+             "%0d failed and %0d of %0d groups on the series with fallback",
+             scoreboard.last_failures,
+             counts.neumann,
+             rescued.group_count()
+             ));
 endtask
 
 // Three terms on a crowded channel, where the series overshoots and mu
