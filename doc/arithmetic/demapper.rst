@@ -290,7 +290,7 @@ table below (little-endian, unused bits zero).
    2        7      divergent
    3               A's block exponent (tag.exponent, signed)
    4-5             erase mask, bit i for layer i
-   6-7             phi, zero
+   6-7             phi from the tag (tag.phi), unsigned Q8.8
    8-15            zero
    16-47           SINR of layers 0 .. 15, uint16 each
    48-63           zero

@@ -68,7 +68,7 @@ The ports are those used by the top level and are listed below.
    write_error_i         in     logic          write error pulse
    output_done_i         in     logic          last LLR beat and report out
    group_event_valid_i   in     logic          group finished
-   group_event_flags_i   in     group_flags_t  retries and failure of a group
+   group_event_flags_i   in     group_flags_t  flags of a finished group
    completion_valid_o    out    logic          record written
    completion_o          out    completion_t   record
    status_o              out    sched_status_t status fields
@@ -156,11 +156,19 @@ stays exact.
 The running job is late in the cycle its compare matches and stays late
 until the next pop. At the pop the head's expiry time goes to the running
 job, and a head that expires in the cycle of the pop makes the running job
-late at once. A late
-job with deadline_flag_only set runs on, its record has flag 5 set, and its
-status becomes DEADLINE_MISS where it would otherwise be OK. The same
-holds for a job that becomes late in its last cycle of RUN and then ends
-normally.
+late at once.
+
+With a push in cycle P and a deadline d, the compare first matches in
+cycle P + d + 1. The status is decided in the cycle the record is
+written, and lateness in that same cycle counts. A record written by
+cycle P + d therefore carries OK, and one written in cycle P + d + 1 or
+later carries DEADLINE_MISS (Matane-MIMO Interface, section 10.3). A late
+job in RUN with deadline_flag_only clear ends through ABORT. A job that
+becomes late in its last cycle of RUN or in FINISH, after it has ended
+normally, keeps its normal end, and its OK status becomes DEADLINE_MISS.
+A late job with deadline_flag_only set runs on, its record has flag 5
+set, and its status becomes DEADLINE_MISS where it would otherwise be OK.
+The top-level test deadline_exact measures these edges (make test-top).
 
 6. Geometry
 ===========
@@ -173,8 +181,8 @@ adds Q_m for one layer per cycle over m < M to form record_bytes.
 7. Completion Record
 ====================
 
-The record counts the group events of the job. The flags are formed as
-listed below.
+The record counts the group events of the job. The flags are formed from
+them as listed below.
 
 .. table:: Completion flags
 
@@ -183,12 +191,24 @@ listed below.
    ====== ================ ===================================================
    0      retry            a group with retries
    1      failed group     a group with failed set
-   2      erased layer     a group with an erased layer or with failed set,
-                           in either direction
+   2      erased layer     an uplink group with an erased layer, or a group
+                           of either direction with failed set
    3      divergence       a group with divergent set
    4      fallback         a group with fallback set
    5      deadline flagged late under deadline_flag_only
    ====== ================ ===================================================
+
+The group event of an uplink group comes from the demapper, and its
+flags.erased is set when the demapper erases any layer of the group (SINR
+and Demapper Arithmetic, section 5.4). The group event of a downlink group
+comes from the precoder normalizer, so a downlink group sets bit 2 only
+through failed.
+
+A layer that the series erases in a downlink group is seen only as a zero
+column of the precoder (Matane-MIMO Interface, section 7.2). It sets no
+bit of the report's erase mask and no flag of the record, so software
+cannot tell it from the report or the record. This is a limitation of the
+release.
 
 8. Status
 =========
