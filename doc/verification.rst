@@ -386,10 +386,11 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          and a
    neumann_fallback_slot use case 1 slot in Neumann mode, k = 2, with     at least one fallback, job_cycles and
                          fallback                                         filter_ready (1,000)
-   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    without fallback, layer 1 alone erased
-                         M 4 without fallback and N 32, M 3 with it       in every group as in zero_layer_uplink,
-                                                                          no group failed, every group divergent,
-                                                                          and every group fallen back with it
+   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    layer 1 alone erased in every group as
+                         M 4 without fallback and N 32, M 3 with it       in zero_layer_uplink, no group failed,
+                                                                          phi below 0xFFFF in every group, and
+                                                                          with fallback at least one group kept
+                                                                          on the series
    zero_layer_uplink     noiseless, fallback off, one zero channel column every LLR of a layer with a zero column
                          in every third group and two in the third after: zero and its mask bit set, some LLR of
                          k = 2 at N 64, M 4, S 4, K 24, 16-QAM (one       every other layer nonzero, failed bit
@@ -565,10 +566,15 @@ test-accuracy also runs alone. Their parts are listed below.
                          uplink and downlink and for k = 1, 2 and 3, the other
                          layers match bit for bit the series run without the
                          erased layers and follow the double path within 10^-3,
-                         the erased rows and columns are zero, and only a group
-                         whose columns are all zero fails. A weak
-                         column at the floor is erased with its column of K.
-                         Fallback takes exactly
+                         the erased rows and the erased columns of Y are zero,
+                         and only a group whose columns are all zero fails. A
+                         weak column at the floor erases its row, and its column
+                         of K in the other rows equals the product of their Y
+                         rows with its G column, with at least one entry not
+                         zero. A zero column leaves phi to the other rows (within
+                         0.02 of the double path), and a group whose columns are
+                         all zero reports phi 0xFFFF and divergent. Fallback
+                         takes exactly
                          the divergent groups, and auto mode follows the bound and
                          phi. Downlink samples and beta follow the double path,
                          failed groups and a zero target write zeros, and the
