@@ -231,9 +231,6 @@ THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,
                            $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done))) \
                        $(foreach run,$(THROUGHPUT_EXTRA),$(BUILD)/throughput/$(run).done)
 
-# Misses its derived group interval, listed in the README's known issues
-TOP_KNOWN_FAILING += throughput.matched.s2.m10
-
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput
 	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; log=$(BUILD)/throughput/$*.log; \

@@ -634,17 +634,24 @@ Cholesky group waits for it and is held to the 1,000-cycle bound.
 
 A job forms the filter of each group in the matrix stream (estimate fetch,
 Gram array, inverse and filter former) while the filter application runs
-the REs of earlier groups. The sustained group interval is therefore the
-larger of two times per group:
+the REs of earlier groups. The sustained group interval is the longest of
+three times per group:
 
-* the application time, T S N/16 cycles, because the application takes
-  one RE every N/16 cycles and read master 0 delivers one sample beat per
-  cycle;
+* the application time, T S max(N/16, B) cycles with B = ceil(R/64), the
+  write beats of an R-byte record. The application takes one RE every
+  N/16 cycles, read master 0 delivers one sample beat per cycle, and the
+  write port takes one beat per cycle.
 * the matrix stream interval, the longest of the estimate walker's group
   spacing of 16M cycles (section 5, ESTIMATE_LEAD), the Gram array's N
   cycles, the estimate fetch of N beats on read master 1 at about 0.64 beat
   per cycle, the interval of the inverse unit the group takes, and that of
   the former's product stage, which every group passes in every mode.
+* the bank turnover, (C + L + T S max(N/16, B) + D) / 3 cycles, with C
+  the time from the claim of a bank to its commit, L the memory latency
+  and D the drain of the application pipeline. Each of the three filter
+  banks is held from its claim by the former until the last RE of its
+  group has drained, and the sample fetch of a group starts only at its
+  commit.
 
 The unit intervals at N = 64 and M = 16 are 230 cycles for the Cholesky
 array, 206 for the triangular stage of the former, 39 (k of 1 or 2) or 75
@@ -655,29 +662,55 @@ cycles is the longest in every mode. At M = 8 the spacing is 128 cycles,
 below the product stage. The unit intervals at M = 8 are not specified,
 and are taken to be at most their values at M = 16, so a group at M = 8
 lies between 128 and 150 cycles on the series and between 128 and 230
-cycles on the Cholesky array.
+cycles on the Cholesky array before the bank turnover is counted.
+
+The terms of the bank turnover at N = 64 are listed below. L is 200 cycles
+in the fixed mode of the testbench memory.
+
+.. table:: Bank turnover terms at N = 64
+
+   ===================================== ========= ===============================================
+   Term                                  Cycles    Source
+   ===================================== ========= ===============================================
+   Claim to filter information, M > 8    143       make unit-former at M = 16 (two passes of the
+                                                   product stage, as for every M > 8)
+   Claim to filter information, M <= 8   79        the M = 16 figure less one product-stage pass
+                                                   of 64 H rows, not measured
+   Filter information to commit          18        make unit-demap
+   Drain D, last sample beat to release  28        14 (make unit-apply) + 13 (make unit-demap)
+                                                   + 1 release cycle
+   ===================================== ========= ===============================================
+
+The claim-to-commit time C is therefore 161 cycles for M > 8 and 97 cycles
+for M <= 8. The throughput runs do not measure C. They agree with it at
+S = 2, where the turnover gives 146 cycles at M = 8 and 167 cycles at
+M = 10 against 147.7 and 169.0 measured (make test-throughput).
 
 The sustained group interval at N = 64 and T = 14 follows in the table
-below, in cycles. Auto mode is bounded as Cholesky mode, because groups
-leave the former in sequence order.
+below, in cycles. The records of the table's jobs need at most two write
+beats, so B does not set the application time there. Auto mode is bounded
+as Cholesky mode, because groups leave the former in sequence order.
 
 .. table:: Sustained group interval, N = 64, T = 14
 
-   ============================== ========== ========== ===== ======
-   Mode and M                     S = 2      S = 4      S = 6 S = 12
-   ============================== ========== ========== ===== ======
-   every mode, M = 16             256        256        336   672
-   Neumann and matched filter,    128 to 150 224        336   672
+   ============================== ========== ========== ======= =======
+   Mode and M                     S = 2      S = 4      S = 6   S = 12
+   ============================== ========== ========== ======= =======
+   every mode, M = 16             256        256        336     672
+   Neumann and matched filter,    146 to 150 224        336     672
    M = 8
-   Cholesky and auto, M = 8       128 to 230 224 to 230 336   672
-   ============================== ========== ========== ===== ======
+   Cholesky and auto, M = 8       146 to 230 224 to 230 336     672
+   matched filter, M = 10         167        not run    not run not run
+   ============================== ========== ========== ======= =======
 
-At S of 2 and 4 with M = 16 the matrix stream limits the rate, and the
-application waits for filters. A full slot of 3,276 subcarriers then
-takes about 1,638 x 256 = 419,000 cycles at S = 2 and 210,000 cycles at
-S = 4, and the slot bound of section 7.3 holds at S = 6 and above only.
-From S = 6 the application limits the rate in every mode, and a slot takes
-about 183,500 cycles plus the time to fill the pipeline.
+At S = 2 and 4 with M = 16 the matrix stream limits the rate, and the
+application waits for filters. A full slot of 3,276 subcarriers then takes
+about 1,638 x 256 = 419,000 cycles at S = 2 and 819 x 256 = 209,664 cycles
+plus the fill of the pipeline at S = 4 (212,298 measured by make
+test-throughput). The slot bound of section 7.3 therefore holds at M = 16
+from S = 4. From S = 5 the application time of 280 cycles exceeds the
+walker spacing of M = 16, and the application limits the rate in every
+mode. At S = 6 a slot takes about 183,500 cycles plus the fill.
 
 8. Reset
 ========

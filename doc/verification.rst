@@ -461,6 +461,9 @@ k = 2 and 3, matched filter, and auto with the largest tau and a), each
 group size of 2, 4, 6 and 12 and each M of 16 and 8, and one more slot in
 matched filter mode at S = 2 and M = 10, 41 runs in all. Each run is
 checked as any other job and measures job_cycles and group_interval_mean.
+The expected interval of a run is derived as in the Matane-MIMO
+Interface, section 7.4, including the bank turnover, which sets the
+interval at S = 2 for M of 8 and 10.
 The 41 runs took 24 minutes on three cores of a loaded machine, so they
 stay outside make ci.
 
@@ -663,9 +666,10 @@ The known gaps of the tests are listed below.
   block only where no burst is open: once QUIESCED shows after traffic or
   an abort, and during a flush while quiesced. A block-alone reset inside
   the abort sequence is outside the interface and is not run.
-* The throughput runs cover M of 16 and 8 and one run at M = 10. The
-  M = 10 run misses its interval and is a known failure. Other M, N of 16
-  and 32 and the random memory are not run for throughput.
+* The throughput runs cover M of 16 and 8 and one run at M = 10. Other M,
+  N of 16 and 32 and the random memory are not run for throughput. The
+  claim-to-commit time at M <= 8 in the derived interval is an estimate,
+  and no run measures it.
 * downlink_saturate requires only one clipped sample part.
 * zero_layer_uplink and zero_layer_downlink use exact zero columns with N0
   or alpha of zero. A weak column whose diagonal is above zero but at the

@@ -466,21 +466,38 @@ localparam int unsigned SlotSubcarriers = 3276;
 localparam int unsigned RequirementGroupSize = 6;
 
 // Sustained group interval from the unit intervals. The application takes
-// T S N/16 cycles per group. The matrix stream starts a group every 16M
-// cycles at the estimate walker, and every group of every mode passes the
-// former's product stage, free again about 150 cycles after it starts. The
-// Cholesky array (230) and triangular stage (206) are given at M = 16 only,
-// so they bound a Cholesky group at M = 8 from above.
+// T S max(N/16, ceil(R/64)) cycles per group. The matrix stream starts a
+// group every 16M cycles at the estimate walker, and every group of every
+// mode passes the former's product stage, free again about 150 cycles after
+// it starts. The Cholesky array (230) and triangular stage (206) are given
+// at M = 16 only, so they bound a Cholesky group at M = 8 from above.
+//
+// A bank is held from its claim to the end of its group's drain, and the
+// sample fetch starts only at the commit. Three banks therefore allow one
+// group per third of claim-to-commit + L + application + drain. At M <= 8
+// the claim-to-commit time is the M = 16 figure less one product-stage pass
+// of 64 H rows, an estimate rather than a measurement.
 localparam int unsigned ProductStageCycles = 150;
 localparam int unsigned CholeskyIntervalM16 = 230;
+localparam int unsigned ClaimToCommitWide = 143 + 18;
+localparam int unsigned ClaimToCommitNarrow = 143 - 64 + 18;
+localparam int unsigned MemoryLatency = 200;
+localparam int unsigned ApplicationDrain = 14 + 13 + 1;
+localparam int unsigned FilterBanks = 3;
 
 function automatic void derived_interval(int unsigned mode, int unsigned layers,
-                                         int unsigned group_size, output int unsigned lower,
-                                         output int unsigned upper);
-  int unsigned apply_cycles = SlotSymbols * group_size * 64 / 16;
+                                         int unsigned group_size, int unsigned record_bytes,
+                                         output int unsigned lower, output int unsigned upper);
+  int unsigned beats = (record_bytes + 63) / 64;
+  int unsigned re_cycles = beats > 64 / 16 ? beats : 64 / 16;
+  int unsigned apply_cycles = SlotSymbols * group_size * re_cycles;
   int unsigned walker = 16 * layers;
+  int unsigned claim_to_commit = layers > 8 ? ClaimToCommitWide : ClaimToCommitNarrow;
+  int unsigned bank_cycles = claim_to_commit + MemoryLatency + apply_cycles + ApplicationDrain;
+  int unsigned turnover = (bank_cycles + FilterBanks - 1) / FilterBanks;
 
   lower = apply_cycles > walker ? apply_cycles : walker;
+  lower = turnover > lower ? turnover : lower;
   upper = lower > ProductStageCycles ? lower : ProductStageCycles;
   if ((mode == INV_CHOLESKY || mode == INV_AUTO) && CholeskyIntervalM16 > upper)
     upper = CholeskyIntervalM16;
@@ -569,7 +586,7 @@ task automatic test_throughput();
   end
   mean = real'(u_tracker.sample_cycle[last_group*group_size] -
                u_tracker.sample_cycle[first_group*group_size]) / real'(last_group - first_group);
-  derived_interval(mode, layers, group_size, lower, upper);
+  derived_interval(mode, layers, group_size, 8 * layers, lower, upper);
   tb_info($sformatf(
           "group interval mean %0.1f, widest %0d, derived %0d to %0d", mean, widest, lower, upper));
   if (mean < 0.99 * real'(lower))
