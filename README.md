@@ -169,6 +169,7 @@ check, with its reason. None of them fails `make ci`.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
 - The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3).
+- neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, zero_column and downlink_singular fail (`make test-top`, seed 1, in TOP_KNOWN_FAILING), because the RTL does not yet follow the rule that a tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3). Inputs: noiseless channels with one or two all-zero columns. Expected: phi of the other rows in report bytes 6 and 7 and the divergent bit from it. Seen: phi 0xFFFF, the divergent bit and record flag 3 in every group with a zero column, and in neumann_zero_diag every group of the job with fallback sent to the Cholesky array (three retries). The rule that keeps the gain column of an erased layer is checked only in the model self-test, because these tests use exact zero columns, whose gain column is zero under either rule.
 - A layer that the series erases in a downlink group shows only as a zero precoder column. It sets no bit of the report's erase mask and no flag of the completion record (Job Scheduler, section 7).
 - At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,670 cycles at S = 2 and 212,298 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound is specified at S = 6, and at M = 16 it holds from S = 4. At S = 2 it is not met.
 - auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, and the values of bytes written by an aborted job are not compared (only their addresses). A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
