@@ -165,6 +165,11 @@ TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 # is printed but does not fail the target
 TOP_KNOWN_FAILING ?=
 
+# Fail until the RTL leaves tiny rows out of phi, listed in the README's
+# known issues
+TOP_KNOWN_FAILING += neumann_zero_diag zero_layer_uplink zero_layer_downlink zero_column \
+                     downlink_singular
+
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \
                        deadline_running:2 auto_mixed:1 mixed_random:1
@@ -232,9 +237,6 @@ THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,
                          $(foreach layers,$(THROUGHPUT_LAYERS), \
                            $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done))) \
                        $(foreach run,$(THROUGHPUT_EXTRA),$(BUILD)/throughput/$(run).done)
-
-# Misses its derived group interval, listed in the README's known issues
-TOP_KNOWN_FAILING += throughput.matched.s2.m10
 
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput

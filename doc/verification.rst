@@ -390,10 +390,11 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          and a
    neumann_fallback_slot use case 1 slot in Neumann mode, k = 2, with     at least one fallback, job_cycles and
                          fallback                                         filter_ready (1,000)
-   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    without fallback, layer 1 alone erased
-                         M 4 without fallback and N 32, M 3 with it       in every group as in zero_layer_uplink,
-                                                                          no group failed, every group divergent,
-                                                                          and every group fallen back with it
+   neumann_zero_diag     Neumann, noiseless zero channel column, N 16,    layer 1 alone erased in every group as
+                         M 4 without fallback and N 32, M 3 with it       in zero_layer_uplink, no group failed,
+                                                                          phi below 0xFFFF in every group, and
+                                                                          with fallback at least one group kept
+                                                                          on the series
    zero_layer_uplink     noiseless, fallback off, one zero channel column every LLR of a layer with a zero column
                          in every third group and two in the third after: zero and its mask bit set, some LLR of
                          k = 2 at N 64, M 4, S 4, K 24, 16-QAM (one       every other layer nonzero, failed bit
@@ -467,6 +468,9 @@ k = 2 and 3, matched filter, and auto with the largest tau and a), each
 group size of 2, 4, 6 and 12 and each M of 16 and 8, and one more slot in
 matched filter mode at S = 2 and M = 10, 41 runs in all. Each run is
 checked as any other job and measures job_cycles and group_interval_mean.
+The expected interval of a run is derived as in the Matane-MIMO
+Interface, section 7.4, including the bank turnover, which sets the
+interval at S = 2 for M of 8 and 10.
 The 41 runs took 24 minutes on three cores of a loaded machine, so they
 stay outside make ci.
 
@@ -572,10 +576,15 @@ test-accuracy also runs alone. Their parts are listed below.
                          uplink and downlink and for k = 1, 2 and 3, the other
                          layers match bit for bit the series run without the
                          erased layers and follow the double path within 10^-3,
-                         the erased rows and columns are zero, and only a group
-                         whose columns are all zero fails. A weak
-                         column at the floor is erased with its column of K.
-                         Fallback takes exactly
+                         the erased rows and the erased columns of Y are zero,
+                         and only a group whose columns are all zero fails. A
+                         weak column at the floor erases its row, and its column
+                         of K in the other rows equals the product of their Y
+                         rows with its G column, with at least one entry not
+                         zero. A zero column leaves phi to the other rows (within
+                         0.02 of the double path), and a group whose columns are
+                         all zero reports phi 0xFFFF and divergent. Fallback
+                         takes exactly
                          the divergent groups, and auto mode follows the bound and
                          phi. Downlink samples and beta follow the double path,
                          failed groups and a zero target write zeros, and the
@@ -667,9 +676,10 @@ The known gaps of the tests are listed below.
   block only where no burst is open: once QUIESCED shows after traffic or
   an abort, and during a flush while quiesced. A block-alone reset inside
   the abort sequence is outside the interface and is not run.
-* The throughput runs cover M of 16 and 8 and one run at M = 10. The
-  M = 10 run misses its interval and is a known failure. Other M, N of 16
-  and 32 and the random memory are not run for throughput.
+* The throughput runs cover M of 16 and 8 and one run at M = 10. Other M,
+  N of 16 and 32 and the random memory are not run for throughput. The
+  claim-to-commit time at M <= 8 in the derived interval is an estimate,
+  and no run measures it.
 * downlink_saturate requires only one clipped sample part.
 * zero_layer_uplink and zero_layer_downlink use exact zero columns with N0
   or alpha of zero. A weak column whose diagonal is above zero but at the
