@@ -165,11 +165,6 @@ TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 # is printed but does not fail the target
 TOP_KNOWN_FAILING ?=
 
-# Fail until the RTL leaves tiny rows out of phi, listed in the README's
-# known issues
-TOP_KNOWN_FAILING += neumann_zero_diag zero_layer_uplink zero_layer_downlink zero_column \
-                     downlink_singular
-
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \
                        deadline_running:2 auto_mixed:1 mixed_random:1
