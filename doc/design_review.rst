@@ -156,8 +156,8 @@ case.
    * - 21
      - In Neumann mode without fallback, an all-zero channel column leaves a diagonal of only the noise term, and the unit fails the whole group. The Cholesky array has no erasure either. With N0 near zero the zero pivot fails the whole group unless a retry's loading lifts it.
      - medium
-     - The Neumann Unit Arithmetic (sections 4, 7 and 8) and the reference model now erase that layer alone, and the group fails only when every layer is erased. A tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3), so fallback and auto mode no longer send such a group to Cholesky for its zero column alone. The column of K of an erased layer is kept, so the leak of a weak layer counts in the SINR of the others. The RTL does not follow yet, so the tests below fail and are listed in the README's known issues.
-     - neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, model self-test
+     - The Neumann Unit Arithmetic (sections 4, 7 and 8) and the reference model now erase that layer alone, and the group fails only when every layer is erased. A tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3), so fallback and auto mode no longer send such a group to Cholesky for its zero column alone. The column of K of an erased layer is kept, so the leak of a weak layer counts in the SINR of the others. The RTL follows both rules.
+     - neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, zero_column, Neumann unit test, model self-test
    * - 22
      - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.
      - medium
@@ -188,3 +188,73 @@ case.
      - low
      - Every direction and mode runs, and UNSUPPORTED is not produced.
      - desc_errors, registers unit test
+
+4. Review of the Per-Layer Erasure and the Throughput Terms
+===========================================================
+
+The per-layer erasure of the series, the completion flags, the throughput
+statement of the Matane-MIMO Interface, section 7.4, and the statements
+that the new top-level tests rely on were reviewed from the requirements
+and the specification alone. Two faults were found earlier, while the
+model and the tests were written, and are listed first.
+
+.. list-table:: Review of the per-layer erasure and the throughput terms
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - An erased row with w_exp = 0 became the common exponent of a downlink group, whose other layers have w_exp near -26, so their shifts rose by about 26 and their precoder rounded to zero. Every downlink group with one zero column failed.
+     - high
+     - An erased row takes w_exp = -64, the bottom of the clamp (Neumann Unit Arithmetic, section 7).
+     - zero_layer_downlink, Neumann unit test
+   * - 29
+     - A failed downlink group set completion flag 2 in the design but not in the model, and the specification did not say which was right.
+     - low
+     - Flag 2 is set by an uplink group with an erased layer and by a failed group of either direction (Matane-MIMO Interface, section 5).
+     - zero_layer_downlink (matched filter job, M = 2)
+   * - 30
+     - A group with one zero column and N0 = 0 had phi = 2^16 - 1, so auto mode and fallback sent it to the Cholesky array, whose zero pivot failed all its layers with a load step below 2. The divergence flag of such a group could not be told from real divergence.
+     - medium
+     - A tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3).
+     - neumann_zero_diag, zero_layer_uplink, zero_column, Neumann unit test
+   * - 31
+     - With column j of K cleared for a weak erased layer, the SINR of the other layers left out its leak. At 35 dB with the weak user collinear with layer 0, SINR_0 was overstated by about 15 dB.
+     - medium
+     - Only the row of an erased layer is zero. Its column of K is formed as any other (Neumann Unit Arithmetic, section 6).
+     - Neumann unit test (weak column case), model self-test
+   * - 32
+     - Section 7.4 left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
+     - medium
+     - The bank turnover is a term of the interval (Matane-MIMO Interface, section 7.4). Its claim-to-commit time at M <= 8 is an estimate that no run measures.
+     - make test-throughput
+   * - 33
+     - The application term T S N/16 ignored the write port, so at N = 16 with 128-byte records it gave half the time of the two write beats that each RE needs.
+     - low
+     - The term is T S max(N/16, B), with B write beats per record.
+     - none at N = 16 (throughput runs are at N = 64)
+   * - 34
+     - Section 7.4 stated the 230,000-cycle slot bound at S = 6 and above only, while at M = 16 it holds from S = 4, and the application sets the rate from S = 5.
+     - low
+     - The statement was corrected.
+     - make test-throughput (S = 4 and 6)
+   * - 35
+     - The Job Scheduler section read as if lateness were taken only up to the last RUN cycle, so a record written one cycle after its deadline would end OK.
+     - low
+     - None in the design, which ends such a job DEADLINE_MISS as the Matane-MIMO Interface, section 10.3, requires. The scheduler document now states the compare at the record cycle.
+     - deadline_exact (deadline one cycle before the record)
+   * - 36
+     - The Demapper Arithmetic listed report bytes 6 and 7 as zero, while the interface carries phi there in every mode.
+     - low
+     - The demapper document now gives phi, as the model and the design write it.
+     - every top-level test (report bytes compared with the model)
+   * - 37
+     - A layer that the series erases in a downlink group sets no bit of the report's erase mask and no completion flag, so it is seen only as a zero precoder column.
+     - medium
+     - None in this release. The limitation is stated in the Job Scheduler section 7 and in the README's known issues.
+     - zero_layer_downlink (zero precoder column checked)
+
