@@ -29,7 +29,7 @@ registers_completion|fifo_never_overflows|rtl/common/mtn_fifo.sv|assign in_ready
 registers_completion|records_in_write_order|rtl/registers/mtn_registers.sv|.out_ready_i(pop_request),|.out_ready_i(completion_valid_i),
 registers_completion|push_tag_forwarded|rtl/registers/mtn_registers.sv|push_q.tag             <= push_tag_q;|push_q.tag             <= pwdata_i[TagWidth-1:0];
 registers_completion|push_from_descriptor_write|rtl/registers/mtn_registers.sv|push_valid_q <= push_accept;|push_valid_q <= push_request;
-write_engine|written_to_address|rtl/dma/mtn_write_engine.sv|open_next_q   <= open_next_q + 1'b1;|open_next_q   <= open_next_q + 2'd2;
+write_engine|written_to_address|rtl/dma/mtn_write_engine.sv|open_q.next   <= open_q.next + 1'b1;|open_q.next   <= open_q.next + 2'd2;
 write_engine|wstrb_zero_in_abort|rtl/dma/mtn_write_engine.sv|      if (abort_i) begin|      if (abort_i ^ w_word[StageWidth]) begin
 write_engine|written_once|rtl/dma/mtn_write_engine.sv|assign w_last = (w_count_q + 1'b1) == wq_beats;|assign w_last = w_count_q == wq_beats;
 write_engine|idle_after_writes|rtl/dma/mtn_write_engine.sv|!w_fifo_valid && !wvalid_q && (b_pending_q == '0) && !aw_load;|!aw_load;
