@@ -20,7 +20,7 @@ faults=$(cat <<'TABLE'
 merge_order|group_merge|prove_read_order|merge_read_in_order|rtl/former/mtn_group_slots.sv|assign tri_grant_o = tri_request_i && !valid_q[tri_slot] && (expected_q[tri_slot] == tri_seq_i);|assign tri_grant_o = tri_request_i && !valid_q[tri_slot];
 merge_complete|group_merge|prove_read_complete|merge_read_complete|rtl/former/mtn_group_slots.sv|if (inv_accept && inv_i.last) begin|if (inv_accept) begin
 merge_presented|group_merge|prove_presented|merge_complete_presented|rtl/former/mtn_group_slots.sv|read_ptr_q              <= read_ptr_q + 1'b1;|read_ptr_q              <= read_ptr_q;
-merge_gain|group_merge|prove_gain_order|merge_gain_in_order|rtl/former/mtn_group_slots.sv|gain_row.last             = (pending_row_q == last_row);|gain_row.last             = 1'b1;
+merge_gain|group_merge|prove_gain_order|merge_gain_in_order|rtl/former/mtn_group_slots.sv|gain_row.last                  = (gain_q.pending_row == last_row);|gain_row.last                  = 1'b1;
 abort_start|sched_abort|bmc|abort_start_bound|rtl/scheduler/mtn_scheduler.sv|if (ending) begin\n          state_d  = SCHED_ABORT;|if (ending && dma_idle_i) begin\n          state_d  = SCHED_ABORT;
 abort_record|sched_abort|bmc|abort_record_bound|rtl/scheduler/mtn_scheduler.sv|if (abort_done_i) begin\n          state_d = SCHED_FINISH;|if (abort_done_i && dma_idle_i) begin\n          state_d = SCHED_FINISH;
 abort_fetch|sched_abort|bmc|abort_fetch_bound|rtl/scheduler/mtn_scheduler.sv|assign queue_pop = (state_q == SCHED_IDLE) && queue_valid && !ctrl_i.quiesce && !flush_i;|assign queue_pop = (state_q == SCHED_IDLE) && queue_valid && !ctrl_i.quiesce && !flush_i && dma_idle_i;

@@ -372,31 +372,31 @@ module mtn_group_slots_formal
   end
 
   assign pending_position = fifo_position[fifo_count];
-  assign read_position = u_slots.gain_pending_q ?
+  assign read_position = u_slots.gain_q.pending ?
       next_position(pending_position, last_row) : pending_position;
-  assign gain_slot = u_slots.gain_slot_q;
+  assign gain_slot = u_slots.gain_q.slot;
   assign gain_slot_expected = u_slots.expected_q[gain_slot];
   assign gain_other_expected = u_slots.expected_q[!gain_slot];
 
   inv_fifo_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    fifo_count + 3'(u_slots.gain_pending_q) <= 3'd4 &&
+                                    fifo_count + 3'(u_slots.gain_q.pending) <= 3'd4 &&
                                     u_slots.u_gain_fifo.write_ptr_q ==
                                     2'(fifo_read_ptr + fifo_count));
   inv_gain_row_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                         u_slots.gain_row_count_q <= last_row &&
-                                        u_slots.gain_row_q <= last_row &&
-                                        u_slots.pending_row_q <= last_row);
+                                        u_slots.gain_q.row <= last_row &&
+                                        u_slots.gain_q.pending_row <= last_row);
   inv_pending_row : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                     !u_slots.gain_pending_q ||
-                                     (u_slots.pending_slot_q == pending_position.seq[0] &&
-                                      u_slots.pending_row_q == pending_position.row &&
-                                      u_slots.valid_q[u_slots.pending_slot_q] &&
-                                      !u_slots.gain_done_q[u_slots.pending_slot_q] &&
-                                      u_slots.expected_q[u_slots.pending_slot_q] ==
+                                     !u_slots.gain_q.pending ||
+                                     (u_slots.gain_q.pending_slot == pending_position.seq[0] &&
+                                      u_slots.gain_q.pending_row == pending_position.row &&
+                                      u_slots.valid_q[u_slots.gain_q.pending_slot] &&
+                                      !u_slots.gain_done_q[u_slots.gain_q.pending_slot] &&
+                                      u_slots.expected_q[u_slots.gain_q.pending_slot] ==
                                       pending_position.seq));
   inv_read_position : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        gain_slot == read_position.seq[0] &&
-                                       u_slots.gain_row_q == read_position.row);
+                                       u_slots.gain_q.row == read_position.row);
   inv_gain_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    (gain_slot_expected == read_position.seq &&
                                     !u_slots.gain_done_q[gain_slot] &&
@@ -408,8 +408,8 @@ module mtn_group_slots_formal
                                      !u_slots.gain_done_q[!gain_slot]) ||
                                     (gain_other_expected == read_position.seq - 1'b1 &&
                                      (u_slots.gain_done_q[!gain_slot] ||
-                                      (u_slots.gain_pending_q &&
-                                       u_slots.pending_row_q == last_row))));
+                                      (u_slots.gain_q.pending &&
+                                       u_slots.gain_q.pending_row == last_row))));
   inv_gain_done_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                          (u_slots.gain_done_q & ~u_slots.valid_q) == '0);
 
