@@ -4,12 +4,26 @@
 # =============================================================================
 
 # Usage: gatesyn tools/synth.tcl [top [output folder]]
+# SYNTH_SDC replaces the block constraints, SYNTH_PARAMS (name=value ..) sets
+# parameters of the top module and SYNTH_STAGES keeps the stages for the
+# equivalence checker.
 set top    [expr {[llength $argv] > 0 ? [lindex $argv 0] : "mtn_mimo"}]
 set outdir [expr {[llength $argv] > 1 ? [lindex $argv 1] : "build/syn"}]
 if {$top ne "mtn_mimo"} {
   set outdir [file join $outdir $top]
 }
 file mkdir $outdir
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+set sdc_file [env_or SYNTH_SDC syn/mtn_mimo.sdc]
+set params   [env_or SYNTH_PARAMS ""]
+set stages   [env_or SYNTH_STAGES ""]
 
 # =============================================================================
 # Libraries
@@ -64,7 +78,11 @@ proc read_file_list {list_file} {
   }
 }
 
-read_rtl -define MTN_RAM_MACROS -define SYNTHESIS -top $top
+set param_args {}
+foreach param $params {
+  lappend param_args -parameter $param
+}
+read_rtl -define MTN_RAM_MACROS -define SYNTHESIS -top $top {*}$param_args
 read_file_list rtl/mtn_mimo.f
 
 set_design_rules -same_polarity
@@ -73,16 +91,21 @@ set_design_rules -same_polarity
 # that the whole design is timed; report_memories lists them.
 set_memory_limit 1048576
 set_reset_inputs rst_ni
-set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 8}]
+set_thread_count [env_or SYNTH_THREADS 8]
 
 # =============================================================================
 # Constraints and build
 # =============================================================================
 
 link_design $top
-read_sdc syn/mtn_mimo.sdc
+read_sdc $sdc_file
 
-synthesize
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # =============================================================================
 # Outputs

@@ -50,3 +50,39 @@ tools-check:
 	done
 	@$(POPPY) --version
 	@$(GATESYN) --version
+
+# =============================================================================
+# Layout, equivalence and gate-level simulation
+# =============================================================================
+
+LAYPNR_PATH = $(shell command -v $(LAYPNR))
+PNR_CORES  ?= 4
+
+# Synthesis of one unit with the layout constraints, keeping the stages for
+# the equivalence checker
+# $(1) unit, $(2) output folder, $(3) parameters (name=value ..)
+define synth_unit
+SYNTH_THREADS=$(PNR_CORES) SYNTH_SDC=syn/layout.sdc SYNTH_STAGES=$(2)/$(1)/stages SYNTH_PARAMS='$(3)' \
+  $(GATESYN) tools/synth.tcl $(1) $(2)
+endef
+
+# Router: the layout flow from floorplan to GDS. The netlist and constraints
+# are put in place of the flow's own synthesis results, which -o keeps.
+# $(1) unit, $(2) netlist, $(3) work folder
+define pnr_run
+results=$(abspath $(3))/results/asap7/$(1)/base; \
+mkdir -p $$results; \
+cp $(2) $$results/1_2_yosys.v; \
+cp syn/layout.sdc $$results/1_2_yosys.sdc; \
+$(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(abspath $(3)) UNIT=$(1) UNIT_NETLIST=$(abspath $(2)) \
+  OPENROAD_EXE=$(LAYPNR_PATH) NUM_CORES=$(PNR_CORES) \
+  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish
+endef
+
+# Equivalence checker: routed netlist against the RTL at the same parameters
+# $(1) unit, $(2) routed netlist, $(3) synthesis stages, $(4) work folder,
+# $(5) parameters
+define equiv_run
+tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+endef

@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# =============================================================================
+# equiv.sh
+# Equivalence of one routed unit against its RTL
+# =============================================================================
+
+# Usage: tools/equiv.sh UNIT NETLIST STAGES WORKDIR [name=value ..]
+set -euo pipefail
+
+unit=$1
+netlist=$2
+stages=$3
+workdir=$4
+shift 4
+params=("$@")
+
+nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+cell_libs=(
+  "$nldm/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$nldm/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$nldm/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$nldm/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+macro_libs=(
+  "$nldm/fakeregfile_128x64.lib"
+  "$nldm/fakeregfile_64x64.lib"
+)
+budget=${EQUIV_BUDGET_S:-3600}
+
+# =============================================================================
+# Inputs one folder below the real working folder
+# =============================================================================
+
+rm -rf "$workdir"
+mkdir -p "$workdir/in"
+workdir=$(realpath "$workdir")
+cp "$netlist" "$workdir/in/net.v"
+cp -r "$stages" "$workdir/in/stages"
+
+lib_args=()
+for lib in "${cell_libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+param_args=()
+for param in "${params[@]}"; do
+  param_args+=(-G "$param")
+done
+
+gatesyn ref --top "$unit" "${lib_args[@]}" \
+  --blackbox fakeregfile_128x64 --blackbox fakeregfile_64x64 \
+  -D MTN_RAM_MACROS -D SYNTHESIS "${param_args[@]}" -f rtl/mtn_mimo.f \
+  -o "$workdir/in/ref.v" --findings "$workdir/in/findings.txt" > "$workdir/ref.log" 2>&1
+
+# An x or undriven net in the reference would need dont_care, which lets any
+# value pass there. Stop instead, so that such a pass is never taken quietly.
+if grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' "$workdir/in/findings.txt"; then
+  echo "equiv: $unit reference has findings that need review" >&2
+  exit 4
+fi
+
+# =============================================================================
+# Job
+# =============================================================================
+
+quote_list() {
+  local out="" item
+  for item in "$@"; do
+    out+="${out:+, }'$item'"
+  done
+  echo "[$out]"
+}
+
+cat > "$workdir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: $(quote_list "${cell_libs[@]}" "${macro_libs[@]}")
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+budget_wall_s: $budget
+report_json: report.json
+JOB
+
+cd "$workdir"
+status=0
+eqcheck --config job.yaml > eq.log 2>&1 || status=$?
+grep -h 'Verdict' eq.log || tail -5 eq.log
+exit $status
