@@ -29,7 +29,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
-.PHONY: ci lint test elab synth coverage formal formal-prove mutants mutants-draw clean
+.PHONY: ci lint test elab synth pnr gls coverage formal formal-prove mutants mutants-draw clean
 .PHONY: lint-verilator lint-slang lint-format test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 
 ci: tools-check lint test elab coverage formal mutants
@@ -266,6 +266,69 @@ mutant-run-unit-%:
 synth:
 	mkdir -p $(BUILD)/syn
 	$(SYNTH_CMD)
+
+# Each unit instance of mtn_mimo is laid out as a block of its own, smallest
+# first. A unit too large to lay out here is built with the parameters in
+# PNR_PARAMS_<unit> (doc/synthesis.rst, section 7).
+PNR_UNITS ?= mtn_registers mtn_scheduler mtn_hbuf mtn_dma mtn_monitor mtn_cholesky mtn_normalizer \
+             mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply
+PNR_DIR   := $(BUILD)/pnr
+
+# One unit: synthesis, layout, unrouted nets and equivalence. The run time
+# covers the layout alone.
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	$(call synth_unit,$*,$(PNR_DIR)/$*/syn,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/synth.log; echo "FAIL synthesis of $*"; exit 1; }
+	start=$$(date +%s); \
+	$(call pnr_run,$*,$(PNR_DIR)/$*/syn/$*/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/flow.log; echo "FAIL layout of $*"; exit 1; }; \
+	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt
+	echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
+	DEF_FILE=$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.def \
+	REPORT_FILE=$(PNR_DIR)/$*/flow/reports/asap7/$*/base/6_unrouted.rpt \
+	  openroad -exit -no_init syn/unrouted.tcl > $(PNR_DIR)/$*/unrouted.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/unrouted.log; echo "FAIL unrouted count of $*"; exit 1; }
+	rm -f $(PNR_DIR)/$*/equiv.status
+	status=0; \
+	$(call equiv_run,$*,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/syn/$*/stages,$(PNR_DIR)/$*/equiv,$(PNR_PARAMS_$*)) \
+	  || status=$$?; \
+	echo $$status > $(PNR_DIR)/$*/equiv.status; \
+	[ $$status -eq 0 ] || { echo "FAIL equivalence of $* (exit $$status)"; exit 1; }
+	echo "PASS pnr-$*"
+
+# Gate-level run of tb_top, with every unit that was laid out at full size
+# swapped for its routed netlist and the rest in RTL. Every unit must have its
+# netlist, a missing one fails.
+GLS_UNITS ?= $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARAMS_$(unit)),,$(unit)))
+GLS_TESTS ?= smoke
+GLS_DIR   := $(BUILD)/gls
+
+gls:
+	mkdir -p $(GLS_DIR)
+	$(PYTHON) dv/gls/gls_filelist.py $(GLS_DIR)/tb_gls.f $(TB_F) \
+	  $(foreach unit,$(GLS_UNITS),$(unit)=$(PNR_DIR)/$(unit)/flow/results/asap7/$(unit)/base/6_final.v)
+	for unit in $(GLS_UNITS); do \
+	  test -f $(PNR_DIR)/$$unit/flow/results/asap7/$$unit/base/6_final.v \
+	    || { echo "FAIL gls: no routed netlist of $$unit, run make pnr-$$unit"; exit 1; }; \
+	done
+	for test in $(GLS_TESTS); do \
+	  log=$(GLS_DIR)/$$test.1.log; \
+	  $(call sim_gls_run,$(GLS_DIR)/tb_gls.f,$(MODEL_C) $(TB_C),1,+TEST=$$test +SEED=1 +GLS) > $$log 2>&1 \
+	    || { tail -30 $$log; echo "FAIL gls $$test"; exit 1; }; \
+	  grep -q '^GLS: control outputs known on [1-9]' $$log || { echo "FAIL gls $$test: no known-output count"; exit 1; }; \
+	  grep -h '^PASS\|^GLS' $$log; \
+	done
+
+# Units one at a time, so that one layout holds the memory; a failing unit does
+# not stop the others, and the table fails the target on any miss
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,45 @@
+# =============================================================================
+# config.mk
+# Layout settings for one unit of mtn_mimo
+# =============================================================================
+
+# UNIT names the module, UNIT_NETLIST its synthesized netlist
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE            = $(dir $(abspath $(lastword $(MAKEFILE_LIST))))layout.sdc
+
+# =============================================================================
+# Corners and libraries
+# =============================================================================
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The register files have no layers of their own in the kit
+export GDS_ALLOW_EMPTY     = fake.*
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION   ?= 50
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY      ?= 0.60
+export MACRO_PLACE_HALO    = 2 2
+
+# =============================================================================
+# Timing repair and routing
+# =============================================================================
+
+export HOLD_SLACK_MARGIN   = 10
+export SETUP_SLACK_MARGIN  = 0
+export SKIP_LAST_GASP      = 1

@@ -1,0 +1,47 @@
+# =============================================================================
+# layout.sdc
+# Timing constraints for the layout of one unit
+# =============================================================================
+
+# Units are picoseconds on ASAP7
+set clock_period 2083
+set input_max    [expr {0.10 * $clock_period}]
+set input_min    50
+set output_max   [expr {0.10 * $clock_period}]
+set output_min   50
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# Hold takes no jitter margin, because launch and capture use the same edge,
+# and the skew of the built clock tree is propagated.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  0  [get_clocks clk]
+
+# =============================================================================
+# Port delays
+# =============================================================================
+
+# Each port of a unit faces a register of a neighbouring unit. A tenth of the
+# period covers that register's clock-to-output or setup and the wire between
+# the two units, so the unit keeps the rest of the cycle for its own logic.
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# =============================================================================
+# Exceptions
+# =============================================================================
+
+# rst_ni is a false path. The reset net reaches every register of the unit and
+# is not buffered before placement, so its delay there means nothing. Its
+# release is synchronous to clk_i from the SoC's synchronizer, and the
+# recovery path is timed once the reset tree of the whole block is built.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py
+# One line of layout figures per unit
+# =============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def section(text, title, path):
+    pattern = re.compile(r"^finish " + re.escape(title) + r"\n-+\n(.*?)(?=\n=+\n|\Z)", re.S | re.M)
+    match = pattern.search(text)
+    if not match:
+        raise ReportError(f"no section '{title}' in {path}")
+    return match.group(1)
+
+
+def match_one(pattern, text, what):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        raise ReportError(f"cannot parse {what}")
+    return match
+
+
+def worst_path(text, title, path):
+    body = section(text, title, path)
+    start = match_one(r"^Startpoint: (\S+)", body, f"start of '{title}' in {path}").group(1)
+    end = match_one(r"^Endpoint: (\S+)", body, f"end of '{title}' in {path}").group(1)
+    corner = match_one(r"^Corner: (\S+)", body, f"corner of '{title}' in {path}").group(1)
+    slack = float(match_one(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", body,
+                            f"slack of '{title}' in {path}").group(1))
+    return {"start": start, "end": end, "corner": corner, "slack": slack}
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"no metric {key} in {path}")
+    return metrics[key]
+
+
+# =============================================================================
+# One unit
+# =============================================================================
+
+def unit_figures(pnr_dir, unit):
+    unit_dir = pnr_dir / unit
+    flow = unit_dir / "flow"
+    reports = flow / "reports" / "asap7" / unit / "base"
+    logs = flow / "logs" / "asap7" / unit / "base"
+
+    finish_path = reports / "6_finish.rpt"
+    finish = read_text(finish_path)
+    tns = float(match_one(r"^tns max (-?[\d.]+)$", section(finish, "report_tns", finish_path),
+                          f"tns in {finish_path}").group(1))
+    setup = worst_path(finish, "report_checks -path_delay max", finish_path)
+    hold = worst_path(finish, "report_checks -path_delay min", finish_path)
+
+    # The slow corner sets every worst setup path and the fast one every worst
+    # hold path. Another corner here means the figures are not the ones asked.
+    if setup["corner"] != "WC" or hold["corner"] != "BC":
+        raise ReportError(f"{unit}: worst setup at {setup['corner']}, worst hold at {hold['corner']}")
+
+    metrics_path = logs / "6_report.json"
+    metrics = json.loads(read_text(metrics_path))
+    cells = metric(metrics, "finish__design__instance__count__stdcell", metrics_path) \
+        + metric(metrics, "finish__design__instance__count__macros", metrics_path)
+    area = metric(metrics, "finish__design__instance__area", metrics_path)
+    utilization = metric(metrics, "finish__design__instance__utilization", metrics_path)
+
+    drc_path = reports / "5_route_drc.rpt"
+    drc = len(re.findall(r"^\s*violation type:", read_text(drc_path), re.M))
+    route_path = logs / "5_2_route.json"
+    route_drc = metric(json.loads(read_text(route_path)), "detailedroute__route__drc_errors", route_path)
+    if drc != route_drc:
+        raise ReportError(f"{unit}: {drc} violations in {drc_path}, {route_drc} in {route_path}")
+
+    unrouted_path = reports / "6_unrouted.rpt"
+    unrouted = int(match_one(r"^unrouted nets (\d+)$", read_text(unrouted_path),
+                             f"unrouted nets in {unrouted_path}").group(1))
+
+    equiv_path = unit_dir / "equiv.status"
+    equiv_status = int(read_text(equiv_path).strip())
+    runtime = int(read_text(unit_dir / "runtime.txt").strip())
+    params = read_text(unit_dir / "params.txt").strip() or "full"
+
+    return {
+        "unit": unit, "params": params, "cells": cells,
+        "area": area, "utilization": utilization, "wns": setup["slack"], "tns": tns,
+        "hold": hold["slack"], "drc": drc, "unrouted": unrouted, "equiv": equiv_status,
+        "runtime": runtime, "setup_path": setup, "hold_path": hold,
+    }
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py PNR_DIR UNIT ..")
+    pnr_dir = Path(sys.argv[1])
+    failed = False
+
+    print(f"{'unit':<15} {'size':<16} {'cells':>9} {'area um2':>10} {'util':>5} "
+          f"{'WNS WC':>8} {'TNS WC':>10} {'hold BC':>8} {'DRC':>5} {'unrouted':>8} {'equiv':>6} {'min':>5}")
+    for unit in sys.argv[2:]:
+        try:
+            row = unit_figures(pnr_dir, unit)
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            print(f"{unit:<15} FAIL {error}")
+            failed = True
+            continue
+
+        equiv = "pass" if row["equiv"] == 0 else f"exit{row['equiv']}"
+        print(f"{unit:<15} {row['params']:<16} {row['cells']:>9,} {row['area']:>10,.0f} "
+              f"{row['utilization'] * 100:>4.0f}% {row['wns']:>8.1f} {row['tns']:>10.1f} "
+              f"{row['hold']:>8.1f} {row['drc']:>5} {row['unrouted']:>8} {equiv:>6} "
+              f"{row['runtime'] / 60:>5.1f}")
+
+        misses = []
+        if row["wns"] < 0:
+            path = row["setup_path"]
+            misses.append(f"setup {path['slack']} ps from {path['start']} to {path['end']}")
+        if row["hold"] < 0:
+            path = row["hold_path"]
+            misses.append(f"hold {path['slack']} ps from {path['start']} to {path['end']}")
+        if row["drc"] or row["unrouted"] or row["equiv"]:
+            misses.append("routing or equivalence")
+        for miss in misses:
+            print(f"  MISS {miss}")
+        failed = failed or bool(misses)
+
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
