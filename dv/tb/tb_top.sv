@@ -223,6 +223,17 @@ module tb_top;
   // ===========================================================================
 
   // While its reset is asserted the block must start and accept nothing.
+  // With +GLS the cycles of known control outputs after reset are counted, so
+  // that a netlist run from unknown values shows that it left reset cleanly.
+  bit          gls_mode = 1'b0;
+  int unsigned known_cycles = 0;
+
+  initial gls_mode = $test$plusargs("GLS");
+
+  final begin
+    if (gls_mode) $display("GLS: control outputs known on %0d cycles after reset", known_cycles);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (pready !== 1'b0) tb_error("PREADY not low in reset");
@@ -234,6 +245,7 @@ module tb_top;
             {
               irq,
               pready,
+              pslverr,
               rd0_arvalid,
               rd1_arvalid,
               wr_awvalid,
@@ -244,6 +256,8 @@ module tb_top;
             }
         )) begin
       tb_error("control output unknown after reset");
+    end else begin
+      known_cycles++;
     end
   end
 
