@@ -86,3 +86,10 @@ endef
 define equiv_run
 tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 endef
+
+# Simulator: one top-level test on netlists with the kit's cell models, which
+# carry no timing here
+# $(1) file list, $(2) C sources, $(3) seed, $(4) plusargs
+define sim_gls_run
+$(POPPY) sim -f $(1) --timescale 1ns/1ps $(2) --top tb_top --seed $(3) --stop-after-errors 1 -nospecify $(4)
+endef
