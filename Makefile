@@ -274,28 +274,40 @@ PNR_UNITS ?= mtn_registers mtn_scheduler mtn_hbuf mtn_dma mtn_monitor mtn_choles
              mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply
 PNR_DIR   := $(BUILD)/pnr
 
-# One unit: synthesis, layout, unrouted nets and equivalence. The run time
-# covers the layout alone.
-pnr-%:
+# One unit in three steps, each with its own stamp, so that a rerun redoes
+# only what failed. The run time covers the layout alone.
+.PRECIOUS: $(PNR_DIR)/%/synth.done $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/equiv.status
+
+$(PNR_DIR)/%/synth.done:
 	@mkdir -p $(PNR_DIR)/$*
 	$(call synth_unit,$*,$(PNR_DIR)/$*/syn,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/synth.log; echo "FAIL synthesis of $*"; exit 1; }
+	echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
+	touch $@
+
+$(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/synth.done
+	rm -rf $(PNR_DIR)/$*/flow
 	start=$$(date +%s); \
 	$(call pnr_run,$*,$(PNR_DIR)/$*/syn/$*/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; echo "FAIL layout of $*"; exit 1; }; \
 	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/runtime.txt
-	echo "$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
 	DEF_FILE=$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.def \
 	REPORT_FILE=$(PNR_DIR)/$*/flow/reports/asap7/$*/base/6_unrouted.rpt \
 	  openroad -exit -no_init syn/unrouted.tcl > $(PNR_DIR)/$*/unrouted.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/unrouted.log; echo "FAIL unrouted count of $*"; exit 1; }
-	rm -f $(PNR_DIR)/$*/equiv.status
+	touch $@
+
+$(PNR_DIR)/%/equiv.status: $(PNR_DIR)/%/layout.done
+	rm -f $@
 	status=0; \
 	$(call equiv_run,$*,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/syn/$*/stages,$(PNR_DIR)/$*/equiv,$(PNR_PARAMS_$*)) \
 	  || status=$$?; \
-	echo $$status > $(PNR_DIR)/$*/equiv.status; \
+	echo $$status > $@; \
 	[ $$status -eq 0 ] || { echo "FAIL equivalence of $* (exit $$status)"; exit 1; }
-	echo "PASS pnr-$*"
+
+pnr-%: $(PNR_DIR)/%/equiv.status
+	@[ "$$(cat $<)" = 0 ] || { echo "FAIL pnr-$*: equivalence exit $$(cat $<), remove $< to rerun"; exit 1; }
+	@echo "PASS pnr-$*"
 
 # Gate-level run of tb_top, with every unit that was laid out at full size
 # swapped for its routed netlist and the rest in RTL. Every unit must have its
