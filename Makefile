@@ -274,6 +274,10 @@ PNR_UNITS ?= mtn_registers mtn_scheduler mtn_hbuf mtn_dma mtn_monitor mtn_choles
              mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply
 PNR_DIR   := $(BUILD)/pnr
 
+# The filter application at 16 antennas and 4 layers, the only unit with size
+# parameters of its own
+PNR_PARAMS_mtn_apply ?= MaxN=16 MaxM=4
+
 # One unit in three steps, each with its own stamp, so that a rerun redoes
 # only what failed. The run time covers the layout alone.
 .PRECIOUS: $(PNR_DIR)/%/synth.done $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/equiv.status

@@ -4,11 +4,13 @@
 # =============================================================================
 
 # UNIT names the module, UNIT_NETLIST its synthesized netlist
+SYN_DIR                   := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
 export DESIGN_NICKNAME     = $(UNIT)
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
-export SDC_FILE            = $(dir $(abspath $(lastword $(MAKEFILE_LIST))))layout.sdc
+export SDC_FILE            = $(SYN_DIR)layout.sdc
 
 # =============================================================================
 # Corners and libraries
@@ -35,6 +37,15 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
 export MACRO_PLACE_HALO    = 2 2
+
+# The die edge must hold every port pin. These units have over 7,000 port
+# bits and little logic, so their cores are set larger than their cells need.
+ifeq ($(UNIT),mtn_monitor)
+  export CORE_UTILIZATION  = 12
+endif
+ifeq ($(UNIT),mtn_normalizer)
+  export CORE_UTILIZATION  = 20
+endif
 
 # =============================================================================
 # Timing repair and routing
