@@ -38,8 +38,10 @@ workdir=$(realpath "$workdir")
 cp "$netlist" "$workdir/in/net.v"
 cp -r "$stages" "$workdir/in/stages"
 
+# The register files come in as library cells without a function, so both
+# designs hold them as boxes compared at their pins
 lib_args=()
-for lib in "${cell_libs[@]}"; do
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
 param_args=()
@@ -48,7 +50,6 @@ for param in "${params[@]}"; do
 done
 
 gatesyn ref --top "$unit" "${lib_args[@]}" \
-  --blackbox fakeregfile_128x64 --blackbox fakeregfile_64x64 \
   -D MTN_RAM_MACROS -D SYNTHESIS "${param_args[@]}" -f rtl/mtn_mimo.f \
   -o "$workdir/in/ref.v" --findings "$workdir/in/findings.txt" > "$workdir/ref.log" 2>&1
 
