@@ -47,12 +47,7 @@ ifeq ($(UNIT),mtn_normalizer)
   export CORE_UTILIZATION  = 20
 endif
 
-# The register-file pins lie on one long edge, on M4. Where the macros fill
-# much of the core, the automatic placer sets them pins to pins in narrow
-# channels that the router cannot clear, so these units get a sparser core.
-ifeq ($(UNIT),mtn_hbuf)
-  export CORE_UTILIZATION  = 12
-endif
+# A sparser core spreads the 33 register files of the DMA
 ifeq ($(UNIT),mtn_dma)
   export CORE_UTILIZATION  = 30
 endif
