@@ -232,4 +232,205 @@ miss it in the last whole-block run, at c16f062, or in a unit run.
    Gram operands to the products    -3 ps     mtn_gram       unit, 2905fa7
    ================================ ========= ============== ======================================
 
-Layout (make pnr) and the equivalence check of the netlist were not run.
+The layout of the units is given in section 7.
+
+7. Layout
+=========
+
+7.1 Flow
+--------
+
+Each unit instance of mtn_mimo is laid out as a block of its own by
+``make pnr``, smallest first, because the whole block of 4.4 million cells
+does not fit a layout run on the machines of the project. The top level
+holds only the wiring between units and is timed by the whole-block
+synthesis of section 2. A unit is first synthesized alone with the layout
+constraints, and the layout then starts at floorplan from that netlist with
+the OpenROAD flow's scripts for ASAP7 (syn/config.mk and syn/layout.sdc).
+The settings are listed below.
+
+.. table:: Layout settings
+
+   ======================== =================================================
+   Setting                  Value
+   ======================== =================================================
+   Corners                  WC (SS, 0.63 V, 100 C) for setup, BC (FF,
+                            0.77 V, 25 C) for hold
+   Libraries                ASAP7 RVT NLDM of each corner, with the
+                            register files of the platform
+   Clock                    clk_i, 2,083 ps at both corners
+   Clock uncertainty        50 ps for setup, none for hold
+   Port delays              at most 10% of the period, at least 50 ps, on
+                            every data input and output
+   Reset                    rst_ni, false path
+   Core utilization         50%, with the exceptions of section 7.3
+   Macro halo               2 um
+   Hold repair margin       10 ps
+   ======================== =================================================
+
+A port of a unit faces a register of a neighbouring unit. In the unit runs
+of synthesis (section 1) the port delay is one register, but in layout the
+wire from the port to the logic of the unit is real, so a tenth of the
+period is given to the neighbour and the wire between the units. Hold takes
+no clock uncertainty, because launch and capture share one edge and the
+skew of the built tree is propagated. With the 50 ps of the synthesis
+constraints on hold as well, every register-to-register path that was
+shorter than about 60 ps missed hold at BC, and hold repair on
+mtn_registers stopped at its buffer limit.
+
+The reset is a false path before and after placement. Its net reaches every
+register of a unit and is not buffered before placement, and its release
+is synchronous to clk_i from the SoC's synchronizer.
+
+A unit passes when every net is routed, the router leaves no DRC
+violation, the setup slack at WC and the hold slack at BC are not negative
+and the equivalence check of section 8 passes. Failing paths are listed in
+section 7.4 with their start, end and slack, and the clock is never
+relaxed to meet them.
+
+7.2 Results
+-----------
+
+The results of ``make pnr`` are given below. Cells are the standard cells
+and macros of the routed unit without fill cells, and area and
+utilization are those of the same cells in the core. WNS and TNS are the
+worst and total setup slack at WC, and hold is the worst hold slack at BC,
+in picoseconds. The run time is the wall time of the layout from floorplan
+to GDS, on a shared machine of eight cores with three or four threads for
+the layout.
+
+.. table:: Unit layouts at 2,083 ps
+
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
+   Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   DRC   Unrouted Equivalence Minutes
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
+   mtn_registers  full     25,151       3,903     56%     +496.9     0.0     +27.6     0     0        pass        9.5
+   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0        pass        3.2
+   mtn_monitor    full     58,874       8,508     16%     +168.9     0.0     +16.2     0     0        pass        3.5
+   mtn_normalizer full     123,263      13,763    25%     +107.7     0.0     +21.1     0     0        pass        7.7
+   mtn_cholesky   full     212,520      27,381    57%     +100.8     0.0     +19.6     0     0        pass        12.5
+   mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0        pass        11.3
+   mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) 3,329 n/a      not run     11.7
+   mtn_hbuf       full     n/a          n/a       n/a     n/a        n/a     n/a       1,748 n/a      not run     3.2
+   mtn_demapper   full     not finished
+   mtn_gram       full     not laid out
+   mtn_former     full     not laid out
+   mtn_neumann    full     not laid out
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
+
+(1) After global routing. Extraction refuses the routed layout of mtn_dma
+because of its shorts, so it has no final report.
+
+7.3 Sizes and Floorplans
+------------------------
+
+Every unit is laid out at full size but the filter application, which was
+built with its own parameters at 16 antennas and 4 layers
+(``PNR_PARAMS_mtn_apply``), 190,407 cells in synthesis against 973,975 at
+full size. The Gram array, the monitor, the Neumann unit, the Cholesky
+array, the former, the demapper and the normalizer have no size
+parameters. Their sizes come from MaxAntennas, MaxLayers and Lanes of
+mtn_pkg, which also set the ports of the whole block, so a smaller build of
+one of them would change every unit and the block itself.
+
+The cores of a few units are sized by other needs than their cells, as
+listed below.
+
+.. table:: Core utilization by unit
+
+   ============== =========== ===============================================
+   Unit           Utilization Reason
+   ============== =========== ===============================================
+   mtn_monitor    12%         7,825 port bits must fit the die edge
+   mtn_normalizer 20%         7,632 port bits must fit the die edge
+   mtn_dma        30%         spreads 33 register files
+   ============== =========== ===============================================
+
+7.4 Missed Figures
+------------------
+
+The units below did not pass. Their best figures are given, and the
+router's DRC violations of both lie at the pin edges of the register files.
+
+.. table:: Units that did not pass layout
+
+   ========= ============================ =========================================
+   Unit      Best figure                  Runs
+   ========= ============================ =========================================
+   mtn_hbuf  1,748 DRC violations after   automatic macro placement at 50% (1,748)
+             routing                      and 12% (3,331), a placement script with
+                                          the macros in columns and open pin
+                                          channels at 25% (5,793) and 12% (6,064)
+   mtn_dma   3,329 DRC violations after   automatic macro placement at 30%
+             routing, hold -14.9 ps at
+             BC after global routing
+   ========= ============================ =========================================
+
+The register files have every pin on one long edge, on M4. Both units hold
+fakeregfile_128x64, whose VDD and VSS bars on M4 run to within 48 nm of its
+signal pins, against 96 nm in fakeregfile_64x64, and 3,305 of the 3,329
+violations of mtn_dma lie within 1 um of a pin edge. mtn_monitor, which
+holds ten of the smaller macro, routes with no violation. Neither a sparser
+core nor wide pin channels cleared the violations of mtn_hbuf, so the
+macro's own view is the likely cause. The layout flow keeps mtn_hbuf at
+50%, its best run.
+Extraction refuses a layout with shorts, so neither unit has a final timing
+report. The hold miss of mtn_dma runs from job_ctx_i[24] to
+est_last_row_q[0], and hold repair stopped at its limit of 15,422 buffers.
+Most of its hold paths start at input ports, whose minimum delay of 50 ps
+is taken from the ideal clock edge while the capturing registers sit behind
+the clock tree. The equivalence check did not run on either unit.
+
+The layout of the demapper (382,845 cells in synthesis) was started but
+had not finished at the end of this run. The Gram array (540,209), the
+former (882,510) and the Neumann unit (1,081,248) were not laid out, for
+lack of time. None of them can be reduced (section 7.3).
+
+8. Equivalence
+==============
+
+``make pnr`` proves the routed netlist of each unit equal to the RTL of
+the unit at the same parameters with the equivalence checker. The reference
+is written from the RTL with the defines of synthesis, the register files
+are library cells without a function in both designs and are compared at
+their pins, and clk_i is the only clock. Registers are not paired one to one,
+every power-up state of the netlist must act as some power-up state of the
+reference, and where the reference leaves a value unknown the netlist must
+agree for every value it can hold.
+The stages of the unit's synthesis serve as hints. Only a proof passes. A
+difference, an undecided proof or a time-out after one hour is a failure.
+The results are in the table of section 7.2.
+
+9. Gate-Level Simulation
+========================
+
+``make gls`` runs the top-level smoke test of tb_top (16 antennas, 2
+layers, groups of 6, QPSK, 24 subcarriers by 2 symbols, Cholesky) in the
+simulator on the routed netlists of mtn_registers, mtn_scheduler,
+mtn_monitor and mtn_cholesky, with the ASAP7 RVT cell models, the empty
+models of the fill and tap cells and no timing (-nospecify). The other
+units stay in RTL, and the register files run on their behavioural models.
+Every register of the netlists starts unknown. The written LLRs and group
+reports are compared bit for bit with the model as in the RTL runs. The
+testbench checks every cycle after reset that the interrupt, PREADY,
+PSLVERR and every AXI valid and ready are known, and with +GLS it prints
+the count of such cycles, which ``make gls`` requires to be above zero.
+
+The result is listed below.
+
+.. table:: Gate-level runs
+
+   ====================== ==================================== ==============
+   Test                   Result                               Run time
+   ====================== ==================================== ==============
+   smoke, seed 1          1 job bit exact, control outputs     30 s
+                          known on all 1,430 cycles after
+                          reset
+   ====================== ==================================== ==============
+
+The whole-block netlist of ``make synth`` was not simulated, because it was
+not available to this run. A flat netlist of the block also lacks
+u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads. The
+normalizer stays in RTL, because its netlist flattens the unpacked
+bank_const_i array into one vector that the top level cannot connect. Units
+laid out at reduced size cannot replace their full-size RTL.
