@@ -103,8 +103,8 @@ unrouted nets, proves the routed netlist equal to the unit's RTL with the
 equivalence checker and prints one line of figures per unit
 (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
 `make pnr-mtn_cholesky`. `make gls` runs the top-level smoke test in the
-simulator with every unit that was laid out at full size replaced by its
-routed netlist and the PDK's cell models. Both run outside CI. The tool
+simulator with the uplink units that pass layout at full size (GLS_UNITS)
+replaced by their routed netlists and the PDK's cell models. Both run outside CI. The tool
 behind each step is named in `tools/README.rst`.
 
 ## Measured results
@@ -137,7 +137,7 @@ runs every top-level test named in the table.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 open, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC) and a proved equivalence | every unit | 6 of 12 (5 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
-| Smoke test on routed unit netlists with cell models, from unknown values, control outputs known after reset | bit exact, known | smoke bit exact, control outputs known on all 1,430 cycles after reset, 4 of the 11 units as netlists | `make gls` |
+| Smoke test on routed unit netlists with cell models, from unknown values, control outputs known after reset | bit exact, known | smoke bit exact, control outputs known on all 1,430 cycles after reset, 4 of the 12 units as netlists | `make gls` |
 
 ## Known issues
 
