@@ -25,7 +25,7 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The register files have no layers of their own in the kit
+# The kit has no GDS of the register files
 export GDS_ALLOW_EMPTY     = fake.*
 
 # =============================================================================

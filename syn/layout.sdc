@@ -42,6 +42,6 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 
 # rst_ni is a false path. The reset net reaches every register of the unit and
 # is not buffered before placement, so its delay there means nothing. Its
-# release is synchronous to clk_i from the SoC's synchronizer, and the
-# recovery path is timed once the reset tree of the whole block is built.
+# release is synchronous to clk_i from the SoC's synchronizer, and its
+# recovery to the registers is not timed in these unit runs.
 set_false_path -from [get_ports rst_ni]
