@@ -280,7 +280,8 @@ mtn_registers stopped at its buffer limit.
 
 The reset is a false path before and after placement. Its net reaches every
 register of a unit and is not buffered before placement, and its release
-is synchronous to clk_i from the SoC's synchronizer.
+is synchronous to clk_i from the SoC's synchronizer. Its recovery to the
+registers is therefore not timed in the unit layouts.
 
 A unit passes when every net is routed, the router leaves no DRC
 violation, the setup slack at WC and the hold slack at BC are not negative
