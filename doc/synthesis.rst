@@ -382,8 +382,10 @@ Most of its hold paths start at input ports, whose minimum delay of 50 ps
 is taken from the ideal clock edge while the capturing registers sit behind
 the clock tree. The equivalence check did not run on either unit.
 
-The layout of the demapper (382,845 cells in synthesis) was started but
-had not finished at the end of this run. The Gram array (540,209), the
+The layout of the demapper (382,845 cells in synthesis) reached global
+routing with a setup slack of +161.7 ps at WC and a hold slack of +10.0 ps
+at BC, but detailed routing had not finished at the end of this run, and
+its equivalence was not checked. The Gram array (540,209), the
 former (882,510) and the Neumann unit (1,081,248) were not laid out, for
 lack of time. None of them can be reduced (section 7.3).
 
