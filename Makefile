@@ -316,8 +316,9 @@ pnr-%: $(PNR_DIR)/%/equiv.status
 # Gate-level run of tb_top, with the units of the uplink path that pass
 # layout at full size swapped for their routed netlists and the rest in RTL.
 # Every unit listed must have its netlist, a missing one fails. The
-# normalizer is left in RTL, because its netlist flattens the unpacked
-# bank_const_i array into one vector that the top level cannot connect.
+# normalizer and the demapper are left in RTL, because their netlists flatten
+# the unpacked bank_const_i array into one vector that the top level cannot
+# connect.
 GLS_UNITS ?= mtn_registers mtn_scheduler mtn_monitor mtn_cholesky
 GLS_TESTS ?= smoke
 GLS_DIR   := $(BUILD)/gls

@@ -313,7 +313,7 @@ the layout.
    mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0        pass        11.3
    mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) 3,329 n/a      not run     11.7
    mtn_hbuf       full     n/a          n/a       n/a     n/a        n/a     n/a       1,748 n/a      not run     3.2
-   mtn_demapper   full     not finished
+   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0        not done    26.9
    mtn_gram       full     not laid out
    mtn_former     full     not laid out
    mtn_neumann    full     not laid out
@@ -382,10 +382,8 @@ Most of its hold paths start at input ports, whose minimum delay of 50 ps
 is taken from the ideal clock edge while the capturing registers sit behind
 the clock tree. The equivalence check did not run on either unit.
 
-The layout of the demapper (382,845 cells in synthesis) reached global
-routing with a setup slack of +161.7 ps at WC and a hold slack of +10.0 ps
-at BC, but detailed routing had not finished at the end of this run, and
-its equivalence was not checked. The Gram array (540,209), the
+The demapper meets every layout figure, but its equivalence check had not
+finished at the end of this run, so it does not pass yet. The Gram array (540,209), the
 former (882,510) and the Neumann unit (1,081,248) were not laid out, for
 lack of time. None of them can be reduced (section 7.3).
 
@@ -434,6 +432,7 @@ The result is listed below.
 The whole-block netlist of ``make synth`` was not simulated, because it was
 not available to this run. A flat netlist of the block also lacks
 u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads. The
-normalizer stays in RTL, because its netlist flattens the unpacked
-bank_const_i array into one vector that the top level cannot connect. Units
+normalizer and the demapper stay in RTL, because their netlists flatten the
+unpacked bank_const_i array into one vector that the top level cannot
+connect. Units
 laid out at reduced size cannot replace their full-size RTL.

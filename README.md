@@ -147,8 +147,8 @@ check, with its reason. None of them fails `make ci`.
 - Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The remaining paths were not mended, because a further whole-block run did not fit in the release.
 - Layout (`make pnr`) passes for mtn_registers, mtn_scheduler, mtn_monitor, mtn_normalizer and mtn_cholesky at full size, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC and a proved equivalence (Matane-MIMO Synthesis Results, section 7). The filter application passes too, laid out at 16 antennas and 4 layers.
 - mtn_hbuf and mtn_dma miss layout. The router leaves DRC violations at the pin edges of fakeregfile_128x64, whose power bars on M4 come within 48 nm of its signal pins: 1,748 at best for mtn_hbuf after four runs, and 3,329 for mtn_dma after one. mtn_dma also misses hold at BC by 14.9 ps after global routing (job_ctx_i[24] to est_last_row_q[0]), where hold repair stopped at its buffer limit. Neither has a final timing report or an equivalence check.
-- The layout of the demapper did not finish in this run. It reached global routing with +161.7 ps of setup slack at WC and +10.0 ps of hold slack at BC. The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
-- The gate-level run (`make gls`) covers the smoke test with the routed netlists of mtn_registers, mtn_scheduler, mtn_monitor and mtn_cholesky and the other units in RTL. The whole-block netlist was not simulated, because it was not available to this run, and the normalizer's netlist cannot replace its RTL, because its unpacked bank_const_i port is flattened into one vector.
+- The demapper meets every layout figure (+161.2 ps setup at WC, +13.0 ps hold at BC, no DRC violation or unrouted net), but its equivalence check had not finished at the end of this run. The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
+- The gate-level run (`make gls`) covers the smoke test with the routed netlists of mtn_registers, mtn_scheduler, mtn_monitor and mtn_cholesky and the other units in RTL. The whole-block netlist was not simulated, because it was not available to this run, and the netlists of the normalizer and the demapper cannot replace their RTL, because their unpacked bank_const_i port is flattened into one vector.
 - Five arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle, and the monitor's four-row output FIFO (4,852 bits), which was not moved behind the RAM wrapper.
 - In Neumann or matched-filter mode without fallback, a layer whose channel column is all zero fails its whole group (every layer erased), where the Cholesky path erases only that layer. Auto mode and fallback send such a group to Cholesky.
 - mtn_neumann.sv holds 662 lines of logic, past the house limit of about 600, and is to be split. The Neumann unit and the former still each compute the layer shift of their inverse rows (Filter Former Arithmetic, section 4.5) in their own logic, where one shared module would do.
