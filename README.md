@@ -100,8 +100,17 @@ the former's group merge and of the scheduler's share of the abort time
 bound, with a planted fault for each property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI, as does
-`make test-throughput`, which runs 40 full slots three at a time. Layout
-is not set up yet.
+`make test-throughput`, which runs 40 full slots three at a time.
+
+`make pnr` lays out each unit of the block on its own, from synthesis of
+the unit to GDS with the OpenROAD flow's scripts on the router, counts
+unrouted nets, proves the routed netlist equal to the unit's RTL with the
+equivalence checker and prints one line of figures per unit
+(`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
+`make pnr-mtn_cholesky`. `make gls` runs the top-level smoke test in the
+simulator with the uplink units that pass layout at full size (GLS_UNITS)
+replaced by their routed netlists and the PDK's cell models. Both run outside CI. The tool
+behind each step is named in `tools/README.rst`.
 
 ## Measured results
 
@@ -136,6 +145,8 @@ runs every top-level test named in the table.
 | Cover points of the test plan, every top-level test | every bin hit | 121 of 122 bins, and 122 with uplink_modes added after the run | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
+| Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC) and a proved equivalence | every unit | 6 of 12 (5 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
+| Smoke test on routed unit netlists with cell models, from unknown values, control outputs known after reset | bit exact, known | smoke bit exact, control outputs known on all 1,430 cycles after reset, 4 of the 12 units as netlists | `make gls` |
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
 256-QAM) is given below for each inverse mode, M and group size S, as
@@ -165,7 +176,10 @@ Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
 - Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The Neumann operand select now has its own select registers per term and lane, and a unit run at 4cc26ca meets the clock by 22 ps, with the select off the worst path (Matane-MIMO Synthesis Results, section 3). The whole block was not run again. The other paths were not mended, because a further whole-block run did not fit in the release.
-- Layout (`make pnr`) and the netlist equivalence check were not run.
+- Layout (`make pnr`) passes for mtn_registers, mtn_scheduler, mtn_monitor, mtn_normalizer and mtn_cholesky at full size, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC and a proved equivalence (Matane-MIMO Synthesis Results, section 7). The filter application passes too, laid out at 16 antennas and 4 layers.
+- mtn_hbuf and mtn_dma miss layout. The router leaves DRC violations at the pin edges of fakeregfile_128x64, whose power bars on M4 come within 48 nm of its signal pins: 1,748 at best for mtn_hbuf after four runs, and 3,329 for mtn_dma after one. mtn_dma also misses hold at BC by 14.9 ps after global routing (job_ctx_i[24] to est_last_row_q[0]), where hold repair stopped at its buffer limit. Neither has a final timing report or an equivalence check.
+- The demapper meets every layout figure (+161.2 ps setup at WC, +13.0 ps hold at BC, no DRC violation or unrouted net), but its equivalence check had not finished at the end of this run. The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
+- The gate-level run (`make gls`) covers the smoke test with the routed netlists of mtn_registers, mtn_scheduler, mtn_monitor and mtn_cholesky and the other units in RTL. The whole-block netlist was not simulated, because it was not available to this run, and the netlists of the normalizer and the demapper cannot replace their RTL, because their unpacked bank_const_i port is flattened into one vector.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
