@@ -56,6 +56,7 @@ samples. Software drives it through an APB4 register file.
   the fallback of divergent Neumann groups to Cholesky.
 - Neumann unit with LUT-seeded diagonal reciprocals and the explicit series
   for k = 1 (matched filter), 2 and 3, and the gain matrix of its groups. A
+  layer whose diagonal lies below the floor is erased alone. A
   layer whose diagonal is at or below the floor is erased on its own.
 - Cholesky array with two interleaved matrices, LUT-seeded square-root and
   inverse-square-root units, one Newton step, and retry with diagonal
@@ -144,7 +145,7 @@ runs every top-level test named in the table.
 | Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.6% lines, 97.0% branches | `make coverage` |
 | Cover points of the test plan, every top-level test | every bin hit | 121 of 122 bins, and 122 with uplink_modes added after the run | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
-| Whole-block synthesis slack at 2,083 ps | at least 0 | -9 ps (4.41 M cells, 611,288 registers) | `make synth` |
+| Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 1 ps at 9faea0e (4.40 M cells, 615,720 registers) | `make synth` |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC) and a proved equivalence | every unit | 6 of 12 (5 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
 | Smoke test on routed unit netlists with cell models, from unknown values, control outputs known after reset | bit exact, known | smoke bit exact, control outputs known on all 1,430 cycles after reset, 4 of the 12 units as netlists | `make gls` |
 
@@ -175,7 +176,7 @@ target. The job-cycle bound of 230,000 applies at S = 6.
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- Timing is not met. The last whole-block synthesis (`make synth`, at c16f062, whose logic is that of this release) misses 2,083 ps by 9 ps on the normalizer's scale product, and by 5 ps on the Neumann operand select and on rd0_rready_o, and by 3 ps in the former's product stage (Matane-MIMO Synthesis Results, sections 2 and 6). The earlier runs missed by 85 to 113 ps. The Neumann operand select now has its own select registers per term and lane, and a unit run at 4cc26ca meets the clock by 22 ps, with the select off the worst path (Matane-MIMO Synthesis Results, section 3). The whole block was not run again. The other paths were not mended, because a further whole-block run did not fit in the release.
+- The margin of 20 ps aimed at for every path is not reached. The whole-block synthesis at 9faea0e (`make synth`) meets 2,083 ps by 1 ps, with 1 ps on the Neumann series operand y2_y_q to the product array and 1 ps on prdata_o (Matane-MIMO Synthesis Results, sections 2 and 6). The paths that missed at c16f062 are no longer among the worst. The RTL of this release adds one flag register and a select on phi to that run's logic. Two earlier whole-block runs of this round were stopped for lack of memory, so no second run was made.
 - Layout (`make pnr`) passes for mtn_registers, mtn_scheduler, mtn_monitor, mtn_normalizer and mtn_cholesky at full size, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC and a proved equivalence (Matane-MIMO Synthesis Results, section 7). The filter application passes too, laid out at 16 antennas and 4 layers.
 - mtn_hbuf and mtn_dma miss layout. The router leaves DRC violations at the pin edges of fakeregfile_128x64, whose power bars on M4 come within 48 nm of its signal pins: 1,748 at best for mtn_hbuf after four runs, and 3,329 for mtn_dma after one. mtn_dma also misses hold at BC by 14.9 ps after global routing (job_ctx_i[24] to est_last_row_q[0]), where hold repair stopped at its buffer limit. Neither has a final timing report or an equivalence check.
 - The demapper meets every layout figure (+161.2 ps setup at WC, +13.0 ps hold at BC, no DRC violation or unrouted net), but its equivalence check had not finished at the end of this run. The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
@@ -185,7 +186,9 @@ check, with its reason. None of them fails `make ci`.
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
 - The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3).
-- neumann_zero_diag, zero_layer_uplink, zero_layer_downlink, zero_column and downlink_singular fail (`make test-top`, seed 1, in TOP_KNOWN_FAILING), because the RTL does not yet follow the rule that a tiny row adds nothing to phi unless every row is tiny (Conditioning Monitor Arithmetic, sections 2.3 and 3). Inputs: noiseless channels with one or two all-zero columns. Expected: phi of the other rows in report bytes 6 and 7 and the divergent bit from it. Seen: phi 0xFFFF, the divergent bit and record flag 3 in every group with a zero column, and in neumann_zero_diag every group of the job with fallback sent to the Cholesky array (three retries). The rule that keeps the gain column of an erased layer is checked only in the model self-test, because these tests use exact zero columns, whose gain column is zero under either rule.
+- At the top level the zero-column tests use exact zero columns, whose gain column is zero under either rule, so the rule that keeps the gain column of an erased layer is checked by the Neumann unit test and the model self-test only.
 - A layer that the series erases in a downlink group shows only as a zero precoder column. It sets no bit of the report's erase mask and no flag of the completion record (Job Scheduler, section 7).
-- At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,670 cycles at S = 2 and 212,298 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound is specified at S = 6, and at M = 16 it holds from S = 4. At S = 2 it is not met.
+- At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,670 cycles at S = 2 and 212,298 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound holds from S = 4, so it is not met at S = 2.
+- The bank-turnover term of the interval (Matane-MIMO Interface, section 7.4) takes its claim-to-commit time at M <= 8 from an estimate that no run measures. The run matched.s2.m10 of `make test-throughput` measures 169.0 cycles against 167 derived, inside the 2% margin of the test.
+- The throughput runs cover N = 64 with the memory at a fixed 200 cycles only. N of 16 and 32, other M and the random memory mode are not run.
 - auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, and the values of bytes written by an aborted job are not compared (only their addresses). A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
