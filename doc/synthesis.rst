@@ -384,15 +384,15 @@ the layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
-   mtn_registers  full     25,151       3,903     56%     +496.9     0.0     +27.6     0     0        pass        9.5
+   mtn_registers  full     25,323       3,915     56%     +564.4     0.0     +26.8     0     0        pass        2.8
    mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0        pass        3.2
-   mtn_monitor    full     58,874       8,508     16%     +168.9     0.0     +16.2     0     0        pass        3.5
-   mtn_normalizer full     123,263      13,763    25%     +107.7     0.0     +21.1     0     0        pass        7.7
-   mtn_cholesky   full     212,520      27,381    57%     +100.8     0.0     +19.6     0     0        pass        12.5
+   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0        pass        6.2
+   mtn_normalizer full     121,985      13,688    25%     +146.7     0.0     +22.3     0     0        pass        5.4
+   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0        pass        7.7
    mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0        pass        11.3
    mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) 3,329 n/a      not run     11.7
    mtn_hbuf       full     n/a          n/a       n/a     n/a        n/a     n/a       1,748 n/a      not run     3.2
-   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0        not done    26.9
+   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0        pass        26.9
    mtn_gram       full     not laid out
    mtn_former     full     not laid out
    mtn_neumann    full     not laid out
@@ -400,6 +400,13 @@ the layout.
 
 (1) After global routing. Extraction refuses the routed layout of mtn_dma
 because of its shorts, so it has no final report.
+
+The rows of mtn_registers, mtn_monitor, mtn_normalizer and mtn_cholesky
+were laid out from the RTL at e9cffba, the logic of this release. The other
+rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
+mtn_apply and mtn_demapper build the same logic as this release (the
+scheduler differs only in assertions that synthesis does not read). The
+equivalence check of mtn_demapper took 464 s and 8.8 GB.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -461,8 +468,7 @@ Most of its hold paths start at input ports, whose minimum delay of 50 ps
 is taken from the ideal clock edge while the capturing registers sit behind
 the clock tree. The equivalence check did not run on either unit.
 
-The demapper meets every layout figure, but its equivalence check had not
-finished at the end of this run, so it does not pass yet. The Gram array (540,209), the
+The Gram array (540,209), the
 former (882,510) and the Neumann unit (1,081,248) were not laid out, for
 lack of time. None of them can be reduced (section 7.3).
 
@@ -503,13 +509,14 @@ The result is listed below.
    ====================== ==================================== ==============
    Test                   Result                               Run time
    ====================== ==================================== ==============
-   smoke, seed 1          1 job bit exact, control outputs     30 s
+   smoke, seed 1          1 job bit exact, control outputs     20 s
                           known on all 1,430 cycles after
-                          reset
+                          reset, with the netlists of the
+                          release (section 7.2)
    ====================== ==================================== ==============
 
-The whole-block netlist of ``make synth`` was not simulated, because it was
-not available to this run. A flat netlist of the block also lacks
+The whole-block netlist of ``make synth`` (4.4 million cells) was not
+simulated, for lack of time. A flat netlist of the block also lacks
 u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads. The
 normalizer and the demapper stay in RTL, because their netlists flatten the
 unpacked bank_const_i array into one vector that the top level cannot
