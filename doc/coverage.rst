@@ -137,8 +137,10 @@ uplink_modes (seed 1) added. That test was written after the run, because
 the run left one bin unhit (matched filter mode on the uplink at N = 16).
 It was run alone through dv/coverage/run.sh in the same build flow and
 passed, and its data was merged with verilator_coverage. With it, every
-one of the 122 bins of the 24 points is hit. A full ``make coverage`` run
-that includes uplink_modes has not been made.
+one of the 122 bins of the 24 points is hit. A later full ``make
+coverage`` at d08cdb5, which includes uplink_modes, hit 122 of 122 bins
+and measured 98.6% of lines and 97.0% of branches. Its counts per bin were
+not copied into the table.
 
 Note that the error points count R beats, and an error burst of the memory
 answers every one of its beats with the error. The back-pressure points
