@@ -18,7 +18,7 @@ include tools/tools.mk
 # =============================================================================
 
 RTL_F     := rtl/mtn_mimo.f
-MACROS    := dv/macros/fakeregfile_128x64.sv dv/macros/fakeregfile_64x64.sv
+MACROS    := dv/macros/fakeregfile_64x64.sv
 LINT_VLT  := $(wildcard rtl/*/*_lint.vlt)
 MODEL_C   := $(wildcard dv/model/*.c)
 TB_C      := $(wildcard dv/tb/*.c)

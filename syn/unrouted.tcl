@@ -8,7 +8,6 @@ set platform [file join $env(FLOW_HOME) platforms asap7]
 
 read_lef [file join $platform lef asap7_tech_1x_201209.lef]
 read_lef [file join $platform lef asap7sc7p5t_28_R_1x_220121a.lef]
-read_lef [file join $platform lef fakeregfile_128x64.lef]
 read_lef [file join $platform lef fakeregfile_64x64.lef]
 read_def $env(DEF_FILE)
 

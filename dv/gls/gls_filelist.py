@@ -49,7 +49,7 @@ def main():
 
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
-    macros = ["dv/macros/fakeregfile_128x64.sv", "dv/macros/fakeregfile_64x64.sv"]
+    macros = ["dv/macros/fakeregfile_64x64.sv"]
 
     missing = [unit for unit in swaps if not any(defines_module(e, unit) for e in entries
                                                  if e.endswith(".sv"))]

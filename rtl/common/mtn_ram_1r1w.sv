@@ -21,8 +21,11 @@ module mtn_ram_1r1w #(
 );
 
   localparam int unsigned Bits = Width * Depth;
+  // Every tile is the 64x64 register file. The 128-word file of the kit has
+  // its M4 power bars within 48 nm of its signal pins, which the router
+  // cannot reach without spacing faults, so deeper RAMs take rows of 64.
   localparam int unsigned TileWidth = 64;
-  localparam int unsigned TileDepth = (Depth % 128 == 0) ? 128 : 64;
+  localparam int unsigned TileDepth = 64;
   localparam int unsigned TileCols = (Width + TileWidth - 1) / TileWidth;
   localparam int unsigned TileRows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned TileAddr = $clog2(TileDepth);
@@ -81,31 +84,17 @@ module mtn_ram_1r1w #(
                          ((TileRows == 1) || (RowSel'(read_addr_i >> TileAddr) == RowSel'(row)));
 
       for (genvar col = 0; col < TileCols; col++) begin : g_col
-        if (TileDepth == 128) begin : g_deep
-          fakeregfile_128x64 u_tile (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (row_read),
-              .raddr_in (read_tile_addr),
-              .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
-              .wen_in   (row_write),
-              .waddr_in (write_tile_addr),
-              .wdata_in (write_wide[col*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
-          );
-        end else begin : g_shallow
-          fakeregfile_64x64 u_tile (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (row_read),
-              .raddr_in (read_tile_addr),
-              .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
-              .wen_in   (row_write),
-              .waddr_in (write_tile_addr),
-              .wdata_in (write_wide[col*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}})
-          );
-        end
+        fakeregfile_64x64 u_tile (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (row_read),
+            .raddr_in (read_tile_addr),
+            .rdata_out(read_wide[row][col*TileWidth+:TileWidth]),
+            .wen_in   (row_write),
+            .waddr_in (write_tile_addr),
+            .wdata_in (write_wide[col*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}})
+        );
       end
     end
 
