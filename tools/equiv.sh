@@ -23,7 +23,6 @@ cell_libs=(
   "$nldm/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
 macro_libs=(
-  "$nldm/fakeregfile_128x64.lib"
   "$nldm/fakeregfile_64x64.lib"
 )
 budget=${EQUIV_BUDGET_S:-3600}

@@ -40,7 +40,6 @@ set cell_libs {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 }
 set macro_libs {
-  fakeregfile_128x64.lib
   fakeregfile_64x64.lib
 }
 

@@ -36,7 +36,7 @@ endef
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_FLAGS = --top mtn_mimo --rules chip --no-latches -DSYNTHESIS
 ELAB_CMD   = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/mtn_mimo.f && \
-             $(GATESYN) lint $(ELAB_FLAGS) -DMTN_RAM_MACROS --ours dv/macros/fakeregfile_128x64.sv \
+             $(GATESYN) lint $(ELAB_FLAGS) -DMTN_RAM_MACROS \
                --ours dv/macros/fakeregfile_64x64.sv -f rtl/mtn_mimo.f
 
 # Full-size synthesis at the slow corner
