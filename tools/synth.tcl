@@ -86,6 +86,18 @@ read_file_list rtl/mtn_mimo.f
 
 set_design_rules -same_polarity
 
+# The whole block keeps each unit as a module with the ports of its text,
+# built where it stands with the times of the whole block, so that the
+# equivalence checker and the gate-level run can take the netlist unit by
+# unit.
+set units {
+  mtn_registers mtn_scheduler mtn_dma mtn_gram mtn_hbuf mtn_monitor
+  mtn_neumann mtn_cholesky mtn_former mtn_apply mtn_demapper mtn_normalizer
+}
+if {$top eq "mtn_mimo"} {
+  set_keep_hierarchy -in_place {*}$units
+}
+
 # Arrays past the layout flow's 4,096 bits are built from registers here so
 # that the whole design is timed; report_memories lists them.
 set_memory_limit 1048576
