@@ -1,0 +1,8 @@
++define+MTN_RAM_MACROS
++incdir+rtl/common
+rtl/common/mtn_ram_1r1w.sv
+dv/macros/fakeregfile_64x64.sv
+dv/unit/ram/ram_tb_pkg.sv
+dv/unit/ram/ram_tile_probe.sv
+dv/unit/ram/ram_check.sv
+dv/unit/ram/tb_ram.sv
