@@ -90,8 +90,12 @@ neumann_C   := dv/unit/neumann/neumann_check.c
 normalizer_F   := dv/unit/normalizer/tb.f
 normalizer_TOP := tb_normalizer
 normalizer_C   := dv/unit/normalizer/norm_check.c
+ram_macros_F   := dv/unit/ram/tb.f
+ram_macros_TOP := tb_ram
+ram_flops_F    := dv/unit/ram/flops_tb.f
+ram_flops_TOP  := tb_ram
 
-UNITS      := regs dma gram chol former apply demap neumann normalizer
+UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops
 UNIT_SEEDS ?= 1 2
 
 # Verilator: build once, run every seed
