@@ -505,6 +505,10 @@ test-units-sim runs seed 1 of each in the simulator. The testbenches are listed 
                    and Neumann unit        latency and interval
    unit-normalizer precoder normalizer     C reference of beta, samples and reports,     Precoder Normalizer
                                            beta accuracy                                 Arithmetic, section 11
+   unit-ram_macros RAM wrapper on register reference array at 21 shapes, reads at the    section 6.2
+                   files                   word being written, across rows, held output
+   unit-ram_flops  RAM wrapper on          the same testbench without MTN_RAM_MACROS     section 6.2
+                   registers
    =============== ======================= ============================================= ===========================
 
 6.1 Conditioning Monitor and Neumann Unit
@@ -551,6 +555,49 @@ The run fails if no group was failed, fallen back, divergent, not divergent,
 sent to the series by auto mode, sent to the Cholesky array by auto mode,
 or above a with the bound met. It also fails if any of k = 1, 2 and 3 saw
 no group with exactly one erased layer or no group with exactly two.
+
+6.2 RAM Wrapper
+---------------
+
+The testbench (dv/unit/ram) builds the RAM wrapper at 21 shapes side by
+side. Nine are the shapes of the block's RAMs. Seven are edge shapes that
+map to register files, with part columns, two to seven rows of tiles and
+depths of 48, 192 and 448. Five stay in registers, three because they hold
+at most 4,096 bits and two because they are deeper than 64 words but not a
+multiple of 64. unit-ram_macros compiles the testbench with MTN_RAM_MACROS
+and the register-file model, and unit-ram_flops without, so both mappings
+run the same sequences from the same seed.
+
+Every RAM is compared with a reference array on every cycle. A read returns
+the word as it stood before a write to it in the same cycle, and while
+read_en is low the output holds the last word read, also when that word is
+written. Both behaviours are those of the register-file model in
+dv/macros, which the gate-level run also uses. The sequences are listed
+below.
+
+.. table:: RAM wrapper sequences
+
+   ========= ===================================================================
+   Sequence  Stimulus
+   ========= ===================================================================
+   fill      every word written in order and read back in the next cycle
+   random    6,000 cycles with a write in 60% and a read in 75% of them. A
+             quarter of the reads are at the address of the same cycle's
+             write, and a quarter in another row of tiles than the read before
+   sweep     back-to-back reads up and down the whole RAM, then to and fro
+             across each row boundary
+   hold      150 reads, each followed by 1 to 6 cycles with read_en low in
+             which the word just read and others of its row are written
+   ========= ===================================================================
+
+The run fails on any mismatch and when a RAM is built from registers where
+register files were expected, or the other way round. Under MTN_RAM_MACROS
+it also fails unless exactly 218 register files are built and each of them
+is written and read. Every RAM must check at least 4,000 reads, 200 reads at
+a word written in the same cycle and 500 cycles of held output, and a RAM
+of more than one row of tiles at least 200 reads in another row than the
+read before. Reads past the last word are not made, because the wrapper's
+assertions forbid them.
 
 7. Reference Model Tests
 ========================
