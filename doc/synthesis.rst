@@ -345,6 +345,8 @@ The settings are listed below.
    Core utilization         50%, with the exceptions of section 7.3
    Macro halo               2 um
    Hold repair margin       10 ps
+   Hold repair buffers      at most 20% of the cells, with the exception of
+                            section 7.3
    ======================== =================================================
 
 A port of a unit faces a register of a neighbouring unit. In the unit runs
@@ -376,7 +378,7 @@ and macros of the routed unit without fill cells, and area and
 utilization are those of the same cells in the core. WNS and TNS are the
 worst and total setup slack at WC, and hold is the worst hold slack at BC,
 in picoseconds. The run time is the wall time of the layout from floorplan
-to GDS, on a shared machine of eight cores with three or four threads for
+to GDS, on a shared machine of eight cores with two to four threads for
 the layout.
 
 .. table:: Unit layouts at 2,083 ps
@@ -391,7 +393,7 @@ the layout.
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0        pass        7.7
    mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0        pass        11.3
    mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) 3,329 n/a      not run     11.7
-   mtn_hbuf       full     n/a          n/a       n/a     n/a        n/a     n/a       1,748 n/a      not run     3.2
+   mtn_hbuf       full     18,158       12,534    55%     +734.9     0.0     +22.2     0     0        pass        1.5
    mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0        pass        26.9
    mtn_gram       full     not laid out
    mtn_former     full     not laid out
@@ -406,7 +408,9 @@ were laid out from the RTL at e9cffba, the logic of this release. The other
 rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
 mtn_apply and mtn_demapper build the same logic as this release (the
 scheduler differs only in assertions that synthesis does not read). The
-equivalence check of mtn_demapper took 464 s and 8.8 GB.
+row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
+e50cf1d on two threads. The equivalence check of mtn_demapper took 464 s
+and 8.8 GB.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -420,53 +424,45 @@ parameters. Their sizes come from MaxAntennas, MaxLayers and Lanes of
 mtn_pkg, which also set the ports of the whole block, so a smaller build of
 one of them would change every unit and the block itself.
 
-The cores of a few units are sized by other needs than their cells, as
-listed below.
+Every RAM of a unit is built from fakeregfile_64x64. The 128-word register
+file was dropped, because the router left DRC violations at its pin edges
+on mtn_hbuf and mtn_dma. Its VDD and VSS bars on M4 run to within 48 nm of
+its signal pins, against 96 nm in the 64-word file.
 
-.. table:: Core utilization by unit
+A few units take settings of their own, as listed below.
 
-   ============== =========== ===============================================
-   Unit           Utilization Reason
-   ============== =========== ===============================================
-   mtn_monitor    12%         7,825 port bits must fit the die edge
-   mtn_normalizer 20%         7,632 port bits must fit the die edge
-   mtn_dma        30%         spreads 33 register files
-   ============== =========== ===============================================
+.. table:: Layout settings by unit
+
+   ============== ======================= =====================================
+   Unit           Setting                 Reason
+   ============== ======================= =====================================
+   mtn_monitor    core utilization 12%    7,825 port bits must fit the die edge
+   mtn_normalizer core utilization 20%    7,632 port bits must fit the die edge
+   mtn_dma        core utilization 30%    spreads 33 register files
+   mtn_hbuf       second hold repair      write bits need more hold buffers
+                  after CTS, buffers up   than 20% of the cells
+                  to 100% of the cells
+   ============== ======================= =====================================
+
+Every write bit of mtn_hbuf runs from its input port through one input
+buffer to the wdata_in pins of six register files. The port's minimum delay
+of 50 ps is taken from the ideal clock edge, while the clock pins of the
+register files sit about 200 ps down the built tree at WC. The register
+file has one Liberty file for both corners, so its hold time is 50 ps at
+BC as well. In the run of section 7.2 the flow's hold repair after CTS
+stopped at its limit of 2,123 buffers, with 2,115 endpoints below the
+hold margin of 10 ps. The second repair (syn/hold_repair.tcl) then added
+4,637 buffers, and the repair after global routing 641 more. The clock and
+the port delays are those of every other unit.
+
+One max-slew violation remains in that run. A hold buffer added after
+global routing (BUFx2) drives waddr_in[0] of eight register files at
+457 ps against the limit of 320 ps. The flow repairs slew before the hold
+repair of that step and not after it, and the unit's pass figures do not
+include slew.
 
 7.4 Missed Figures
 ------------------
-
-The units below did not pass. Their best figures are given, and the
-router's DRC violations of both lie at the pin edges of the register files.
-
-.. table:: Units that did not pass layout
-
-   ========= ============================ =========================================
-   Unit      Best figure                  Runs
-   ========= ============================ =========================================
-   mtn_hbuf  1,748 DRC violations after   automatic macro placement at 50% (1,748)
-             routing                      and 12% (3,331), a placement script with
-                                          the macros in columns and open pin
-                                          channels at 25% (5,793) and 12% (6,064)
-   mtn_dma   3,329 DRC violations after   automatic macro placement at 30%
-             routing, hold -14.9 ps at
-             BC after global routing
-   ========= ============================ =========================================
-
-The register files have every pin on one long edge, on M4. Both units hold
-fakeregfile_128x64, whose VDD and VSS bars on M4 run to within 48 nm of its
-signal pins, against 96 nm in fakeregfile_64x64, and 3,305 of the 3,329
-violations of mtn_dma lie within 1 um of a pin edge. mtn_monitor, which
-holds ten of the smaller macro, routes with no violation. Neither a sparser
-core nor wide pin channels cleared the violations of mtn_hbuf, so the
-macro's own view is the likely cause. The layout flow keeps mtn_hbuf at
-50%, its best run.
-Extraction refuses a layout with shorts, so neither unit has a final timing
-report. The hold miss of mtn_dma runs from job_ctx_i[24] to
-est_last_row_q[0], and hold repair stopped at its limit of 15,422 buffers.
-Most of its hold paths start at input ports, whose minimum delay of 50 ps
-is taken from the ideal clock edge while the capturing registers sit behind
-the clock tree. The equivalence check did not run on either unit.
 
 The Gram array (540,209), the
 former (882,510) and the Neumann unit (1,081,248) were not laid out, for
