@@ -89,11 +89,10 @@ set_design_rules -same_polarity
 # The whole block keeps each unit as a module with the ports of its text,
 # built where it stands with the times of the whole block, so that the
 # equivalence checker and the gate-level run can take the netlist unit by
-# unit. The register file is flattened into the top: kept, its PRDATA gate
-# missed the port's output budget by 24 ps, and flat it meets it.
+# unit.
 set units {
-  mtn_scheduler mtn_dma mtn_gram mtn_hbuf mtn_monitor mtn_neumann
-  mtn_cholesky mtn_former mtn_apply mtn_demapper mtn_normalizer
+  mtn_registers mtn_scheduler mtn_dma mtn_gram mtn_hbuf mtn_monitor
+  mtn_neumann mtn_cholesky mtn_former mtn_apply mtn_demapper mtn_normalizer
 }
 if {$top eq "mtn_mimo"} {
   set_keep_hierarchy -in_place {*}$units
