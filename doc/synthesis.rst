@@ -18,7 +18,8 @@ The settings are listed below.
    ======================== =================================================
    Standard cells           ASAP7 RVT, SS corner, NLDM (AO, INVBUF, OA, SEQ,
                             SIMPLE)
-   Register files           fakeregfile_128x64 and fakeregfile_64x64
+   Register files           fakeregfile_64x64
+   Hierarchy                each unit a module of its own, built in place
    Defines                  SYNTHESIS, MTN_RAM_MACROS
    Constraints              syn/mtn_mimo.sdc
    Clock                    clk_i, 2,083 ps (480 MHz), 50 ps uncertainty
@@ -51,7 +52,11 @@ section 5. The runs at df6a4c8 and c16f062 hold every unit, with the
 conditioning monitor, the Neumann unit, the normalizer and the downlink
 filter application, before and after the second round of changes. The run
 at 9faea0e holds the timing changes of the third round (section 5), the
-split Neumann unit and the smaller monitor output FIFO.
+split Neumann unit and the smaller monitor output FIFO. The run at e50cf1d
+holds the RTL of this release, with every RAM built from 64-word register
+files (section 4), and is the first to keep each unit as a module of its
+own, which the equivalence check of section 8 and the gate-level run of
+section 9 take unit by unit. The runs before it are flat.
 
 .. table:: mtn_mimo at 2,083 ps by run
 
@@ -64,14 +69,39 @@ split Neumann unit and the smaller monitor output FIFO.
    df6a4c8 4,639,692 687,378   636,250      -113 ps 30 minutes, 16.8 GB
    c16f062 4,406,138 611,288   609,145      -9 ps   24 minutes, 15 GB
    9faea0e 4,402,841 615,720   609,546      1 ps    30 minutes, 14.9 GB
+   e50cf1d 4,403,869 619,192   621,816      -24 ps  19 minutes, 22.8 GB
    ======= ========= ========= ============ ======= =====================
 
-The worst paths of the last run, at 9faea0e, are listed below. The RTL of
-the release differs from that commit in two rules of the Neumann unit and
-the monitor (the gain column of an erased layer and the phi of a tiny row),
-which add one flag register and a select on phi and remove a select on K.
+The worst paths of the release run, at e50cf1d, are listed below. It
+misses the clock by 24 ps on the APB read data, which the flat run at
+9faea0e met by 1 ps, and which now ends at the port of the kept
+mtn_registers module. Its first cell is template_read_q, a register with an
+asynchronous reset and an inverted output (132 ps from the clock), followed
+by four gates to the port. That register needs no reset, because
+template_sel_q, which is reset, masks it, so a register without reset is
+the intended mend. It was not made in this release, because a further
+whole-block run to measure it did not fit the machine: a run with
+mtn_registers flattened into the top was stopped by the operating system
+at 23.5 GB. The area is 12,270 um^2 above the flat run at 9faea0e, which
+also differs in its register files. The share of each change was not
+measured.
 
-.. table:: Worst paths at 9faea0e
+.. table:: Worst paths at e50cf1d
+
+   ================ ======== ==========================================================
+   Kind             Slack    Path
+   ================ ======== ==========================================================
+   Output           -24 ps   u_registers/template_read_q to prdata_o
+   Register         11 ps    u_apply/u_filter_banks.coef_o to u_mac_array.real_real_q
+                             (multiply)
+   Register         46 ps    u_former/u_tri_stage.u_engine.u_cmac.b_im_q to
+                             partial_q (multiply)
+   Input            98 ps    rd1_rvalid_i to u_dma/u_estimate_engine.beats_due_q
+   ================ ======== ==========================================================
+
+The worst paths of the flat run at 9faea0e are listed below for comparison.
+
+.. table:: Worst paths at 9faea0e (flat)
 
    ================ ======== ==========================================================
    Kind             Slack    Path
@@ -212,19 +242,22 @@ Arrays of more than 4,096 bits sit behind the RAM wrapper, which builds
 them from register-file macros under MTN_RAM_MACROS, apart from the arrays
 of the second table below. Each RAM has one write port and one read port on
 the block clock, and a read returns its word one cycle later. A RAM
-shallower than a macro uses the low words of one row of macros. The RAMs
-of the run at c16f062 are listed below with the macros that the wrapper
-builds.
+shallower than a macro uses the low words of one row of macros, and a
+deeper one takes rows of macros behind a registered row select. Every macro
+is the 64-word register file. The kit's 128-word file has its M4 power bars
+within 48 nm of its signal pins, where the router left spacing faults at
+every pin edge (section 7.3). The RAMs of the run at e50cf1d are listed
+below with the macros that the wrapper builds.
 
 .. table:: RAMs and their macros
 
    ========================================= ============ ==================== ====== ===============================
    Instance                                  Words x bits Macro                Macros Use
    ========================================= ============ ==================== ====== ===============================
-   u_hbuf.u_ram                              384 x 512    fakeregfile_128x64   24     H rows, written by the Gram
+   u_hbuf.u_ram                              384 x 512    fakeregfile_64x64    48     H rows, written by the Gram
                                                                                       array, read by the former
-   u_dma.u_sample_engine.u_rob_ram           256 x 512    fakeregfile_128x64   16     sample reorder buffer
-   u_dma.u_estimate_engine.u_rob_ram         128 x 512    fakeregfile_128x64   8      estimate reorder buffer
+   u_dma.u_sample_engine.u_rob_ram           256 x 512    fakeregfile_64x64    32     sample reorder buffer
+   u_dma.u_estimate_engine.u_rob_ram         128 x 512    fakeregfile_64x64    16     estimate reorder buffer
    u_dma.u_write_engine.u_stage_ram          64 x 576     fakeregfile_64x64    9      write data and strobes
    u_gram.u_a_queue.u_ram                    64 x 1,212   fakeregfile_64x64    10     rows for the monitor (a field)
    u_gram.u_g_queue.u_ram                    64 x 1,212   fakeregfile_64x64    10     rows for the monitor (g field)
