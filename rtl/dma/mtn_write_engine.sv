@@ -543,70 +543,66 @@ module mtn_write_engine
   localparam int unsigned AwShadowDepth = 16;
   localparam int unsigned AwShadowWidth = $clog2(AwShadowDepth);
 
-  logic     [  ShadowWidth-1:0] shadow_accepted_q;
-  logic     [  ShadowWidth-1:0] shadow_written_q;
-  wr_beat_t                     shadow_beat_q       [  ShadowDepth];
-  logic     [ AxiAddrWidth-1:0] shadow_aw_addr_q    [AwShadowDepth];
-  logic     [  AxiLenWidth-1:0] shadow_aw_len_q     [AwShadowDepth];
-  logic     [AwShadowWidth-1:0] shadow_aw_head_q;
-  logic     [AwShadowWidth-1:0] shadow_aw_tail_q;
-  logic     [  AxiLenWidth-1:0] shadow_index_q;
-  logic     [             31:0] shadow_awaiting_b_q;
-  logic                         w_fire;
-  logic     [ AxiAddrWidth-1:0] shadow_addr;
-  logic     [ AxiDataWidth-1:0] shadow_data;
-  logic     [ AxiStrbWidth-1:0] shadow_strb;
-  logic     [ AxiAddrWidth-1:0] shadow_target;
-  logic                         shadow_burst_end;
+  typedef struct packed {
+    logic [ShadowWidth-1:0]   accepted;
+    logic [ShadowWidth-1:0]   written;
+    logic [AwShadowWidth-1:0] aw_head;
+    logic [AwShadowWidth-1:0] aw_tail;
+    logic [AxiLenWidth-1:0]   index;
+    logic [31:0]              awaiting_b;
+  } shadow_t;
+
+  localparam shadow_t ShadowIdle = '0;
+
+  shadow_t                     shadow_q;
+  wr_beat_t                    shadow_beat_q    [  ShadowDepth];
+  logic     [AxiAddrWidth-1:0] shadow_aw_addr_q [AwShadowDepth];
+  logic     [ AxiLenWidth-1:0] shadow_aw_len_q  [AwShadowDepth];
+  logic                        w_fire;
+  logic     [AxiAddrWidth-1:0] shadow_addr;
+  logic     [AxiDataWidth-1:0] shadow_data;
+  logic     [AxiStrbWidth-1:0] shadow_strb;
+  logic     [AxiAddrWidth-1:0] shadow_target;
+  logic                        shadow_burst_end;
 
   assign w_fire = wvalid_o && wready_i;
-  assign shadow_addr = shadow_beat_q[shadow_written_q].addr;
-  assign shadow_data = shadow_beat_q[shadow_written_q].data;
-  assign shadow_strb = shadow_beat_q[shadow_written_q].strb;
-  assign shadow_target    = shadow_aw_addr_q[shadow_aw_head_q] +
-                            (AxiAddrWidth'(shadow_index_q) << BeatShift);
-  assign shadow_burst_end = shadow_index_q == shadow_aw_len_q[shadow_aw_head_q];
+  assign shadow_addr = shadow_beat_q[shadow_q.written].addr;
+  assign shadow_data = shadow_beat_q[shadow_q.written].data;
+  assign shadow_strb = shadow_beat_q[shadow_q.written].strb;
+  assign shadow_target    = shadow_aw_addr_q[shadow_q.aw_head] +
+                            (AxiAddrWidth'(shadow_q.index) << BeatShift);
+  assign shadow_burst_end = shadow_q.index == shadow_aw_len_q[shadow_q.aw_head];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_accepted_q   <= '0;
-      shadow_written_q    <= '0;
-      shadow_aw_head_q    <= '0;
-      shadow_aw_tail_q    <= '0;
-      shadow_index_q      <= '0;
-      shadow_awaiting_b_q <= '0;
+      shadow_q <= ShadowIdle;
     end else if (clear_i) begin
-      shadow_accepted_q   <= '0;
-      shadow_written_q    <= '0;
-      shadow_aw_head_q    <= '0;
-      shadow_aw_tail_q    <= '0;
-      shadow_index_q      <= '0;
-      shadow_awaiting_b_q <= '0;
+      shadow_q <= ShadowIdle;
     end else begin
       if (accept) begin
-        shadow_accepted_q <= shadow_accepted_q + 1'b1;
+        shadow_q.accepted <= shadow_q.accepted + 1'b1;
       end
       if (aw_fire) begin
-        shadow_aw_tail_q <= shadow_aw_tail_q + 1'b1;
+        shadow_q.aw_tail <= shadow_q.aw_tail + 1'b1;
       end
       if (w_fire) begin
-        shadow_written_q <= shadow_written_q + 1'b1;
-        shadow_index_q   <= shadow_burst_end ? '0 : shadow_index_q + 1'b1;
+        shadow_q.written <= shadow_q.written + 1'b1;
+        shadow_q.index   <= shadow_burst_end ? '0 : shadow_q.index + 1'b1;
         if (shadow_burst_end) begin
-          shadow_aw_head_q <= shadow_aw_head_q + 1'b1;
+          shadow_q.aw_head <= shadow_q.aw_head + 1'b1;
         end
       end
-      shadow_awaiting_b_q <= shadow_awaiting_b_q + 32'(aw_fire) - 32'(b_fire);
+      shadow_q.awaiting_b <= shadow_q.awaiting_b + 32'(aw_fire) - 32'(b_fire);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      shadow_beat_q[shadow_accepted_q] <= beat;
+      shadow_beat_q[shadow_q.accepted] <= beat;
     end
     if (aw_fire) begin
-      shadow_aw_addr_q[shadow_aw_tail_q] <= aw_o.addr;
-      shadow_aw_len_q[shadow_aw_tail_q]  <= aw_o.len;
+      shadow_aw_addr_q[shadow_q.aw_tail] <= aw_o.addr;
+      shadow_aw_len_q[shadow_q.aw_tail]  <= aw_o.len;
     end
   end
 `endif
@@ -615,9 +611,9 @@ module mtn_write_engine
               w_fire |-> (shadow_target == shadow_addr) && (w_o.data == shadow_data))
   `MTN_ASSERT(write_strobe_kept,
               w_fire |-> (w_o.strb == shadow_strb) || (abort_i && (w_o.strb == '0)))
-  `MTN_ASSERT(write_beat_once, w_fire |-> shadow_written_q != shadow_accepted_q)
-  `MTN_ASSERT(write_idle_all_written, idle_o |-> shadow_written_q == shadow_accepted_q)
+  `MTN_ASSERT(write_beat_once, w_fire |-> shadow_q.written != shadow_q.accepted)
+  `MTN_ASSERT(write_idle_all_written, idle_o |-> shadow_q.written == shadow_q.accepted)
   `MTN_ASSERT(write_last_on_length, w_fire |-> w_o.last == shadow_burst_end)
-  `MTN_ASSERT(write_bursts_in_limit, shadow_awaiting_b_q <= WriteBursts)
+  `MTN_ASSERT(write_bursts_in_limit, shadow_q.awaiting_b <= WriteBursts)
 
 endmodule
