@@ -70,39 +70,46 @@ module mtn_write_engine_formal
   // Environment state
   // ===========================================================================
 
+  typedef struct packed {
+    logic [NumberWidth-1:0]     accepted;
+    logic [NumberWidth-1:0]     written;
+    logic                       watched_valid;
+    logic [AwSlotWidth-1:0]     aw_head;
+    logic [AwSlotWidth-1:0]     aw_tail;
+    logic [BurstCountWidth-1:0] aw_count;
+    logic [AxiLenWidth-1:0]     beat_index;
+    logic [BurstCountWidth-1:0] awaiting_b;
+    logic [BurstCountWidth-1:0] b_due;
+  } track_t;
+
+  localparam track_t TrackIdle = '0;
+
   logic                            first_cycle_q = 1'b1;
   logic                            accept;
   logic                            aw_fire;
   logic                            w_fire;
   logic                            b_fire;
   logic [NumberWidth-1:0]          watch_q;
-  logic [NumberWidth-1:0]          accepted_q;
-  logic [NumberWidth-1:0]          written_q;
-  logic                            watched_valid_q;
+  track_t                          track_q;
   logic [AxiAddrWidth-1:0]         watched_addr_q;
   logic [$clog2(AxiDataWidth)-1:0] data_bit_q;
   logic                            watched_data_q;
   logic [AxiStrbWidth-1:0]         watched_strb_q;
   logic [AxiAddrWidth-1:0]         aw_addr_q [AwSlots];
   logic [AxiLenWidth-1:0]          aw_len_q  [AwSlots];
-  logic [AwSlotWidth-1:0]          aw_head_q;
-  logic [AwSlotWidth-1:0]          aw_tail_q;
-  logic [BurstCountWidth-1:0]      aw_count_q;
-  logic [AxiLenWidth-1:0]          beat_index_q;
   logic [AxiAddrWidth-1:0]         target_addr;
   logic                            burst_end;
   logic                            burst_done;
-  logic [BurstCountWidth-1:0]      awaiting_b_q;
-  logic [BurstCountWidth-1:0]      b_due_q;
 
   assign accept  = u_write_engine.accept;
   assign aw_fire = awvalid && awready_i;
   assign w_fire  = wvalid && wready_i;
   assign b_fire  = bvalid_i && bready;
 
-  assign target_addr = aw_addr_q[aw_head_q] + (AxiAddrWidth'(beat_index_q) << BeatShift);
-  assign burst_end   = beat_index_q == aw_len_q[aw_head_q];
-  assign burst_done  = w_fire && burst_end && aw_count_q != '0;
+  assign target_addr = aw_addr_q[track_q.aw_head] +
+                       (AxiAddrWidth'(track_q.beat_index) << BeatShift);
+  assign burst_end   = track_q.beat_index == aw_len_q[track_q.aw_head];
+  assign burst_done  = w_fire && burst_end && track_q.aw_count != '0;
 
   // The watched beat and data bit are chosen freely in the first cycle
   always_ff @(posedge clk_i) begin
@@ -116,62 +123,49 @@ module mtn_write_engine_formal
   // Beat numbers, the watched beat, and the AW bursts still owed W beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q      <= '0;
-      written_q       <= '0;
-      watched_valid_q <= 1'b0;
-      aw_head_q       <= '0;
-      aw_tail_q       <= '0;
-      aw_count_q      <= '0;
-      beat_index_q    <= '0;
-      awaiting_b_q    <= '0;
-      b_due_q         <= '0;
+      track_q <= TrackIdle;
     end else if (clear_i) begin
-      accepted_q      <= '0;
-      written_q       <= '0;
-      watched_valid_q <= 1'b0;
-      aw_head_q       <= '0;
-      aw_tail_q       <= '0;
-      aw_count_q      <= '0;
-      beat_index_q    <= '0;
-      awaiting_b_q    <= '0;
-      b_due_q         <= '0;
+      track_q <= TrackIdle;
     end else begin
       if (accept) begin
-        accepted_q <= accepted_q + 1'b1;
-        if (accepted_q == watch_q) begin
-          watched_valid_q <= 1'b1;
+        track_q.accepted <= track_q.accepted + 1'b1;
+        if (track_q.accepted == watch_q) begin
+          track_q.watched_valid <= 1'b1;
         end
       end
       if (w_fire) begin
-        written_q <= written_q + 1'b1;
-        if (written_q == watch_q) begin
-          watched_valid_q <= 1'b0;
+        track_q.written <= track_q.written + 1'b1;
+        if (track_q.written == watch_q) begin
+          track_q.watched_valid <= 1'b0;
         end
       end
       if (aw_fire) begin
-        aw_tail_q <= aw_tail_q + 1'b1;
+        track_q.aw_tail <= track_q.aw_tail + 1'b1;
       end
       if (w_fire) begin
-        beat_index_q <= burst_end ? '0 : beat_index_q + 1'b1;
+        track_q.beat_index <= burst_end ? '0 : track_q.beat_index + 1'b1;
         if (burst_end) begin
-          aw_head_q <= aw_head_q + 1'b1;
+          track_q.aw_head <= track_q.aw_head + 1'b1;
         end
       end
-      aw_count_q   <= aw_count_q + BurstCountWidth'(aw_fire) - BurstCountWidth'(burst_done);
-      awaiting_b_q <= awaiting_b_q + BurstCountWidth'(aw_fire) - BurstCountWidth'(b_fire);
-      b_due_q      <= b_due_q + BurstCountWidth'(burst_done) - BurstCountWidth'(b_fire);
+      track_q.aw_count   <= track_q.aw_count + BurstCountWidth'(aw_fire) -
+                            BurstCountWidth'(burst_done);
+      track_q.awaiting_b <= track_q.awaiting_b + BurstCountWidth'(aw_fire) -
+                            BurstCountWidth'(b_fire);
+      track_q.b_due      <= track_q.b_due + BurstCountWidth'(burst_done) -
+                            BurstCountWidth'(b_fire);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && accepted_q == watch_q) begin
+    if (accept && track_q.accepted == watch_q) begin
       watched_addr_q <= u_write_engine.beat.addr;
       watched_data_q <= u_write_engine.beat.data[data_bit_q];
       watched_strb_q <= u_write_engine.beat.strb;
     end
     if (aw_fire) begin
-      aw_addr_q[aw_tail_q] <= aw.addr;
-      aw_len_q[aw_tail_q]  <= aw.len;
+      aw_addr_q[track_q.aw_tail] <= aw.addr;
+      aw_len_q[track_q.aw_tail]  <= aw.len;
     end
   end
 
@@ -201,7 +195,7 @@ module mtn_write_engine_formal
 
   // A B response only for a burst whose last W beat has been taken
   b_after_w : assume property (@(posedge clk_i) !bvalid_i ||
-                               (b_due_q != '0 && 32'(b_i.id) < WriteIds));
+                               (track_q.b_due != '0 && 32'(b_i.id) < WriteIds));
 
   logic abort_q;
 
@@ -228,17 +222,17 @@ module mtn_write_engine_formal
   logic bursts_in_limit;
   logic aw_queue_fits;
 
-  assign watched_beat     = w_fire && written_q == watch_q;
+  assign watched_beat     = w_fire && track_q.written == watch_q;
   assign beat_at_address  = !watched_beat ||
-                            (watched_valid_q && aw_count_q != '0 &&
+                            (track_q.watched_valid && track_q.aw_count != '0 &&
                              target_addr == watched_addr_q && w.data[data_bit_q] == watched_data_q);
   assign strobe_allowed   = !watched_beat || w.strb == watched_strb_q ||
                             (abort_i && w.strb == '0);
-  assign beat_once        = !w_fire || written_q != accepted_q;
-  assign idle_all_written = !idle || written_q == accepted_q;
-  assign last_on_length   = !w_fire || aw_count_q == '0 || w.last == burst_end;
-  assign bursts_in_limit  = awaiting_b_q <= BurstCountWidth'(WriteBursts);
-  assign aw_queue_fits    = 32'(aw_count_q) <= AwSlots;
+  assign beat_once        = !w_fire || track_q.written != track_q.accepted;
+  assign idle_all_written = !idle || track_q.written == track_q.accepted;
+  assign last_on_length   = !w_fire || track_q.aw_count == '0 || w.last == burst_end;
+  assign bursts_in_limit  = track_q.awaiting_b <= BurstCountWidth'(WriteBursts);
+  assign aw_queue_fits    = 32'(track_q.aw_count) <= AwSlots;
 
   written_to_address : assert property (@(posedge clk_i) disable iff (!rst_ni) beat_at_address);
   wstrb_zero_in_abort : assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_allowed);
@@ -258,8 +252,8 @@ module mtn_write_engine_formal
 
   assign inv_burst_counts =
       32'(u_write_engine.b_pending_q) <= WriteBursts &&
-      32'(awaiting_b_q) + 32'(awvalid) == 32'(u_write_engine.b_pending_q) &&
-      32'(awaiting_b_q) == 32'(aw_count_q) + 32'(b_due_q);
+      32'(track_q.awaiting_b) + 32'(awvalid) == 32'(u_write_engine.b_pending_q) &&
+      32'(track_q.awaiting_b) == 32'(track_q.aw_count) + 32'(track_q.b_due);
 
   burst_counts : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_burst_counts);
 
@@ -270,7 +264,7 @@ module mtn_write_engine_formal
   watched_written : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                     watched_beat && watch_q != '0);
   two_bursts_open : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                    aw_count_q == BurstCountWidth'(2));
+                                    track_q.aw_count == BurstCountWidth'(2));
   abort_zero_strobe : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                       w_fire && abort_i && w.strb == '0 &&
                                       watched_strb_q != '0 && watched_beat);
