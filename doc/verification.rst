@@ -24,6 +24,7 @@ The components are listed below.
    File                    Role
    ======================= =======================================================
    tb_top.sv               clock, resets, block, components, watchdog, reset checks
+   mtn_ports_if.sv         block ports and filter commit, with the monitor modport
    mtn_apb_bfm.sv          APB4 master with reads, writes and refused accesses
    mtn_axi_mem.sv          AXI4 slave for rd0, rd1 and wr over the memory image
    mtn_axi_rd_port.sv      one read port of the memory

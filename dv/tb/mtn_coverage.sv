@@ -7,41 +7,7 @@ module mtn_coverage
   import mtn_pkg::*;
   import mtn_tb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-
-  input logic                    psel_i,
-  input logic                    penable_i,
-  input logic                    pwrite_i,
-  input logic [ApbAddrWidth-1:0] paddr_i,
-  input logic [ApbDataWidth-1:0] pwdata_i,
-  input logic                    pready_i,
-  input logic [ApbDataWidth-1:0] prdata_i,
-  input logic                    pslverr_i,
-
-  input axi_ax_t rd0_ar_i,
-  input logic    rd0_arvalid_i,
-  input logic    rd0_arready_i,
-  input axi_r_t  rd0_r_i,
-  input logic    rd0_rvalid_i,
-  input logic    rd0_rready_i,
-
-  input axi_ax_t rd1_ar_i,
-  input logic    rd1_arvalid_i,
-  input logic    rd1_arready_i,
-  input axi_r_t  rd1_r_i,
-  input logic    rd1_rvalid_i,
-  input logic    rd1_rready_i,
-
-  input axi_ax_t wr_aw_i,
-  input logic    wr_awvalid_i,
-  input logic    wr_awready_i,
-  input axi_w_t  wr_w_i,
-  input logic    wr_wvalid_i,
-  input logic    wr_wready_i,
-  input axi_b_t  wr_b_i,
-  input logic    wr_bvalid_i,
-  input logic    wr_bready_i
+  mtn_ports_if.monitor ports
 );
 
   // ===========================================================================
@@ -403,21 +369,21 @@ module mtn_coverage
   // ===========================================================================
 
   function automatic void register_access();
-    if (pwrite_i) begin
-      case (paddr_i)
-        RegPushConfig:   push_config = pwdata_i;
-        RegPushDeadline: push_deadline = pwdata_i;
-        RegPushDescriptor: if (!pslverr_i) pushed(pwdata_i);
-        RegAbort:        aborted(pwdata_i[15:0]);
-        RegCtrl:         if (pwdata_i[CtrlFlush]) flushed();
-        RegCompletionPop: if (!pslverr_i) popped();
+    if (ports.pwrite) begin
+      case (ports.paddr)
+        RegPushConfig:   push_config = ports.pwdata;
+        RegPushDeadline: push_deadline = ports.pwdata;
+        RegPushDescriptor: if (!ports.pslverr) pushed(ports.pwdata);
+        RegAbort:        aborted(ports.pwdata[15:0]);
+        RegCtrl:         if (ports.pwdata[CtrlFlush]) flushed();
+        RegCompletionPop: if (!ports.pslverr) popped();
         default:         ;
       endcase
     end else begin
-      case (paddr_i)
-        RegCompletionWord0: record_words[0] = prdata_i;
-        RegCompletionWord1: record_words[1] = prdata_i;
-        RegCompletionWord2: record_words[2] = prdata_i;
+      case (ports.paddr)
+        RegCompletionWord0: record_words[0] = ports.prdata;
+        RegCompletionWord1: record_words[1] = ports.prdata;
+        RegCompletionWord2: record_words[2] = ports.prdata;
         default:            ;
       endcase
     end
@@ -536,7 +502,7 @@ module mtn_coverage
   // A response is held back when every burst older than the latency bound
   // of the memory is still waiting and no B is presented
   function automatic bit response_held();
-    return !wr_bvalid_i && write_answer.size() != 0 &&
+    return !ports.wr_bvalid && write_answer.size() != 0 &&
         cycle > write_answer[0].done_cycle + tb_top.u_mem.latency_max + ResponseMargin;
   endfunction
 
@@ -546,9 +512,9 @@ module mtn_coverage
 
   bit reset_seen = 1'b0;
 
-  always @(posedge clk_i) begin
+  always @(posedge ports.clk_i) begin
     cycle++;
-    if (rst_ni !== 1'b1) begin
+    if (ports.rst_ni !== 1'b1) begin
       reset_seen = 1'b1;
       forget_jobs();
       foreach (rd0_open[i]) rd0_open[i].delete();
@@ -562,42 +528,42 @@ module mtn_coverage
       write_answer.delete();
     end else if (reset_seen) begin
       // Registers
-      if (psel_i && penable_i && pready_i) register_access();
+      if (ports.psel && ports.penable && ports.pready) register_access();
 
       // Back-pressure of the memory
-      if (rd0_arvalid_i && !rd0_arready_i) channel_cover.sample(ChannelRd0Ar);
-      if (rd1_arvalid_i && !rd1_arready_i) channel_cover.sample(ChannelRd1Ar);
-      if (wr_awvalid_i && !wr_awready_i) channel_cover.sample(ChannelWrAw);
-      if (wr_wvalid_i && !wr_wready_i) channel_cover.sample(ChannelWrW);
-      if (!rd0_rvalid_i && rd0_partial != 0) channel_cover.sample(ChannelRd0R);
-      if (!rd1_rvalid_i && rd1_partial != 0) channel_cover.sample(ChannelRd1R);
+      if (ports.rd0_arvalid && !ports.rd0_arready) channel_cover.sample(ChannelRd0Ar);
+      if (ports.rd1_arvalid && !ports.rd1_arready) channel_cover.sample(ChannelRd1Ar);
+      if (ports.wr_awvalid && !ports.wr_awready) channel_cover.sample(ChannelWrAw);
+      if (ports.wr_wvalid && !ports.wr_wready) channel_cover.sample(ChannelWrW);
+      if (!ports.rd0_rvalid && rd0_partial != 0) channel_cover.sample(ChannelRd0R);
+      if (!ports.rd1_rvalid && rd1_partial != 0) channel_cover.sample(ChannelRd1R);
       if (response_held()) channel_cover.sample(ChannelWrB);
 
       // Descriptor fetch, from the cycle its AR is presented
-      if (rd1_arvalid_i && (running == null || running.described || !running.fetched ||
-                            running.descriptor_addr != rd1_ar_i.addr))
-        fetch_started(rd1_ar_i.addr);
-      if (rd1_arvalid_i && rd1_arready_i && running != null && !running.described &&
-          running.descriptor_addr == rd1_ar_i.addr && descriptor_id < 0)
-        descriptor_id = rd1_ar_i.id;
+      if (ports.rd1_arvalid && (running == null || running.described || !running.fetched ||
+                                running.descriptor_addr != ports.rd1_ar.addr))
+        fetch_started(ports.rd1_ar.addr);
+      if (ports.rd1_arvalid && ports.rd1_arready && running != null && !running.described &&
+          running.descriptor_addr == ports.rd1_ar.addr && descriptor_id < 0)
+        descriptor_id = ports.rd1_ar.id;
 
       // Read master 0
-      if (rd0_arvalid_i && rd0_arready_i) read_address(rd0_open, rd0_order, rd0_ar_i);
-      if (rd0_rvalid_i && rd0_rready_i) begin
-        if (read_beat(rd0_open, rd0_order, rd0_partial, rd0_r_i)) reorder_cover.sample(PortRd0);
-        if (rd0_r_i.resp != AxiRespOkay) begin
-          bus_error_cover.sample(PortRd0, rd0_r_i.resp, TargetSamples);
+      if (ports.rd0_arvalid && ports.rd0_arready) read_address(rd0_open, rd0_order, ports.rd0_ar);
+      if (ports.rd0_rvalid && ports.rd0_rready) begin
+        if (read_beat(rd0_open, rd0_order, rd0_partial, ports.rd0_r)) reorder_cover.sample(PortRd0);
+        if (ports.rd0_r.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortRd0, ports.rd0_r.resp, TargetSamples);
           if (running != null) running.ending = 1'b1;
         end
       end
 
       // Read master 1
-      if (rd1_arvalid_i && rd1_arready_i) read_address(rd1_open, rd1_order, rd1_ar_i);
-      if (rd1_rvalid_i && rd1_rready_i) begin
-        automatic bit descriptor = descriptor_id >= 0 && rd1_r_i.id == descriptor_id;
-        if (read_beat(rd1_open, rd1_order, rd1_partial, rd1_r_i)) reorder_cover.sample(PortRd1);
-        if (rd1_r_i.resp != AxiRespOkay) begin
-          bus_error_cover.sample(PortRd1, rd1_r_i.resp,
+      if (ports.rd1_arvalid && ports.rd1_arready) read_address(rd1_open, rd1_order, ports.rd1_ar);
+      if (ports.rd1_rvalid && ports.rd1_rready) begin
+        automatic bit descriptor = descriptor_id >= 0 && ports.rd1_r.id == descriptor_id;
+        if (read_beat(rd1_open, rd1_order, rd1_partial, ports.rd1_r)) reorder_cover.sample(PortRd1);
+        if (ports.rd1_r.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortRd1, ports.rd1_r.resp,
                                  descriptor ? TargetDescriptor : TargetEstimates);
           if (running != null) running.ending = 1'b1;
         end
@@ -608,15 +574,16 @@ module mtn_coverage
       end
 
       // Write master
-      if (wr_awvalid_i && wr_awready_i)
-        write_open.push_back('{id: wr_aw_i.id, addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0,
-                               done_cycle: 0});
-      if (wr_wvalid_i && wr_wready_i) write_data.push_back('{strb: wr_w_i.strb, data: wr_w_i.data});
+      if (ports.wr_awvalid && ports.wr_awready)
+        write_open.push_back('{id: ports.wr_aw.id, addr: ports.wr_aw.addr, len: ports.wr_aw.len,
+                               beat: 0, done_cycle: 0});
+      if (ports.wr_wvalid && ports.wr_wready)
+        write_data.push_back('{strb: ports.wr_w.strb, data: ports.wr_w.data});
       pair_writes();
-      if (wr_bvalid_i && wr_bready_i) begin
-        write_response(wr_b_i);
-        if (wr_b_i.resp != AxiRespOkay) begin
-          bus_error_cover.sample(PortWr, wr_b_i.resp, TargetOutputs);
+      if (ports.wr_bvalid && ports.wr_bready) begin
+        write_response(ports.wr_b);
+        if (ports.wr_b.resp != AxiRespOkay) begin
+          bus_error_cover.sample(PortWr, ports.wr_b.resp, TargetOutputs);
           if (running != null) running.ending = 1'b1;
         end
       end

@@ -7,35 +7,7 @@ module mtn_tracker
   import mtn_pkg::*;
   import mtn_tb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-
-  input axi_ax_t rd0_ar_i,
-  input logic    rd0_arvalid_i,
-  input logic    rd0_arready_i,
-  input axi_r_t  rd0_r_i,
-  input logic    rd0_rvalid_i,
-  input logic    rd0_rready_i,
-
-  input axi_ax_t rd1_ar_i,
-  input logic    rd1_arvalid_i,
-  input logic    rd1_arready_i,
-  input axi_r_t  rd1_r_i,
-  input logic    rd1_rvalid_i,
-  input logic    rd1_rready_i,
-
-  input axi_ax_t wr_aw_i,
-  input logic    wr_awvalid_i,
-  input logic    wr_awready_i,
-  input axi_w_t  wr_w_i,
-  input logic    wr_wvalid_i,
-  input logic    wr_wready_i,
-  input axi_b_t  wr_b_i,
-  input logic    wr_bvalid_i,
-  input logic    wr_bready_i,
-
-  input logic irq_i,
-  input logic commit_valid_i
+  mtn_ports_if.monitor ports
 );
 
   typedef struct {
@@ -308,9 +280,9 @@ module mtn_tracker
   // Observation
   // ===========================================================================
 
-  always @(posedge clk_i) begin
+  always @(posedge ports.clk_i) begin
     cycle++;
-    if (rst_ni !== 1'b1) begin
+    if (ports.rst_ni !== 1'b1) begin
       reset_seen = 1'b1;
       foreach (rd0_open[i]) rd0_open[i].delete();
       foreach (rd1_open[i]) rd1_open[i].delete();
@@ -325,85 +297,88 @@ module mtn_tracker
       wr_w_waiting      = 1'b0;
     end else if (reset_seen) begin
       // New requests, a valid that was not waiting in the cycle before
-      if (rd0_arvalid_i && !rd0_ar_waiting) new_request("rd0 AR", rd0_ar_i.addr);
-      if (rd1_arvalid_i && !rd1_ar_waiting && !jobs_by_descriptor.exists(rd1_ar_i.addr))
-        new_request("rd1 AR", rd1_ar_i.addr);
-      if (wr_awvalid_i && !wr_aw_waiting) new_request("AW", wr_aw_i.addr);
-      if (wr_wvalid_i && !wr_w_waiting) new_write_beat(wr_w_i.strb);
-      rd0_ar_waiting = rd0_arvalid_i && !rd0_arready_i;
-      rd1_ar_waiting = rd1_arvalid_i && !rd1_arready_i;
-      wr_aw_waiting  = wr_awvalid_i && !wr_awready_i;
-      wr_w_waiting   = wr_wvalid_i && !wr_wready_i;
+      if (ports.rd0_arvalid && !rd0_ar_waiting) new_request("rd0 AR", ports.rd0_ar.addr);
+      if (ports.rd1_arvalid && !rd1_ar_waiting && !jobs_by_descriptor.exists(ports.rd1_ar.addr))
+        new_request("rd1 AR", ports.rd1_ar.addr);
+      if (ports.wr_awvalid && !wr_aw_waiting) new_request("AW", ports.wr_aw.addr);
+      if (ports.wr_wvalid && !wr_w_waiting) new_write_beat(ports.wr_w.strb);
+      rd0_ar_waiting = ports.rd0_arvalid && !ports.rd0_arready;
+      rd1_ar_waiting = ports.rd1_arvalid && !ports.rd1_arready;
+      wr_aw_waiting  = ports.wr_awvalid && !ports.wr_awready;
+      wr_w_waiting   = ports.wr_wvalid && !ports.wr_wready;
 
       // Beats owed when the sequence starts, at the latest three cycles in
       if (abort_watch && cycle <= abort_cycle + AbortStartCycles) note_beats_owed();
 
       // An error response starts the abort sequence of its job
-      if (!abort_watch && ((rd0_rvalid_i && rd0_rready_i && rd0_r_i.resp != AxiRespOkay) ||
-                           (rd1_rvalid_i && rd1_rready_i && rd1_r_i.resp != AxiRespOkay) ||
-                           (wr_bvalid_i && wr_bready_i && wr_b_i.resp != AxiRespOkay)))
+      if (!abort_watch &&
+          ((ports.rd0_rvalid && ports.rd0_rready && ports.rd0_r.resp != AxiRespOkay) ||
+           (ports.rd1_rvalid && ports.rd1_rready && ports.rd1_r.resp != AxiRespOkay) ||
+           (ports.wr_bvalid && ports.wr_bready && ports.wr_b.resp != AxiRespOkay)))
         watch_abort();
 
       // Read master 0, samples
-      if (rd0_arvalid_i && rd0_arready_i) begin
+      if (ports.rd0_arvalid && ports.rd0_arready) begin
         rd0_bursts++;
-        rd0_last_addr = rd0_ar_i.addr;
-        rd0_last_span = (rd0_ar_i.len + 1) * AxiBeatBytes;
-        rd0_open[rd0_ar_i.id].push_back('{addr: rd0_ar_i.addr, len: rd0_ar_i.len, beat: 0});
+        rd0_last_addr = ports.rd0_ar.addr;
+        rd0_last_span = (ports.rd0_ar.len + 1) * AxiBeatBytes;
+        rd0_open[ports.rd0_ar.id].push_back(
+            '{addr: ports.rd0_ar.addr, len: ports.rd0_ar.len, beat: 0});
       end
-      if (rd0_rvalid_i && rd0_rready_i) begin
-        automatic int unsigned addr = next_read_addr(rd0_open, rd0_r_i.id, "rd0");
+      if (ports.rd0_rvalid && ports.rd0_rready) begin
+        automatic int unsigned addr = next_read_addr(rd0_open, ports.rd0_r.id, "rd0");
         rd0_beats++;
         if (armed && measure_res && sample_last.exists(addr))
           sample_cycle[sample_last[addr]] = cycle;
       end
 
       // Read master 1, descriptors and estimates
-      if (rd1_arvalid_i && rd1_arready_i) begin
-        if (jobs_by_descriptor.exists(rd1_ar_i.addr)) descriptor_fetch(rd1_ar_i.addr);
+      if (ports.rd1_arvalid && ports.rd1_arready) begin
+        if (jobs_by_descriptor.exists(ports.rd1_ar.addr)) descriptor_fetch(ports.rd1_ar.addr);
         rd1_bursts++;
-        rd1_open[rd1_ar_i.id].push_back('{addr: rd1_ar_i.addr, len: rd1_ar_i.len, beat: 0});
-        if (armed && !job_started && rd1_ar_i.addr == job.descriptor_addr) begin
+        rd1_open[ports.rd1_ar.id].push_back(
+            '{addr: ports.rd1_ar.addr, len: ports.rd1_ar.len, beat: 0});
+        if (armed && !job_started && ports.rd1_ar.addr == job.descriptor_addr) begin
           job_started = 1'b1;
           job_start   = cycle;
         end
       end
-      if (rd1_rvalid_i && rd1_rready_i) begin
-        automatic int unsigned addr = next_read_addr(rd1_open, rd1_r_i.id, "rd1");
+      if (ports.rd1_rvalid && ports.rd1_rready) begin
+        automatic int unsigned addr = next_read_addr(rd1_open, ports.rd1_r.id, "rd1");
         rd1_beats++;
         if (armed && estimate_last.exists(addr)) estimate_cycle[estimate_last[addr]] = cycle;
       end
 
       // Write master
-      if (wr_awvalid_i && wr_awready_i) begin
+      if (ports.wr_awvalid && ports.wr_awready) begin
         write_outstanding++;
         write_bursts++;
-        write_open.push_back('{addr: wr_aw_i.addr, len: wr_aw_i.len, beat: 0});
+        write_open.push_back('{addr: ports.wr_aw.addr, len: ports.wr_aw.len, beat: 0});
       end
-      if (wr_wvalid_i && wr_wready_i) begin
+      if (ports.wr_wvalid && ports.wr_wready) begin
         write_beats++;
-        write_data.push_back('{cycle: cycle, strb: wr_w_i.strb});
+        write_data.push_back('{cycle: cycle, strb: ports.wr_w.strb});
       end
       pair_writes();
-      if (wr_bvalid_i && wr_bready_i) begin
+      if (ports.wr_bvalid && ports.wr_bready) begin
         write_answers++;
         if (write_outstanding == 0) tb_error("B response with no write burst outstanding");
         else write_outstanding--;
       end
 
       // Filter commits, in group order
-      if (commit_valid_i) begin
+      if (ports.commit_valid) begin
         commits++;
         if (armed) commit_cycle.push_back(cycle);
       end
 
       // Completion interrupt
-      if (armed && job_started && !job_ended && irq_i && !irq_previous) begin
+      if (armed && job_started && !job_ended && ports.irq && !irq_previous) begin
         job_ended = 1'b1;
         job_end   = cycle;
       end
     end
-    irq_previous = irq_i;
+    irq_previous = ports.irq;
   end
 
   // ===========================================================================

@@ -2,6 +2,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/mtn_tb_pkg.sv
+dv/tb/mtn_ports_if.sv
 dv/tb/mtn_apb_bfm.sv
 dv/tb/mtn_axi_rd_port.sv
 dv/tb/mtn_axi_mem.sv

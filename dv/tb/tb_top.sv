@@ -24,42 +24,10 @@ module tb_top;
   // Block ports
   // ===========================================================================
 
-  logic                       psel;
-  logic                       penable;
-  logic                       pwrite;
-  logic    [ApbAddrWidth-1:0] paddr;
-  logic    [ApbDataWidth-1:0] pwdata;
-  logic    [             3:0] pstrb;
-  logic    [             2:0] pprot;
-  logic                       pready;
-  logic    [ApbDataWidth-1:0] prdata;
-  logic                       pslverr;
-
-  axi_ax_t                    rd0_ar;
-  logic                       rd0_arvalid;
-  logic                       rd0_arready;
-  axi_r_t                     rd0_r;
-  logic                       rd0_rvalid;
-  logic                       rd0_rready;
-
-  axi_ax_t                    rd1_ar;
-  logic                       rd1_arvalid;
-  logic                       rd1_arready;
-  axi_r_t                     rd1_r;
-  logic                       rd1_rvalid;
-  logic                       rd1_rready;
-
-  axi_ax_t                    wr_aw;
-  logic                       wr_awvalid;
-  logic                       wr_awready;
-  axi_w_t                     wr_w;
-  logic                       wr_wvalid;
-  logic                       wr_wready;
-  axi_b_t                     wr_b;
-  logic                       wr_bvalid;
-  logic                       wr_bready;
-
-  logic                       irq;
+  mtn_ports_if ports (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
 
   // ===========================================================================
   // Block under test
@@ -68,44 +36,43 @@ module tb_top;
   mtn_mimo u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
-    .psel_i       (psel),
-    .penable_i    (penable),
-    .pwrite_i     (pwrite),
-    .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .pready_o     (pready),
-    .prdata_o     (prdata),
-    .pslverr_o    (pslverr),
-    .rd0_ar_o     (rd0_ar),
-    .rd0_arvalid_o(rd0_arvalid),
-    .rd0_arready_i(rd0_arready),
-    .rd0_r_i      (rd0_r),
-    .rd0_rvalid_i (rd0_rvalid),
-    .rd0_rready_o (rd0_rready),
-    .rd1_ar_o     (rd1_ar),
-    .rd1_arvalid_o(rd1_arvalid),
-    .rd1_arready_i(rd1_arready),
-    .rd1_r_i      (rd1_r),
-    .rd1_rvalid_i (rd1_rvalid),
-    .rd1_rready_o (rd1_rready),
-    .wr_aw_o      (wr_aw),
-    .wr_awvalid_o (wr_awvalid),
-    .wr_awready_i (wr_awready),
-    .wr_w_o       (wr_w),
-    .wr_wvalid_o  (wr_wvalid),
-    .wr_wready_i  (wr_wready),
-    .wr_b_i       (wr_b),
-    .wr_bvalid_i  (wr_bvalid),
-    .wr_bready_o  (wr_bready),
-    .irq_o        (irq)
+    .psel_i       (ports.psel),
+    .penable_i    (ports.penable),
+    .pwrite_i     (ports.pwrite),
+    .paddr_i      (ports.paddr),
+    .pwdata_i     (ports.pwdata),
+    .pstrb_i      (ports.pstrb),
+    .pprot_i      (ports.pprot),
+    .pready_o     (ports.pready),
+    .prdata_o     (ports.prdata),
+    .pslverr_o    (ports.pslverr),
+    .rd0_ar_o     (ports.rd0_ar),
+    .rd0_arvalid_o(ports.rd0_arvalid),
+    .rd0_arready_i(ports.rd0_arready),
+    .rd0_r_i      (ports.rd0_r),
+    .rd0_rvalid_i (ports.rd0_rvalid),
+    .rd0_rready_o (ports.rd0_rready),
+    .rd1_ar_o     (ports.rd1_ar),
+    .rd1_arvalid_o(ports.rd1_arvalid),
+    .rd1_arready_i(ports.rd1_arready),
+    .rd1_r_i      (ports.rd1_r),
+    .rd1_rvalid_i (ports.rd1_rvalid),
+    .rd1_rready_o (ports.rd1_rready),
+    .wr_aw_o      (ports.wr_aw),
+    .wr_awvalid_o (ports.wr_awvalid),
+    .wr_awready_i (ports.wr_awready),
+    .wr_w_o       (ports.wr_w),
+    .wr_wvalid_o  (ports.wr_wvalid),
+    .wr_wready_i  (ports.wr_wready),
+    .wr_b_i       (ports.wr_b),
+    .wr_bvalid_i  (ports.wr_bvalid),
+    .wr_bready_o  (ports.wr_bready),
+    .irq_o        (ports.irq)
   );
 
   // Filter commit probe, the one internal signal the testbench reads. It is
   // used for the filter-ready measurement only.
-  logic commit_probe;
-  assign commit_probe = u_dut.u_apply.commit_valid_i;
+  assign ports.commit_valid = u_dut.u_apply.commit_valid_i;
 
   // ===========================================================================
   // Register master
@@ -113,16 +80,16 @@ module tb_top;
 
   mtn_apb_bfm u_apb (
     .clk_i    (clk),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .pstrb_o  (pstrb),
-    .pprot_o  (pprot),
-    .pready_i (pready),
-    .prdata_i (prdata),
-    .pslverr_i(pslverr)
+    .psel_o   (ports.psel),
+    .penable_o(ports.penable),
+    .pwrite_o (ports.pwrite),
+    .paddr_o  (ports.paddr),
+    .pwdata_o (ports.pwdata),
+    .pstrb_o  (ports.pstrb),
+    .pprot_o  (ports.pprot),
+    .pready_i (ports.pready),
+    .prdata_i (ports.prdata),
+    .pslverr_i(ports.pslverr)
   );
 
   // ===========================================================================
@@ -132,27 +99,27 @@ module tb_top;
   mtn_axi_mem u_mem (
     .clk_i        (clk),
     .rst_ni       (mem_rst_n),
-    .rd0_ar_i     (rd0_ar),
-    .rd0_arvalid_i(rd0_arvalid),
-    .rd0_arready_o(rd0_arready),
-    .rd0_r_o      (rd0_r),
-    .rd0_rvalid_o (rd0_rvalid),
-    .rd0_rready_i (rd0_rready),
-    .rd1_ar_i     (rd1_ar),
-    .rd1_arvalid_i(rd1_arvalid),
-    .rd1_arready_o(rd1_arready),
-    .rd1_r_o      (rd1_r),
-    .rd1_rvalid_o (rd1_rvalid),
-    .rd1_rready_i (rd1_rready),
-    .wr_aw_i      (wr_aw),
-    .wr_awvalid_i (wr_awvalid),
-    .wr_awready_o (wr_awready),
-    .wr_w_i       (wr_w),
-    .wr_wvalid_i  (wr_wvalid),
-    .wr_wready_o  (wr_wready),
-    .wr_b_o       (wr_b),
-    .wr_bvalid_o  (wr_bvalid),
-    .wr_bready_i  (wr_bready)
+    .rd0_ar_i     (ports.rd0_ar),
+    .rd0_arvalid_i(ports.rd0_arvalid),
+    .rd0_arready_o(ports.rd0_arready),
+    .rd0_r_o      (ports.rd0_r),
+    .rd0_rvalid_o (ports.rd0_rvalid),
+    .rd0_rready_i (ports.rd0_rready),
+    .rd1_ar_i     (ports.rd1_ar),
+    .rd1_arvalid_i(ports.rd1_arvalid),
+    .rd1_arready_o(ports.rd1_arready),
+    .rd1_r_o      (ports.rd1_r),
+    .rd1_rvalid_o (ports.rd1_rvalid),
+    .rd1_rready_i (ports.rd1_rready),
+    .wr_aw_i      (ports.wr_aw),
+    .wr_awvalid_i (ports.wr_awvalid),
+    .wr_awready_o (ports.wr_awready),
+    .wr_w_i       (ports.wr_w),
+    .wr_wvalid_i  (ports.wr_wvalid),
+    .wr_wready_o  (ports.wr_wready),
+    .wr_b_o       (ports.wr_b),
+    .wr_bvalid_o  (ports.wr_bvalid),
+    .wr_bready_i  (ports.wr_bready)
   );
 
   // ===========================================================================
@@ -160,31 +127,7 @@ module tb_top;
   // ===========================================================================
 
   mtn_tracker u_tracker (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .rd0_ar_i      (rd0_ar),
-    .rd0_arvalid_i (rd0_arvalid),
-    .rd0_arready_i (rd0_arready),
-    .rd0_r_i       (rd0_r),
-    .rd0_rvalid_i  (rd0_rvalid),
-    .rd0_rready_i  (rd0_rready),
-    .rd1_ar_i      (rd1_ar),
-    .rd1_arvalid_i (rd1_arvalid),
-    .rd1_arready_i (rd1_arready),
-    .rd1_r_i       (rd1_r),
-    .rd1_rvalid_i  (rd1_rvalid),
-    .rd1_rready_i  (rd1_rready),
-    .wr_aw_i       (wr_aw),
-    .wr_awvalid_i  (wr_awvalid),
-    .wr_awready_i  (wr_awready),
-    .wr_w_i        (wr_w),
-    .wr_wvalid_i   (wr_wvalid),
-    .wr_wready_i   (wr_wready),
-    .wr_b_i        (wr_b),
-    .wr_bvalid_i   (wr_bvalid),
-    .wr_bready_i   (wr_bready),
-    .irq_i         (irq),
-    .commit_valid_i(commit_probe)
+    .ports(ports)
   );
 
   // ===========================================================================
@@ -192,37 +135,7 @@ module tb_top;
   // ===========================================================================
 
   mtn_coverage u_coverage (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .psel_i       (psel),
-    .penable_i    (penable),
-    .pwrite_i     (pwrite),
-    .paddr_i      (paddr),
-    .pwdata_i     (pwdata),
-    .pready_i     (pready),
-    .prdata_i     (prdata),
-    .pslverr_i    (pslverr),
-    .rd0_ar_i     (rd0_ar),
-    .rd0_arvalid_i(rd0_arvalid),
-    .rd0_arready_i(rd0_arready),
-    .rd0_r_i      (rd0_r),
-    .rd0_rvalid_i (rd0_rvalid),
-    .rd0_rready_i (rd0_rready),
-    .rd1_ar_i     (rd1_ar),
-    .rd1_arvalid_i(rd1_arvalid),
-    .rd1_arready_i(rd1_arready),
-    .rd1_r_i      (rd1_r),
-    .rd1_rvalid_i (rd1_rvalid),
-    .rd1_rready_i (rd1_rready),
-    .wr_aw_i      (wr_aw),
-    .wr_awvalid_i (wr_awvalid),
-    .wr_awready_i (wr_awready),
-    .wr_w_i       (wr_w),
-    .wr_wvalid_i  (wr_wvalid),
-    .wr_wready_i  (wr_wready),
-    .wr_b_i       (wr_b),
-    .wr_bvalid_i  (wr_bvalid),
-    .wr_bready_i  (wr_bready)
+    .ports(ports)
   );
 
   // ===========================================================================
@@ -274,23 +187,24 @@ module tb_top;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (pready !== 1'b0) tb_error("PREADY not low in reset");
-      if (rd0_arvalid !== 1'b0 || rd1_arvalid !== 1'b0 || wr_awvalid !== 1'b0 || wr_wvalid !== 1'b0)
+      if (ports.pready !== 1'b0) tb_error("PREADY not low in reset");
+      if (ports.rd0_arvalid !== 1'b0 || ports.rd1_arvalid !== 1'b0 ||
+          ports.wr_awvalid !== 1'b0 || ports.wr_wvalid !== 1'b0)
         tb_error("AXI valid not low in reset");
-      if (rd0_rready !== 1'b0 || rd1_rready !== 1'b0 || wr_bready !== 1'b0)
+      if (ports.rd0_rready !== 1'b0 || ports.rd1_rready !== 1'b0 || ports.wr_bready !== 1'b0)
         tb_error("AXI ready not low in reset");
     end else if ($isunknown(
             {
-              irq,
-              pready,
-              pslverr,
-              rd0_arvalid,
-              rd1_arvalid,
-              wr_awvalid,
-              wr_wvalid,
-              rd0_rready,
-              rd1_rready,
-              wr_bready
+              ports.irq,
+              ports.pready,
+              ports.pslverr,
+              ports.rd0_arvalid,
+              ports.rd1_arvalid,
+              ports.wr_awvalid,
+              ports.wr_wvalid,
+              ports.rd0_rready,
+              ports.rd1_rready,
+              ports.wr_bready
             }
         )) begin
       tb_error("control output unknown after reset");

@@ -39,7 +39,9 @@ task automatic test_abort_smoke();
     fetched = 1'b0;
     fork
       begin
-        while (!(rd1_arvalid && rd1_arready && (rd1_ar.addr == next.descriptor_addr))) @(posedge clk);
+        while (!(ports.rd1_arvalid && ports.rd1_arready &&
+                 (ports.rd1_ar.addr == next.descriptor_addr)))
+          @(posedge clk);
         fetch_cycle = cycle_count;
         fetched     = 1'b1;
       end

@@ -18,11 +18,12 @@ logic            irq_seen = 1'b0;
 
 always @(posedge clk) begin
   port_cycle++;
-  if (psel && penable && pready && pwrite && !pslverr && paddr == RegPushDescriptor)
+  if (ports.psel && ports.penable && ports.pready && ports.pwrite && !ports.pslverr &&
+      ports.paddr == RegPushDescriptor)
     push_stamp = port_cycle;
-  if (wr_bvalid && wr_bready) response_stamp = port_cycle;
-  if (irq === 1'b1 && irq_seen !== 1'b1) irq_rise_stamp = port_cycle;
-  irq_seen = irq;
+  if (ports.wr_bvalid && ports.wr_bready) response_stamp = port_cycle;
+  if (ports.irq === 1'b1 && irq_seen !== 1'b1) irq_rise_stamp = port_cycle;
+  irq_seen = ports.irq;
 end
 
 // Cycle in which the first record after the last push was written
@@ -346,11 +347,13 @@ task automatic reset_block_alone(string when);
     begin
       @(negedge clk);
       #0.5;
-      if (rd0_arvalid !== 1'b0 || rd1_arvalid !== 1'b0 || wr_awvalid !== 1'b0 || wr_wvalid !== 1'b0)
+      if (ports.rd0_arvalid !== 1'b0 || ports.rd1_arvalid !== 1'b0 ||
+          ports.wr_awvalid !== 1'b0 || ports.wr_wvalid !== 1'b0)
         tb_error($sformatf("%s: AXI valid in the first cycle after reset", when));
-      if (rd0_arready !== 1'b1 || rd1_arready !== 1'b1 || wr_awready !== 1'b1 || wr_wready !== 1'b1)
+      if (ports.rd0_arready !== 1'b1 || ports.rd1_arready !== 1'b1 ||
+          ports.wr_awready !== 1'b1 || ports.wr_wready !== 1'b1)
         tb_error($sformatf("%s: memory readies not high after the reset", when));
-      if (rd0_rvalid !== 1'b0 || rd1_rvalid !== 1'b0 || wr_bvalid !== 1'b0)
+      if (ports.rd0_rvalid !== 1'b0 || ports.rd1_rvalid !== 1'b0 || ports.wr_bvalid !== 1'b0)
         tb_error($sformatf("%s: memory response pending after the reset", when));
     end
   join
