@@ -156,7 +156,7 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              use_case_2 use_case_2_k3 use_case_2_matched \
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
-TOP_TESTS += bus_errors_decerr
+TOP_TESTS += bus_errors_decerr gls_uplink
 TOP_TESTS += uplink_modes
 
 TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
@@ -366,30 +366,30 @@ pnr-%: $(PNR_DIR)/%/equiv.status
 	@[ "$$(cat $<)" = 0 ] || { echo "FAIL pnr-$*: equivalence exit $$(cat $<), remove $< to rerun"; exit 1; }
 	@echo "PASS pnr-$*"
 
-# Gate-level run of tb_top, with the units of the uplink path that pass
-# layout at full size swapped for their routed netlists and the rest in RTL.
-# Every unit listed must have its netlist, a missing one fails. The
-# normalizer and the demapper are left in RTL, because their netlists flatten
-# the unpacked bank_const_i array into one vector that the top level cannot
-# connect.
-GLS_UNITS ?= mtn_registers mtn_scheduler mtn_monitor mtn_cholesky
-GLS_TESTS ?= smoke
-GLS_DIR   := $(BUILD)/gls
+# Gate-level run of tb_top on the whole-block netlist of synthesis, or with
+# GLS_UNITS set, on the routed netlists of those units with the rest in RTL.
+# The second form remains as the fallback for a machine that cannot hold the
+# whole block. The normalizer and the demapper cannot be listed there, because
+# their unit netlists flatten the unpacked bank_const_i array into one vector
+# that the RTL top level cannot connect.
+GLS_NETLIST ?= $(BUILD)/syn/mtn_mimo.v
+GLS_UNITS   ?=
+GLS_TESTS   ?= gls_uplink
+GLS_DIR     := $(BUILD)/gls
+GLS_FILES    = $(if $(strip $(GLS_UNITS)),$(foreach unit,$(GLS_UNITS),$(PNR_DIR)/$(unit)/flow/results/asap7/$(unit)/base/6_final.v),$(GLS_NETLIST))
 
 gls:
 	mkdir -p $(GLS_DIR)
-	$(PYTHON) dv/gls/gls_filelist.py $(GLS_DIR)/tb_gls.f $(TB_F) \
-	  $(foreach unit,$(GLS_UNITS),$(unit)=$(PNR_DIR)/$(unit)/flow/results/asap7/$(unit)/base/6_final.v)
-	for unit in $(GLS_UNITS); do \
-	  test -f $(PNR_DIR)/$$unit/flow/results/asap7/$$unit/base/6_final.v \
-	    || { echo "FAIL gls: no routed netlist of $$unit, run make pnr-$$unit"; exit 1; }; \
-	done
+	$(PYTHON) dv/gls/gls_filelist.py $(GLS_DIR)/tb_gls.f $(TB_F) $(GLS_FILES)
 	for test in $(GLS_TESTS); do \
 	  log=$(GLS_DIR)/$$test.1.log; \
+	  start=$$(date +%s); \
 	  $(call sim_gls_run,$(GLS_DIR)/tb_gls.f,$(MODEL_C) $(TB_C),1,+TEST=$$test +SEED=1 +GLS) > $$log 2>&1 \
 	    || { tail -30 $$log; echo "FAIL gls $$test"; exit 1; }; \
+	  grep -q '^PASS: test' $$log || { echo "FAIL gls $$test: no verdict"; exit 1; }; \
 	  grep -q '^GLS: control outputs known on [1-9]' $$log || { echo "FAIL gls $$test: no known-output count"; exit 1; }; \
 	  grep -h '^PASS\|^GLS' $$log; \
+	  echo "gls $$test: $$(( $$(date +%s) - start )) s"; \
 	done
 
 # Units one at a time, so that one layout holds the memory; a failing unit does

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 # =============================================================================
 # gls_filelist.py
-# File list with units swapped for their netlists
+# File list with RTL modules replaced by netlists
 # =============================================================================
 
 import os
 import re
 import sys
 from pathlib import Path
+
+MODULE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.M)
 
 
 def expand(list_file, out):
@@ -23,40 +25,51 @@ def expand(list_file, out):
             out.append(word)
 
 
-def defines_module(path, module):
-    return re.search(r"^\s*module\s+" + re.escape(module) + r"\b", Path(path).read_text(), re.M)
+def rtl_modules(path):
+    return set(MODULE.findall(Path(path).read_text()))
+
+
+# Line by line, because the whole-block netlist is far too large to read at once
+def netlist_modules(path):
+    names = set()
+    with open(path, "rb") as handle:
+        for line in handle:
+            if line.startswith(b"module "):
+                names.add(re.match(rb"module\s+([A-Za-z_][A-Za-z0-9_$]*)", line).group(1).decode())
+    return names
 
 
 def main():
     if len(sys.argv) < 4:
-        sys.exit("usage: gls_filelist.py OUT.f BASE.f UNIT=NETLIST ..")
-    out_file, base = sys.argv[1], sys.argv[2]
-    swaps = dict(arg.split("=", 1) for arg in sys.argv[3:])
+        sys.exit("usage: gls_filelist.py OUT.f BASE.f NETLIST ..")
+    out_file, base, netlists = sys.argv[1], sys.argv[2], sys.argv[3:]
 
     entries = []
     expand(base, entries)
+    sources = {entry: rtl_modules(entry) for entry in entries if entry.endswith(".sv")}
 
-    # Drop the RTL file of each swapped unit; its submodules may stay, because
-    # the netlist is flat and names none of them
-    kept = []
-    for entry in entries:
-        if entry.startswith("+") or not entry.endswith(".sv"):
-            kept.append(entry)
-            continue
-        if any(defines_module(entry, unit) for unit in swaps):
-            continue
-        kept.append(entry)
+    # Every netlist must stand in for some RTL module
+    replaced = set()
+    for netlist in netlists:
+        if not Path(netlist).is_file():
+            sys.exit(f"gls_filelist.py: no netlist {netlist}")
+        names = netlist_modules(netlist)
+        known = {name for name in names if any(name in found for found in sources.values())}
+        if not known:
+            sys.exit(f"gls_filelist.py: {netlist} defines no module of the RTL")
+        replaced |= known
+        print(f"{netlist}: {', '.join(sorted(known))}")
+
+    # Drop every RTL file that defines a replaced module. Its submodules and the
+    # packages stay, because the testbench imports the packages and a unit
+    # netlist names no submodule.
+    kept = [entry for entry in entries if not (sources.get(entry, set()) & replaced)]
 
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
     macros = ["dv/macros/fakeregfile_64x64.sv"]
 
-    missing = [unit for unit in swaps if not any(defines_module(e, unit) for e in entries
-                                                 if e.endswith(".sv"))]
-    if missing:
-        sys.exit(f"gls_filelist.py: no RTL file defines {', '.join(missing)}")
-
-    lines = models + macros + list(swaps.values()) + kept
+    lines = models + macros + netlists + kept
     Path(out_file).write_text("\n".join(lines) + "\n")
 
 

@@ -261,10 +261,25 @@ module tb_top;
   // ===========================================================================
 
   // While its reset is asserted the block must start and accept nothing.
-  // With +GLS the cycles of known control outputs after reset are counted, so
-  // that a netlist run from unknown values shows that it left reset cleanly.
-  bit          gls_mode = 1'b0;
-  int unsigned known_cycles = 0;
+  // After reset every control output must be known. A netlist starts from
+  // unknown values, so with +GLS the known cycles are also counted and
+  // printed to show that the check ran.
+  bit                gls_mode = 1'b0;
+  int unsigned       known_cycles = 0;
+  logic        [9:0] control_outputs;
+
+  assign control_outputs = {
+    irq,
+    pready,
+    pslverr,
+    rd0_arvalid,
+    rd1_arvalid,
+    wr_awvalid,
+    wr_wvalid,
+    rd0_rready,
+    rd1_rready,
+    wr_bready
+  };
 
   initial gls_mode = $test$plusargs("GLS");
 
@@ -279,23 +294,13 @@ module tb_top;
         tb_error("AXI valid not low in reset");
       if (rd0_rready !== 1'b0 || rd1_rready !== 1'b0 || wr_bready !== 1'b0)
         tb_error("AXI ready not low in reset");
-    end else if ($isunknown(
-            {
-              irq,
-              pready,
-              pslverr,
-              rd0_arvalid,
-              rd1_arvalid,
-              wr_awvalid,
-              wr_wvalid,
-              rd0_rready,
-              rd1_rready,
-              wr_bready
-            }
-        )) begin
-      tb_error("control output unknown after reset");
     end else begin
-      known_cycles++;
+      control_known :
+      assert (!$isunknown(control_outputs)) known_cycles++;
+      else begin
+        tb_error("control output unknown after reset");
+        $error("irq, PREADY, PSLVERR, valid and ready outputs after reset: %b", control_outputs);
+      end
     end
   end
 

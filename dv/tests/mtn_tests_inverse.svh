@@ -544,6 +544,34 @@ task automatic test_matched_filter();
 endtask
 
 // ===========================================================================
+// Both inverse units in one short run
+// ===========================================================================
+
+// A Cholesky job and a Neumann job queued back to back, so that every unit of
+// the uplink path carries data. It is the gate-level test of the block.
+task automatic test_gls_uplink();
+  mtn_job       cholesky = mode_job("gls_uplink_cholesky", INV_CHOLESKY, Ant16, 2, 6, ModQpsk, 2, 24);
+  mtn_job       neumann = mode_job("gls_uplink_neumann", INV_NEUMANN, Ant16, 2, 6, ModQpsk, 1, 12);
+  mode_counts_t counts;
+
+  watchdog_limit         = 60_000;
+  neumann.template_index = 1;
+  prepare(cholesky);
+  prepare(neumann);
+  setup_block();
+  load_template(cholesky);
+  load_template(neumann);
+  push_accepted(cholesky);
+  push_accepted(neumann);
+  collect(2);
+
+  counts = check_group_modes(cholesky);
+  if (counts.cholesky != cholesky.group_count()) tb_error("a group left the Cholesky array");
+  counts = check_group_modes(neumann);
+  if (counts.neumann != neumann.group_count()) tb_error("a group left the Neumann series");
+endtask
+
+// ===========================================================================
 // Use case 2, Neumann on the use case 1 slot
 // ===========================================================================
 
