@@ -490,35 +490,62 @@ The results are in the table of section 7.2.
 9. Gate-Level Simulation
 ========================
 
-``make gls`` runs the top-level smoke test of tb_top (16 antennas, 2
-layers, groups of 6, QPSK, 24 subcarriers by 2 symbols, Cholesky) in the
-simulator on the routed netlists of mtn_registers, mtn_scheduler,
-mtn_monitor and mtn_cholesky, with the ASAP7 RVT cell models, the empty
-models of the fill and tap cells and no timing (-nospecify). The other
-units stay in RTL, and the register files run on their behavioural models.
-Every register of the netlists starts unknown. The written LLRs and group
-reports are compared bit for bit with the model as in the RTL runs. The
-testbench checks every cycle after reset that the interrupt, PREADY,
-PSLVERR and every AXI valid and ready are known, and with +GLS it prints
-the count of such cycles, which ``make gls`` requires to be above zero.
+``make gls`` runs tb_top on the whole-block netlist of ``make synth``
+(build/syn/mtn_mimo.v, or the file that GLS_NETLIST names) with the ASAP7
+RVT cell models, the empty models of the fill and tap cells, the
+behavioural model of the 64-word register file and no timing (-nospecify).
+Every RTL file that defines a module of the netlist is left out, and the
+packages stay because the testbench imports them. The netlist keeps each of
+the twelve units as a module with the ports of its RTL, so
+u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads, is
+a port of the netlist as well. Every register starts unknown.
 
-The result is listed below.
+The test is gls_uplink (Matane-MIMO Verification, section 5.3), a Cholesky
+job and a Neumann job at 16 antennas and 2 layers queued back to back, so
+that every unit of the uplink path carries data. The written LLRs and group
+reports are compared bit for bit with the model as in the RTL runs. In
+every cycle after reset an assertion of the testbench requires the
+interrupt, PREADY, PSLVERR and every AXI valid and ready output to be
+known, and stops the run with an error otherwise. With +GLS the count of
+such cycles is printed, and ``make gls`` requires it to be above zero. A
+copy of a unit netlist with an unknown value on the input of the irq_o
+driver was stopped by that assertion in the first cycle after reset.
+
+The results are listed below. Both runs took the same netlist and test on
+a shared machine, the first beside a whole-block synthesis and the second
+beside layouts and equivalence runs, which explains the spread of the wall
+time.
 
 .. table:: Gate-level runs
 
-   ====================== ==================================== ==============
-   Test                   Result                               Run time
-   ====================== ==================================== ==============
-   smoke, seed 1          1 job bit exact, control outputs     20 s
-                          known on all 1,430 cycles after
-                          reset, with the netlists of the
-                          release (section 7.2)
-   ====================== ==================================== ==============
+   ============ ================== ============================ ========= ==========
+   Test         Netlist            Result                       Wall time Peak RSS
+   ============ ================== ============================ ========= ==========
+   gls_uplink,  make synth at      2 jobs bit exact, control    128 s     8.6 GB
+   seed 1       e50cf1d, 4.4 M     outputs known on all 2,472
+                cells              cycles after reset
+   gls_uplink,  the same           the same                     220 s     8.4 GB,
+   seed 1                                                                 9.3 GB (1)
+   ============ ================== ============================ ========= ==========
 
-The whole-block netlist of ``make synth`` (4.4 million cells) was not
-simulated, for lack of time. A flat netlist of the block also lacks
-u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads. The
-normalizer and the demapper stay in RTL, because their netlists flatten the
-unpacked bank_const_i array into one vector that the top level cannot
-connect. Units
-laid out at reduced size cannot replace their full-size RTL.
+(1) Both processes of the simulator together, as proportional set size
+sampled every 2 s.
+
+The wall time is that of ``make gls`` with its file list and compile. The
+test printed its first line 20 to 41 s after the start of the first run and
+74 s after that of the second, so the 2,480 cycles took 1.5 to 2.5 minutes.
+The simulator forks a second process for part of the run, and the peak
+resident size is that of the larger process.
+
+With GLS_UNITS set, ``make gls`` instead swaps only the listed units for
+their routed netlists from ``make pnr`` (section 7.2) and keeps the rest in
+RTL, which needs far less memory. The normalizer and the demapper cannot be
+listed there, because their unit netlists flatten the unpacked
+bank_const_i array into one vector that the RTL top level cannot connect.
+That form passed the smoke test with the routed netlists of mtn_registers,
+mtn_scheduler, mtn_monitor and mtn_cholesky, and it was not rerun with
+gls_uplink.
+
+The run checks function and reset only. Timing is left to the reports of
+sections 2 and 7, and the downlink path and the other top-level tests run
+in RTL only.

@@ -406,6 +406,10 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          then terms 0 and 1 at N 32, M 4
    matched_filter        N 64, M 4, K 30, 64-QAM, and N 32, M 7, K 14     every group on the matched filter
                          from subcarrier 1,000
+   gls_uplink            N 16, M 2, S 6, QPSK, a Cholesky job of K 24,    every group of each job in its own mode
+                         T 2 and a Neumann job (k = 2) of K 12, T 1,
+                         queued back to back, the gate-level test
+                         (Matane-MIMO Synthesis Results, section 9)
    use_case_2            use case 1 slot in Neumann mode, k = 2, without  no fallback, job_cycles, filter_ready
                          fallback                                         (250) and re_latency
    use_case_2_k3         as use_case_2 with k = 3                         as use_case_2, filter_ready (1,000)

@@ -108,9 +108,10 @@ the unit to GDS with the OpenROAD flow's scripts on the router, counts
 unrouted nets, proves the routed netlist equal to the unit's RTL with the
 equivalence checker and prints one line of figures per unit
 (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
-`make pnr-mtn_cholesky`. `make gls` runs the top-level smoke test in the
-simulator with the uplink units that pass layout at full size (GLS_UNITS)
-replaced by their routed netlists and the PDK's cell models. Both run outside CI. The tool
+`make pnr-mtn_cholesky`. `make gls` runs the top-level test gls_uplink in
+the simulator on the whole-block netlist of `make synth` with the PDK's cell
+models, from unknown register values, or with GLS_UNITS set, on the routed
+netlists of those units with the rest in RTL. Both run outside CI. The tool
 behind each step is named in `tools/README.rst`.
 
 ## Measured results
@@ -147,7 +148,7 @@ runs every top-level test named in the table.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 1 ps at 9faea0e (4.40 M cells, 615,720 registers) | `make synth` |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC) and a proved equivalence | every unit | 7 of 12 (6 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
-| Smoke test on routed unit netlists with cell models, from unknown values, control outputs known after reset | bit exact, known | smoke bit exact, control outputs known on all 1,430 cycles after reset, 4 of the 12 units as netlists | `make gls` |
+| Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,472 cycles after reset, netlist of e50cf1d, 128 to 220 s and at most 9.3 GB | `make gls` |
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
 256-QAM) is given below for each inverse mode, M and group size S, as
@@ -180,7 +181,7 @@ check, with its reason. None of them fails `make ci`.
 - Layout (`make pnr`) passes for mtn_registers, mtn_scheduler, mtn_monitor, mtn_normalizer, mtn_cholesky and mtn_demapper at full size, and for the filter application at 16 antennas and 4 layers, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC and a proved equivalence (Matane-MIMO Synthesis Results, section 7). The whole-block synthesized netlist was not proved equal to the RTL.
 - mtn_hbuf and mtn_dma miss layout. The router leaves DRC violations at the pin edges of fakeregfile_128x64, whose power bars on M4 come within 48 nm of its signal pins: 1,748 at best for mtn_hbuf after four runs, and 3,329 for mtn_dma after one. mtn_dma also misses hold at BC by 14.9 ps after global routing (job_ctx_i[24] to est_last_row_q[0]), where hold repair stopped at its buffer limit. Neither has a final timing report or an equivalence check.
 - The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
-- The gate-level run (`make gls`) covers the smoke test with the routed netlists of mtn_registers, mtn_scheduler, mtn_monitor and mtn_cholesky and the other units in RTL. The whole-block netlist of `make synth` was not simulated, for lack of time, and the netlists of the normalizer and the demapper cannot replace their RTL, because their unpacked bank_const_i port is flattened into one vector.
+- The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
