@@ -45,6 +45,36 @@ def worst_path(text, title, path):
     return {"start": start, "end": end, "corner": corner, "slack": slack}
 
 
+def violators(text, path):
+    body = section(text, "report_check_types -max_slew -max_cap -max_fanout -violators", path)
+    tables = {}
+    check = None
+    for line in body.splitlines():
+        line = line.strip()
+        if not line or line.startswith("Pin ") or set(line) == {"-"}:
+            continue
+        if re.fullmatch(r"max (slew|capacitance|fanout)", line):
+            check = line.split()[1]
+            tables[check] = []
+            continue
+        row = re.fullmatch(r"(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)", line)
+        if not row or check is None:
+            raise ReportError(f"cannot parse '{line}' of the electrical rules in {path}")
+        tables[check].append({"pin": row.group(1), "limit": float(row.group(2)),
+                              "value": float(row.group(3)), "slack": float(row.group(4))})
+    return tables
+
+
+def electrical(tables, check, count, unit, path):
+    rows = tables.get(check, [])
+    if len(rows) != count:
+        raise ReportError(f"{unit}: {count} max {check} violations in the metrics, "
+                          f"{len(rows)} in {path}")
+    if not rows:
+        return None
+    return min(rows, key=lambda row: row["slack"])
+
+
 def metric(metrics, key, path):
     if key not in metrics:
         raise ReportError(f"no metric {key} in {path}")
@@ -80,6 +110,14 @@ def unit_figures(pnr_dir, unit):
     area = metric(metrics, "finish__design__instance__area", metrics_path)
     utilization = metric(metrics, "finish__design__instance__utilization", metrics_path)
 
+    # The counts come from the metrics and the worst pin from the report, and
+    # the two must agree.
+    tables = violators(finish, finish_path)
+    slew = metric(metrics, "finish__timing__drv__max_slew", metrics_path)
+    cap = metric(metrics, "finish__timing__drv__max_cap", metrics_path)
+    worst_slew = electrical(tables, "slew", slew, unit, finish_path)
+    worst_cap = electrical(tables, "capacitance", cap, unit, finish_path)
+
     drc_path = reports / "5_route_drc.rpt"
     drc = len(re.findall(r"^\s*violation type:", read_text(drc_path), re.M))
     route_path = logs / "5_2_route.json"
@@ -99,7 +137,8 @@ def unit_figures(pnr_dir, unit):
     return {
         "unit": unit, "params": params, "cells": cells,
         "area": area, "utilization": utilization, "wns": setup["slack"], "tns": tns,
-        "hold": hold["slack"], "drc": drc, "unrouted": unrouted, "equiv": equiv_status,
+        "hold": hold["slack"], "slew": slew, "cap": cap, "worst_slew": worst_slew,
+        "worst_cap": worst_cap, "drc": drc, "unrouted": unrouted, "equiv": equiv_status,
         "runtime": runtime, "setup_path": setup, "hold_path": hold,
     }
 
@@ -115,7 +154,8 @@ def main():
     failed = False
 
     print(f"{'unit':<15} {'size':<16} {'cells':>9} {'area um2':>10} {'util':>5} "
-          f"{'WNS WC':>8} {'TNS WC':>10} {'hold BC':>8} {'DRC':>5} {'unrouted':>8} {'equiv':>6} {'min':>5}")
+          f"{'WNS WC':>8} {'TNS WC':>10} {'hold BC':>8} {'slew':>5} {'cap':>5} "
+          f"{'DRC':>5} {'unrouted':>8} {'equiv':>6} {'min':>5}")
     for unit in sys.argv[2:]:
         try:
             row = unit_figures(pnr_dir, unit)
@@ -127,8 +167,8 @@ def main():
         equiv = "pass" if row["equiv"] == 0 else f"exit{row['equiv']}"
         print(f"{unit:<15} {row['params']:<16} {row['cells']:>9,} {row['area']:>10,.0f} "
               f"{row['utilization'] * 100:>4.0f}% {row['wns']:>8.1f} {row['tns']:>10.1f} "
-              f"{row['hold']:>8.1f} {row['drc']:>5} {row['unrouted']:>8} {equiv:>6} "
-              f"{row['runtime'] / 60:>5.1f}")
+              f"{row['hold']:>8.1f} {row['slew']:>5} {row['cap']:>5} "
+              f"{row['drc']:>5} {row['unrouted']:>8} {equiv:>6} {row['runtime'] / 60:>5.1f}")
 
         misses = []
         if row["wns"] < 0:
@@ -137,6 +177,12 @@ def main():
         if row["hold"] < 0:
             path = row["hold_path"]
             misses.append(f"hold {path['slack']} ps from {path['start']} to {path['end']}")
+        for check, count, worst, units in (("slew", row["slew"], row["worst_slew"], "ps"),
+                                           ("capacitance", row["cap"], row["worst_cap"], "fF")):
+            if count:
+                pins = "pin" if count == 1 else "pins"
+                misses.append(f"max {check} at {count} {pins}, worst {worst['pin']} "
+                              f"at {worst['value']} {units} against {worst['limit']} {units}")
         if row["drc"] or row["unrouted"] or row["equiv"]:
             misses.append("routing or equivalence")
         for miss in misses:
