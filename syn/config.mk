@@ -63,8 +63,11 @@ export SKIP_LAST_GASP      = 1
 # at WC. The port's minimum delay of 50 ps is taken from the ideal edge, so
 # each bit needs several hold buffers, and the flow's hold repair stops at
 # its limit of 20% of the cells. A second hold repair after CTS is allowed
-# more.
+# more. Some hold buffers of the repair after global routing drive several
+# register files, and the flow checks no slew after that repair, so slew and
+# capacitance are repaired once more at the end of global routing.
 ifeq ($(UNIT),mtn_hbuf)
-  export POST_CTS_TCL        = $(SYN_DIR)hold_repair.tcl
-  export HOLD_BUFFER_PERCENT = 100
+  export POST_CTS_TCL          = $(SYN_DIR)hold_repair.tcl
+  export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)slew_repair.tcl
+  export HOLD_BUFFER_PERCENT   = 100
 endif
