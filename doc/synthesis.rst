@@ -365,8 +365,13 @@ is synchronous to clk_i from the SoC's synchronizer. Its recovery to the
 registers is therefore not timed in the unit layouts.
 
 A unit passes when every net is routed, the router leaves no DRC
-violation, the setup slack at WC and the hold slack at BC are not negative
-and the equivalence check of section 8 passes. Failing paths are listed in
+violation, the setup slack at WC and the hold slack at BC are not negative,
+no pin of the routed unit exceeds its maximum slew or capacitance, and the
+equivalence check of section 8 passes. The slew and capacitance limits are
+those of the Liberty files (320 ps of slew for the standard cells). The
+counts are taken from the final metrics of the flow, and ``make pnr`` names
+the worst pin of each from the final timing report. A missing count fails
+the unit. Failing paths are listed in
 section 7.4 with their start, end and slack, and the clock is never
 relaxed to meet them.
 
@@ -377,28 +382,29 @@ The results of ``make pnr`` are given below. Cells are the standard cells
 and macros of the routed unit without fill cells, and area and
 utilization are those of the same cells in the core. WNS and TNS are the
 worst and total setup slack at WC, and hold is the worst hold slack at BC,
-in picoseconds. The run time is the wall time of the layout from floorplan
+in picoseconds. Slew and Cap count the pins above their maximum slew and
+capacitance. The run time is the wall time of the layout from floorplan
 to GDS, on a shared machine of eight cores with two to four threads for
 the layout.
 
 .. table:: Unit layouts at 2,083 ps
 
-   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
-   Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   DRC   Unrouted Equivalence Minutes
-   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
-   mtn_registers  full     25,323       3,915     56%     +564.4     0.0     +26.8     0     0        pass        2.8
-   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0        pass        3.2
-   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0        pass        6.2
-   mtn_normalizer full     121,985      13,688    25%     +146.7     0.0     +22.3     0     0        pass        5.4
-   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0        pass        7.7
-   mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0        pass        11.3
-   mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) 3,329 n/a      not run     11.7
-   mtn_hbuf       full     18,158       12,534    55%     +734.9     0.0     +22.2     0     0        pass        1.5
-   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0        pass        26.9
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
+   Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
+   mtn_registers  full     25,323       3,915     56%     +564.4     0.0     +26.8     0     0     0     0        pass        2.8
+   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0     0     0        pass        3.2
+   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        6.2
+   mtn_normalizer full     121,985      13,688    25%     +146.7     0.0     +22.3     0     0     0     0        pass        5.4
+   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        7.7
+   mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0     0     0        pass        11.3
+   mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) n/a   n/a   3,329 n/a      not run     11.7
+   mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
+   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0     0     0        pass        26.9
    mtn_gram       full     not laid out
    mtn_former     full     not laid out
    mtn_neumann    full     not laid out
-   ============== ======== ============ ========= ======= ========== ======= ========= ===== ======== =========== =======
+   ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
 (1) After global routing. Extraction refuses the routed layout of mtn_dma
 because of its shorts, so it has no final report.
@@ -409,7 +415,9 @@ rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
 mtn_apply and mtn_demapper build the same logic as this release (the
 scheduler differs only in assertions that synthesis does not read). The
 row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
-e50cf1d on two threads. The equivalence check of mtn_demapper took 464 s
+9c4e8e1 on two threads. The slew and capacitance counts of the other rows
+were read later from the final metrics and reports of the runs that gave
+their other figures. The equivalence check of mtn_demapper took 464 s
 and 8.8 GB.
 
 7.3 Sizes and Floorplans
@@ -442,6 +450,10 @@ A few units take settings of their own, as listed below.
    mtn_hbuf       second hold repair      write bits need more hold buffers
                   after CTS, buffers up   than 20% of the cells
                   to 100% of the cells
+   mtn_hbuf       slew and capacitance    hold buffers of global routing
+                  repair after the last   drive several register files
+                  hold repair of global
+                  routing
    ============== ======================= =====================================
 
 Every write bit of mtn_hbuf runs from its input port through one input
@@ -455,11 +467,16 @@ hold margin of 10 ps. The second repair (syn/hold_repair.tcl) then added
 4,637 buffers, and the repair after global routing 641 more. The clock and
 the port delays are those of every other unit.
 
-One max-slew violation remains in that run. A hold buffer added after
-global routing (BUFx2) drives waddr_in[0] of eight register files at
-457 ps against the limit of 320 ps. The flow repairs slew before the hold
-repair of that step and not after it, and the unit's pass figures do not
-include slew.
+The flow repairs slew and capacitance after global routing before its
+hold repair of that step, and not after it. In a run without a further
+repair, one of those hold buffers (BUFx2) drove waddr_in[0] of eight
+register files at 457 ps after routing, against the limit of 320 ps. A
+script at the end of global routing (syn/slew_repair.tcl) therefore
+repairs slew and capacitance once more and reroutes the changed nets. In
+the run of section 7.2 it added one buffer. Hold is then repaired again
+only if the worst hold slack has fallen below the margin, which it had not.
+A repeated hold repair also pads endpoints that already meet hold, and in
+a trial run it added 821 buffers.
 
 7.4 Missed Figures
 ------------------
