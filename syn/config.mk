@@ -58,16 +58,19 @@ export HOLD_SLACK_MARGIN   = 10
 export SETUP_SLACK_MARGIN  = 0
 export SKIP_LAST_GASP      = 1
 
+# The flow repairs slew and capacitance before its hold repair at the end of
+# global routing, so a hold buffer added there is never checked against the
+# limits. Both are repaired once more after that step.
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)slew_repair.tcl
+export HOLD_BUFFER_PERCENT  ?= 20
+
 # Every write bit of the channel estimate buffer runs from its input port to
 # six register files, whose clock pins sit about 200 ps down the clock tree
 # at WC. The port's minimum delay of 50 ps is taken from the ideal edge, so
 # each bit needs several hold buffers, and the flow's hold repair stops at
 # its limit of 20% of the cells. A second hold repair after CTS is allowed
-# more. Some hold buffers of the repair after global routing drive several
-# register files, and the flow checks no slew after that repair, so slew and
-# capacitance are repaired once more at the end of global routing.
+# more.
 ifeq ($(UNIT),mtn_hbuf)
   export POST_CTS_TCL          = $(SYN_DIR)hold_repair.tcl
-  export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)slew_repair.tcl
   export HOLD_BUFFER_PERCENT   = 100
 endif
