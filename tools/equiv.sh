@@ -1,10 +1,14 @@
 #!/usr/bin/env bash
 # =============================================================================
 # equiv.sh
-# Equivalence of one routed unit against its RTL
+# Equivalence of one netlist module against its RTL
 # =============================================================================
 
 # Usage: tools/equiv.sh UNIT NETLIST STAGES WORKDIR [name=value ..]
+# STAGES is a folder of synthesis stages for hints, or none. EQUIV_BOXES
+# names modules that both designs hold as boxes compared at their pins, and
+# the netlist must then lack their text. EQUIV_BUDGET_S, EQUIV_BUDGET_GB and
+# EQUIV_THREADS bound the checker.
 set -euo pipefail
 
 unit=$1
@@ -26,6 +30,7 @@ macro_libs=(
   "$nldm/fakeregfile_64x64.lib"
 )
 budget=${EQUIV_BUDGET_S:-3600}
+read -r -a boxes <<< "${EQUIV_BOXES:-}"
 
 # =============================================================================
 # Inputs one folder below the real working folder
@@ -35,13 +40,22 @@ rm -rf "$workdir"
 mkdir -p "$workdir/in"
 workdir=$(realpath "$workdir")
 cp "$netlist" "$workdir/in/net.v"
-cp -r "$stages" "$workdir/in/stages"
+
+# Stages can be large, so they are hard-linked where the file system allows.
+# The checker refuses a symbolic link.
+if [ "$stages" != none ]; then
+  cp -r --link "$(realpath "$stages")" "$workdir/in/stages" 2> /dev/null \
+    || cp -r "$stages" "$workdir/in/stages"
+fi
 
 # The register files come in as library cells without a function, so both
 # designs hold them as boxes compared at their pins
 lib_args=()
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   lib_args+=(--lib "$lib")
+done
+for box in "${boxes[@]}"; do
+  lib_args+=(--blackbox "$box")
 done
 param_args=()
 for param in "${params[@]}"; do
@@ -80,10 +94,18 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
-hints: ['in/stages']
 budget_wall_s: $budget
 report_json: report.json
 JOB
+if [ "$stages" != none ]; then
+  echo "hints: ['in/stages']" >> "$workdir/job.yaml"
+fi
+if [ -n "${EQUIV_BUDGET_GB:-}" ]; then
+  echo "budget_rss_gb: $EQUIV_BUDGET_GB" >> "$workdir/job.yaml"
+fi
+if [ -n "${EQUIV_THREADS:-}" ]; then
+  echo "threads: $EQUIV_THREADS" >> "$workdir/job.yaml"
+fi
 
 cd "$workdir"
 status=0
