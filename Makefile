@@ -366,14 +366,13 @@ pnr-%: $(PNR_DIR)/%/equiv.status
 	@[ "$$(cat $<)" = 0 ] || { echo "FAIL pnr-$*: equivalence exit $$(cat $<), remove $< to rerun"; exit 1; }
 	@echo "PASS pnr-$*"
 
-# Equivalence of the whole-block netlist of make synth, unit by unit. Each unit
-# module of the netlist is proved against the RTL of its unit, and the top
-# module against the RTL of mtn_mimo with the units as boxes compared at their
-# pins. The stages of the whole block do not serve as hints here, because
-# their one flat module has the ports of the block, so the checker leaves them
-# out (Matane-MIMO Synthesis Results, section 8).
-EQUIV_UNITS     ?= mtn_registers mtn_scheduler mtn_dma mtn_gram mtn_hbuf mtn_monitor \
-                   mtn_neumann mtn_cholesky mtn_former mtn_apply mtn_demapper mtn_normalizer
+# Equivalence of the whole-block netlist of make synth, unit by unit. Every
+# module of the netlist below the top is a unit kept by synthesis, and is
+# proved against the RTL of that unit. The top module is proved against the
+# RTL of mtn_mimo with the units as boxes compared at their pins, so logic
+# that synthesis flattened into the top is proved there. The stages of the
+# whole block do not serve as hints (Matane-MIMO Synthesis Results,
+# section 8.3).
 EQUIV_TOP       ?= mtn_mimo
 EQUIV_NETLIST   ?= $(BUILD)/syn/$(EQUIV_TOP).v
 EQUIV_STAGES    ?= none
@@ -381,23 +380,23 @@ EQUIV_BUDGET_S  ?= 3600
 EQUIV_BUDGET_GB ?= 16
 EQUIV_THREADS   ?= 3
 EQUIV_DIR       := $(BUILD)/equiv
+EQUIV_MODULES   := $(EQUIV_DIR)/modules
 
-.PRECIOUS: $(EQUIV_DIR)/modules/split.done $(EQUIV_DIR)/%/equiv.status
+.PRECIOUS: $(EQUIV_MODULES)/split.done $(EQUIV_DIR)/%/equiv.status
 
-$(EQUIV_DIR)/modules/split.done: $(EQUIV_NETLIST)
-	rm -rf $(EQUIV_DIR)/modules
-	$(PYTHON) syn/netlist_split.py $< $(EQUIV_DIR)/modules $(EQUIV_UNITS)
+$(EQUIV_MODULES)/split.done: $(EQUIV_NETLIST)
+	rm -rf $(EQUIV_MODULES)
+	$(PYTHON) syn/netlist_split.py $< $(EQUIV_MODULES) $(EQUIV_TOP)
 	touch $@
 
-# The top module's proof holds every unit as a box
-$(EQUIV_DIR)/%/equiv.status: $(EQUIV_DIR)/modules/split.done
+$(EQUIV_DIR)/%/equiv.status: $(EQUIV_MODULES)/split.done
 	rm -f $@
 	mkdir -p $(EQUIV_DIR)/$*
 	status=0; \
-	EQUIV_BOXES="$(if $(filter $(EQUIV_TOP),$*),$(EQUIV_UNITS))" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
-	EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) \
+	EQUIV_BOXES="$(if $(filter $(EQUIV_TOP),$*),$$(paste -s -d " " $(EQUIV_MODULES)/units.txt))" \
+	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) \
 	  /usr/bin/time -v -o $(EQUIV_DIR)/$*/time.txt \
-	  $(call equiv_run,$*,$(EQUIV_DIR)/modules/$*.v,$(EQUIV_STAGES),$(EQUIV_DIR)/$*/work) \
+	  $(call equiv_run,$*,$(EQUIV_MODULES)/$*.v,$(EQUIV_STAGES),$(EQUIV_DIR)/$*/work) \
 	  || status=$$?; \
 	echo $$status > $@; \
 	[ $$status -eq 0 ] || { echo "FAIL equivalence of $* (exit $$status)"; exit 1; }
@@ -409,12 +408,12 @@ equiv-%: $(EQUIV_DIR)/%/equiv.status
 # The top first, then the units one at a time from the smallest, so that one
 # proof holds the memory. A failing unit does not stop the others, and the
 # table fails the target on any miss.
-equiv: $(EQUIV_DIR)/modules/split.done
+equiv: $(EQUIV_MODULES)/split.done
 	status=0; \
-	for unit in $$($(PYTHON) syn/equiv_report.py --order $(EQUIV_DIR) $(EQUIV_TOP) $(EQUIV_UNITS)); do \
-	  $(MAKE) --no-print-directory equiv-$$unit || status=1; \
+	for module in $$($(PYTHON) syn/equiv_report.py --order $(EQUIV_DIR) $(EQUIV_TOP)); do \
+	  $(MAKE) --no-print-directory equiv-$$module || status=1; \
 	done; \
-	$(PYTHON) syn/equiv_report.py $(EQUIV_DIR) $(EQUIV_TOP) $(EQUIV_UNITS) || status=1; \
+	$(PYTHON) syn/equiv_report.py $(EQUIV_DIR) $(EQUIV_TOP) || status=1; \
 	exit $$status
 
 # Gate-level run of tb_top, with the units of the uplink path that pass

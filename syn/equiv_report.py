@@ -4,8 +4,7 @@
 # One line of equivalence figures per unit
 # =============================================================================
 
-# Usage: equiv_report.py EQUIV_DIR TOP UNIT ..
-#        equiv_report.py --order EQUIV_DIR TOP UNIT ..
+# Usage: equiv_report.py [--order] EQUIV_DIR TOP
 
 import json
 import re
@@ -39,10 +38,10 @@ def read_cells(equiv_dir):
     return cells
 
 
-def run_order(equiv_dir, top, units):
+def run_order(equiv_dir, top):
     cells = read_cells(equiv_dir)
-    present = sorted((unit for unit in units if unit in cells), key=lambda unit: cells[unit][0])
-    return [top] + present + [unit for unit in units if unit not in cells]
+    units = (equiv_dir / "modules" / "units.txt").read_text().split()
+    return [top] + sorted(units, key=lambda unit: cells[unit][0])
 
 
 def read_time(path):
@@ -73,8 +72,6 @@ def unit_row(equiv_dir, unit, cells):
     folder = equiv_dir / unit
     status_file = folder / "equiv.status"
     time_file = folder / "time.txt"
-    if unit not in cells:
-        return [unit, "-", "-", "-", "fail", "no module in the netlist"], False
     count, inner = cells[unit]
     size = f"{count:,}" + (f" + {inner} units" if inner else "")
     if not status_file.is_file() or not time_file.is_file():
@@ -91,20 +88,20 @@ def main():
     order = args[:1] == ["--order"]
     if order:
         args = args[1:]
-    if len(args) < 2:
-        print("usage: equiv_report.py [--order] EQUIV_DIR TOP UNIT ..", file=sys.stderr)
+    if len(args) != 2:
+        print("usage: equiv_report.py [--order] EQUIV_DIR TOP", file=sys.stderr)
         return 2
     equiv_dir = Path(args[0])
-    top, units = args[1], args[2:]
+    top = args[1]
 
     try:
         if order:
-            print(" ".join(run_order(equiv_dir, top, units)))
+            print(" ".join(run_order(equiv_dir, top)))
             return 0
         cells = read_cells(equiv_dir)
         rows = []
         passed = True
-        for unit in run_order(equiv_dir, top, units):
+        for unit in run_order(equiv_dir, top):
             row, unit_passed = unit_row(equiv_dir, unit, cells)
             rows.append(row)
             passed = passed and unit_passed

@@ -4,13 +4,11 @@
 # One file per module of a hierarchical netlist
 # =============================================================================
 
-# Usage: netlist_split.py NETLIST OUTDIR [BOX ..]
-# OUTDIR/<module>.v holds the module and every netlist module below it, but
-# for the modules named as boxes. OUTDIR/cells.tsv gives the instances of
-# each module.
+# Usage: netlist_split.py NETLIST OUTDIR TOP
+# Every module other than TOP is a unit, and OUTDIR/units.txt lists them.
+# OUTDIR/cells.tsv gives the cells and unit instances of each module.
 
 import re
-import shutil
 import sys
 from pathlib import Path
 
@@ -22,7 +20,9 @@ class SplitError(Exception):
     pass
 
 
-def read_modules(netlist, parts):
+# Each module is written as it is read, so that a large netlist is not held
+# in memory
+def split_modules(netlist, outdir):
     types = {}
     name = None
     part = None
@@ -35,7 +35,7 @@ def read_modules(netlist, parts):
                     if name in types:
                         raise SplitError(f"module {name} is defined twice")
                     types[name] = {}
-                    part = open(parts / f"{len(types)}.v", "w")
+                    part = open(outdir / f"{name}.v", "w")
                     part.write(line)
                 continue
             part.write(line)
@@ -49,56 +49,40 @@ def read_modules(netlist, parts):
                 types[name][kind] = types[name].get(kind, 0) + 1
     if name is not None:
         raise SplitError(f"module {name} has no endmodule")
-    if not types:
-        raise SplitError(f"no module in {netlist}")
     return types
 
 
-def below(name, types, boxes, seen):
-    if name in seen or name in boxes:
-        return
-    seen.append(name)
-    for kind in types[name]:
-        if kind in types:
-            below(kind, types, boxes, seen)
-
-
 def main():
-    if len(sys.argv) < 3:
-        print("usage: netlist_split.py NETLIST OUTDIR [BOX ..]", file=sys.stderr)
+    if len(sys.argv) != 4:
+        print("usage: netlist_split.py NETLIST OUTDIR TOP", file=sys.stderr)
         return 2
     netlist = Path(sys.argv[1])
     outdir = Path(sys.argv[2])
-    boxes = set(sys.argv[3:])
+    top = sys.argv[3]
 
-    # Each module goes to a part file first, so that a large netlist is not
-    # held in memory
-    parts = outdir / "parts"
-    parts.mkdir(parents=True, exist_ok=True)
+    outdir.mkdir(parents=True, exist_ok=True)
     try:
-        types = read_modules(netlist, parts)
+        types = split_modules(netlist, outdir)
+        if top not in types:
+            raise SplitError(f"no module {top} in {netlist}")
+        units = [name for name in types if name != top]
+
+        # A unit is proved against its RTL alone, so it must hold cells only
+        for unit in units:
+            inner = sorted(kind for kind in types[unit] if kind in types)
+            if inner:
+                raise SplitError(f"unit {unit} holds the modules " + " ".join(inner))
     except (OSError, SplitError) as error:
         print(f"FAIL split: {error}", file=sys.stderr)
         return 1
 
-    # A box without a module of its own is left to its proof, which fails
-    for name in sorted(boxes - set(types)):
-        print(f"no module {name} in {netlist}", file=sys.stderr)
-
-    index = {name: parts / f"{number}.v" for number, name in enumerate(types, start=1)}
-    rows = ["module\tcells\tmodules\n"]
+    rows = ["module\tcells\tunits\n"]
     for name in types:
-        seen = []
-        below(name, types, boxes - {name}, seen)
-        with open(outdir / f"{name}.v", "w") as out:
-            for kind in seen:
-                with open(index[kind]) as part:
-                    shutil.copyfileobj(part, out)
         cells = sum(count for kind, count in types[name].items() if kind not in types)
         inner = sum(count for kind, count in types[name].items() if kind in types)
         rows.append(f"{name}\t{cells}\t{inner}\n")
-    shutil.rmtree(parts)
     (outdir / "cells.tsv").write_text("".join(rows))
+    (outdir / "units.txt").write_text("".join(f"{unit}\n" for unit in units))
     return 0
 
 
