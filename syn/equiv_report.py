@@ -64,8 +64,9 @@ def reason(work):
         report = json.loads(path.read_text())
     except json.JSONDecodeError:
         return "report unreadable"
-    words = " ".join(str(report.get(key) or "") for key in ("end", "budget", "why")).split()
-    return " ".join(words)[:60]
+    why = " ".join(str(report.get("why") or report.get("end") or "").split())
+    budget = report.get("budget")
+    return (f"{budget} budget: {why}" if budget else why)[:72]
 
 
 def unit_row(equiv_dir, unit, cells):
