@@ -475,17 +475,107 @@ lack of time. None of them can be reduced (section 7.3).
 8. Equivalence
 ==============
 
-``make pnr`` proves the routed netlist of each unit equal to the RTL of
-the unit at the same parameters with the equivalence checker. The reference
-is written from the RTL with the defines of synthesis, the register files
-are library cells without a function in both designs and are compared at
-their pins, and clk_i is the only clock. Registers are not paired one to one,
-every power-up state of the netlist must act as some power-up state of the
-reference, and where the reference leaves a value unknown the netlist must
-agree for every value it can hold.
-The stages of the unit's synthesis serve as hints. Only a proof passes. A
-difference, an undecided proof or a time-out after one hour is a failure.
-The results are in the table of section 7.2.
+8.1 Settings
+------------
+
+The equivalence checker proves each netlist equal to the RTL at the same
+parameters. The reference is written from the RTL with the defines of
+synthesis, the register files are library cells without a function in both
+designs and are compared at their pins, and clk_i is the only clock.
+Registers are not paired one to one, every power-up state of the netlist
+must act as some power-up state of the reference, and where the reference
+leaves a value unknown the netlist must agree for every value it can hold.
+Only a proof passes. A difference, an undecided proof or a time-out after
+one hour is a failure.
+
+8.2 Routed Units
+----------------
+
+``make pnr`` proves the routed netlist of each unit equal to the RTL of the
+unit, with the stages of the unit's synthesis as hints. The results are in
+the table of section 7.2.
+
+8.3 Whole Block
+---------------
+
+``make equiv`` proves the whole-block netlist of ``make synth`` equal to
+the RTL unit by unit. Synthesis keeps each unit as a module with the ports
+of its text (section 2), so every module below the top of the netlist is
+proved against the RTL of its unit at the sizes of mtn_pkg. The top module
+is proved against the RTL of mtn_mimo with the units held as boxes in both
+designs and compared at their pins, so logic that synthesis flattens into
+the top is proved with the top. The proofs run one at a time, the top
+first and then the units from the smallest, each with three threads and a
+budget of one hour and 16 GB. A proof stopped by either budget has no
+answer and fails.
+
+Two deliberate faults were planted in copies of netlist modules to show
+that the flow fails. A copy of the top module of the block with two bits
+of the former's free_bank_i pin swapped, and a copy of the job queue of a
+small scheduler netlist with one NAND gate turned into a NOR, were each
+reported as differing (exit 1). A wall budget of 1 s and a memory budget
+of 0.05 GB each ended a proof with no answer (exit 2).
+
+The stages of the whole-block synthesis do not serve as hints, for two
+reasons. The checker takes no hint file over 64 MiB, and the register
+ladder of these stages is 72 MB, so a unit proof given them runs as if it
+had none. The stages also hold the block as one flat module with the ports
+of mtn_mimo, and the checker leaves out every stage whose ports or boxes
+differ from those of the reference. On a small netlist of the scheduler
+with its three submodules kept in the same way, it read none of the 22
+stages in the proof of the job queue or of the top. The stages of a
+separate synthesis of the unit do not help either. Given as hints to the
+proof of the monitor module, they raised its time from 70 s to 256 s and
+its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
+without hints.
+
+The results for the netlist of ``make synth`` at e50cf1d (4,403,869 cells)
+are listed below. Cells are the library cells and register files of each
+module, and time and peak memory are those of the proof with the writing of
+its reference, on a shared machine of eight cores.
+
+.. table:: Whole-block netlist by module (make equiv)
+
+   ============== ========= ========= ======== =========== ==========================
+   Module         Cells     Result    Time     Peak memory Note
+   ============== ========= ========= ======== =========== ==========================
+   mtn_mimo (top) 2,504     pass      2 s      0.1 GB      12 unit boxes compared at
+                                                           their pins
+   mtn_hbuf       2,152     pass      1 s      0.1 GB
+   mtn_scheduler  18,931    pass      6 s      0.1 GB
+   mtn_registers  20,836    pass      20 s     0.3 GB
+   mtn_monitor    35,580    pass      70 s     0.6 GB
+   mtn_dma        46,970    pass      28 s     0.5 GB
+   mtn_normalizer 93,223    no answer 3,590 s  3.0 GB      time-out, 10,738 points
+                                                           undecided
+   mtn_cholesky   171,961   pass      310 s    1.5 GB      budget of 3,200 s
+   mtn_demapper   387,297   no answer 424 s    2.8 GB      stopped by the system for
+                                                           lack of memory (1)
+   mtn_gram       541,849   not run
+   mtn_former     975,484   not run
+   mtn_neumann    1,047,912 not run
+   mtn_apply      1,059,170 not run
+   ============== ========= ========= ======== =========== ==========================
+
+(1) The operating system stopped the checker when the machine ran out of
+memory, which other jobs shared.
+
+The normalizer module gave no answer within the hour. The checker left
+10,738 compare points undecided, and found no partner in the netlist for
+3,807 of the 16,245 register bits of the reference (12,438 in the
+netlist). It named some of them as merged or constant. No second attempt
+with another setting was made on the normalizer, for lack of time. One
+setting was tried on the monitor instead, a register ladder cut for the
+unit from the whole-block stages with the unit module itself as its one
+stage. The checker took it, but the proof was stopped after 600 s on one
+thread, against 70 s without hints on three, so it was not used.
+
+The proofs of the Cholesky module and of the demapper ran with budgets of
+3,200 s and 2,400 s, for lack of time. The demapper was not run again,
+and the Gram array, the former, the Neumann unit and the filter
+application were not run, for the same reason. The whole-block netlist is
+therefore not proved equal to the RTL. Seven of its thirteen modules are
+proved, which hold 298,934 of its 4,403,869 cells.
 
 9. Gate-Level Simulation
 ========================
