@@ -563,12 +563,17 @@ memory, which other jobs shared.
 The normalizer module gave no answer within the hour. The checker left
 10,738 compare points undecided, and found no partner in the netlist for
 3,807 of the 16,245 register bits of the reference (12,438 in the
-netlist). It named some of them as merged or constant. No second attempt
-with another setting was made on the normalizer, for lack of time. One
-setting was tried on the monitor instead, a register ladder cut for the
-unit from the whole-block stages with the unit module itself as its one
-stage. The checker took it, but the proof was stopped after 600 s on one
-thread, against 70 s without hints on three, so it was not used.
+netlist). It named some of them as merged or constant. The ladder of the
+whole-block stages records the fate of each of these registers, so the
+second attempt was given, as hints, the lines of that ladder for the
+normalizer with the unit's prefix taken off and the unit module itself as
+its one stage. That attempt ran with a budget of 1,800 s and 4 GB, and was
+stopped after 253 s at 1.6 GB, when other jobs left the machine with
+466 MB of free memory. The same kind of ladder, cut for the monitor, was
+taken by the checker, but that proof was stopped after 600 s on one
+thread, against 70 s without hints on three. Whether such a ladder helps
+a large unit is therefore not known, and ``make equiv`` does not cut
+one.
 
 The proofs of the Cholesky module and of the demapper ran with budgets of
 3,200 s and 2,400 s, for lack of time. The demapper was not run again,

@@ -184,7 +184,7 @@ check, with its reason. None of them fails `make ci`.
 
 - The margin of 20 ps aimed at for every path is not reached. The whole-block synthesis at 9faea0e (`make synth`) meets 2,083 ps by 1 ps, with 1 ps on the Neumann series operand y2_y_q to the product array and 1 ps on prdata_o (Matane-MIMO Synthesis Results, sections 2 and 6). The paths that missed at c16f062 are no longer among the worst. The RTL of this release adds one flag register and a select on phi to that run's logic. Two earlier whole-block runs of this round were stopped for lack of memory, so no second run was made.
 - Layout (`make pnr`) passes for mtn_registers, mtn_scheduler, mtn_monitor, mtn_normalizer, mtn_cholesky and mtn_demapper at full size, and for the filter application at 16 antennas and 4 layers, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC and a proved equivalence (Matane-MIMO Synthesis Results, section 7).
-- The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA and Cholesky pass. The normalizer gives no answer within the hour, with 10,738 points undecided. The demapper's proof was stopped by the operating system after 424 s, when the shared machine ran out of memory, and was not run again for lack of time. The Gram array, the former, the Neumann unit and the filter application were not run, for the same reason. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
+- The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA and Cholesky pass. The normalizer gives no answer within the hour, with 10,738 points undecided, and a second attempt with a register ladder cut from the whole-block stages was stopped after 253 s when the shared machine ran short of memory. The demapper's proof was stopped by the operating system after 424 s, when the shared machine ran out of memory, and was not run again for lack of time. The Gram array, the former, the Neumann unit and the filter application were not run, for the same reason. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
 - mtn_hbuf and mtn_dma miss layout. The router leaves DRC violations at the pin edges of fakeregfile_128x64, whose power bars on M4 come within 48 nm of its signal pins: 1,748 at best for mtn_hbuf after four runs, and 3,329 for mtn_dma after one. mtn_dma also misses hold at BC by 14.9 ps after global routing (job_ctx_i[24] to est_last_row_q[0]), where hold repair stopped at its buffer limit. Neither has a final timing report or an equivalence check.
 - The Gram array, the former and the Neumann unit were not laid out, for lack of time. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
 - The gate-level run (`make gls`) covers the smoke test with the routed netlists of mtn_registers, mtn_scheduler, mtn_monitor and mtn_cholesky and the other units in RTL. The whole-block netlist of `make synth` was not simulated, for lack of time, and the netlists of the normalizer and the demapper cannot replace their RTL, because their unpacked bank_const_i port is flattened into one vector.
