@@ -29,7 +29,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
-.PHONY: ci lint test elab synth pnr gls coverage formal formal-prove mutants mutants-draw clean
+.PHONY: ci lint test elab synth pnr equiv gls coverage formal formal-prove mutants mutants-draw clean
 .PHONY: lint-verilator lint-slang lint-format test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 .PHONY: test-throughput
 
@@ -369,6 +369,56 @@ $(PNR_DIR)/%/equiv.status: $(PNR_DIR)/%/layout.done
 pnr-%: $(PNR_DIR)/%/equiv.status
 	@[ "$$(cat $<)" = 0 ] || { echo "FAIL pnr-$*: equivalence exit $$(cat $<), remove $< to rerun"; exit 1; }
 	@echo "PASS pnr-$*"
+
+# Equivalence of the whole-block netlist of make synth, unit by unit. Every
+# module of the netlist below the top is a unit kept by synthesis, and is
+# proved against the RTL of that unit. The top module is proved against the
+# RTL of mtn_mimo with the units as boxes compared at their pins, so logic
+# that synthesis flattened into the top is proved there. The stages of the
+# whole block do not serve as hints (Matane-MIMO Synthesis Results,
+# section 8.3).
+EQUIV_TOP       ?= mtn_mimo
+EQUIV_NETLIST   ?= $(BUILD)/syn/$(EQUIV_TOP).v
+EQUIV_STAGES    ?= none
+EQUIV_BUDGET_S  ?= 3600
+EQUIV_BUDGET_GB ?= 16
+EQUIV_THREADS   ?= 3
+EQUIV_DIR       := $(BUILD)/equiv
+EQUIV_MODULES   := $(EQUIV_DIR)/modules
+
+.PRECIOUS: $(EQUIV_MODULES)/split.done $(EQUIV_DIR)/%/equiv.status
+
+$(EQUIV_MODULES)/split.done: $(EQUIV_NETLIST)
+	rm -rf $(EQUIV_MODULES)
+	$(PYTHON) syn/netlist_split.py $< $(EQUIV_MODULES) $(EQUIV_TOP)
+	touch $@
+
+$(EQUIV_DIR)/%/equiv.status: $(EQUIV_MODULES)/split.done
+	rm -f $@
+	mkdir -p $(EQUIV_DIR)/$*
+	status=0; \
+	EQUIV_BOXES="$(if $(filter $(EQUIV_TOP),$*),$$(paste -s -d " " $(EQUIV_MODULES)/units.txt))" \
+	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) \
+	  /usr/bin/time -v -o $(EQUIV_DIR)/$*/time.txt \
+	  $(call equiv_run,$*,$(EQUIV_MODULES)/$*.v,$(EQUIV_STAGES),$(EQUIV_DIR)/$*/work) \
+	  || status=$$?; \
+	echo $$status > $@; \
+	[ $$status -eq 0 ] || { echo "FAIL equivalence of $* (exit $$status)"; exit 1; }
+
+equiv-%: $(EQUIV_DIR)/%/equiv.status
+	@[ "$$(cat $<)" = 0 ] || { echo "FAIL equiv-$*: equivalence exit $$(cat $<), remove $< to rerun"; exit 1; }
+	@echo "PASS equiv-$*"
+
+# The top first, then the units one at a time from the smallest, so that one
+# proof holds the memory. A failing unit does not stop the others, and the
+# table fails the target on any miss.
+equiv: $(EQUIV_MODULES)/split.done
+	status=0; \
+	for module in $$($(PYTHON) syn/equiv_report.py --order $(EQUIV_DIR) $(EQUIV_TOP)); do \
+	  $(MAKE) --no-print-directory equiv-$$module || status=1; \
+	done; \
+	$(PYTHON) syn/equiv_report.py $(EQUIV_DIR) $(EQUIV_TOP) || status=1; \
+	exit $$status
 
 # Gate-level run of tb_top on the whole-block netlist of synthesis, or with
 # GLS_UNITS set, on the routed netlists of those units with the rest in RTL.
