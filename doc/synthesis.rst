@@ -380,6 +380,8 @@ The settings are listed below.
    Hold repair margin       10 ps
    Hold repair buffers      at most 20% of the cells, with the exception of
                             section 7.3
+   Slew and capacitance     repaired again after the last hold repair of
+                            global routing (syn/slew_repair.tcl)
    ======================== =================================================
 
 A port of a unit faces a register of a neighbouring unit. In the unit runs
@@ -431,16 +433,19 @@ the layout.
    mtn_normalizer full     121,985      13,688    25%     +146.7     0.0     +22.3     0     0     0     0        pass        5.4
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        7.7
    mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0     0     0        pass        11.3
-   mtn_dma        full     92,532 (1)   n/a       37% (1) +240.7 (1) 0.0 (1) -14.9 (1) n/a   n/a   3,329 n/a      not run     11.7
+   mtn_dma        full     94,604       24,510    36%     +115.7     0.0     +6.3      0     0     0     0        pass        5.4
    mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
    mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0     0     0        pass        26.9
-   mtn_gram       full     not laid out
-   mtn_former     full     not laid out
-   mtn_neumann    full     not laid out
+   mtn_gram       full     644,009      87,561    56%     +23.3      0.0     +10.7     0     0     0     0        pass        23.8
+   mtn_former     full     1,216,067    150,159   58%     +50.9      0.0     -10.0 (1) 71    0     0     0        pass        83.8
+   mtn_neumann    full     not laid out (2)
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-(1) After global routing. Extraction refuses the routed layout of mtn_dma
-because of its shorts, so it has no final report.
+(1) At WC, on 14 endpoints. The report gives the worst hold slack over
+both corners, and the hold slack at BC alone was not read.
+
+(2) Both runs were stopped by the operating system for lack of memory
+(section 7.4).
 
 The rows of mtn_registers, mtn_monitor, mtn_normalizer and mtn_cholesky
 were laid out from the RTL at e9cffba, the logic of this release. The other
@@ -448,16 +453,20 @@ rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
 mtn_apply and mtn_demapper build the same logic as this release (the
 scheduler differs only in assertions that synthesis does not read). The
 row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
-9c4e8e1 on two threads. The slew and capacitance counts of the other rows
-were read later from the final metrics and reports of the runs that gave
-their other figures. The equivalence check of mtn_demapper took 464 s
-and 8.8 GB.
+9c4e8e1 on two threads. The rows of mtn_dma, mtn_gram and mtn_former
+were laid out from the RTL at e50cf1d, the logic of this release, on four
+threads beside other layouts, mtn_dma and mtn_former without the slew
+repair of section 7.3. The slew and capacitance counts of the rows laid
+out before that repair existed were read later from the final metrics
+and reports of the runs that gave their other figures. The equivalence
+checks of mtn_demapper, mtn_gram and mtn_former took 464 s and 8.8 GB,
+419 s and 11.2 GB, and 876 s and 19.3 GB.
 
 7.3 Sizes and Floorplans
 ------------------------
 
-Every unit is laid out at full size but the filter application, which was
-built with its own parameters at 16 antennas and 4 layers
+Every unit that was laid out ran at full size but the filter application,
+which was built with its own parameters at 16 antennas and 4 layers
 (``PNR_PARAMS_mtn_apply``), 190,407 cells in synthesis against 973,975 at
 full size. The Gram array, the monitor, the Neumann unit, the Cholesky
 array, the former, the demapper and the normalizer have no size
@@ -479,14 +488,10 @@ A few units take settings of their own, as listed below.
    ============== ======================= =====================================
    mtn_monitor    core utilization 12%    7,825 port bits must fit the die edge
    mtn_normalizer core utilization 20%    7,632 port bits must fit the die edge
-   mtn_dma        core utilization 30%    spreads 33 register files
+   mtn_dma        core utilization 30%    spreads 57 register files
    mtn_hbuf       second hold repair      write bits need more hold buffers
                   after CTS, buffers up   than 20% of the cells
                   to 100% of the cells
-   mtn_hbuf       slew and capacitance    hold buffers of global routing
-                  repair after the last   drive several register files
-                  hold repair of global
-                  routing
    ============== ======================= =====================================
 
 Every write bit of mtn_hbuf runs from its input port through one input
@@ -505,8 +510,9 @@ hold repair of that step, and not after it. In a run without a further
 repair, one of those hold buffers (BUFx2) drove waddr_in[0] of eight
 register files at 457 ps after routing, against the limit of 320 ps. A
 script at the end of global routing (syn/slew_repair.tcl) therefore
-repairs slew and capacitance once more and reroutes the changed nets. In
-the run of section 7.2 it added one buffer. Hold is then repaired again
+repairs slew and capacitance once more and reroutes the changed nets. It
+was written for mtn_hbuf and then set for every unit. In the mtn_hbuf run
+of section 7.2 it added one buffer. Hold is then repaired again
 only if the worst hold slack has fallen below the margin, which it had not.
 A repeated hold repair also pads endpoints that already meet hold, and in
 a trial run it added 821 buffers.
@@ -514,9 +520,31 @@ a trial run it added 821 buffers.
 7.4 Missed Figures
 ------------------
 
-The Gram array (540,209), the
-former (882,510) and the Neumann unit (1,081,248) were not laid out, for
-lack of time. None of them can be reduced (section 7.3).
+Two units did not pass, as listed below.
+
+.. table:: Units that did not pass layout
+
+   =========== ========================================= ==================
+   Unit        Best figure                               Runs
+   =========== ========================================= ==================
+   mtn_former  hold -10.0 ps at WC on 14 endpoints, 71   one, 84 minutes
+               max-slew violations
+   mtn_neumann no layout                                 two, both stopped
+                                                         for lack of memory
+   =========== ========================================= ==================
+
+The hold misses of mtn_former run from the read data of the G store's
+register file (u_g_store) into the registers of the triangular stage.
+Most of the 71 slew violations lie on hold buffers added after global
+routing, which the slew repair of section 7.3 now covers. That repair was
+set for every unit after this run had started. A second run with it was
+started late, and its figures are not part of this table.
+
+The Neumann unit was laid out at full size twice, each time beside another
+layout. The first run was stopped at CTS at 11.4 GB and the second during
+the resizing after placement at 7.4 GB, both by the operating system for
+lack of memory. It has no size parameters (section 7.3), so it could not be
+reduced.
 
 8. Equivalence
 ==============
