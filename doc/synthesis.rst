@@ -623,16 +623,16 @@ its reference, on a shared machine of eight cores.
    mtn_normalizer 93,223    no answer 3,590 s  3.0 GB      time-out, 10,738 points
                                                            undecided
    mtn_cholesky   171,961   pass      310 s    1.5 GB      budget of 3,200 s
-   mtn_demapper   387,297   no answer 424 s    2.8 GB      stopped by the system for
-                                                           lack of memory (1)
+   mtn_demapper   387,297   pass      1,939 s  2.7 GB      second run (1)
    mtn_gram       541,849   not run
    mtn_former     975,484   not run
    mtn_neumann    1,047,912 not run
    mtn_apply      1,059,170 not run
    ============== ========= ========= ======== =========== ==========================
 
-(1) The operating system stopped the checker when the machine ran out of
-memory, which other jobs shared.
+(1) The first run, with a budget of 2,400 s, was stopped by the operating
+system after 424 s at 2.8 GB, when the machine, which other jobs shared,
+ran out of memory. The second ran with the budget of one hour.
 
 The normalizer module gave no answer within the hour. The checker left
 10,738 compare points undecided, and found no partner in the netlist for
@@ -649,12 +649,11 @@ thread, against 70 s without hints on three. Whether such a ladder helps
 a large unit is therefore not known, and ``make equiv`` does not cut
 one.
 
-The proofs of the Cholesky module and of the demapper ran with budgets of
-3,200 s and 2,400 s, for lack of time. The demapper was not run again,
-and the Gram array, the former, the Neumann unit and the filter
+The proof of the Cholesky module ran with a budget of 3,200 s, for lack
+of time. The Gram array, the former, the Neumann unit and the filter
 application were not run, for the same reason. The whole-block netlist is
-therefore not proved equal to the RTL. Seven of its thirteen modules are
-proved, which hold 298,934 of its 4,403,869 cells.
+therefore not proved equal to the RTL. Eight of its thirteen modules are
+proved, which hold 686,231 of its 4,403,869 cells.
 
 9. Gate-Level Simulation
 ========================
