@@ -624,7 +624,7 @@ its reference, on a shared machine of eight cores.
                                                            undecided
    mtn_cholesky   171,961   pass      310 s    1.5 GB      budget of 3,200 s
    mtn_demapper   387,297   pass      1,939 s  2.7 GB      second run (1)
-   mtn_gram       541,849   not run
+   mtn_gram       541,849   pass      1,513 s  3.2 GB
    mtn_former     975,484   not run
    mtn_neumann    1,047,912 not run
    mtn_apply      1,059,170 not run
@@ -650,10 +650,10 @@ a large unit is therefore not known, and ``make equiv`` does not cut
 one.
 
 The proof of the Cholesky module ran with a budget of 3,200 s, for lack
-of time. The Gram array, the former, the Neumann unit and the filter
-application were not run, for the same reason. The whole-block netlist is
-therefore not proved equal to the RTL. Eight of its thirteen modules are
-proved, which hold 686,231 of its 4,403,869 cells.
+of time. The former, the Neumann unit and the filter application were not
+run, for the same reason. The whole-block netlist is therefore not proved
+equal to the RTL. Nine of its thirteen modules are proved, which hold
+1,228,080 of its 4,403,869 cells.
 
 9. Gate-Level Simulation
 ========================

@@ -152,7 +152,7 @@ runs every top-level test named in the table.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | -24 ps at e50cf1d, each unit kept as a module (4.40 M cells, 619,192 registers); 1 ps flat at 9faea0e | `make synth` |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC), no max-slew or max-capacitance violation and a proved equivalence | every unit | 10 of 12 (9 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
-| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 8 of 13 modules at e50cf1d (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper), 686,231 of 4,403,869 cells | `make equiv` |
+| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 9 of 13 modules at e50cf1d (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array), 1,228,080 of 4,403,869 cells | `make equiv` |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,472 cycles after reset, netlist of e50cf1d, 128 to 220 s and at most 9.3 GB | `make gls` |
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
@@ -184,7 +184,7 @@ check, with its reason. None of them fails `make ci`.
 
 - The whole-block synthesis of this release (`make synth` at e50cf1d, each unit kept as a module) misses 2,083 ps by 24 ps by the layout estimate, on template_read_q to prdata_o inside mtn_registers, which the flat run at 9faea0e met by 1 ps, and the margin of 20 ps aimed at for every path is not reached. template_read_q needs no reset, so a register without one is the intended mend. A further whole-block run to measure it did not fit the machine: the run with mtn_registers flattened into the top was stopped by the operating system at 23.5 GB (Matane-MIMO Synthesis Results, section 2).
 - Layout (`make pnr`) passes for ten of the twelve units, mtn_registers, mtn_scheduler, mtn_hbuf, mtn_dma, mtn_monitor, mtn_normalizer, mtn_cholesky, mtn_demapper and mtn_gram at full size and the filter application at 16 antennas and 4 layers, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC, no slew or capacitance violation and a proved equivalence (Matane-MIMO Synthesis Results, section 7).
-- The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky and demapper pass. The normalizer gives no answer within the hour, with 10,738 points undecided, and a second attempt with a register ladder cut from the whole-block stages was stopped after 253 s when the shared machine ran short of memory. The demapper passed on its second run (1,939 s), after the first was stopped by the operating system when the shared machine ran out of memory. The Gram array, the former, the Neumann unit and the filter application were not run, for lack of time. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
+- The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gives no answer within the hour, with 10,738 points undecided, and a second attempt with a register ladder cut from the whole-block stages was stopped after 253 s when the shared machine ran short of memory. The demapper passed on its second run (1,939 s), after the first was stopped by the operating system when the shared machine ran out of memory. The former, the Neumann unit and the filter application (0.98 to 1.06 million cells each) were not run, for lack of time. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
 - mtn_former misses layout. It routes with no DRC violation and meets setup at WC by 50.9 ps, but misses hold by 10.0 ps at WC on 14 paths from the G store's register file into the triangular stage and has 71 max-slew violations, most on hold buffers, because it was laid out before the slew repair after global routing was set for every unit. Its routed netlist is proved equal to the RTL. A second run with the slew repair was started late and is not part of these figures.
 - mtn_neumann (1.07 million cells in its unit synthesis) has no layout. Both runs at full size were stopped by the operating system for lack of memory while other layouts shared the machine, at CTS at 11.4 GB and in placement at 7.4 GB. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
 - The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
