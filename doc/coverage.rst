@@ -70,38 +70,42 @@ name, and when a line of the data cannot be parsed. The C++ is compiled at
 4. Line and Branch Results
 ==========================
 
-The figures below come from ``make coverage`` with JOBS=3 at commit
-40881a0, which ran the unit testbenches on seeds 1 and 2 and the 61 runs
-of the top-level regression of that commit. Every run passed. The
-exclusion of section 2 removed 85 lines and 42 branches, all of them in
-checks. The top module's branches are the direction multiplexers of the
+The figures below come from ``make coverage`` in the CI run of commit
+23d5e57, which ran the unit testbenches on seeds 1 and 2 and every run of
+the top-level regression of that commit. Every run passed. The 90% target
+applies to the totals. The branches of common fall below it because the
+RAM wrapper's testbench builds it at 21 shapes, and the branches that read
+past the last word stay unreached in each of them, because the wrapper's
+assertions forbid such addresses. The exclusion of section 2 removed 171
+lines and 96 branches, all of them in checks. The top module's branches are the direction multiplexers of the
 downlink, which the downlink tests now take.
 
 .. table:: Coverage by unit
 
    ============ ================= ================= ===========
-   Folder       Lines             Branches          Target met
+   Folder       Lines             Branches          Above 90%
    ============ ================= ================= ===========
-   apply        354/356    99.4%  133/135    98.5%  yes
-   cholesky     353/370    95.4%  152/160    95.0%  yes
-   common       43/43     100.0%  198/208    95.2%  yes
-   demapper     675/678    99.6%  188/190    98.9%  yes
-   dma          482/485    99.4%  206/211    97.6%  yes
-   former       788/814    96.8%  241/257    93.8%  yes
-   gram         319/322    99.1%  127/129    98.4%  yes
-   monitor      222/222   100.0%  79/79     100.0%  yes
-   neumann      466/469    99.4%  137/139    98.6%  yes
-   normalizer   343/346    99.1%  102/106    96.2%  yes
-   registers    236/237    99.6%  99/100     99.0%  yes
-   scheduler    319/324    98.5%  139/143    97.2%  yes
-   top          13/13     100.0%  26/26     100.0%  yes
-   Total        4613/4679  98.6%  1827/1883  97.0%  yes
+   apply        354/356     99.4% 133/135     98.5% yes
+   cholesky     345/362     95.3% 152/160     95.0% yes
+   common       56/59       94.9% 330/386     85.5% branches no
+   demapper     675/678     99.6% 188/190     98.9% yes
+   dma          424/427     99.3% 206/211     97.6% yes
+   former       711/734     96.9% 243/258     94.2% yes
+   gram         309/312     99.0% 123/125     98.4% yes
+   monitor      204/205     99.5% 75/76       98.7% yes
+   neumann      421/421    100.0% 119/119    100.0% yes
+   normalizer   344/347     99.1% 102/106     96.2% yes
+   registers    240/241     99.6% 99/100      99.0% yes
+   scheduler    319/324     98.5% 139/143     97.2% yes
+   top          13/13      100.0% 26/26      100.0% yes
+   Total        4415/4479   98.6% 1935/2035   95.1% yes
    ============ ================= ================= ===========
 
-Every folder meets the target. The files below 90% are mtn_x_rows (72% of
-branches), mtn_cmac (87% of lines, 78% of branches), mtn_neumann_gain (82%
-of branches), mtn_ram_1r1w (83% of branches), mtn_chol_root (88% of lines
-and branches) and mtn_g_store (88% of branches). The areas below were
+Every folder but common is above 90%. The files below 90% are
+mtn_ram_1r1w (78% of branches), mtn_layer_shift (70% of lines, 60% of
+branches), mtn_x_rows (77% of branches), mtn_cmac (87% of lines, 79% of
+branches), mtn_chol_root (88% of lines and branches) and mtn_g_store (88%
+of branches). The areas below were
 found in an earlier run of the same target. They were not read again
 against the annotation of this run.
 

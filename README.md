@@ -147,7 +147,7 @@ runs every top-level test named in the table.
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
-| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.6% lines, 97.0% branches | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.6% lines, 95.1% branches | `make coverage` |
 | Cover points of the test plan, every top-level test | every bin hit | 122 of 122 bins in 24 points | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | -24 ps at e50cf1d, each unit kept as a module (4.40 M cells, 619,192 registers); 1 ps flat at 9faea0e | `make synth` |
