@@ -527,8 +527,8 @@ Two units did not pass, as listed below.
    =========== ========================================= ==================
    Unit        Best figure                               Runs
    =========== ========================================= ==================
-   mtn_former  hold -10.0 ps at WC on 14 endpoints, 71   one, 84 minutes
-               max-slew violations
+   mtn_former  hold -10.0 ps at WC on 14 endpoints, 71   two, 84 and 79
+               max-slew violations (first run)           minutes
    mtn_neumann no layout                                 two, both stopped
                                                          for lack of memory
    =========== ========================================= ==================
@@ -537,8 +537,10 @@ The hold misses of mtn_former run from the read data of the G store's
 register file (u_g_store) into the registers of the triangular stage.
 Most of the 71 slew violations lie on hold buffers added after global
 routing, which the slew repair of section 7.3 now covers. That repair was
-set for every unit after this run had started. A second run with it was
-started late, and its figures are not part of this table.
+set for every unit after this run had started. The second run, with that
+repair, ended detailed routing with 270 DRC violations, and extraction
+refused its layout because 60 nets touch metal of another net, so it has
+no timing report. The first run stays the best figure.
 
 The Neumann unit was laid out at full size twice, each time beside another
 layout. The first run was stopped at CTS at 11.4 GB and the second during

@@ -185,7 +185,7 @@ check, with its reason. None of them fails `make ci`.
 - The whole-block synthesis of this release (`make synth` at e50cf1d, each unit kept as a module) misses 2,083 ps by 24 ps by the layout estimate, on template_read_q to prdata_o inside mtn_registers, which the flat run at 9faea0e met by 1 ps, and the margin of 20 ps aimed at for every path is not reached. template_read_q needs no reset, so a register without one is the intended mend. A further whole-block run to measure it did not fit the machine: the run with mtn_registers flattened into the top was stopped by the operating system at 23.5 GB (Matane-MIMO Synthesis Results, section 2).
 - Layout (`make pnr`) passes for ten of the twelve units, mtn_registers, mtn_scheduler, mtn_hbuf, mtn_dma, mtn_monitor, mtn_normalizer, mtn_cholesky, mtn_demapper and mtn_gram at full size and the filter application at 16 antennas and 4 layers, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC, no slew or capacitance violation and a proved equivalence (Matane-MIMO Synthesis Results, section 7).
 - The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gives no answer within the hour, with 10,738 points undecided, and a second attempt with a register ladder cut from the whole-block stages was stopped after 253 s when the shared machine ran short of memory. The demapper passed on its second run (1,939 s), after the first was stopped by the operating system when the shared machine ran out of memory. The former, the Neumann unit and the filter application (0.98 to 1.06 million cells each) were not run, for lack of time. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
-- mtn_former misses layout. It routes with no DRC violation and meets setup at WC by 50.9 ps, but misses hold by 10.0 ps at WC on 14 paths from the G store's register file into the triangular stage and has 71 max-slew violations, most on hold buffers, because it was laid out before the slew repair after global routing was set for every unit. Its routed netlist is proved equal to the RTL. A second run with the slew repair was started late and is not part of these figures.
+- mtn_former misses layout. Its first run routes with no DRC violation and meets setup at WC by 50.9 ps, but misses hold by 10.0 ps at WC on 14 paths from the G store's register file into the triangular stage and has 71 max-slew violations, most on hold buffers, because it was laid out before the slew repair after global routing was set for every unit. Its routed netlist is proved equal to the RTL. A second run, with the slew repair, left 270 router DRC violations, among them 60 nets that touch metal of another net, so extraction refused it and it has no timing report. The first run stays the best figure.
 - mtn_neumann (1.07 million cells in its unit synthesis) has no layout. Both runs at full size were stopped by the operating system for lack of memory while other layouts shared the machine, at CTS at 11.4 GB and in placement at 7.4 GB. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
 - The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
 - The register files are simulated with the project's own model of them (dv/macros). A read returns the old word when the same word is written in that cycle, and the output holds while no read is enabled, which the Gram queue relies on. The Verilog model in the kit does not match the pins of its own LEF and Liberty views and drives X when not enabled, so this behaviour is an assumption about the macro that no file of the kit confirms.
