@@ -16,6 +16,7 @@ module fakeregfile_64x64 (
 );
 
   logic [63:0] storage [64];
+  logic        collision;
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -23,8 +24,17 @@ module fakeregfile_64x64 (
     end
   end
 
+  // The kit's views state neither a hold of the output nor the result of a
+  // read of the word being written, so both read as X. The collision test
+  // takes wclk and rclk as one clock, as the RAM wrapper ties them.
+  assign collision = (wen_in !== 1'b0) && ((waddr_in == raddr_in) !== 1'b0);
+
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in !== 1'b1) begin
+      rdata_out <= 'x;
+    end else if (collision) begin
+      rdata_out <= 'x;
+    end else begin
       rdata_out <= storage[raddr_in];
     end
   end

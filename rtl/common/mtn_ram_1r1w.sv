@@ -102,7 +102,17 @@ module mtn_ram_1r1w #(
 
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The register file gives no defined word for a read of the word written in
+  // the same cycle, and read_data_o is valid only in the cycle after read_en_i.
+  // The second rule cannot be checked here, and the flop path is stronger.
   `MTN_ASSERT(ram_write_in_range, write_en_i |-> (32'(write_addr_i) < Depth))
   `MTN_ASSERT(ram_read_in_range, read_en_i |-> (32'(read_addr_i) < Depth))
+  `MTN_ASSERT(ram_no_collision, (write_en_i && read_en_i) |-> (write_addr_i != read_addr_i))
+  `MTN_ASSERT_KNOWN(ram_write_en_known, write_en_i)
+  `MTN_ASSERT_KNOWN(ram_read_en_known, read_en_i)
 
 endmodule

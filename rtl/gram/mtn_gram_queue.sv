@@ -24,10 +24,14 @@ module mtn_gram_queue #(
 
   logic [ AddrWidth-1:0] write_ptr_q;
   logic [ AddrWidth-1:0] read_ptr_q;
+  logic [ AddrWidth-1:0] head_ptr_q;
   logic [CountWidth-1:0] unread_q;
   logic                  head_valid_q;
   logic                  push;
   logic                  read;
+  logic                  hold;
+  logic                  ram_read;
+  logic [ AddrWidth-1:0] ram_read_addr;
 
   function automatic logic [AddrWidth-1:0] next_ptr(logic [AddrWidth-1:0] ptr);
     return (ptr == AddrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -35,10 +39,17 @@ module mtn_gram_queue #(
 
   // The RAM's read register is the head of the queue. A row is read when the
   // head is empty or leaves in the same cycle, so the queue runs at full rate.
-  assign push        = in_valid_i && in_ready_o;
-  assign read        = (unread_q != '0) && (!head_valid_q || out_ready_i);
-  assign in_ready_o  = (unread_q != CountWidth'(Depth));
-  assign out_valid_o = head_valid_q;
+  assign push          = in_valid_i && in_ready_o;
+  assign read          = (unread_q != '0) && (!head_valid_q || out_ready_i);
+  assign out_valid_o   = head_valid_q;
+
+  // The RAM output is valid only in the cycle after a read, so a head that
+  // waits is read again from its own word in every cycle. The head's word
+  // therefore stays occupied until it leaves.
+  assign hold          = head_valid_q && !out_ready_i;
+  assign ram_read      = read || hold;
+  assign ram_read_addr = hold ? head_ptr_q : read_ptr_q;
+  assign in_ready_o    = (32'(unread_q) + 32'(head_valid_q) < Depth);
 
   // ===========================================================================
   // Pointers and counts
@@ -48,11 +59,13 @@ module mtn_gram_queue #(
     if (!rst_ni) begin
       write_ptr_q  <= '0;
       read_ptr_q   <= '0;
+      head_ptr_q   <= '0;
       unread_q     <= '0;
       head_valid_q <= 1'b0;
     end else if (clear_i) begin
       write_ptr_q  <= '0;
       read_ptr_q   <= '0;
+      head_ptr_q   <= '0;
       unread_q     <= '0;
       head_valid_q <= 1'b0;
     end else begin
@@ -61,6 +74,7 @@ module mtn_gram_queue #(
       end
       if (read) begin
         read_ptr_q <= next_ptr(read_ptr_q);
+        head_ptr_q <= read_ptr_q;
       end
       unread_q     <= unread_q + CountWidth'(push) - CountWidth'(read);
       head_valid_q <= read || (head_valid_q && !out_ready_i);
@@ -80,8 +94,8 @@ module mtn_gram_queue #(
       .write_en_i  (push),
       .write_addr_i(write_ptr_q),
       .write_data_i(in_data_i),
-      .read_en_i   (read),
-      .read_addr_i (read_ptr_q),
+      .read_en_i   (ram_read),
+      .read_addr_i (ram_read_addr),
       .read_data_o (out_data_o)
   );
 

@@ -1,3 +1,5 @@
++define+MTN_RAM_MACROS
+dv/macros/fakeregfile_64x64.sv
 +incdir+rtl/common
 rtl/pkg/mtn_pkg.sv
 rtl/common/mtn_fifo.sv

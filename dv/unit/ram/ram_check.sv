@@ -26,11 +26,19 @@ module ram_check #(
   localparam int unsigned Rows = (Depth + RowWords - 1) / RowWords;
   localparam int unsigned Chunks = (Width + 63) / 64;
   localparam int unsigned RandomCycles = 6000;
-  localparam int unsigned HoldRounds = 150;
+  localparam int unsigned GapRounds = 150;
   localparam int unsigned MinReads = 4000;
-  localparam int unsigned MinSameAddress = 200;
-  localparam int unsigned MinHolds = 500;
+  localparam int unsigned MinAfterWrite = 200;
   localparam int unsigned MinCrossings = (Rows > 1) ? 200 : 0;
+
+  // The model of the register file drives X after a cycle without a read,
+  // which only a four-state simulator shows
+`ifdef VERILATOR
+  localparam bit CheckGaps = 1'b0;
+`else
+  localparam bit CheckGaps = (Tiles != 0);
+`endif
+  localparam int unsigned MinGaps = CheckGaps ? 500 : 0;
 
   typedef logic [Width-1:0] word_t;
   typedef logic [AddrWidth-1:0] addr_t;
@@ -64,21 +72,23 @@ module ram_check #(
   // Reference and counts
   // ===========================================================================
 
-  word_t           reference       [Depth];
-  bit              written         [Depth];
+  word_t           reference          [Depth];
+  bit              written            [Depth];
   word_t           expected;
   bit              expect_valid;
   bit              expect_read;
-  bit              expect_same;
+  bit              expect_after_write;
   bit              expect_crossing;
   int unsigned     expect_addr;
   bit              previous_read;
   int unsigned     previous_addr;
+  bit              previous_write;
+  addr_t           previous_waddr;
   int unsigned     cycle;
   int unsigned     reads;
-  int unsigned     same_address;
+  int unsigned     after_write;
   int unsigned     crossings;
-  int unsigned     holds;
+  int unsigned     gaps;
   int unsigned     errors;
   longint unsigned state;
   string           mapping;
@@ -131,6 +141,14 @@ module ram_check #(
     return word;
   endfunction
 
+  // A write address other than the read address of the same cycle
+  function automatic addr_t apart(addr_t waddr, addr_t raddr);
+    if (waddr != raddr) begin
+      return waddr;
+    end
+    return addr_t'((int'(raddr) + 1 + below(Depth - 1)) % Depth);
+  endfunction
+
   // A word in another row of tiles than the last read, where there is one
   function automatic addr_t other_row_addr();
     int unsigned row;
@@ -147,24 +165,32 @@ module ram_check #(
   // One cycle
   // ===========================================================================
 
-  // The output of the last read, or of the read before a gap, is checked on
-  // the falling edge, and then the inputs of the next rising edge are set
+  // The output of the last cycle is checked on the falling edge, and then
+  // the inputs of the next rising edge are set. Read data is compared only in
+  // the cycle after a read of a written word.
   task automatic check_output();
+    if (!expect_read) begin
+      if (CheckGaps) begin
+        if (!$isunknown(read_data)) begin
+          errors++;
+          $error("ram %0d (%0d x %0d) cycle %0d: known output %h after a cycle without a read",
+                 Index, Depth, Width, cycle, read_data);
+        end
+        gaps++;
+      end
+      return;
+    end
     if (!expect_valid) begin
       return;
     end
     if (read_data !== expected) begin
       errors++;
-      $error("ram %0d (%0d x %0d) cycle %0d: %s of word %0d gave %h, expected %h", Index, Depth,
-             Width, cycle, expect_read ? "read" : "hold", expect_addr, read_data, expected);
+      $error("ram %0d (%0d x %0d) cycle %0d: read of word %0d gave %h, expected %h", Index, Depth,
+             Width, cycle, expect_addr, read_data, expected);
     end
-    if (expect_read) begin
-      reads++;
-      same_address += int'(expect_same);
-      crossings += int'(expect_crossing);
-    end else begin
-      holds++;
-    end
+    reads++;
+    after_write += int'(expect_after_write);
+    crossings += int'(expect_crossing);
   endtask
 
   task automatic step(bit write, addr_t waddr, word_t wdata, bit read, addr_t raddr);
@@ -178,19 +204,20 @@ module ram_check #(
     read_en    = read;
     read_addr  = raddr;
 
-    // A read in the cycle of a write to its word returns the old word
     if (read) begin
-      expect_valid    = written[raddr];
-      expected        = reference[raddr];
-      expect_addr     = int'(raddr);
-      expect_read     = 1'b1;
-      expect_same     = write && (waddr == raddr);
-      expect_crossing = previous_read && (row_of(int'(raddr)) != row_of(previous_addr));
-      previous_addr   = int'(raddr);
+      expect_valid       = written[raddr];
+      expected           = reference[raddr];
+      expect_addr        = int'(raddr);
+      expect_read        = 1'b1;
+      expect_after_write = previous_write && (previous_waddr == raddr);
+      expect_crossing    = previous_read && (row_of(int'(raddr)) != row_of(previous_addr));
+      previous_addr      = int'(raddr);
     end else begin
       expect_read = 1'b0;
     end
-    previous_read = read;
+    previous_read  = read;
+    previous_write = write;
+    previous_waddr = waddr;
 
     if (write) begin
       reference[waddr] = wdata;
@@ -213,8 +240,9 @@ module ram_check #(
     end
   endtask
 
-  // Random traffic, a quarter of the reads at the word being written and a
-  // quarter in another row than the read before
+  // Random traffic, a quarter of the reads at the word written in the cycle
+  // before and a quarter in another row than the read before. No read meets
+  // a write of its own word.
   task automatic random_traffic();
     bit          write;
     addr_t       waddr;
@@ -227,13 +255,13 @@ module ram_check #(
       read  = chance(75);
       pick  = below(4);
       if (pick == 0) begin
-        raddr = waddr;
+        raddr = previous_waddr;
       end else if (pick == 1) begin
         raddr = other_row_addr();
       end else begin
         raddr = random_addr();
       end
-      step(write, waddr, random_word(), read, raddr);
+      step(write, apart(waddr, raddr), random_word(), read, raddr);
     end
   endtask
 
@@ -241,10 +269,10 @@ module ram_check #(
   // row boundary, with writes beside them
   task automatic sweep();
     for (int unsigned addr = 0; addr < Depth; addr++) begin
-      step(chance(50), random_addr(), random_word(), 1'b1, addr_t'(addr));
+      step(chance(50), apart(random_addr(), addr_t'(addr)), random_word(), 1'b1, addr_t'(addr));
     end
     for (int addr = Depth - 1; addr >= 0; addr--) begin
-      step(chance(50), random_addr(), random_word(), 1'b1, addr_t'(addr));
+      step(chance(50), apart(random_addr(), addr_t'(addr)), random_word(), 1'b1, addr_t'(addr));
     end
     for (int unsigned row = 1; row < Rows; row++) begin
       for (int unsigned turn = 0; turn < 4; turn++) begin
@@ -256,11 +284,11 @@ module ram_check #(
   endtask
 
   // A read, then a gap with read_en low in which the word just read, and
-  // other words of its row, are written
-  task automatic hold_rounds();
+  // other words of its row, are written, then the same word read again
+  task automatic gap_rounds();
     addr_t       addr;
     int unsigned gap;
-    for (int unsigned round = 0; round < HoldRounds; round++) begin
+    for (int unsigned round = 0; round < GapRounds; round++) begin
       addr = random_addr();
       gap  = 1 + below(6);
       step(1'b0, '0, '0, 1'b1, addr);
@@ -269,7 +297,22 @@ module ram_check #(
         step(chance(70), addr_t'((row_of(int'(addr)) * RowWords + below(RowWords)) % Depth),
              random_word(), 1'b0, random_addr());
       end
+      step(1'b0, '0, '0, 1'b1, addr);
     end
+  endtask
+
+  // A read and a write of one word in the same cycle, which the wrapper's
+  // ram_no_collision assertion must stop
+  task automatic collide();
+    addr_t addr;
+    addr = random_addr();
+    idle();
+    step(1'b1, addr, random_word(), 1'b1, addr);
+    idle();
+    idle();
+    errors++;
+    $error("ram %0d (%0d x %0d): a read and a write of word %0d were not flagged", Index, Depth,
+           Width, addr);
   endtask
 
   // ===========================================================================
@@ -277,21 +320,23 @@ module ram_check #(
   // ===========================================================================
 
   initial begin
-    done_o        = 1'b0;
-    errors        = 0;
-    reads         = 0;
-    same_address  = 0;
-    crossings     = 0;
-    holds         = 0;
-    cycle         = 0;
-    expect_valid  = 1'b0;
-    previous_read = 1'b0;
-    previous_addr = 0;
-    write_en      = 1'b0;
-    write_addr    = '0;
-    write_data    = '0;
-    read_en       = 1'b0;
-    read_addr     = '0;
+    done_o         = 1'b0;
+    errors         = 0;
+    reads          = 0;
+    after_write    = 0;
+    crossings      = 0;
+    gaps           = 0;
+    cycle          = 0;
+    expect_valid   = 1'b0;
+    previous_read  = 1'b0;
+    previous_addr  = 0;
+    previous_write = 1'b0;
+    previous_waddr = '0;
+    write_en       = 1'b0;
+    write_addr     = '0;
+    write_data     = '0;
+    read_en        = 1'b0;
+    read_addr      = '0;
     for (int unsigned addr = 0; addr < Depth; addr++) begin
       written[addr] = 1'b0;
     end
@@ -308,23 +353,29 @@ module ram_check #(
              u_ram.UseMacros ? "macros" : "registers", (Tiles != 0) ? "macros" : "registers");
     end
 
-    fill();
-    random_traffic();
-    sweep();
-    hold_rounds();
-    idle();
-    idle();
+    // A run with +collision checks only the assertion, on the first RAM
+    if ($test$plusargs("collision")) begin
+      if (Index == 0) begin
+        collide();
+      end
+    end else begin
+      fill();
+      random_traffic();
+      sweep();
+      gap_rounds();
+      idle();
+      idle();
 
-    mapping = (Tiles != 0) ? $sformatf("%0d tiles", Tiles) : "registers";
+      mapping = (Tiles != 0) ? $sformatf("%0d tiles", Tiles) : "registers";
 
-    $display(
-        "ram %0d (%0d x %0d, %s): %0d reads, %0d at a written word, %0d across rows, %0d holds",
-        Index, Depth, Width, mapping, reads, same_address, crossings, holds);
-    if (reads < MinReads || same_address < MinSameAddress || holds < MinHolds ||
-        crossings < MinCrossings) begin
-      errors++;
-      $error("ram %0d: fewer than %0d reads, %0d at written words, %0d crossings or %0d holds",
-             Index, MinReads, MinSameAddress, MinCrossings, MinHolds);
+      $display("ram %0d (%0d x %0d, %s): %0d reads, %0d after a write, %0d across rows, %0d gaps",
+               Index, Depth, Width, mapping, reads, after_write, crossings, gaps);
+      if (reads < MinReads || after_write < MinAfterWrite || gaps < MinGaps ||
+          crossings < MinCrossings) begin
+        errors++;
+        $error("ram %0d: fewer than %0d reads, %0d after writes, %0d crossings or %0d gaps", Index,
+               MinReads, MinAfterWrite, MinCrossings, MinGaps);
+      end
     end
     done_o = 1'b1;
   end
