@@ -243,8 +243,15 @@ module mtn_registers_formal
   // Reachability
   // ===========================================================================
 
+  // A full FIFO takes three cycles a push, about 100 steps, so CI covers
+  // four entries and make formal-prove covers the full FIFO
+`ifdef FORMAL_COVER_FULL
   fifo_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
                               u_registers.completion_count == CountWidth'(CompletionDepth));
+`else
+  fifo_four : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                              u_registers.completion_count == CountWidth'(4));
+`endif
   push_meets_record : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                       push_valid && completion_valid_i);
   pop_meets_record : cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,22 +7,27 @@
 prove
 bmc
 cover
+cover_full
 
 [options]
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 16
 cover: mode cover
-cover: depth 70
+cover: depth 40
+cover_full: mode cover
+cover_full: depth 104
 
 [engines]
 prove: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
+cover_full: smtbmc yices
 
 [script]
-read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_fifo.sv mtn_regs_pkg.sv mtn_template_bank.sv mtn_registers.sv mtn_registers_formal.sv --top mtn_registers_formal
+~cover_full: read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_fifo.sv mtn_regs_pkg.sv mtn_template_bank.sv mtn_registers.sv mtn_registers_formal.sv --top mtn_registers_formal
+cover_full: read_slang -DFORMAL_COVER_FULL --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_fifo.sv mtn_regs_pkg.sv mtn_template_bank.sv mtn_registers.sv mtn_registers_formal.sv --top mtn_registers_formal
 prep -top mtn_registers_formal
 memory_map
 opt -fast

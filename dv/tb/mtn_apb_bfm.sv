@@ -21,8 +21,10 @@ module mtn_apb_bfm
 );
 
   // Outputs are driven on the falling edge and inputs sampled just after it,
-  // so no simulator can order them against the block's flops.
+  // so no simulator can order them against the block's flops. The access
+  // phase lasts until PREADY, and the block must take exactly WaitStates.
   localparam int unsigned WaitLimit = 16;
+  localparam int unsigned WaitStates = 1;
 
   initial begin
     psel_o    = 1'b0;
@@ -66,7 +68,7 @@ module mtn_apb_bfm
       @(negedge clk_i);
     end
     if (waits > WaitLimit) tb_error($sformatf("APB access to 0x%03x never completed", addr));
-    else if (waits != 0)
+    else if (waits != WaitStates)
       tb_error($sformatf("APB access to 0x%03x took %0d wait states", addr, waits));
     rdata  = prdata_i;
     slverr = pslverr_i;

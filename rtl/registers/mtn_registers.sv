@@ -44,6 +44,8 @@ module mtn_registers
   localparam int unsigned CountWidth = $clog2(CompletionDepth + 1);
   localparam int unsigned ReservedWidth = CountWidth + 1;
   localparam int unsigned CounterWidth = ApbDataWidth;
+  localparam int unsigned LowWords = 32;
+  localparam int unsigned LowIndexWidth = $clog2(LowWords);
 
   // ===========================================================================
   // APB phases
@@ -51,24 +53,27 @@ module mtn_registers
 
   logic ready_q;
   logic setup;
+  logic respond;
   logic access;
 
   // PREADY has a flop of its own, so the port carries no internal load
   (* keep *)logic ready_port_q;
 
-  // PREADY stays low during reset and rises at the first clock edge after it
+  // Every access takes one wait state. The response is formed in the first
+  // access cycle and leaves flops in the second, which completes the access.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q      <= 1'b0;
       ready_port_q <= 1'b0;
     end else begin
-      ready_q      <= 1'b1;
-      ready_port_q <= 1'b1;
+      ready_q      <= respond;
+      ready_port_q <= respond;
     end
   end
 
   assign pready_o = ready_port_q;
   assign setup    = psel_i && !penable_i;
+  assign respond  = psel_i && penable_i && !ready_q;
   assign access   = psel_i && penable_i && ready_q;
 
   // ===========================================================================
@@ -81,6 +86,8 @@ module mtn_registers
   logic     [TemplateIndexWidth-1:0] template_index_q;
   logic     [ TemplateWordWidth-1:0] template_word_d;
   logic     [ TemplateWordWidth-1:0] template_word_q;
+  logic     [     LowIndexWidth-1:0] low_index_q;
+  logic                              low_read_q;
   logic                              readable;
   logic                              writable;
   logic                              decode_error_q;
@@ -156,12 +163,16 @@ module mtn_registers
       sel_q            <= SEL_NONE;
       template_index_q <= '0;
       template_word_q  <= '0;
+      low_index_q      <= '0;
+      low_read_q       <= 1'b0;
       decode_error_q   <= 1'b0;
       write_q          <= 1'b0;
     end else if (setup) begin
       sel_q            <= sel_d;
       template_index_q <= template_index_d;
       template_word_q  <= template_word_d;
+      low_index_q      <= paddr_i[LowIndexWidth+1:2];
+      low_read_q       <= !pwrite_i && readable && (sel_d != SEL_TEMPLATE_WORD);
       decode_error_q   <= pwrite_i ? !writable : !readable;
       write_q          <= pwrite_i;
     end
@@ -172,8 +183,11 @@ module mtn_registers
   // ===========================================================================
 
   logic write;
+  logic error_q;
 
-  assign write = access && pwrite_i && !decode_error_q;
+  // The write takes effect in the cycle that completes the access, as
+  // decided by the error registered in the wait state
+  assign write = access && pwrite_i && !error_q;
 
   // PSTRB is ignored by specification and PPROT carries no protection here
   logic unused_apb;
@@ -260,8 +274,8 @@ module mtn_registers
       .write_data_i  (pwdata_i),
       .commit_en_i   (write && (sel_q == SEL_TEMPLATE_COMMIT)),
       .commit_index_i(template_index_q),
-      .read_index_i  (template_index_d),
-      .read_word_i   (template_word_d),
+      .read_index_i  (template_index_q),
+      .read_word_i   (template_word_q),
       .read_data_o   (template_read_data),
       .live_index_i  (push_template_q),
       .live_o        (live_template)
@@ -278,9 +292,11 @@ module mtn_registers
   logic        [CountWidth-1:0] completion_count;
   logic                         pop_selected;
   logic                         pop_request;
+  logic                         pop_refuse;
 
   assign pop_selected = write_q && !decode_error_q && (sel_q == SEL_COMPLETION_POP);
-  assign pop_request  = write && (sel_q == SEL_COMPLETION_POP);
+  assign pop_request  = access && pop_selected && !error_q;
+  assign pop_refuse   = access && pop_selected && error_q;
 
   mtn_fifo #(
       .Width($bits(completion_t)),
@@ -334,11 +350,14 @@ module mtn_registers
     end
   end
 
+  // A refused push ends with PSLVERR, so it never reaches the write strobe.
+  // The queue only fills through pushes and drain only changes by a write,
+  // so a ready seen in the wait state still holds when the push is sent.
   assign push_selected = write_q && !decode_error_q && (sel_q == SEL_PUSH_DESCRIPTOR);
   assign push_allowed  = push_ready_i && room_q;
-  assign push_request  = write && (sel_q == SEL_PUSH_DESCRIPTOR);
-  assign push_accept   = push_request && push_allowed;
-  assign push_refuse   = push_request && !push_allowed;
+  assign push_request  = access && push_selected;
+  assign push_accept   = push_request && !error_q;
+  assign push_refuse   = push_request && error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -492,24 +511,16 @@ module mtn_registers
   // Read data
   // ===========================================================================
 
-  // Reads are decoded from PADDR in the setup phase and PRDATA comes from
-  // flops, so a read returns the state of the setup cycle, with two
-  // exceptions that keep the effect of the previous write visible. A push
-  // accepted by the previous access is still on its way to the queue and is
-  // counted in QUEUED. IRQ_STATUS reads with the events of the setup cycle
-  // already set, which is its value in the access phase, because no clear or
-  // refused push can happen in a setup cycle.
-  localparam int unsigned LowWords = 32;
-  localparam int unsigned LowIndexWidth = $clog2(LowWords);
-
-  logic [ ApbDataWidth-1:0] low_words       [LowWords];
-  logic [     LowWords-1:0] low_readable;
-  logic [LowIndexWidth-1:0] low_index;
-  logic                     low_read;
-  logic                     template_read;
-  logic [ ApbDataWidth-1:0] register_read_q;
-  logic [ ApbDataWidth-1:0] template_read_q;
-  logic [              4:0] queued;
+  // A read returns the state of its wait state, decoded from the address
+  // registered in the setup phase. QUEUED also counts a push on its way to
+  // the queue, so it never depends on the spacing of accesses. IRQ_STATUS
+  // reads with the events of the wait state already set, which is its value
+  // in the completing cycle.
+  logic [ApbDataWidth-1:0] low_words   [LowWords];
+  logic [ApbDataWidth-1:0] read_word;
+  logic                    error_d;
+  logic [ApbDataWidth-1:0] read_data_q;
+  logic [             4:0] queued;
 
   assign queued = 5'(status_i.queue_count) + 5'(push_valid_q);
 
@@ -518,7 +529,6 @@ module mtn_registers
     for (int word = 0; word < LowWords; word++) begin
       low_words[word] = '0;
     end
-    low_readable = '0;
 
     low_words[RegId[6:2]] = IdValue;
     low_words[RegVersion[6:2]] = VersionValue;
@@ -553,45 +563,36 @@ module mtn_registers
     low_words[RegFailureCount[6:2]] = failure_count_q;
     low_words[RegFallbackCount[6:2]] = fallback_count_q;
     low_words[RegDeadlineMissCount[6:2]] = deadline_miss_count_q;
-
-    // Every mapped word up to DEADLINE_MISS_COUNT except the write-only ones
-    for (int word = 0; word <= int'(RegDeadlineMissCount[6:2]); word++) begin
-      low_readable[word] = 1'b1;
-    end
-    low_readable[RegAbort[6:2]]         = 1'b0;
-    low_readable[RegCompletionPop[6:2]] = 1'b0;
   end
 
-  // The word is picked by the address bits alone and qualified beside the mux
-  assign low_index = paddr_i[LowIndexWidth+1:2];
-  assign low_read = !pwrite_i && (paddr_i[ApbAddrWidth-1:LowIndexWidth+2] == '0) &&
-                    (paddr_i[1:0] == 2'b00) && low_readable[low_index];
-  assign template_read = !pwrite_i && (sel_d == SEL_TEMPLATE_WORD);
+  // Write-only and unmapped words are kept out by the setup-phase decode
+  always_comb begin
+    read_word = '0;
+    if (low_read_q) begin
+      read_word = low_words[low_index_q];
+    end else if (!write_q && (sel_q == SEL_TEMPLATE_WORD)) begin
+      read_word = template_read_data;
+    end
+  end
 
-  // The staging word has its own flop because the template mux is the deepest
-  // path from PADDR, and it is loaded on every setup phase so that no select
-  // follows that mux. Its select is held in one flop per bit to keep the
-  // gate before PRDATA free of a wide select net.
-  (* keep *) logic [ApbDataWidth-1:0] template_sel_q;
+  assign error_d = decode_error_q || (push_selected && !push_allowed) ||
+                   (pop_selected && !head_valid);
 
+  // PSLVERR is low outside the completing cycle. PRDATA holds between reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      register_read_q <= '0;
-      template_read_q <= '0;
-      template_sel_q  <= '0;
-    end else if (setup) begin
-      register_read_q <= low_read ? low_words[low_index] : '0;
-      template_read_q <= template_read_data;
-      template_sel_q  <= {ApbDataWidth{template_read}};
+      error_q     <= 1'b0;
+      read_data_q <= '0;
+    end else begin
+      error_q <= respond && error_d;
+      if (respond) begin
+        read_data_q <= read_word;
+      end
     end
   end
 
-  // PRDATA and PSLVERR never depend on PSEL or PENABLE in the same cycle, so
-  // the APB ports have no input-to-output path. The bus samples them only in
-  // the access phase.
-  assign prdata_o = register_read_q | (template_read_q & template_sel_q);
-  assign pslverr_o = decode_error_q || (push_selected && !push_allowed) ||
-                     (pop_selected && !head_valid);
+  assign prdata_o  = read_data_q;
+  assign pslverr_o = error_q;
 
   // ===========================================================================
   // Checks
@@ -599,17 +600,24 @@ module mtn_registers
 
   `MTN_ASSERT(completion_never_full, completion_valid_i |-> completion_ready)
   `MTN_ASSERT(reserved_in_range, reserved <= ReservedWidth'(CompletionDepth))
-  `MTN_ASSERT(reserved_steady, access |-> (reserved == $past(reserved)))
+  `MTN_ASSERT(reserved_steady, (respond || access) |-> (reserved == $past(reserved)))
   `MTN_ASSERT(push_taken, push_valid_o |-> push_ready_i)
   `MTN_ASSERT(apb_enable_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MTN_ASSERT_HANDSHAKE(push, push_valid_o, push_ready_i, push_o)
   `MTN_ASSERT(pwrite_held, (psel_i && penable_i) |-> (pwrite_i == write_q))
-  `MTN_ASSERT(refusal_flagged, (push_refuse || (pop_request && !head_valid)) |-> pslverr_o)
+  `MTN_ASSERT(refusal_flagged, (push_refuse || pop_refuse) |-> pslverr_o)
+  `MTN_ASSERT(pop_not_empty, pop_request |-> head_valid)
+  `MTN_ASSERT(pready_after_wait, pready_o |-> $past(respond))
+  `MTN_ASSERT(one_wait_state, respond |=> pready_o)
+  `MTN_ASSERT(pslverr_with_pready, pslverr_o |-> pready_o)
+  `MTN_ASSERT(access_held, (psel_i && penable_i && ready_q) |-> $stable(paddr_i) && $stable
+                           (pwdata_i))
+  `MTN_ASSERT(push_ready_held, access && push_selected && !error_q |-> push_ready_i)
   `MTN_ASSERT_KNOWN(pslverr_known, pslverr_o)
   `MTN_ASSERT_KNOWN(prdata_known, prdata_o)
   `MTN_ASSERT_KNOWN(irq_known, irq_o)
   `MTN_COVER(cover_push_refused, push_refuse)
-  `MTN_COVER(cover_pop_empty, pop_request && !head_valid)
+  `MTN_COVER(cover_pop_empty, pop_refuse)
   `MTN_ASSERT(deadline_miss_with_record, events_i.deadline_miss |-> completion_valid_i)
   `MTN_COVER(cover_reserved_full, reserved == ReservedWidth'(CompletionDepth))
   `MTN_COVER(cover_abort_ignored, events_i.abort_ignored)

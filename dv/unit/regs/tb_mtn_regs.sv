@@ -241,7 +241,7 @@ module tb;
     error = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
-    check(waits == 0, $sformatf("no wait state at 0x%03h", addr));
+    check(waits == 1, $sformatf("one wait state at 0x%03h, got %0d", addr, waits));
   endtask
 
   task automatic apb_write(input bit [11:0] addr, input bit [31:0] data,
@@ -857,7 +857,9 @@ module tb;
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
-    check(pready === 1'b1, "first access completes without wait state");
+    check(pready === 1'b0 && pslverr === 1'b0, "first access starts with a wait state");
+    @(posedge clk);
+    check(pready === 1'b1, "first access completes after one wait state");
     data = prdata;
     check(data == 32'h4D54_4E31, $sformatf("first access reads ID, got %h", data));
     check(pslverr === 1'b0, "first access without error");
