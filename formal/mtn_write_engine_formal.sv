@@ -246,13 +246,14 @@ module mtn_write_engine_formal
   // Strengthening invariants
   // ===========================================================================
 
-  // Bursts loaded and not answered, split into those on AW, those owed W
-  // beats and those owed a B response
+  // Bursts loaded and not counted off, split into those in the AW stage,
+  // those owed W beats, those owed a B response and one just answered
   logic inv_burst_counts;
 
   assign inv_burst_counts =
       32'(u_write_engine.b_pending_q) <= WriteBursts &&
-      32'(track_q.awaiting_b) + 32'(awvalid) == 32'(u_write_engine.b_pending_q) &&
+      32'(track_q.awaiting_b) + 32'(awvalid) + 32'(u_write_engine.aw_skid_valid_q) +
+      32'(u_write_engine.b_fire_q) == 32'(u_write_engine.b_pending_q) &&
       32'(track_q.awaiting_b) == 32'(track_q.aw_count) + 32'(track_q.b_due);
 
   burst_counts : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_burst_counts);

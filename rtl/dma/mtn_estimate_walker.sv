@@ -52,6 +52,9 @@ module mtn_estimate_walker
   logic                        slot_free_q;
   logic  [   SpacingWidth-1:0] spacing_q;
   logic  [   SpacingWidth-1:0] spacing_reload_q;
+  logic                        starting_q;
+  logic  [ChunkBeatsWidth-1:0] start_chunk_beats_q;
+  logic  [    SymbolWidth-1:0] start_symbols_q;
 
   logic  [ChunkBeatsWidth-1:0] start_chunk_beats;
   logic                        start_neumann;
@@ -144,23 +147,44 @@ module mtn_estimate_walker
   // Walk
   // ===========================================================================
 
+  // The beats of a group are multiplied out in the cycle after job start,
+  // from registered factors, to keep the multiply off the job context port.
+  // No burst can be taken in that cycle, because the start clears the slot
+  // check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starting_q <= 1'b0;
+    end else begin
+      starting_q <= job_start_i && !job_clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      start_chunk_beats_q <= start_chunk_beats;
+      start_symbols_q     <= job_ctx_i.desc.symbol_count;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q <= WalkIdle;
     end else if (job_clear_i) begin
       walk_q <= WalkIdle;
     end else if (job_start_i) begin
-      walk_q.active <= (job_ctx_i.group_count != '0);
+      walk_q.active       <= (job_ctx_i.group_count != '0);
       walk_q.neumann_lead <= start_neumann;
-      walk_q.group <= '0;
-      walk_q.last_group <= job_ctx_i.group_count - 1'b1;
-      walk_q.group_addr <= job_ctx_i.desc.estimate_base;
-      walk_q.burst_addr <= job_ctx_i.desc.estimate_base;
-      walk_q.stride <= job_ctx_i.desc.group_stride;
-      walk_q.remain <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      walk_q.rows <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      walk_q.group_beats  <= GroupBeatsWidth'(start_chunk_beats) * GroupBeatsWidth'(job_ctx_i.desc.symbol_count);
-      walk_q.first_beat <= '0;
+      walk_q.group        <= '0;
+      walk_q.last_group   <= job_ctx_i.group_count - 1'b1;
+      walk_q.group_addr   <= job_ctx_i.desc.estimate_base;
+      walk_q.burst_addr   <= job_ctx_i.desc.estimate_base;
+      walk_q.stride       <= job_ctx_i.desc.group_stride;
+      walk_q.remain       <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.rows         <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.group_beats  <= '0;
+      walk_q.first_beat   <= '0;
+    end else if (starting_q) begin
+      walk_q.group_beats <= GroupBeatsWidth'(start_chunk_beats_q) * GroupBeatsWidth'(start_symbols_q);
     end else if (accept) begin
       if (group_end) begin
         walk_q.group      <= walk_q.group + 1'b1;
@@ -184,6 +208,7 @@ module mtn_estimate_walker
 
   `MTN_ASSERT_HANDSHAKE(estimate_req, req_valid_o, req_ready_i, req_o)
   `MTN_ASSERT_KNOWN(estimate_req_valid_known, req_valid_o)
+  `MTN_ASSERT(estimate_idle_while_starting, starting_q |-> !req_valid_o)
   `MTN_ASSERT(estimate_slot_limit, req_valid_o |-> (groups_held < (SeqWidth + 1)'(HSlots)))
   `MTN_ASSERT(estimate_release_order, hslot_release_i |-> (released_q < {1'b0, walk_q.group}))
   `MTN_ASSERT(

@@ -63,17 +63,28 @@ module mtn_read_engine
     logic [RobAddrWidth-1:0]    release_ptr;
   } ledger_t;
 
+  // The skid entry keeps only the fields that change from burst to burst
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiLenWidth-1:0]  len;
+  } ar_fields_t;
+
   localparam ledger_t LedgerIdle = '{rob_free: (RobAddrWidth + 1)'(RobDepth), default: '0};
 
   ledger_t                          ledger_q;
 
-  logic       [   RobAddrWidth-1:0] slot_base_q    [Bursts];
-  logic       [BurstBeatsWidth-1:0] slot_beats_q   [Bursts];
-  logic       [BurstBeatsWidth-1:0] slot_recv_q    [Bursts];
-  read_kind_e                       slot_kind_q    [Bursts];
+  logic       [   RobAddrWidth-1:0] slot_base_q     [Bursts];
+  logic       [BurstBeatsWidth-1:0] slot_beats_q    [Bursts];
+  logic       [BurstBeatsWidth-1:0] slot_recv_q     [Bursts];
+  read_kind_e                       slot_kind_q     [Bursts];
 
   axi_ax_t                          ar_q;
   logic                             arvalid_q;
+  axi_ax_t                          ar_next;
+  axi_ax_t                          ar_skid;
+  ar_fields_t                       ar_skid_q;
+  logic                             ar_skid_valid_q;
   logic                             rready_q;
 
   // The ports have their own flops, because the block's output delay leaves
@@ -114,8 +125,10 @@ module mtn_read_engine
   // buffer, so R can always be taken. rready_q also keeps requests out until
   // the first edge after reset. During an abort every request is taken and
   // dropped, so no walker is left holding one when the job is cleared.
+  // Admission looks at the AR skid entry rather than at ARREADY, so the
+  // request handshake and the ledger adders carry no path from the port.
   assign ar_free = !arvalid_q || arready_i;
-  assign req_ready_o = rready_q && (abort_i || (ar_free &&
+  assign req_ready_o = rready_q && (abort_i || (!ar_skid_valid_q &&
                        (ledger_q.slots_used != (SlotWidth + 1)'(Bursts)) &&
                        (ledger_q.rob_free >= (RobAddrWidth + 1)'(req_i.beats))));
   assign accept = req_valid_i && req_ready_o && !abort_i;
@@ -124,34 +137,64 @@ module mtn_read_engine
   assign arvalid_o = arvalid_port_q;
   assign rready_o = rready_port_q;
 
+  always_comb begin
+    ar_next       = '0;
+    ar_next.id    = AxiIdWidth'(ledger_q.issue_slot);
+    ar_next.addr  = req_i.addr;
+    ar_next.len   = AxiLenWidth'(req_i.beats - 1'b1);
+    ar_next.size  = AxiSize64;
+    ar_next.burst = AxiBurstIncr;
+
+    ar_skid       = ar_next;
+    ar_skid.id    = ar_skid_q.id;
+    ar_skid.addr  = ar_skid_q.addr;
+    ar_skid.len   = ar_skid_q.len;
+  end
+
+  // AR register with one skid entry behind it. An abort drops the skid
+  // entry, because a burst not yet presented on AR must never appear.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arvalid_q      <= 1'b0;
-      arvalid_port_q <= 1'b0;
-      ar_q           <= '0;
-      rready_q       <= 1'b0;
-      rready_port_q  <= 1'b0;
+      arvalid_q       <= 1'b0;
+      arvalid_port_q  <= 1'b0;
+      ar_skid_valid_q <= 1'b0;
+      ar_q            <= '0;
+      rready_q        <= 1'b0;
+      rready_port_q   <= 1'b0;
     end else begin
       rready_q      <= 1'b1;
       rready_port_q <= 1'b1;
       if (clear_i) begin
-        arvalid_q      <= 1'b0;
-        arvalid_port_q <= 1'b0;
-        ar_q           <= '0;
+        arvalid_q       <= 1'b0;
+        arvalid_port_q  <= 1'b0;
+        ar_skid_valid_q <= 1'b0;
+        ar_q            <= '0;
+      end else if (abort_i) begin
+        ar_skid_valid_q <= 1'b0;
+        if (arready_i) begin
+          arvalid_q      <= 1'b0;
+          arvalid_port_q <= 1'b0;
+        end
+      end else if (ar_free) begin
+        arvalid_q       <= ar_skid_valid_q || accept;
+        arvalid_port_q  <= ar_skid_valid_q || accept;
+        ar_skid_valid_q <= 1'b0;
+        if (ar_skid_valid_q) begin
+          ar_q <= ar_skid;
+        end else if (accept) begin
+          ar_q <= ar_next;
+        end
       end else if (accept) begin
-        arvalid_q      <= 1'b1;
-        arvalid_port_q <= 1'b1;
-        ar_q.id        <= AxiIdWidth'(ledger_q.issue_slot);
-        ar_q.addr      <= req_i.addr;
-        ar_q.len       <= AxiLenWidth'(req_i.beats - 1'b1);
-        ar_q.size      <= AxiSize64;
-        ar_q.burst     <= AxiBurstIncr;
-        ar_q.cache     <= '0;
-        ar_q.prot      <= '0;
-      end else if (arready_i) begin
-        arvalid_q      <= 1'b0;
-        arvalid_port_q <= 1'b0;
+        ar_skid_valid_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!ar_free && accept) begin
+      ar_skid_q.id   <= ar_next.id;
+      ar_skid_q.addr <= ar_next.addr;
+      ar_skid_q.len  <= ar_next.len;
     end
   end
 
@@ -323,7 +366,7 @@ module mtn_read_engine
   assign out_error_o   = out_word[AxiDataWidth];
   assign out_kind_o    = read_kind_e'(out_word[AxiDataWidth+1]);
 
-  assign outstanding_o = (ledger_q.slots_used != '0) || arvalid_q;
+  assign outstanding_o = (ledger_q.slots_used != '0) || arvalid_q || ar_skid_valid_q;
   assign idle_o        = !outstanding_o && !out_valid_o && !read_pending_q && !r_valid_q;
 
   // ===========================================================================
@@ -332,8 +375,15 @@ module mtn_read_engine
 
   // Beats still due on R. The abort waits for this count rather than for
   // the release, which can stall behind a consumer that no longer reads.
+  // A beat is counted off a cycle late, from its input register, to keep
+  // RVALID off the adder.
   logic [RobAddrWidth:0] beats_due_q;
   logic                  error_q;
+  logic                  ar_drop;
+  logic [RobAddrWidth:0] skid_beats;
+
+  assign ar_drop    = abort_i && ar_skid_valid_q;
+  assign skid_beats = (RobAddrWidth + 1)'(ar_skid_q.len) + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,12 +394,12 @@ module mtn_read_engine
       error_q     <= 1'b0;
     end else begin
       beats_due_q <= beats_due_q + (accept ? (RobAddrWidth + 1)'(req_i.beats) : '0)
-                   - (RobAddrWidth + 1)'(r_fire);
+                   - (RobAddrWidth + 1)'(r_valid_q) - (ar_drop ? skid_beats : '0);
       error_q <= r_valid_q && r_error_q && (slot_kind_q[r_slot_q] == READ_DATA);
     end
   end
 
-  assign quiet_o = !arvalid_q && (beats_due_q == '0) && !r_valid_q && !error_q;
+  assign quiet_o = !arvalid_q && !ar_skid_valid_q && (beats_due_q == '0) && !r_valid_q && !error_q;
   assign error_o = error_q;
 
   // ===========================================================================
@@ -362,6 +412,11 @@ module mtn_read_engine
 `endif
 
   `MTN_ASSERT_HANDSHAKE(read_ar, arvalid_o, arready_i, ar_o)
+  `MTN_ASSERT(read_skid_behind_ar, ar_skid_valid_q |-> arvalid_q)
+  `MTN_ASSERT(read_ar_port_copy, arvalid_port_q == arvalid_q)
+  `MTN_ASSERT(read_no_accept_on_skid, accept |-> !ar_skid_valid_q)
+  `MTN_ASSERT(read_rready_after_reset, $past(rst_ni) |-> rready_o)
+  `MTN_COVER(read_ar_skid_used, ar_skid_valid_q)
   `MTN_ASSERT_HANDSHAKE(read_r, rvalid_i, rready_o, r_i)
   `MTN_ASSERT_HANDSHAKE(read_out, out_valid_o, out_ready_i || clear_i, {out_kind_o, out_error_o,
                                                                         out_data_o})

@@ -280,19 +280,29 @@ module mtn_write_engine
   logic                       aw_fire;
   logic                       b_fire;
   logic                       awvalid_q;
+  logic                       aw_move;
+  logic                       aw_skid_valid_q;
   logic                       bready_q;
+  logic                       b_fire_q;
   logic [   AxiAddrWidth-1:0] aw_addr_q;
   logic [BurstBeatsWidth-1:0] aw_beats_q;
   logic [    AxiLenWidth-1:0] aw_len_q;
+  logic [   AxiAddrWidth-1:0] aw_skid_addr_q;
+  logic [BurstBeatsWidth-1:0] aw_skid_beats_q;
+  logic [    AxiLenWidth-1:0] aw_skid_len_q;
   logic [BurstBeatsWidth-1:0] load_beats;
+  logic [   AxiAddrWidth-1:0] load_addr;
   logic [QueueCountWidth-1:0] wq_count;
   logic [BurstBeatsWidth-1:0] w_count_q;
   logic                       w_last;
 
-  // A burst enters the AW register only if the W length queue will still
-  // have room when it leaves, because the queue is pushed on the bus handshake.
-  // An abort loads no burst, so the bursts already queued are dropped.
-  assign aw_free = (!awvalid_q || awready_i) &&
+  // A burst enters the AW stage only if the W length queue will still have
+  // room when it leaves, because the queue is pushed on the bus handshake.
+  // The stage is the AW register and one skid entry, and a burst is loaded
+  // only while the skid entry is empty, so AWREADY never reaches the load.
+  // An abort loads no burst, so the bursts already queued are dropped, and
+  // it drops the burst in the skid entry, which has not been presented.
+  assign aw_free = !aw_skid_valid_q &&
                    (wq_count < QueueCountWidth'(BurstQueueDepth - 1)) &&
                    (b_pending_q != PendingWidth'(WriteBursts)) && !abort_i;
 
@@ -300,6 +310,7 @@ module mtn_write_engine
   assign aw_bypass = close_ok && !burst_valid && aw_free;
   assign aw_load = aw_free && (burst_valid || close_ok);
   assign aw_fire = awvalid_q && awready_i;
+  assign aw_move = !awvalid_q || awready_i;
 
   // AWVALID, WVALID and BREADY leave their own flops, because the block's
   // output delay leaves no room for the internal loads of the valid flops
@@ -307,14 +318,25 @@ module mtn_write_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awvalid_q      <= 1'b0;
-      awvalid_port_q <= 1'b0;
+      awvalid_q       <= 1'b0;
+      awvalid_port_q  <= 1'b0;
+      aw_skid_valid_q <= 1'b0;
     end else if (clear_i) begin
-      awvalid_q      <= 1'b0;
-      awvalid_port_q <= 1'b0;
-    end else if (!awvalid_q || awready_i) begin
-      awvalid_q      <= aw_load;
-      awvalid_port_q <= aw_load;
+      awvalid_q       <= 1'b0;
+      awvalid_port_q  <= 1'b0;
+      aw_skid_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      aw_skid_valid_q <= 1'b0;
+      if (awready_i) begin
+        awvalid_q      <= 1'b0;
+        awvalid_port_q <= 1'b0;
+      end
+    end else if (aw_move) begin
+      awvalid_q       <= aw_skid_valid_q || aw_load;
+      awvalid_port_q  <= aw_skid_valid_q || aw_load;
+      aw_skid_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_skid_valid_q <= 1'b1;
     end
   end
 
@@ -332,15 +354,29 @@ module mtn_write_engine
     end
   end
 
-  // AWLEN is registered with the burst, so every AW field leaves a flop
+  // AWLEN is registered with the burst, so every AW field leaves a flop.
+  // The skid entry needs no ID of its own, because IDs are taken in turn
+  // and the entry always leaves right after the AW register.
   assign load_beats = burst_valid ? burst_head.beats : open_q.beats;
+  assign load_addr  = burst_valid ? burst_head.addr : open_q.addr;
 
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_addr_q  <= burst_valid ? burst_head.addr : open_q.addr;
-      aw_beats_q <= load_beats;
-      aw_len_q   <= AxiLenWidth'(load_beats - 1'b1);
-      aw_id_q    <= next_id_q;
+    if (aw_move && !abort_i) begin
+      if (aw_skid_valid_q) begin
+        aw_addr_q  <= aw_skid_addr_q;
+        aw_beats_q <= aw_skid_beats_q;
+        aw_len_q   <= aw_skid_len_q;
+        aw_id_q    <= aw_id_q + 1'b1;
+      end else if (aw_load) begin
+        aw_addr_q  <= load_addr;
+        aw_beats_q <= load_beats;
+        aw_len_q   <= AxiLenWidth'(load_beats - 1'b1);
+        aw_id_q    <= next_id_q;
+      end
+    end else if (aw_load && !aw_move) begin
+      aw_skid_addr_q  <= load_addr;
+      aw_skid_beats_q <= load_beats;
+      aw_skid_len_q   <= AxiLenWidth'(load_beats - 1'b1);
     end
   end
 
@@ -471,12 +507,14 @@ module mtn_write_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_pending_q   <= '0;
+      b_fire_q      <= 1'b0;
       bready_q      <= 1'b0;
       bready_port_q <= 1'b0;
       error_q       <= 1'b0;
       idle_q        <= 1'b0;
     end else if (clear_i) begin
       b_pending_q   <= '0;
+      b_fire_q      <= 1'b0;
       bready_q      <= 1'b1;
       bready_port_q <= 1'b1;
       error_q       <= 1'b0;
@@ -484,7 +522,9 @@ module mtn_write_engine
     end else begin
       bready_q <= 1'b1;
       bready_port_q <= 1'b1;
-      b_pending_q <= b_pending_q + PendingWidth'(aw_load) - PendingWidth'(b_fire);
+      b_fire_q <= b_fire;
+      b_pending_q <= b_pending_q + PendingWidth'(aw_load) - PendingWidth'(b_fire_q) -
+                     PendingWidth'(abort_i && aw_skid_valid_q);
       error_q <= b_fire && (b_i.resp != AxiRespOkay);
       idle_q      <= !llr_valid_i && !rep_valid_i && !llr_valid && !rep_valid && !open_q.valid && (stage_count_q == '0) &&
                      !burst_valid && !awvalid_q && !wq_valid && !read_pending_q &&
@@ -493,6 +533,8 @@ module mtn_write_engine
   end
 
   assign outstanding_o = (b_pending_q != '0) || (stage_count_q != '0) || open_q.valid;
+  // A response is counted off a cycle late, from b_fire_q, to keep BVALID
+  // off the adder. The count stays above zero until then.
   assign quiet_o = !awvalid_q && !wq_valid && !read_pending_q && !w_fifo_valid && !wvalid_q &&
                    (b_pending_q == '0);
 
@@ -501,6 +543,11 @@ module mtn_write_engine
   // ===========================================================================
 
   `MTN_ASSERT_HANDSHAKE(write_aw, awvalid_o, awready_i, aw_o)
+  `MTN_ASSERT(write_skid_behind_aw, aw_skid_valid_q |-> awvalid_q)
+  `MTN_ASSERT(write_aw_port_copy, awvalid_port_q == awvalid_q)
+  `MTN_ASSERT(write_skid_id_next, aw_skid_valid_q |-> (next_id_q == aw_id_q + IdWidth'(2)))
+  `MTN_ASSERT(write_bready_after_reset, $past(rst_ni) |-> bready_o)
+  `MTN_COVER(write_aw_skid_used, aw_skid_valid_q)
   `MTN_ASSERT_HANDSHAKE(write_w, wvalid_o, wready_i, w_o)
   `MTN_ASSERT_HANDSHAKE(write_b, bvalid_i, bready_o, b_i)
   `MTN_ASSERT_HANDSHAKE(write_llr_in, llr_valid_i, llr_ready_o || clear_i, llr_i)
