@@ -57,7 +57,7 @@ module mtn_group_slots_formal
   logic                       inv_accept;
   logic                       read_head;
   logic                       read_valid;
-  matrix18_t                  read_matrix;
+  cplx18_t [MaxLayers-1:0][MaxLayers-1:0] read_matrix;
   slot_meta_t                 read_meta;
   logic                       slot_release;
   logic                       gain_valid;

@@ -9,7 +9,9 @@ module mtn_former
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  job_ctx_t                             job_ctx_i,
@@ -62,11 +64,13 @@ module mtn_former
   // ===========================================================================
 
   logic                               g_pop;
-  row18_t                             g_pop_row;
+  cplx18_t     [            MaxM-1:0] g_pop_row;
   logic signed [   ExponentWidth-1:0] g_pop_exponent;
   logic        [GStoreCountWidth-1:0] g_count;
 
-  mtn_g_store u_g_store (
+  mtn_g_store #(
+      .MaxM(MaxM)
+  ) u_g_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (job_clear_i),
@@ -88,8 +92,8 @@ module mtn_former
   logic                               tri_grant;
   logic                               tri_row_valid;
   logic         [LayerIndexWidth-1:0] tri_row_index;
-  row18_t                             tri_y_row;
-  row18_t                             tri_k_row;
+  cplx18_t      [           MaxM-1:0] tri_y_row;
+  cplx18_t      [           MaxM-1:0] tri_k_row;
   logic                               tri_diag_valid;
   logic         [LayerIndexWidth-1:0] tri_diag_index;
   cplx18_t                            tri_diag;
@@ -101,7 +105,9 @@ module mtn_former
   group_tag_t                         tri_commit_tag;
   group_flags_t                       tri_commit_flags;
 
-  mtn_tri_stage u_tri_stage (
+  mtn_tri_stage #(
+      .MaxM(MaxM)
+  ) u_tri_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (job_clear_i),
@@ -139,13 +145,15 @@ module mtn_former
   // Group slots
   // ===========================================================================
 
-  logic       slot_read_head;
-  logic       slot_read_valid;
-  matrix18_t  slot_read_matrix;
-  slot_meta_t slot_read_meta;
-  logic       slot_release;
+  logic                            slot_read_head;
+  logic                            slot_read_valid;
+  cplx18_t    [MaxM-1:0][MaxM-1:0] slot_read_matrix;
+  slot_meta_t                      slot_read_meta;
+  logic                            slot_release;
 
-  mtn_group_slots u_group_slots (
+  mtn_group_slots #(
+      .MaxM(MaxM)
+  ) u_group_slots (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (job_clear_i),
@@ -185,7 +193,9 @@ module mtn_former
   // Product stage
   // ===========================================================================
 
-  mtn_product_stage u_product_stage (
+  mtn_product_stage #(
+      .MaxM(MaxM)
+  ) u_product_stage (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (job_clear_i),

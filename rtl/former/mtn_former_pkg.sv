@@ -14,10 +14,8 @@ package mtn_former_pkg;
 
   localparam int unsigned Terms = 4;
   localparam int unsigned TermIndexWidth = $clog2(Terms);
-  localparam int unsigned ChunkWidth = $clog2(MaxLayers / Terms);
   localparam int unsigned BlockLayers = 8;
   localparam int unsigned BlockIndexWidth = $clog2(BlockLayers);
-  localparam int unsigned Passes = MaxLayers / BlockLayers;
   localparam int unsigned YSlots = 2;
   localparam int unsigned GStoreDepth = 64;
   localparam int unsigned GStoreCountWidth = $clog2(GStoreDepth + 1);
@@ -61,8 +59,6 @@ package mtn_former_pkg;
     logic signed [AccWidth-1:0] i;
   } cplx_acc_t;
 
-  typedef cplx_acc_t [Lanes-1:0] acc_row_t;
-
   typedef struct packed {
     logic signed [WideWidth-1:0] q;
     logic signed [WideWidth-1:0] i;
@@ -90,8 +86,6 @@ package mtn_former_pkg;
     logic [MaxLayers-1:0][ShiftWidth-1:0]  w_exp;
     logic [MaxLayers-1:0][AmountWidth-1:0] shift;
   } slot_meta_t;
-
-  typedef row18_t [MaxLayers-1:0] matrix18_t;
 
   // ===========================================================================
   // Rounding helpers

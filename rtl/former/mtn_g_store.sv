@@ -9,7 +9,9 @@ module mtn_g_store
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
@@ -17,13 +19,13 @@ module mtn_g_store
     input  gram_row_t                          g_i,
     output logic                               g_ready_o,
     input  logic                               pop_i,
-    output row18_t                             pop_row_o,
+    output cplx18_t     [            MaxM-1:0] pop_row_o,
     output logic signed [   ExponentWidth-1:0] pop_exponent_o,
     output logic        [GStoreCountWidth-1:0] count_o
 );
 
   localparam int unsigned AddrWidth = $clog2(GStoreDepth);
-  localparam int unsigned EntryWidth = $bits(row18_t) + ExponentWidth;
+  localparam int unsigned EntryWidth = (MaxM * $bits(cplx18_t)) + ExponentWidth;
 
   logic [       AddrWidth-1:0] write_ptr_q;
   logic [       AddrWidth-1:0] read_ptr_q;
@@ -34,7 +36,7 @@ module mtn_g_store
 
   assign g_ready_o   = (count_q != GStoreCountWidth'(GStoreDepth));
   assign push        = g_valid_i && g_ready_o;
-  assign write_entry = {g_i.g_exponent, g_i.g};
+  assign write_entry = {g_i.g_exponent, g_i.g[MaxM-1:0]};
   assign count_o     = count_q;
 
   // ===========================================================================
@@ -79,7 +81,7 @@ module mtn_g_store
       .read_data_o (read_entry)
   );
 
-  assign pop_row_o      = read_entry[$bits(row18_t)-1:0];
+  assign pop_row_o      = read_entry[(MaxM*$bits(cplx18_t))-1:0];
   assign pop_exponent_o = read_entry[EntryWidth-1-:ExponentWidth];
 
   // ===========================================================================

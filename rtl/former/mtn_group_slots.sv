@@ -9,63 +9,66 @@ module mtn_group_slots
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
-    input  logic         [LayerCountWidth-1:0] layers_i,
-    input  logic                               downlink_i,
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         clear_i,
+    input  logic         [LayerCountWidth-1:0]           layers_i,
+    input  logic                                         downlink_i,
     // Triangular stage
-    input  logic                               tri_request_i,
-    input  logic         [       SeqWidth-1:0] tri_seq_i,
-    output logic                               tri_grant_o,
-    input  logic                               tri_row_valid_i,
-    input  logic         [LayerIndexWidth-1:0] tri_row_index_i,
-    input  row18_t                             tri_y_row_i,
-    input  row18_t                             tri_k_row_i,
-    input  logic                               tri_diag_valid_i,
-    input  logic         [LayerIndexWidth-1:0] tri_diag_index_i,
-    input  cplx18_t                            tri_diag_i,
-    input  logic                               tri_layer_valid_i,
-    input  logic         [LayerIndexWidth-1:0] tri_layer_index_i,
-    input  logic         [     ShiftWidth-1:0] tri_layer_w_exp_i,
-    input  logic         [    AmountWidth-1:0] tri_layer_shift_i,
-    input  logic                               tri_commit_i,
-    input  group_tag_t                         tri_commit_tag_i,
-    input  group_flags_t                       tri_commit_flags_i,
+    input  logic                                         tri_request_i,
+    input  logic         [       SeqWidth-1:0]           tri_seq_i,
+    output logic                                         tri_grant_o,
+    input  logic                                         tri_row_valid_i,
+    input  logic         [LayerIndexWidth-1:0]           tri_row_index_i,
+    input  cplx18_t      [           MaxM-1:0]           tri_y_row_i,
+    input  cplx18_t      [           MaxM-1:0]           tri_k_row_i,
+    input  logic                                         tri_diag_valid_i,
+    input  logic         [LayerIndexWidth-1:0]           tri_diag_index_i,
+    input  cplx18_t                                      tri_diag_i,
+    input  logic                                         tri_layer_valid_i,
+    input  logic         [LayerIndexWidth-1:0]           tri_layer_index_i,
+    input  logic         [     ShiftWidth-1:0]           tri_layer_w_exp_i,
+    input  logic         [    AmountWidth-1:0]           tri_layer_shift_i,
+    input  logic                                         tri_commit_i,
+    input  group_tag_t                                   tri_commit_tag_i,
+    input  group_flags_t                                 tri_commit_flags_i,
     // Inverse rows of Neumann and matched-filter groups
-    input  logic                               inv_valid_i,
-    input  inv_row_t                           inv_i,
-    output logic                               inv_ready_o,
+    input  logic                                         inv_valid_i,
+    input  inv_row_t                                     inv_i,
+    output logic                                         inv_ready_o,
     // Product stage
-    output logic                               read_head_o,
-    output logic                               read_valid_o,
-    output matrix18_t                          read_matrix_o,
-    output slot_meta_t                         read_meta_o,
-    input  logic                               release_i,
+    output logic                                         read_head_o,
+    output logic                                         read_valid_o,
+    output cplx18_t      [           MaxM-1:0][MaxM-1:0] read_matrix_o,
+    output slot_meta_t                                   read_meta_o,
+    input  logic                                         release_i,
     // Gain rows
-    output logic                               gain_valid_o,
-    output gain_row_t                          gain_o,
-    input  logic                               gain_ready_i
+    output logic                                         gain_valid_o,
+    output gain_row_t                                    gain_o,
+    input  logic                                         gain_ready_i
 );
 
   localparam int unsigned SlotWidth = $clog2(YSlots);
+  localparam int unsigned RowWidth = $clog2(MaxM);
   localparam int unsigned KAddrWidth = $clog2(KStoreDepth);
   localparam int unsigned GainCountWidth = $clog2(GainDepth + 1);
 
   typedef logic [SlotWidth-1:0] slot_t;
 
-  logic        [    YSlots-1:0]                valid_q;
-  logic        [    YSlots-1:0]                head_q;
-  logic        [    YSlots-1:0]                read_done_q;
-  logic        [    YSlots-1:0]                gain_done_q;
-  logic        [  SeqWidth-1:0]                expected_q  [YSlots];
-  matrix18_t   [    YSlots-1:0]                matrix_q;
-  slot_meta_t  [    YSlots-1:0]                meta_q;
-  logic signed [ShiftWidth-1:0]                w_max_q     [YSlots];
-  cplx18_t     [    YSlots-1:0][MaxLayers-1:0] diag_q;
-  slot_t                                       tri_slot_q;
-  slot_t                                       read_ptr_q;
+  logic        [    YSlots-1:0]                     valid_q;
+  logic        [    YSlots-1:0]                     head_q;
+  logic        [    YSlots-1:0]                     read_done_q;
+  logic        [    YSlots-1:0]                     gain_done_q;
+  logic        [  SeqWidth-1:0]                     expected_q  [YSlots];
+  cplx18_t     [    YSlots-1:0][MaxM-1:0][MaxM-1:0] matrix_q;
+  slot_meta_t  [    YSlots-1:0]                     meta_q;
+  logic signed [ShiftWidth-1:0]                     w_max_q     [YSlots];
+  cplx18_t     [    YSlots-1:0][MaxM-1:0]           diag_q;
+  slot_t                                            tri_slot_q;
+  slot_t                                            read_ptr_q;
 
   // ===========================================================================
   // Slot allocation by sequence number
@@ -74,11 +77,11 @@ module mtn_group_slots
   // Group s may use slot s mod 2 once group s - 2 has left it. Both sources
   // deliver their groups in order, so the group next in sequence always
   // finds its slot, whichever source holds the other one.
-  slot_t                                       tri_slot;
-  slot_t                                       inv_slot;
-  logic                                        inv_accept;
-  logic                                        inv_first;
-  logic                                        inv_head;
+  slot_t                                            tri_slot;
+  slot_t                                            inv_slot;
+  logic                                             inv_accept;
+  logic                                             inv_first;
+  logic                                             inv_head;
 
   assign tri_slot = slot_t'(tri_seq_i);
   assign inv_slot = slot_t'(inv_i.tag.seq);
@@ -225,27 +228,27 @@ module mtn_group_slots
 
   always_ff @(posedge clk_i) begin
     if (tri_row_valid_i) begin
-      matrix_q[tri_slot_q][tri_row_index_i] <= tri_y_row_i;
+      matrix_q[tri_slot_q][RowWidth'(tri_row_index_i)] <= tri_y_row_i;
     end
     if (inv_accept) begin
-      matrix_q[inv_slot][inv_i.row] <= inv_i.y;
+      matrix_q[inv_slot][RowWidth'(inv_i.row)] <= inv_i.y[MaxM-1:0];
     end
     if (tri_diag_valid_i) begin
-      diag_q[tri_slot_q][tri_diag_index_i] <= tri_diag_i;
+      diag_q[tri_slot_q][RowWidth'(tri_diag_index_i)] <= tri_diag_i;
     end
     if (inv_accept) begin
-      diag_q[inv_slot][inv_i.row] <= inv_i.k[inv_i.row];
+      diag_q[inv_slot][RowWidth'(inv_i.row)] <= inv_i.k[inv_i.row];
     end
   end
 
   // Rows of K, one per word. The diagonal of a Cholesky group arrives after
   // its row, so it is kept beside the RAM and put in when the row is read.
-  logic                    k_write;
-  logic   [KAddrWidth-1:0] k_write_addr;
-  row18_t                  k_write_row;
-  logic                    k_read;
-  logic   [KAddrWidth-1:0] k_read_addr;
-  row18_t                  k_read_row;
+  logic                     k_write;
+  logic    [KAddrWidth-1:0] k_write_addr;
+  cplx18_t [      MaxM-1:0] k_write_row;
+  logic                     k_read;
+  logic    [KAddrWidth-1:0] k_read_addr;
+  cplx18_t [      MaxM-1:0] k_read_row;
 
   always_comb begin
     k_write      = tri_row_valid_i || inv_accept;
@@ -253,12 +256,12 @@ module mtn_group_slots
     k_write_row  = tri_k_row_i;
     if (!tri_row_valid_i) begin
       k_write_addr = KAddrWidth'({inv_slot, inv_i.row});
-      k_write_row  = inv_i.k;
+      k_write_row  = inv_i.k[MaxM-1:0];
     end
   end
 
   mtn_ram_1r1w #(
-      .Width($bits(row18_t)),
+      .Width((MaxM * $bits(cplx18_t))),
       .Depth(KStoreDepth)
   ) u_k_store (
       .clk_i       (clk_i),
@@ -289,7 +292,7 @@ module mtn_group_slots
   always_comb begin
     read_meta_o = stored_meta;
     if (downlink_i) begin
-      for (int layer = 0; layer < MaxLayers; layer++) begin
+      for (int layer = 0; layer < MaxM; layer++) begin
         if (layer < int'(layers_i)) begin
           read_meta_o.w_exp[layer] = read_w_max;
           read_meta_o.shift[layer] = clamp_amount(
@@ -341,8 +344,8 @@ module mtn_group_slots
     gain_row.flags                 = meta_q[gain_q.pending_slot].flags;
     gain_row.row                   = gain_q.pending_row;
     gain_row.last                  = (gain_q.pending_row == last_row);
-    gain_row.k                     = k_read_row;
-    gain_row.k[gain_q.pending_row] = diag_q[gain_q.pending_slot][gain_q.pending_row];
+    gain_row.k[MaxM-1:0]           = k_read_row;
+    gain_row.k[gain_q.pending_row] = diag_q[gain_q.pending_slot][RowWidth'(gain_q.pending_row)];
   end
 
   mtn_fifo #(
@@ -457,6 +460,8 @@ module mtn_group_slots
               tri_commit_i |-> (expected_q[tri_slot_q] == tri_commit_tag_i.seq))
   `MTN_ASSERT(slots_sources_apart,
               (inv_accept && (tri_row_valid_i || tri_layer_valid_i)) |-> (inv_slot != tri_slot_q))
+  `MTN_ASSERT(slots_diag_in_range,
+              tri_diag_valid_i |-> ({1'b0, tri_diag_index_i} < (LayerIndexWidth + 1)'(MaxM)))
   `MTN_ASSERT(slots_release_owned, release_i |-> read_valid_o)
   `MTN_ASSERT(slots_head_before_valid, read_valid_o |-> read_head_o)
   `MTN_ASSERT(slots_gain_no_overflow, gain_q.pending |-> gain_in_ready)

@@ -9,34 +9,36 @@ module mtn_product_stage
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 clear_i,
-    input  logic         [  AntennaIndexWidth:0] antennas_i,
-    input  logic         [  LayerCountWidth-1:0] layers_i,
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           clear_i,
+    input  logic         [  AntennaIndexWidth:0]           antennas_i,
+    input  logic         [  LayerCountWidth-1:0]           layers_i,
     // Y slots
-    input  logic                                 slot_head_i,
-    input  logic                                 slot_valid_i,
-    input  matrix18_t                            slot_matrix_i,
-    input  slot_meta_t                           slot_meta_i,
-    output logic                                 slot_release_o,
+    input  logic                                           slot_head_i,
+    input  logic                                           slot_valid_i,
+    input  cplx18_t      [             MaxM-1:0][MaxM-1:0] slot_matrix_i,
+    input  slot_meta_t                                     slot_meta_i,
+    output logic                                           slot_release_o,
     // H buffer
-    output logic                                 hbuf_read_en_o,
-    output logic         [       HSlotWidth-1:0] hbuf_read_slot_o,
-    output logic         [AntennaIndexWidth-1:0] hbuf_read_row_o,
-    input  beat16_t                              hbuf_read_data_i,
-    output logic                                 hslot_release_o,
+    output logic                                           hbuf_read_en_o,
+    output logic         [       HSlotWidth-1:0]           hbuf_read_slot_o,
+    output logic         [AntennaIndexWidth-1:0]           hbuf_read_row_o,
+    input  beat16_t                                        hbuf_read_data_i,
+    output logic                                           hslot_release_o,
     // Filter banks
-    input  logic                                 free_bank_valid_i,
-    input  logic         [        BankWidth-1:0] free_bank_i,
-    output logic                                 bank_claim_o,
-    output logic                                 coef_write_valid_o,
-    output coef_write_t                          coef_write_o,
+    input  logic                                           free_bank_valid_i,
+    input  logic         [        BankWidth-1:0]           free_bank_i,
+    output logic                                           bank_claim_o,
+    output logic                                           coef_write_valid_o,
+    output coef_write_t                                    coef_write_o,
     // Filter information
-    output logic                                 info_valid_o,
-    output filter_info_t                         info_o,
-    input  logic                                 info_ready_i
+    output logic                                           info_valid_o,
+    output filter_info_t                                   info_o,
+    input  logic                                           info_ready_i
 );
 
   typedef enum logic [1:0] {
@@ -48,10 +50,12 @@ module mtn_product_stage
 
   // H read and operand registers, the products and tree, then the shift and
   // the rounding
-  localparam int unsigned SumStage = 2 + cmac_stages(MaxLayers, 1'b1);
+  localparam int unsigned SumStage = 2 + cmac_stages(MaxM, 1'b1);
   localparam int unsigned PipeStages = SumStage + 3;
-  localparam int unsigned TreeLevels = $clog2(MaxLayers);
-  localparam int unsigned PassWidth = $clog2(Passes);
+  localparam int unsigned TreeLevels = $clog2(MaxM);
+  localparam int unsigned RowWidth = $clog2(MaxM);
+  localparam int unsigned Passes = MaxM / BlockLayers;
+  localparam int unsigned PassWidth = (Passes > 1) ? $clog2(Passes) : 1;
   localparam int unsigned BlockWidth = AntennaIndexWidth - BlockIndexWidth;
 
   typedef struct packed {
@@ -196,22 +200,22 @@ module mtn_product_stage
   localparam int unsigned QSumWidth = HProductWidth + 1 + TreeLevels;
 
   // The Y operands are taken in the cycle the H row is on the read port
-  logic [BlockLayers-1:0][MaxLayers-1:0][2*MantWidth-1:0] y_select;
-  logic [BlockLayers-1:0][MaxLayers-1:0][2*SampleWidth-1:0] h_terms;
+  logic [BlockLayers-1:0][MaxM-1:0][2*MantWidth-1:0] y_select;
+  logic [BlockLayers-1:0][MaxM-1:0][2*SampleWidth-1:0] h_terms;
   logic [BlockLayers-1:0][2*QSumWidth-1:0] q_sums;
 
   always_comb begin
     for (int layer = 0; layer < BlockLayers; layer++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
+      for (int term = 0; term < MaxM; term++) begin
         h_terms[layer][term] = hbuf_read_data_i[term];
       end
     end
     for (int layer = 0; layer < BlockLayers; layer++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
+      for (int term = 0; term < MaxM; term++) begin
         logic [LayerIndexWidth:0] row;
         row = {1'b0, pipe_tag_q[0].pass, BlockIndexWidth'(layer)};
         if ((row < (LayerIndexWidth + 1)'(layers_i)) && (term < int'(layers_i))) begin
-          y_select[layer][term] = slot_matrix_i[row[LayerIndexWidth-1:0]][term];
+          y_select[layer][term] = slot_matrix_i[row[RowWidth-1:0]][term];
         end else begin
           y_select[layer][term] = '0;
         end
@@ -223,7 +227,7 @@ module mtn_product_stage
   // because one shared copy reached 16 multipliers and missed the clock.
   mtn_cmac #(
       .Outputs(BlockLayers),
-      .SumTerms(MaxLayers),
+      .SumTerms(MaxM),
       .AWidth(MantWidth),
       .BWidth(SampleWidth),
       .ConjB(1'b1),
@@ -367,7 +371,7 @@ module mtn_product_stage
   logic [LayerIndexWidth-1:0] sum_base_q;
   logic [    SquareWidth-1:0] square_q       [BlockLayers] [2];
   logic [      SquareWidth:0] sum_q          [BlockLayers];
-  logic [     WnormWidth-1:0] norm_q         [  MaxLayers];
+  logic [     WnormWidth-1:0] norm_q         [       MaxM];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -395,17 +399,17 @@ module mtn_product_stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int layer = 0; layer < MaxLayers; layer++) begin
+      for (int layer = 0; layer < MaxM; layer++) begin
         norm_q[layer] <= '0;
       end
     end else if (clear_i || start) begin
-      for (int layer = 0; layer < MaxLayers; layer++) begin
+      for (int layer = 0; layer < MaxM; layer++) begin
         norm_q[layer] <= '0;
       end
     end else if (sum_valid_q) begin
       for (int layer = 0; layer < BlockLayers; layer++) begin
-        norm_q[sum_base_q + LayerIndexWidth'(layer)] <=
-            norm_q[sum_base_q + LayerIndexWidth'(layer)] + WnormWidth'(sum_q[layer]);
+        norm_q[RowWidth'(sum_base_q + LayerIndexWidth'(layer))] <=
+            norm_q[RowWidth'(sum_base_q + LayerIndexWidth'(layer))] + WnormWidth'(sum_q[layer]);
       end
     end
   end
@@ -423,11 +427,12 @@ module mtn_product_stage
   assign info_valid_o = (group_q.state == StInfo);
 
   always_comb begin
-    info_o.tag   = group_q.meta.tag;
-    info_o.flags = group_q.meta.flags;
-    info_o.bank  = group_q.bank;
-    info_o.w_exp = group_q.meta.w_exp;
-    for (int layer = 0; layer < MaxLayers; layer++) begin
+    info_o.tag    = group_q.meta.tag;
+    info_o.flags  = group_q.meta.flags;
+    info_o.bank   = group_q.bank;
+    info_o.w_exp  = group_q.meta.w_exp;
+    info_o.w_norm = '0;
+    for (int layer = 0; layer < MaxM; layer++) begin
       info_o.w_norm[layer] = norm_q[layer];
     end
   end

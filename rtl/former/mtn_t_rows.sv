@@ -9,19 +9,21 @@ module mtn_t_rows
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              clear_i,
     input  logic                              in_valid_i,
     input  logic        [LayerIndexWidth-1:0] in_row_i,
-    input  acc_row_t                          in_sum_i,
+    input  cplx_acc_t   [           MaxM-1:0] in_sum_i,
     input  logic signed [    AmountWidth-1:0] sub_amount_i,
     input  logic signed [    AmountWidth-1:0] diag_amount_i,
     input  logic        [      RinvWidth-1:0] rinv_i,
     output logic                              write_o,
     output logic        [LayerIndexWidth-1:0] write_row_o,
-    output row18_t                            write_data_o
+    output cplx18_t     [           MaxM-1:0] write_data_o
 );
 
   localparam int unsigned Stages = 3;
@@ -29,13 +31,13 @@ module mtn_t_rows
   logic         [         Stages-1:0] valid_q;
   logic         [LayerIndexWidth-1:0] row_q           [  Stages];
   logic         [      RinvWidth-1:0] rinv_q          [Stages-1];
-  cplx_wide_t   [          Lanes-1:0] aligned_q;
+  cplx_wide_t   [           MaxM-1:0] aligned_q;
   logic                               aligned_round_q;
   logic signed  [      WideWidth-1:0] diag_aligned_q;
   logic                               diag_round_q;
-  cplx18_t      [          Lanes-1:0] rounded_q;
+  cplx18_t      [           MaxM-1:0] rounded_q;
   logic signed  [      MantWidth-1:0] diag_q          [       2];
-  cplx_scaled_t [          Lanes-1:0] scaled_q;
+  cplx_scaled_t [           MaxM-1:0] scaled_q;
 
   // ===========================================================================
   // Control
@@ -66,7 +68,7 @@ module mtn_t_rows
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       aligned_q[lane].i <= align(-WideWidth'(in_sum_i[lane].i), sub_amount_i);
       aligned_q[lane].q <= align(-WideWidth'(in_sum_i[lane].q), sub_amount_i);
     end
@@ -78,7 +80,7 @@ module mtn_t_rows
   end
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       rounded_q[lane].i <= sat18(round_half(aligned_q[lane].i, aligned_round_q));
       rounded_q[lane].q <= sat18(round_half(aligned_q[lane].q, aligned_round_q));
     end
@@ -95,7 +97,7 @@ module mtn_t_rows
   assign factor = {1'b0, rinv_q[1]};
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       scaled_q[lane].i <= rounded_q[lane].i * factor;
       scaled_q[lane].q <= rounded_q[lane].q * factor;
     end
@@ -103,7 +105,7 @@ module mtn_t_rows
 
   always_comb begin
     write_data_o = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       if (lane < int'(row_q[Stages-1])) begin
         write_data_o[lane].i = sat18(round_fixed(WideWidth'(scaled_q[lane].i), TShift));
         write_data_o[lane].q = sat18(round_fixed(WideWidth'(scaled_q[lane].q), TShift));

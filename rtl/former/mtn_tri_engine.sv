@@ -9,19 +9,21 @@ module mtn_tri_engine
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    clear_i,
-    input  logic                    in_valid_i,
-    input  logic                    in_first_i,
-    input  logic                    in_last_i,
-    input  engine_tag_t             in_tag_i,
-    input  cplx18_t     [Terms-1:0] in_coef_i,
-    input  row18_t      [Terms-1:0] in_rows_i,
-    output logic                    out_valid_o,
-    output engine_tag_t             out_tag_o,
-    output acc_row_t                out_sum_o
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              clear_i,
+    input  logic                              in_valid_i,
+    input  logic                              in_first_i,
+    input  logic                              in_last_i,
+    input  engine_tag_t                       in_tag_i,
+    input  cplx18_t     [Terms-1:0]           in_coef_i,
+    input  cplx18_t     [Terms-1:0][MaxM-1:0] in_rows_i,
+    output logic                              out_valid_o,
+    output engine_tag_t                       out_tag_o,
+    output cplx_acc_t   [ MaxM-1:0]           out_sum_o
 );
 
   localparam int unsigned Levels = $clog2(Terms);
@@ -40,7 +42,7 @@ module mtn_tri_engine
   localparam pipe_t PipeIdle = '0;
 
   pipe_t    pipe_q;
-  acc_row_t acc_q;
+  cplx_acc_t [MaxM-1:0] acc_q;
 
   // ===========================================================================
   // Control pipeline
@@ -65,12 +67,12 @@ module mtn_tri_engine
   // Products and term sums
   // ===========================================================================
 
-  logic [Lanes-1:0][     Terms-1:0][2*MantWidth-1:0] scalars;
-  logic [Lanes-1:0][     Terms-1:0][2*MantWidth-1:0] entries;
-  logic [Lanes-1:0][2*SumWidth-1:0]                  sums;
+  logic [MaxM-1:0][     Terms-1:0][2*MantWidth-1:0] scalars;
+  logic [MaxM-1:0][     Terms-1:0][2*MantWidth-1:0] entries;
+  logic [MaxM-1:0][2*SumWidth-1:0]                  sums;
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       for (int term = 0; term < Terms; term++) begin
         scalars[lane][term] = in_coef_i[term];
         entries[lane][term] = in_rows_i[term][lane];
@@ -79,7 +81,7 @@ module mtn_tri_engine
   end
 
   mtn_cmac #(
-      .Outputs(Lanes),
+      .Outputs(MaxM),
       .SumTerms(Terms),
       .AWidth(MantWidth),
       .BWidth(MantWidth),
@@ -100,7 +102,7 @@ module mtn_tri_engine
 
   always_ff @(posedge clk_i) begin
     if (pipe_q.valid[Stages-1]) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < MaxM; lane++) begin
         logic signed [SumWidth-1:0] sum_re;
         logic signed [SumWidth-1:0] sum_im;
         sum_re = sums[lane][SumWidth-1:0];

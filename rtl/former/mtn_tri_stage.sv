@@ -9,7 +9,9 @@ module mtn_tri_stage
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                clear_i,
@@ -23,7 +25,7 @@ module mtn_tri_stage
     output logic                                l_ready_o,
     // G store
     output logic                                g_pop_o,
-    input  row18_t                              g_pop_row_i,
+    input  cplx18_t      [            MaxM-1:0] g_pop_row_i,
     input  logic signed  [   ExponentWidth-1:0] g_pop_exponent_i,
     input  logic         [GStoreCountWidth-1:0] g_count_i,
     // Group waiting for its Y slot
@@ -33,8 +35,8 @@ module mtn_tri_stage
     // Rows of Y and K, layer exponents and shifts
     output logic                                row_valid_o,
     output logic         [ LayerIndexWidth-1:0] row_index_o,
-    output row18_t                              y_row_o,
-    output row18_t                              k_row_o,
+    output cplx18_t      [            MaxM-1:0] y_row_o,
+    output cplx18_t      [            MaxM-1:0] k_row_o,
     output logic                                diag_valid_o,
     output logic         [ LayerIndexWidth-1:0] diag_index_o,
     output cplx18_t                             diag_o,
@@ -56,7 +58,13 @@ module mtn_tri_stage
     StX     = 3'd5
   } state_e;
 
-  localparam int unsigned TreeLevels = $clog2(Lanes);
+  localparam int unsigned TreeLevels = $clog2(MaxM);
+  localparam int unsigned RowWidth = $clog2(MaxM);
+  localparam int unsigned ChunkWidth = $clog2(MaxM / Terms);
+
+  if ((1 << RowWidth) != MaxM || MaxM < 2 * Terms || MaxM > MaxLayers) begin : g_size_check
+    $error("MaxM must be a power of two from 8 to MaxLayers");
+  end
 
   // ===========================================================================
   // Group state
@@ -91,31 +99,31 @@ module mtn_tri_stage
   // StLoad with every field zero
   localparam seq_t SeqIdle = '0;
 
-  seq_t                              seq_q;
+  seq_t                                        seq_q;
 
-  logic        [      RinvWidth-1:0] rinv_q         [MaxLayers];
-  logic signed [     ShiftWidth-1:0] rinv_exp_q     [MaxLayers];
-  logic signed [    AmountWidth-1:0] sub_amount_q   [MaxLayers];
-  logic signed [    AmountWidth-1:0] diag_amount_q  [MaxLayers];
+  logic        [      RinvWidth-1:0]           rinv_q         [MaxM];
+  logic signed [     ShiftWidth-1:0]           rinv_exp_q     [MaxM];
+  logic signed [    AmountWidth-1:0]           sub_amount_q   [MaxM];
+  logic signed [    AmountWidth-1:0]           diag_amount_q  [MaxM];
 
-  row18_t      [          Terms-1:0] lt_read;
-  row18_t      [          Terms-1:0] lt_pivot_part;
-  row18_t                            lt_pivot;
-  logic        [LayerIndexWidth-1:0] last_row;
-  logic        [     ChunkWidth-1:0] last_chunk_all;
-  logic        [     ChunkWidth-1:0] sub_last_chunk;
-  logic        [LayerCountWidth-1:0] sub_needed;
-  logic signed [    ExpSumWidth-1:0] window_top;
-  logic signed [    ExpSumWidth-1:0] group_exp;
-  logic                              l_accept;
-  logic                              t_write;
-  logic        [LayerIndexWidth-1:0] t_write_row;
-  row18_t                            t_write_data;
-  logic                              layer_done;
-  logic                              commit;
-  logic                              noise_done;
-  logic        [     NoiseWidth-1:0] noise_mant;
-  logic signed [    ExpSumWidth-1:0] noise_exp;
+  cplx18_t     [          Terms-1:0][MaxM-1:0] lt_read;
+  cplx18_t     [          Terms-1:0][MaxM-1:0] lt_pivot_part;
+  cplx18_t     [           MaxM-1:0]           lt_pivot;
+  logic        [LayerIndexWidth-1:0]           last_row;
+  logic        [     ChunkWidth-1:0]           last_chunk_all;
+  logic        [     ChunkWidth-1:0]           sub_last_chunk;
+  logic        [LayerCountWidth-1:0]           sub_needed;
+  logic signed [    ExpSumWidth-1:0]           window_top;
+  logic signed [    ExpSumWidth-1:0]           group_exp;
+  logic                                        l_accept;
+  logic                                        t_write;
+  logic        [LayerIndexWidth-1:0]           t_write_row;
+  cplx18_t     [           MaxM-1:0]           t_write_data;
+  logic                                        layer_done;
+  logic                                        commit;
+  logic                                        noise_done;
+  logic        [     NoiseWidth-1:0]           noise_mant;
+  logic signed [    ExpSumWidth-1:0]           noise_exp;
 
   assign last_row = LayerIndexWidth'(layers_i - 1'b1);
   assign last_chunk_all = ChunkWidth'(last_row >> TermIndexWidth);
@@ -135,19 +143,19 @@ module mtn_tri_stage
   assign window_top = ExpSumWidth'(seq_q.load_min) + ExpSumWidth'(ExpWindow);
 
   // Largest eligible exponent, as a balanced tree
-  logic signed [ExpSumWidth-1:0] exp_tree[TreeLevels+1][MaxLayers];
+  logic signed [ExpSumWidth-1:0] exp_tree[TreeLevels+1][MaxM];
 
   always_comb begin
-    for (int layer = 0; layer < MaxLayers; layer++) begin
+    for (int layer = 0; layer < MaxM; layer++) begin
       exp_tree[0][layer] = ExpSumWidth'(seq_q.load_min);
       if ((layer < int'(layers_i)) && (ExpSumWidth'(rinv_exp_q[layer]) <= window_top)) begin
         exp_tree[0][layer] = ExpSumWidth'(rinv_exp_q[layer]);
       end
     end
     for (int level = 1; level <= TreeLevels; level++) begin
-      for (int node = 0; node < MaxLayers; node++) begin
+      for (int node = 0; node < MaxM; node++) begin
         exp_tree[level][node] = exp_tree[level-1][node];
-        if (node < (MaxLayers >> level)) begin
+        if (node < (MaxM >> level)) begin
           exp_tree[level][node] = (exp_tree[level-1][2*node] > exp_tree[level-1][2*node+1]) ?
               exp_tree[level-1][2*node] : exp_tree[level-1][2*node+1];
         end
@@ -179,12 +187,12 @@ module mtn_tri_stage
   // Issue
   // ===========================================================================
 
-  logic                    issue_valid;
-  logic                    issue_first;
-  logic                    issue_last;
-  engine_tag_t             issue_tag;
-  cplx18_t     [Terms-1:0] issue_coef;
-  row18_t      [Terms-1:0] issue_rows;
+  logic                              issue_valid;
+  logic                              issue_first;
+  logic                              issue_last;
+  engine_tag_t                       issue_tag;
+  cplx18_t     [Terms-1:0]           issue_coef;
+  cplx18_t     [Terms-1:0][MaxM-1:0] issue_rows;
 
   always_comb begin
     issue_valid = 1'b0;
@@ -202,9 +210,9 @@ module mtn_tri_stage
         issue_last  = (seq_q.chunk == sub_last_chunk);
         for (int term = 0; term < Terms; term++) begin
           logic [LayerIndexWidth:0] index;
-          index = {1'b0, seq_q.chunk, TermIndexWidth'(term)};
+          index = (LayerIndexWidth + 1)'({seq_q.chunk, TermIndexWidth'(term)});
           if (index < {1'b0, seq_q.row}) begin
-            issue_coef[term] = lt_pivot[index[LayerIndexWidth-1:0]];
+            issue_coef[term] = lt_pivot[index[RowWidth-1:0]];
             issue_rows[term] = (t_write && (t_write_row == index[LayerIndexWidth-1:0])) ?
                 t_write_data : lt_read[term];
           end
@@ -217,10 +225,10 @@ module mtn_tri_stage
         issue_tag   = '{phase: PhaseX, row: seq_q.row};
         for (int term = 0; term < Terms; term++) begin
           logic [LayerIndexWidth:0] index;
-          index = {1'b0, seq_q.chunk, TermIndexWidth'(term)};
+          index = (LayerIndexWidth + 1)'({seq_q.chunk, TermIndexWidth'(term)});
           if (index < (LayerIndexWidth + 1)'(layers_i)) begin
-            issue_coef[term].i = lt_read[term][seq_q.row].i;
-            issue_coef[term].q = -lt_read[term][seq_q.row].q;
+            issue_coef[term].i = lt_read[term][RowWidth'(seq_q.row)].i;
+            issue_coef[term].q = -lt_read[term][RowWidth'(seq_q.row)].q;
             issue_rows[term]   = lt_read[term];
           end
         end
@@ -351,12 +359,14 @@ module mtn_tri_stage
 
   always_ff @(posedge clk_i) begin
     if (l_accept) begin
-      rinv_q[l_i.row]       <= l_i.rinv_mant;
-      rinv_exp_q[l_i.row]   <= l_i.rinv_exp;
-      sub_amount_q[l_i.row] <= clamp_amount(ExpSumWidth'(UBias) - ExpSumWidth'(l_i.rinv_exp));
+      rinv_q[RowWidth'(l_i.row)] <= l_i.rinv_mant;
+      rinv_exp_q[RowWidth'(l_i.row)] <= l_i.rinv_exp;
+      sub_amount_q[RowWidth'(l_i.row)] <= clamp_amount(
+          ExpSumWidth'(UBias) - ExpSumWidth'(l_i.rinv_exp)
+      );
     end
     if (seq_q.state == StPrep) begin
-      for (int layer = 0; layer < MaxLayers; layer++) begin
+      for (int layer = 0; layer < MaxM; layer++) begin
         diag_amount_q[layer] <= clamp_amount(
             seq_q.block_exp + ExpSumWidth'(DiagBias) - ExpSumWidth'(rinv_exp_q[layer]));
       end
@@ -367,19 +377,19 @@ module mtn_tri_stage
   // reads four T rows and the L row being solved in every cycle, so the store
   // is kept in registers, four rows to a read port.
   for (genvar term = 0; term < Terms; term++) begin : lt_bank
-    row18_t bank_q[MaxLayers/Terms];
+    cplx18_t [MaxM-1:0] bank_q[MaxM/Terms];
 
     always_ff @(posedge clk_i) begin
       if (l_accept && (l_i.row[TermIndexWidth-1:0] == TermIndexWidth'(term))) begin
-        bank_q[l_i.row[LayerIndexWidth-1:TermIndexWidth]] <= l_i.l;
+        bank_q[l_i.row[RowWidth-1:TermIndexWidth]] <= l_i.l[MaxM-1:0];
       end
       if (t_write && (t_write_row[TermIndexWidth-1:0] == TermIndexWidth'(term))) begin
-        bank_q[t_write_row[LayerIndexWidth-1:TermIndexWidth]] <= t_write_data;
+        bank_q[t_write_row[RowWidth-1:TermIndexWidth]] <= t_write_data;
       end
     end
 
     assign lt_read[term]       = bank_q[seq_q.chunk];
-    assign lt_pivot_part[term] = bank_q[seq_q.row[LayerIndexWidth-1:TermIndexWidth]];
+    assign lt_pivot_part[term] = bank_q[seq_q.row[RowWidth-1:TermIndexWidth]];
   end
 
   assign lt_pivot = lt_pivot_part[seq_q.row[TermIndexWidth-1:0]];
@@ -388,11 +398,13 @@ module mtn_tri_stage
   // Engine
   // ===========================================================================
 
-  logic        engine_valid;
-  engine_tag_t engine_tag;
-  acc_row_t    engine_sum;
+  logic                   engine_valid;
+  engine_tag_t            engine_tag;
+  cplx_acc_t   [MaxM-1:0] engine_sum;
 
-  mtn_tri_engine u_engine (
+  mtn_tri_engine #(
+      .MaxM(MaxM)
+  ) u_engine (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
@@ -411,16 +423,18 @@ module mtn_tri_stage
   // Rows of T
   // ===========================================================================
 
-  mtn_t_rows u_t_rows (
+  mtn_t_rows #(
+      .MaxM(MaxM)
+  ) u_t_rows (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
       .in_valid_i   (engine_valid && (engine_tag.phase == PhaseSub)),
       .in_row_i     (engine_tag.row),
       .in_sum_i     (engine_sum),
-      .sub_amount_i (sub_amount_q[engine_tag.row]),
-      .diag_amount_i(diag_amount_q[engine_tag.row]),
-      .rinv_i       (rinv_q[engine_tag.row]),
+      .sub_amount_i (sub_amount_q[RowWidth'(engine_tag.row)]),
+      .diag_amount_i(diag_amount_q[RowWidth'(engine_tag.row)]),
+      .rinv_i       (rinv_q[RowWidth'(engine_tag.row)]),
       .write_o      (t_write),
       .write_row_o  (t_write_row),
       .write_data_o (t_write_data)
@@ -430,7 +444,9 @@ module mtn_tri_stage
   // Rows of X
   // ===========================================================================
 
-  mtn_x_rows u_x_rows (
+  mtn_x_rows #(
+      .MaxM(MaxM)
+  ) u_x_rows (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
@@ -470,7 +486,7 @@ module mtn_tri_stage
   logic layers_legal;
 
   assign row_accept   = l_accept && !clear_i;
-  assign layers_legal = (layers_i != '0) && (layers_i <= LayerCountWidth'(MaxLayers));
+  assign layers_legal = (layers_i != '0) && (layers_i <= LayerCountWidth'(MaxM));
 `endif
 
   `MTN_ASSERT_KNOWN(tri_state_known, seq_q.state)

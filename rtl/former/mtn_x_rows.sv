@@ -9,7 +9,9 @@ module mtn_x_rows
   import mtn_pkg::*;
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              clear_i,
@@ -22,17 +24,17 @@ module mtn_x_rows
     input  logic signed [    ExpSumWidth-1:0] noise_exp_i,
     // G row of the same layer, one cycle after the pop
     output logic                              g_pop_o,
-    input  row18_t                            g_row_i,
+    input  cplx18_t     [           MaxM-1:0] g_row_i,
     input  logic signed [  ExponentWidth-1:0] g_exponent_i,
     // Sums of X from the engine
     input  logic                              in_valid_i,
     input  logic        [LayerIndexWidth-1:0] in_row_i,
-    input  acc_row_t                          in_sum_i,
+    input  cplx_acc_t   [           MaxM-1:0] in_sum_i,
     // Rows of Y and K, the diagonal of K later
     output logic                              row_valid_o,
     output logic        [LayerIndexWidth-1:0] row_index_o,
-    output row18_t                            y_row_o,
-    output row18_t                            k_row_o,
+    output cplx18_t     [           MaxM-1:0] y_row_o,
+    output cplx18_t     [           MaxM-1:0] k_row_o,
     output logic                              diag_valid_o,
     output logic        [LayerIndexWidth-1:0] diag_index_o,
     output cplx18_t                           diag_o,
@@ -45,7 +47,8 @@ module mtn_x_rows
 
   // Y and the off-diagonal K leave at RowStage, the diagonal of K at
   // DiagStage and the layer shift at the last stage
-  localparam int unsigned Levels = $clog2(Lanes);
+  localparam int unsigned Levels = $clog2(MaxM);
+  localparam int unsigned RowWidth = $clog2(MaxM);
   localparam int unsigned CmacStages = 3 + Levels;
   localparam int unsigned GStage = 4;
   localparam int unsigned RowStage = 6;
@@ -68,7 +71,7 @@ module mtn_x_rows
   // Row shift
   // ===========================================================================
 
-  acc_row_t                      sum_q;
+  cplx_acc_t   [       MaxM-1:0] sum_q;
   logic        [   AccWidth-1:0] magnitude_q;
   logic        [   AccWidth-1:0] row_magnitude;
   logic signed [AmountWidth-1:0] x_shift;
@@ -77,7 +80,7 @@ module mtn_x_rows
   // Ones' complement magnitudes have the leading bit of the largest value
   always_comb begin
     row_magnitude = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       if (lane < int'(layers_i)) begin
         row_magnitude = row_magnitude | AccWidth'(magnitude(WideWidth'(in_sum_i[lane].i))) |
             AccWidth'(magnitude(WideWidth'(in_sum_i[lane].q)));
@@ -123,17 +126,17 @@ module mtn_x_rows
   // X, then Y = Es X and nu X
   // ===========================================================================
 
-  cplx_wide_t   [Lanes-1:0] aligned_q;
-  logic                     round_q;
-  cplx18_t      [Lanes-1:0] x_q;
-  cplx_scaled_t [Lanes-1:0] scaled_q;
-  cplx_scaled_t [Lanes-1:0] noise_scaled_q;
+  cplx_wide_t   [MaxM-1:0] aligned_q;
+  logic                    round_q;
+  cplx18_t      [MaxM-1:0] x_q;
+  cplx_scaled_t [MaxM-1:0] scaled_q;
+  cplx_scaled_t [MaxM-1:0] noise_scaled_q;
 
   always_ff @(posedge clk_i) begin
     sum_q       <= in_sum_i;
     magnitude_q <= row_magnitude;
     round_q     <= (x_shift >= AmountWidth'(1));
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       aligned_q[lane].i      <= align(WideWidth'(sum_q[lane].i), x_shift);
       aligned_q[lane].q      <= align(WideWidth'(sum_q[lane].q), x_shift);
       x_q[lane].i            <= sat18(round_half(aligned_q[lane].i, round_q));
@@ -150,12 +153,12 @@ module mtn_x_rows
   // ===========================================================================
 
   logic signed [AmountWidth-1:0] k_amount;
-  row18_t                        y_q         [    3];
-  row18_t                        y_masked;
-  cplx_wide_t  [      Lanes-1:0] k_aligned_q;
+  cplx18_t     [       MaxM-1:0] y_q         [   3];
+  cplx18_t     [       MaxM-1:0] y_masked;
+  cplx_wide_t  [       MaxM-1:0] k_aligned_q;
   logic                          k_round_q;
-  logic signed [KRoundWidth-1:0] k_rounded_q [Lanes] [2];
-  row18_t                        k_q;
+  logic signed [KRoundWidth-1:0] k_rounded_q [MaxM] [2];
+  cplx18_t     [       MaxM-1:0] k_q;
 
   // Left shifts past the saturation point are cut short, which keeps the
   // saturated result
@@ -172,7 +175,7 @@ module mtn_x_rows
 
   always_ff @(posedge clk_i) begin
     k_round_q <= (k_amount >= AmountWidth'(1));
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       y_q[0][lane].i       <= sat18(round_fixed(WideWidth'(scaled_q[lane].i), YShift));
       y_q[0][lane].q       <= sat18(round_fixed(WideWidth'(scaled_q[lane].q), YShift));
       k_aligned_q[lane].i  <= align(WideWidth'(noise_scaled_q[lane].i), k_amount);
@@ -190,7 +193,7 @@ module mtn_x_rows
     y_masked = '0;
     y_row_o  = '0;
     k_row_o  = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       if (!failed_i && (lane < int'(layers_i))) begin
         y_masked[lane] = y_q[0][lane];
         y_row_o[lane]  = y_q[2][lane];
@@ -208,8 +211,8 @@ module mtn_x_rows
   // Diagonal of K from row i of Y and row i of G
   // ===========================================================================
 
-  logic        [            0:0][      Lanes-1:0][2*MantWidth-1:0] diag_y;
-  logic        [            0:0][      Lanes-1:0][2*MantWidth-1:0] diag_g;
+  logic        [            0:0][       MaxM-1:0][2*MantWidth-1:0] diag_y;
+  logic        [            0:0][       MaxM-1:0][2*MantWidth-1:0] diag_g;
   logic        [            0:0][2*CmacWidth-1:0]                  diag_sum;
   logic signed [AmountWidth-1:0]                                   diag_amount;
   cplx_wide_t                                                      diag_aligned_q;
@@ -221,7 +224,7 @@ module mtn_x_rows
 
   mtn_cmac #(
       .Outputs (1),
-      .SumTerms(Lanes),
+      .SumTerms(MaxM),
       .AWidth  (MantWidth),
       .BWidth  (MantWidth),
       .ConjB   (1'b1),
@@ -257,8 +260,8 @@ module mtn_x_rows
   // Row energy of W
   // ===========================================================================
 
-  logic [0:0][Lanes-1:0][2*MantWidth-1:0] energy_k;
-  logic [0:0][Lanes-1:0][2*MantWidth-1:0] energy_y;
+  logic [0:0][MaxM-1:0][2*MantWidth-1:0] energy_k;
+  logic [0:0][MaxM-1:0][2*MantWidth-1:0] energy_y;
   logic [0:0][2*CmacWidth-1:0] energy_sum;
   cplx18_t y_diag_q[DiagStage-RowStage];
   logic signed [ProductWidth-1:0] diag_term_q[2];
@@ -273,7 +276,7 @@ module mtn_x_rows
   // The real half of sum k conj(y) is the energy, so the other half is unused
   mtn_cmac #(
       .Outputs (1),
-      .SumTerms(Lanes),
+      .SumTerms(MaxM),
       .AWidth  (MantWidth),
       .BWidth  (MantWidth),
       .ConjB   (1'b1),
@@ -289,7 +292,7 @@ module mtn_x_rows
 
   // The diagonal term joins the sum once the diagonal of K is known
   always_ff @(posedge clk_i) begin
-    y_diag_q[0] <= y_row_o[tag_q[RowStage].row];
+    y_diag_q[0] <= y_row_o[RowWidth'(tag_q[RowStage].row)];
     for (int stage = 1; stage < DiagStage - RowStage; stage++) begin
       y_diag_q[stage] <= y_diag_q[stage-1];
     end

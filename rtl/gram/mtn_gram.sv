@@ -8,7 +8,9 @@
 module mtn_gram
   import mtn_pkg::*;
   import mtn_gram_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // Only the template fields, group count and job id are used
@@ -34,7 +36,12 @@ module mtn_gram
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned RowWidth = $bits(gram_row_t);
-  localparam int unsigned OperandCopies = Lanes;
+  localparam int unsigned OperandCopies = MaxM;
+  localparam int unsigned PeRowWidth = $clog2(MaxM);
+
+  if ((1 << PeRowWidth) != MaxM || MaxM < 2 || MaxM > MaxLayers) begin : g_size_check
+    $error("MaxM must be a power of two from 2 to MaxLayers");
+  end
 
   logic [LayerCountWidth-1:0] layers;
   logic [        EsWidth-1:0] es;
@@ -126,10 +133,10 @@ module mtn_gram
   logic    beat_bank_q;
   logic    beat_first_q;
   logic    beat_last_q;
-  // The operands are held in one equal copy per value of (r + c) mod 16, so
+  // The operands are held in one equal copy per value of (r + c) mod MaxM, so
   // that a copy feeds at most two PEs. With four copies the fan-out into the multipliers
   // took a quarter of the cycle. Keep stops synthesis merging them.
-  (* keep *) beat16_t beat_q[OperandCopies];
+  (* keep *) cplx16_t [MaxM-1:0] beat_q[OperandCopies];
   logic    prod_bank_q;
   logic    prod_first_q;
   logic    prod_last_q;
@@ -161,7 +168,7 @@ module mtn_gram
       beat_first_q <= first_q;
       beat_last_q  <= est_i.last;
       for (int k = 0; k < OperandCopies; k++) begin
-        for (int m = 0; m < Lanes; m++) begin
+        for (int m = 0; m < MaxM; m++) begin
           beat_q[k][m] <= (LayerCountWidth'(m) < layers) ? est_i.data[m] : '0;
         end
       end
@@ -190,10 +197,10 @@ module mtn_gram
   // Processing elements, upper triangle
   // ===========================================================================
 
-  cplx_gram_t gram[Banks][Lanes][Lanes];
+  cplx_gram_t gram[Banks][MaxM][MaxM];
 
-  for (genvar r = 0; r < Lanes; r++) begin : g_row
-    for (genvar c = 0; c < Lanes; c++) begin : g_col
+  for (genvar r = 0; r < MaxM; r++) begin : g_row
+    for (genvar c = 0; c < MaxM; c++) begin : g_col
       if (c >= r) begin : g_pe
         localparam int unsigned Copy = (r + c) % OperandCopies;
 
@@ -292,8 +299,13 @@ module mtn_gram
   logic signed [ExponentWidth-1:0]                exp_exponent;
   logic signed [ExponentWidth-1:0]                exp_g_exponent;
 
+  // The exponent search keeps its full width, with no diagonal past MaxM
   for (genvar d = 0; d < Lanes; d++) begin : g_diag_view
-    assign diag[d] = (LayerCountWidth'(d) < layers) ? gram[done_bank_q][d][d].i : '0;
+    if (d < MaxM) begin : g_used
+      assign diag[d] = (LayerCountWidth'(d) < layers) ? gram[done_bank_q][d][d].i : '0;
+    end else begin : g_unused
+      assign diag[d] = '0;
+    end
   end
 
   mtn_gram_exp u_exp (
@@ -407,9 +419,9 @@ module mtn_gram
   // Row select
   // ===========================================================================
 
-  logic       select_valid_q;
-  gram_line_t line_q;
-  row_meta_t  meta_q;
+  logic                  select_valid_q;
+  cplx_gram_t [MaxM-1:0] line_q;
+  row_meta_t             meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,11 +436,11 @@ module mtn_gram
   // Row r takes G_rc above the diagonal and G_cr below it, conjugated later
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      for (int c = 0; c < Lanes; c++) begin
+      for (int c = 0; c < MaxM; c++) begin
         if (LayerCountWidth'(c) >= issue_row) begin
-          line_q[c] <= gram[drain_bank_q][issue_row[LayerIndexWidth-1:0]][c];
+          line_q[c] <= gram[drain_bank_q][issue_row[PeRowWidth-1:0]][c];
         end else begin
-          line_q[c] <= gram[drain_bank_q][c][issue_row[LayerIndexWidth-1:0]];
+          line_q[c] <= gram[drain_bank_q][c][issue_row[PeRowWidth-1:0]];
         end
       end
       meta_q.ports          <= ports;
@@ -457,7 +469,9 @@ module mtn_gram
   logic            a_push_ready;
   logic            g_push_ready;
 
-  mtn_gram_norm u_norm (
+  mtn_gram_norm #(
+      .MaxM(MaxM)
+  ) u_norm (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(job_clear_i),
@@ -520,8 +534,7 @@ module mtn_gram
               (credit_a_q <= CreditWidth'(OutDepth)) && (credit_g_q <= CreditWidth'(OutDepth)))
   `MTN_ASSERT(gram_slot_range, slot_q < HSlotWidth'(HSlots))
   `MTN_ASSERT(gram_rows_in_order, take |-> (est_i.row == '0) == first_q)
-  `MTN_ASSERT(gram_layers_range,
-              issue |-> (layers != '0) && (layers <= LayerCountWidth'(MaxLayers)))
+  `MTN_ASSERT(gram_layers_range, issue |-> (layers != '0) && (layers <= LayerCountWidth'(MaxM)))
   `MTN_COVER(gram_ports_split, issue && (ports != 2'b11))
   `MTN_COVER(gram_both_banks_busy, busy_q == 2'b11)
 

@@ -8,12 +8,14 @@
 module mtn_gram_norm
   import mtn_pkg::*;
   import mtn_gram_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
     input  logic                        valid_i,
-    input  gram_line_t                  line_i,
+    input  cplx_gram_t [      MaxM-1:0] line_i,
     input  row_meta_t                   meta_i,
     input  logic       [   EsWidth-1:0] es_i,
     input  logic       [NoiseWidth-1:0] noise_i,
@@ -23,7 +25,7 @@ module mtn_gram_norm
 );
 
   localparam int unsigned Stages = 5;
-  localparam int unsigned Parts = 2 * Lanes;
+  localparam int unsigned Parts = 2 * MaxM;
   localparam int unsigned LowWidth = ChunkWidth + EsWidth;
   localparam int unsigned HighProd = HighWidth + EsWidth + 1;
   localparam int unsigned WideWidth = 64;
@@ -80,7 +82,7 @@ module mtn_gram_norm
   // Es partial products
   // ===========================================================================
 
-  gram_line_t                 line0_q;
+  cplx_gram_t  [    MaxM-1:0] line0_q;
   row_meta_t                  meta0_q;
   part_t                      parts;
   part_t                      g1_q;
@@ -92,7 +94,7 @@ module mtn_gram_norm
   // Entries left of the diagonal are conjugated
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      for (int c = 0; c < Lanes; c++) begin
+      for (int c = 0; c < MaxM; c++) begin
         line0_q[c].i <= line_i[c].i;
         line0_q[c].q <= (c < int'(meta_i.row)) ? -line_i[c].q : line_i[c].q;
       end
@@ -100,7 +102,7 @@ module mtn_gram_norm
     end
   end
 
-  for (genvar p = 0; p < Lanes; p++) begin : g_parts
+  for (genvar p = 0; p < MaxM; p++) begin : g_parts
     assign parts[2*p]   = line0_q[p].i;
     assign parts[2*p+1] = line0_q[p].q;
   end
@@ -177,7 +179,7 @@ module mtn_gram_norm
     row_o.g_exponent = meta4_q.g_exponent;
     row_o.row        = meta4_q.row;
     row_o.last       = meta4_q.last;
-    for (int c = 0; c < Lanes; c++) begin
+    for (int c = 0; c < MaxM; c++) begin
       row_o.a[c].i = round_sat(a4_q[2*c]);
       row_o.a[c].q = round_sat(a4_q[2*c+1]);
       row_o.g[c].i = round_sat(g4_q[2*c]);

@@ -32,8 +32,6 @@ package mtn_gram_pkg;
     logic signed [GramWidth-1:0] i;
   } cplx_gram_t;
 
-  typedef cplx_gram_t [Lanes-1:0] gram_line_t;
-
   typedef struct packed {
     logic [1:0]                      ports;
     logic [LayerIndexWidth-1:0]      row;

@@ -9,7 +9,9 @@ module mtn_neumann
   import mtn_pkg::*;
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input job_ctx_t job_ctx_i,
@@ -36,8 +38,13 @@ module mtn_neumann
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned OutRows = 2 * MaxLayers;
+  localparam int unsigned RowWidth = $clog2(MaxM);
+  localparam int unsigned OutRows = 2 * MaxM;
   localparam int unsigned ReservedWidth = $clog2(OutRows + 1);
+
+  if ((1 << $clog2(MaxM)) != MaxM || MaxM < 2 || MaxM > MaxLayers) begin : g_size_check
+    $error("MaxM must be a power of two from 2 to MaxLayers");
+  end
 
   typedef logic [1:0] terms_t;
 
@@ -54,32 +61,34 @@ module mtn_neumann
 
   localparam control_t ControlIdle = '0;
 
-  control_t                          control_q;
+  control_t                                          control_q;
 
   // ===========================================================================
   // A rows, reciprocals and G rows
   // ===========================================================================
 
-  logic                              ctx_ready;
-  logic        [      MaxLayers-1:0] ctx_tiny;
-  logic        [LayerCountWidth-1:0] ctx_rows;
-  group_tag_t                        ctx_tag;
-  recip_row_t                        ctx_rc;
-  msb_row_t                          ctx_msb;
-  logic                              release_ctx;
-  logic                              f_read;
-  logic                              f_last_read;
-  logic        [LayerIndexWidth-1:0] f_read_row;
-  logic        [LayerCountWidth-1:0] f_read_m;
-  logic                              f_read_ctx;
-  logic                              start;
-  row18_t                            a_row;
-  logic                              g_release;
-  logic                              g_full;
-  matrix18_t                         g_bank;
-  logic signed [  ExponentWidth-1:0] g_exp;
+  logic                                              ctx_ready;
+  logic        [           MaxM-1:0]                 ctx_tiny;
+  logic        [LayerCountWidth-1:0]                 ctx_rows;
+  group_tag_t                                        ctx_tag;
+  logic        [           MaxM-1:0][RecipWidth-1:0] ctx_rc;
+  logic        [           MaxM-1:0][  MsbWidth-1:0] ctx_msb;
+  logic                                              release_ctx;
+  logic                                              f_read;
+  logic                                              f_last_read;
+  logic        [LayerIndexWidth-1:0]                 f_read_row;
+  logic        [LayerCountWidth-1:0]                 f_read_m;
+  logic                                              f_read_ctx;
+  logic                                              start;
+  cplx18_t     [           MaxM-1:0]                 a_row;
+  logic                                              g_release;
+  logic                                              g_full;
+  cplx18_t     [           MaxM-1:0][      MaxM-1:0] g_bank;
+  logic signed [  ExponentWidth-1:0]                 g_exp;
 
-  mtn_neumann_load u_load (
+  mtn_neumann_load #(
+      .MaxM(MaxM)
+  ) u_load (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (job_clear_i),
@@ -98,7 +107,7 @@ module mtn_neumann
       .ctx_msb_o   (ctx_msb),
       .read_i      (f_read),
       .read_ctx_i  (f_read_ctx),
-      .read_row_i  (f_read_row),
+      .read_row_i  (RowWidth'(f_read_row)),
       .a_row_o     (a_row),
       .release_i   (release_ctx),
       .g_release_i (g_release),
@@ -111,24 +120,24 @@ module mtn_neumann
   // Group start
   // ===========================================================================
 
-  logic         [LayerCountWidth-1:0] grp_m_q;
-  terms_t                             grp_terms_q;
-  group_check_t                       grp_check_q;
-  logic                               grp_failed_q;
-  group_tag_t                         grp_tag_q;
-  group_flags_t                       grp_flags_q;
-  logic signed  [  ExponentWidth-1:0] grp_ea_q;
-  logic signed  [  ExponentWidth-1:0] grp_eg_q;
-  logic         [               15:0] grp_es_q;
-  recip_row_t                         grp_rc_q;
-  msb_row_t                           grp_msb_q;
-  logic         [      MaxLayers-1:0] grp_mask_q;
-  logic         [      MaxLayers-1:0] grp_erased_q;
-  logic         [      MaxLayers-1:0] ctx_mask;
-  logic                               ctx_failed;
-  terms_t                             job_terms;
-  logic                               last_push;
-  logic                               inv_pop;
+  logic         [LayerCountWidth-1:0]                 grp_m_q;
+  terms_t                                             grp_terms_q;
+  group_check_t                                       grp_check_q;
+  logic                                               grp_failed_q;
+  group_tag_t                                         grp_tag_q;
+  group_flags_t                                       grp_flags_q;
+  logic signed  [  ExponentWidth-1:0]                 grp_ea_q;
+  logic signed  [  ExponentWidth-1:0]                 grp_eg_q;
+  logic         [               15:0]                 grp_es_q;
+  logic         [           MaxM-1:0][RecipWidth-1:0] grp_rc_q;
+  logic         [           MaxM-1:0][  MsbWidth-1:0] grp_msb_q;
+  logic         [           MaxM-1:0]                 grp_mask_q;
+  logic         [           MaxM-1:0]                 grp_erased_q;
+  logic         [           MaxM-1:0]                 ctx_mask;
+  logic                                               ctx_failed;
+  terms_t                                             job_terms;
+  logic                                               last_push;
+  logic                                               inv_pop;
 
   always_comb begin
     if (job_ctx_i.tmpl.inverse_mode == INV_MATCHED) begin
@@ -149,7 +158,7 @@ module mtn_neumann
 
   // The group fails only when every one of its layers is erased
   always_comb begin
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       ctx_mask[lane] = (LayerCountWidth'(lane) < ctx_rows);
     end
   end
@@ -202,7 +211,7 @@ module mtn_neumann
       grp_msb_q          <= ctx_msb;
       grp_mask_q         <= ctx_mask;
       grp_erased_q       <= ctx_tiny & ctx_mask;
-      for (int lane = 0; lane < MaxLayers; lane++) begin
+      for (int lane = 0; lane < MaxM; lane++) begin
         grp_rc_q[lane] <= ctx_mask[lane] ? ctx_rc[lane] : '0;
       end
     end
@@ -230,24 +239,26 @@ module mtn_neumann
   // Rows of F and array operands
   // ===========================================================================
 
-  logic                              short_valid;
-  logic        [LayerIndexWidth-1:0] short_row;
-  row18_t                            short_s;
-  logic signed [      MantWidth-1:0] short_rc;
-  row18_t                            series_f;
-  logic                              y_early_valid;
-  logic                              y_valid;
-  logic        [LayerIndexWidth-1:0] y_row;
-  row18_t                            y_row_data;
-  logic                              issue_valid;
-  array_tag_t                        issue_tag;
-  matrix18_t                         issue_u;
-  matrix18_t                         issue_v;
-  logic                              array_valid;
-  array_tag_t                        array_tag;
-  acc_row_t                          array_p;
+  logic                                        short_valid;
+  logic        [LayerIndexWidth-1:0]           short_row;
+  cplx18_t     [           MaxM-1:0]           short_s;
+  logic signed [      MantWidth-1:0]           short_rc;
+  cplx18_t     [           MaxM-1:0]           series_f;
+  logic                                        y_early_valid;
+  logic                                        y_valid;
+  logic        [LayerIndexWidth-1:0]           y_row;
+  cplx18_t     [           MaxM-1:0]           y_row_data;
+  logic                                        issue_valid;
+  array_tag_t                                  issue_tag;
+  cplx18_t     [           MaxM-1:0][MaxM-1:0] issue_u;
+  cplx18_t     [           MaxM-1:0][MaxM-1:0] issue_v;
+  logic                                        array_valid;
+  array_tag_t                                  array_tag;
+  cplx_acc_t   [           MaxM-1:0]           array_p;
 
-  mtn_neumann_operands u_operands (
+  mtn_neumann_operands #(
+      .MaxM(MaxM)
+  ) u_operands (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (job_clear_i),
@@ -263,7 +274,7 @@ module mtn_neumann
       .short_row_o    (short_row),
       .short_s_o      (short_s),
       .short_rc_o     (short_rc),
-      .series_row_i   (array_tag.row),
+      .series_row_i   (RowWidth'(array_tag.row)),
       .series_f_o     (series_f),
       .y_early_valid_i(y_early_valid),
       .y_valid_i      (y_valid),
@@ -281,7 +292,9 @@ module mtn_neumann
   // Product array
   // ===========================================================================
 
-  mtn_neumann_array u_array (
+  mtn_neumann_array #(
+      .MaxM(MaxM)
+  ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (job_clear_i),
@@ -301,7 +314,9 @@ module mtn_neumann
   logic signed [ExpSumWidth-1:0] gain_c;
   logic signed [AmountWidth-1:0] gain_amount;
 
-  mtn_neumann_series u_series (
+  mtn_neumann_series #(
+      .MaxM(MaxM)
+  ) u_series (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (job_clear_i),
@@ -332,12 +347,14 @@ module mtn_neumann
 
   logic                              gain_valid;
   logic        [LayerIndexWidth-1:0] gain_row;
-  row18_t                            gain_y;
-  row18_t                            gain_k;
+  cplx18_t     [           MaxM-1:0] gain_y;
+  cplx18_t     [           MaxM-1:0] gain_k;
   logic signed [     ShiftWidth-1:0] gain_w_exp;
   logic signed [    AmountWidth-1:0] gain_shift;
 
-  mtn_neumann_gain u_gain (
+  mtn_neumann_gain #(
+      .MaxM(MaxM)
+  ) u_gain (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
@@ -382,13 +399,13 @@ module mtn_neumann
     // never sets the common exponent of a downlink group. Its column of K is
     // kept, because a weak layer with a nonzero column of G still leaks into
     // the other layers and their SINR must count it.
-    if (!grp_failed_q && grp_erased_q[gain_row]) begin
+    if (!grp_failed_q && grp_erased_q[RowWidth'(gain_row)]) begin
       push_row.w_exp = ShiftWidth'(WExpMin);
     end else if (!grp_failed_q) begin
-      push_row.y     = gain_y;
-      push_row.k     = gain_k;
-      push_row.w_exp = gain_w_exp;
-      push_row.shift = gain_shift;
+      push_row.y[MaxM-1:0] = gain_y;
+      push_row.k[MaxM-1:0] = gain_k;
+      push_row.w_exp       = gain_w_exp;
+      push_row.shift       = gain_shift;
     end
   end
 
@@ -410,6 +427,10 @@ module mtn_neumann
   // ===========================================================================
 
   `MTN_ASSERT(neumann_g_held, y_valid |-> g_full)
+  `MTN_ASSERT(neumann_a_row_in_range,
+              (a_valid_i && a_ready_o) |-> ({1'b0, a_i.row} < (LayerIndexWidth + 1)'(MaxM)))
+  `MTN_ASSERT(neumann_g_row_in_range,
+              (g_valid_i && g_ready_o) |-> ({1'b0, g_i.row} < (LayerIndexWidth + 1)'(MaxM)))
   `MTN_ASSERT(neumann_reserved, push |-> (control_q.reserved != '0))
   `MTN_ASSERT(neumann_busy_push, push |-> control_q.busy)
   `MTN_ASSERT(neumann_check_in_time, push |-> control_q.check_taken)

@@ -9,22 +9,26 @@ module mtn_neumann_array
   import mtn_pkg::*;
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
 
-    input logic       issue_valid_i,
-    input array_tag_t issue_tag_i,
-    input matrix18_t  u_i,
-    input matrix18_t  v_i,
+    input logic                            issue_valid_i,
+    input array_tag_t                      issue_tag_i,
+    input cplx18_t    [MaxM-1:0][MaxM-1:0] u_i,
+    input cplx18_t    [MaxM-1:0][MaxM-1:0] v_i,
 
-    output logic       out_valid_o,
-    output array_tag_t out_tag_o,
-    output acc_row_t   out_o
+    output logic                  out_valid_o,
+    output array_tag_t            out_tag_o,
+    output cplx_acc_t  [MaxM-1:0] out_o
 );
 
-  localparam int unsigned Stages = ArrayStages;
+  localparam int unsigned ArrayAddends = 2 * MaxM;
+  localparam int unsigned ArrayLevels = ($clog2(ArrayAddends) + 1) / 2;
+  localparam int unsigned Stages = ArrayLevels + 1;
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [AccWidth-1:0] sum_t;
@@ -32,12 +36,12 @@ module mtn_neumann_array
   logic       [Stages-1:0] valid_q;
   array_tag_t              tag_q       [     Stages];
 
-  product_t                product_rr_q[  MaxLayers] [MaxLayers];
-  product_t                product_qq_q[  MaxLayers] [MaxLayers];
-  product_t                product_rq_q[  MaxLayers] [MaxLayers];
-  product_t                product_qr_q[  MaxLayers] [MaxLayers];
-  sum_t                    tree_i_q    [ArrayLevels] [MaxLayers] [ArrayAddends/4];
-  sum_t                    tree_q_q    [ArrayLevels] [MaxLayers] [ArrayAddends/4];
+  product_t                product_rr_q[       MaxM] [MaxM];
+  product_t                product_qq_q[       MaxM] [MaxM];
+  product_t                product_rq_q[       MaxM] [MaxM];
+  product_t                product_qr_q[       MaxM] [MaxM];
+  sum_t                    tree_i_q    [ArrayLevels] [MaxM] [ArrayAddends/4];
+  sum_t                    tree_q_q    [ArrayLevels] [MaxM] [ArrayAddends/4];
 
   // ===========================================================================
   // Control
@@ -63,8 +67,8 @@ module mtn_neumann_array
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < MaxLayers; lane++) begin
-      for (int term = 0; term < MaxLayers; term++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
+      for (int term = 0; term < MaxM; term++) begin
         product_rr_q[lane][term] <= u_i[lane][term].i * v_i[term][lane].i;
         product_qq_q[lane][term] <= u_i[lane][term].q * v_i[term][lane].q;
         product_rq_q[lane][term] <= u_i[lane][term].i * v_i[term][lane].q;
@@ -80,7 +84,7 @@ module mtn_neumann_array
   // The first level takes the four partial products of two terms, with the
   // subtracted products inverted and their carries entered below
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       for (int node = 0; node < ArrayAddends / 4; node++) begin
         tree_i_q[0][lane][node] <= AccWidth'(select_add4(
             SelectWidth'(product_rr_q[lane][2*node]),
@@ -138,7 +142,7 @@ module mtn_neumann_array
   assign out_tag_o   = tag_q[Stages-1];
 
   always_comb begin
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       out_o[lane].i = tree_i_q[ArrayLevels-1][lane][0];
       out_o[lane].q = tree_q_q[ArrayLevels-1][lane][0];
     end

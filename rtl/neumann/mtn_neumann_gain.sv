@@ -9,28 +9,34 @@ module mtn_neumann_gain
   import mtn_pkg::*;
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
 
-    input row18_t                       y_i,
-    input logic   [LayerIndexWidth-1:0] y_row_i,
+    input cplx18_t [           MaxM-1:0] y_i,
+    input logic    [LayerIndexWidth-1:0] y_row_i,
 
     input logic                              p_valid_i,
     input logic        [LayerIndexWidth-1:0] p_row_i,
-    input acc_row_t                          p_i,
+    input cplx_acc_t   [           MaxM-1:0] p_i,
     input logic signed [    AmountWidth-1:0] amount_i,
     input logic signed [    ExpSumWidth-1:0] c_i,
 
     output logic                              out_valid_o,
     output logic        [LayerIndexWidth-1:0] out_row_o,
-    output row18_t                            out_y_o,
-    output row18_t                            out_k_o,
+    output cplx18_t     [           MaxM-1:0] out_y_o,
+    output cplx18_t     [           MaxM-1:0] out_k_o,
     output logic signed [     ShiftWidth-1:0] out_w_exp_o,
     output logic signed [    AmountWidth-1:0] out_shift_o
 );
 
+  // Latency of mtn_neumann_array at the same size
+  localparam int unsigned ArrayStages = ($clog2(2 * MaxM) + 1) / 2 + 1;
+  localparam int unsigned EnergyAddends = 2 * MaxM;
+  localparam int unsigned EnergyTreeLevels = ($clog2(EnergyAddends) + 1) / 2;
   localparam int unsigned KStages = 2;
   localparam int unsigned YDelay = ArrayStages + KStages;
   localparam int unsigned RStages = EnergyTreeLevels + 2;
@@ -46,10 +52,10 @@ module mtn_neumann_gain
   logic                              k1_round_q;
   logic signed [    ExpSumWidth-1:0] k1_c_q;
   logic signed [    ExpSumWidth-1:0] k2_c_q;
-  logic signed [      WideWidth-1:0] k1_i_q     [MaxLayers];
-  logic signed [      WideWidth-1:0] k1_q_q     [MaxLayers];
-  row18_t                            k2_k_q;
-  row18_t                            y_delay_q  [   YDelay];
+  logic signed [      WideWidth-1:0] k1_i_q     [  MaxM];
+  logic signed [      WideWidth-1:0] k1_q_q     [  MaxM];
+  cplx18_t     [           MaxM-1:0] k2_k_q;
+  cplx18_t     [           MaxM-1:0] y_delay_q  [YDelay];
 
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,13 +72,13 @@ module mtn_neumann_gain
     k1_row_q   <= p_row_i;
     k1_c_q     <= c_i;
     k1_round_q <= (amount_i >= AmountWidth'(1));
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       k1_i_q[lane] <= align(WideWidth'(p_i[lane].i), amount_i);
       k1_q_q[lane] <= align(WideWidth'(p_i[lane].q), amount_i);
     end
     k2_row_q <= k1_row_q;
     k2_c_q   <= k1_c_q;
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       k2_k_q[lane].i <= sat18(round_half(k1_i_q[lane], k1_round_q));
       k2_k_q[lane].q <= sat18(round_half(k1_q_q[lane], k1_round_q));
     end
@@ -91,8 +97,8 @@ module mtn_neumann_gain
   logic        [          RStages-1:0] r_valid_q;
   logic signed [      ExpSumWidth-1:0] r_c_q       [           RStages];
   logic        [  LayerIndexWidth-1:0] r_row_q     [           RStages];
-  row18_t                              r_y_q       [           RStages];
-  row18_t                              r_k_q       [           RStages];
+  cplx18_t     [             MaxM-1:0] r_y_q       [           RStages];
+  cplx18_t     [             MaxM-1:0] r_k_q       [           RStages];
   logic signed [           RWidth-1:0] r_tree_q    [EnergyTreeLevels+1] [EnergyAddends];
   logic        [EnergyLengthWidth-1:0] r_length;
   logic signed [      ExpSumWidth-1:0] level_c;
@@ -122,7 +128,7 @@ module mtn_neumann_gain
     end
 
     // Products, then the adder tree
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       r_tree_q[0][2*lane]   <= RWidth'(k2_k_q[lane].i * y_delay_q[YDelay-1][lane].i);
       r_tree_q[0][2*lane+1] <= RWidth'(k2_k_q[lane].q * y_delay_q[YDelay-1][lane].q);
     end

@@ -9,7 +9,10 @@ module mtn_neumann_load
   import mtn_pkg::*;
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
-(
+#(
+    parameter int unsigned MaxM = MaxLayers,
+    localparam int unsigned RowWidth = $clog2(MaxM)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -22,27 +25,27 @@ module mtn_neumann_load
     input  gram_row_t g_i,
     output logic      g_ready_o,
 
-    input  logic                             select_ctx_i,
-    output logic                             ctx_ready_o,
-    output logic       [      MaxLayers-1:0] ctx_tiny_o,
-    output logic       [LayerCountWidth-1:0] ctx_rows_o,
-    output group_tag_t                       ctx_tag_o,
-    output recip_row_t                       ctx_rc_o,
-    output msb_row_t                         ctx_msb_o,
+    input  logic                                             select_ctx_i,
+    output logic                                             ctx_ready_o,
+    output logic       [           MaxM-1:0]                 ctx_tiny_o,
+    output logic       [LayerCountWidth-1:0]                 ctx_rows_o,
+    output group_tag_t                                       ctx_tag_o,
+    output logic       [           MaxM-1:0][RecipWidth-1:0] ctx_rc_o,
+    output logic       [           MaxM-1:0][  MsbWidth-1:0] ctx_msb_o,
 
-    input  logic                         read_i,
-    input  logic                         read_ctx_i,
-    input  logic   [LayerIndexWidth-1:0] read_row_i,
-    output row18_t                       a_row_o,
-    input  logic                         release_i,
+    input  logic                   read_i,
+    input  logic                   read_ctx_i,
+    input  logic    [RowWidth-1:0] read_row_i,
+    output cplx18_t [    MaxM-1:0] a_row_o,
+    input  logic                   release_i,
 
-    input  logic                            g_release_i,
-    output logic                            g_full_o,
-    output matrix18_t                       g_bank_o,
-    output logic signed [ExponentWidth-1:0] g_exp_o
+    input  logic                                      g_release_i,
+    output logic                                      g_full_o,
+    output cplx18_t     [         MaxM-1:0][MaxM-1:0] g_bank_o,
+    output logic signed [ExponentWidth-1:0]           g_exp_o
 );
 
-  localparam int unsigned ARamDepth = Contexts * MaxLayers;
+  localparam int unsigned ARamDepth = Contexts * MaxM;
   localparam int unsigned RecipLatency = 6;
 
   // ===========================================================================
@@ -62,9 +65,9 @@ module mtn_neumann_load
   control_t                          control_q;
   group_tag_t                        tag_q           [      Contexts];
   logic        [LayerCountWidth-1:0] rows_q          [      Contexts];
-  logic        [     RecipWidth-1:0] rc_q            [      Contexts] [MaxLayers];
-  logic        [       MsbWidth-1:0] msb_q           [      Contexts] [MaxLayers];
-  logic        [      MaxLayers-1:0] tiny_q          [      Contexts];
+  logic        [     RecipWidth-1:0] rc_q            [      Contexts] [MaxM];
+  logic        [       MsbWidth-1:0] msb_q           [      Contexts] [MaxM];
+  logic        [           MaxM-1:0] tiny_q          [      Contexts];
   logic                              a_accept;
   logic signed [      MantWidth-1:0] diag;
   logic        [       MsbWidth-1:0] diag_msb;
@@ -108,9 +111,9 @@ module mtn_neumann_load
 
       // Reciprocal written back, context ready after its last row
       if (ld_valid_pipe_q[RecipLatency]) begin
-        rc_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]]   <= fresh_rc;
-        msb_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]]  <= fresh_msb;
-        tiny_q[ld_ctx_q[RecipLatency]][ld_row_q[RecipLatency]] <= ld_tiny_q[RecipLatency];
+        rc_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= fresh_rc;
+        msb_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= fresh_msb;
+        tiny_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= ld_tiny_q[RecipLatency];
         if (ld_last_q[RecipLatency]) begin
           control_q.ready[ld_ctx_q[RecipLatency]] <= 1'b1;
         end
@@ -170,14 +173,14 @@ module mtn_neumann_load
   assign fresh_msb     = ld_tiny_q[RecipLatency] ? TinyMsb : ld_msb_q[RecipLatency];
 
   mtn_ram_1r1w #(
-      .Width($bits(row18_t)),
+      .Width(MaxM * $bits(cplx18_t)),
       .Depth(ARamDepth)
   ) u_a_rows (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .write_en_i  (a_accept),
-      .write_addr_i({control_q.load_ctx, a_i.row}),
-      .write_data_i(a_i.a),
+      .write_addr_i({control_q.load_ctx, RowWidth'(a_i.row)}),
+      .write_data_i(a_i.a[MaxM-1:0]),
       .read_en_i   (read_i),
       .read_addr_i ({read_ctx_i, read_row_i}),
       .read_data_o (a_row_o)
@@ -195,7 +198,7 @@ module mtn_neumann_load
   assign ctx_tag_o   = tag_q[select_ctx_i];
 
   always_comb begin
-    for (int lane = 0; lane < MaxLayers; lane++) begin
+    for (int lane = 0; lane < MaxM; lane++) begin
       if (fresh && (ld_row_q[RecipLatency] == LayerIndexWidth'(lane))) begin
         ctx_rc_o[lane]   = fresh_rc;
         ctx_msb_o[lane]  = fresh_msb;
@@ -212,10 +215,10 @@ module mtn_neumann_load
   // G rows
   // ===========================================================================
 
-  logic                            g_full_q;
-  logic                            g_last;
-  matrix18_t                       g_bank_q;
-  logic signed [ExponentWidth-1:0] g_exp_q;
+  logic                                      g_full_q;
+  logic                                      g_last;
+  cplx18_t     [         MaxM-1:0][MaxM-1:0] g_bank_q;
+  logic signed [ExponentWidth-1:0]           g_exp_q;
 
   assign g_ready_o = !g_full_q;
   assign g_full_o  = g_full_q;
@@ -240,7 +243,7 @@ module mtn_neumann_load
   // registers rather than in a RAM
   always_ff @(posedge clk_i) begin
     if (g_valid_i && g_ready_o) begin
-      g_bank_q[g_i.row] <= g_i.g;
+      g_bank_q[RowWidth'(g_i.row)] <= g_i.g[MaxM-1:0];
     end
   end
 

@@ -17,16 +17,6 @@ package mtn_neumann_pkg;
   localparam int unsigned AccWidth = 44;
   localparam int unsigned RWidth = 40;
   localparam int unsigned RecipWidth = 17;
-  localparam int unsigned TermLevels = $clog2(MaxLayers);
-  localparam int unsigned EnergyLevels = $clog2(2 * MaxLayers);
-
-  // Adder trees take four addends per level, and two at the last level
-  // where only two are left
-  localparam int unsigned ArrayAddends = 2 * MaxLayers;
-  localparam int unsigned ArrayLevels = (TermLevels + 2) / 2;
-  localparam int unsigned ArrayStages = ArrayLevels + 1;
-  localparam int unsigned EnergyAddends = 2 * MaxLayers;
-  localparam int unsigned EnergyTreeLevels = (EnergyLevels + 1) / 2;
 
   // ===========================================================================
   // Constants of the arithmetic description
@@ -46,15 +36,13 @@ package mtn_neumann_pkg;
   // Types
   // ===========================================================================
 
+  // Rows and matrices of the unit are sized by its own MaxM, so they are
+  // declared in the modules
+
   typedef struct packed {
     logic signed [AccWidth-1:0] q;
     logic signed [AccWidth-1:0] i;
   } cplx_acc_t;
-
-  typedef cplx_acc_t [MaxLayers-1:0] acc_row_t;
-  typedef row18_t [MaxLayers-1:0] matrix18_t;
-  typedef logic [MaxLayers-1:0][RecipWidth-1:0] recip_row_t;
-  typedef logic [MaxLayers-1:0][MsbWidth-1:0] msb_row_t;
 
   typedef enum logic {
     PassSquare = 1'b0,
