@@ -155,6 +155,99 @@ int mtn_scenario_check(int handle)
   return check.errors;
 }
 
+/* ---------------------------------------------------------------------------
+ * Partial image of a job that ended early
+ * ------------------------------------------------------------------------- */
+
+/* Written bytes only, each written once and with the job's own value */
+static void compare_written(check_t *check, const char *what, uint32_t addr,
+                            const uint8_t *expected, int length)
+{
+  int byte;
+
+  for (byte = 0; byte < length; byte++) {
+    uint32_t where = addr + (uint32_t)byte;
+    int count = mtn_mem_write_count(where);
+    int actual = mtn_mem_read_byte(where);
+    if (count == 0)
+      continue;
+    if (count != 1 || actual != expected[byte])
+      mismatch(check, what, where, expected[byte], actual, count);
+  }
+}
+
+static int any_written(uint32_t addr, int length)
+{
+  int byte;
+
+  for (byte = 0; byte < length; byte++)
+    if (mtn_mem_write_count(addr + (uint32_t)byte))
+      return 1;
+  return 0;
+}
+
+/* The model runs only the groups with a written byte, so a job ended early
+ * in a long slot costs no more than the part it wrote. */
+static int group_written(const mtn_job_t *job, int g)
+{
+  int first = g * job->S;
+  int size = mtn_job_group_size(job, g);
+  int t;
+
+  if (job->report_base != 0 &&
+      any_written(job->report_base + MTN_REPORT_BYTES * (uint32_t)g, MTN_REPORT_BYTES))
+    return 1;
+  for (t = 0; t < job->T; t++)
+    if (any_written(mtn_job_record_addr(job, t, first), size * job->R))
+      return 1;
+  return 0;
+}
+
+int mtn_scenario_check_partial(int handle)
+{
+  static mtn_group_fixed_t group;
+  uint8_t record[MTN_RECORD_BYTES];
+  const char *what;
+  mtn_job_t job;
+  check_t check;
+  int g, t, k;
+
+  if (mtn_scenario_job(handle, &job) < 0) {
+    printf("model: scenario %d does not exist\n", handle);
+    return 1;
+  }
+  check.job = &job;
+  check.handle = handle;
+  check.errors = 0;
+  if (job.status != MTN_STATUS_OK)
+    return 0;
+  what = job.direction == MTN_DIRECTION_DOWNLINK ? "partial antenna byte" : "partial LLR byte";
+  for (g = 0; g < job.G; g++) {
+    int first = g * job.S;
+    int size = mtn_job_group_size(&job, g);
+
+    if (!group_written(&job, g))
+      continue;
+    mtn_fixed_group(&job, g, &group);
+    if (job.report_base != 0)
+      compare_written(&check, "partial report byte",
+                      job.report_base + MTN_REPORT_BYTES * (uint32_t)g, group.report,
+                      MTN_REPORT_BYTES);
+    for (t = 0; t < job.T; t++)
+      for (k = first; k < first + size; k++) {
+        uint32_t addr = mtn_job_record_addr(&job, t, k);
+        if (!any_written(addr, job.R))
+          continue;
+        mtn_fixed_re(&job, &group, t, k, record);
+        compare_written(&check, what, addr, record, job.R);
+      }
+  }
+  if (check.errors)
+    printf("model: scenario %d has %d mismatches in its partial output\n", handle,
+           check.errors);
+  return check.errors;
+}
+
 int mtn_scenario_expected_status(int handle)
 {
   mtn_job_t job;
@@ -234,9 +327,7 @@ static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *gro
     summary->flags |= MTN_FLAG_FAILED;
   }
 
-  /* An erased layer, or a failed group in either direction */
-  if (group->failed)
-    summary->flags |= MTN_FLAG_ERASED;
+  /* A failed group has every layer erased */
   for (i = 0; i < job->M; i++)
     if (group->erased[i])
       summary->flags |= MTN_FLAG_ERASED;
@@ -258,6 +349,23 @@ int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures, i
   *retries = summary.retries;
   *failures = summary.failures;
   *flags = summary.flags;
+  return 0;
+}
+
+int mtn_scenario_group_report(int handle, int group, uint32_t words[16])
+{
+  static mtn_group_fixed_t fixed;
+  mtn_job_t job;
+  int word;
+
+  if (mtn_scenario_job(handle, &job) < 0 || job.status != MTN_STATUS_OK || group < 0 ||
+      group >= job.G)
+    return -1;
+  mtn_fixed_group(&job, group, &fixed);
+  for (word = 0; word < 16; word++)
+    words[word] = (uint32_t)fixed.report[4 * word] | (uint32_t)fixed.report[4 * word + 1] << 8 |
+                  (uint32_t)fixed.report[4 * word + 2] << 16 |
+                  (uint32_t)fixed.report[4 * word + 3] << 24;
   return 0;
 }
 

@@ -49,6 +49,7 @@ void mtn_fixed_normalize_group(const mtn_job_t *job, int group_index, mtn_group_
 {
   uint64_t power = 0, target_mant = 0, recip_target = 0;
   uint32_t power_word = 0;
+  uint16_t erase_mask = 0;
   int layer_exp = job->M > 0 ? group->w_exp[0] : 0;
   int target_exp = 0, m;
 
@@ -92,14 +93,22 @@ void mtn_fixed_normalize_group(const mtn_job_t *job, int group_index, mtn_group_
   if (!power)
     group->failed = 1;
 
+  /* Erased layers, every layer of a failed group */
+  for (m = 0; m < MTN_MAX_LAYERS; m++) {
+    group->erased[m] = m < job->M && (group->failed || group->w_norm[m] == 0);
+    if (group->erased[m])
+      erase_mask |= (uint16_t)(1u << m);
+  }
+
   /* Report */
-  memset(group->erased, 0, sizeof(group->erased));
   memset(group->report, 0, sizeof(group->report));
   group->report[0] = (uint8_t)(group_index & 0xFF);
   group->report[1] = (uint8_t)(group_index >> 8);
   group->report[2] = (uint8_t)(group->mode | group->fallback << 3 | group->retries << 4 |
                                group->failed << 6 | group->divergent << 7);
   group->report[3] = (uint8_t)(int8_t)group->a_exp;
+  group->report[4] = (uint8_t)(erase_mask & 0xFF);
+  group->report[5] = (uint8_t)(erase_mask >> 8);
   group->report[6] = (uint8_t)(group->phi & 0xFF);
   group->report[7] = (uint8_t)(group->phi >> 8);
   put_word(group->report + 8, group->beta_mant | ((uint32_t)layer_exp & 0x7Fu) << 17 |
@@ -427,4 +436,27 @@ int mtn_scenario_double_precoder(int handle, int group, double *precoder, double
       precoder[2 * (n * job.M + m) + 1] = p[n][m].im;
     }
   return job.M;
+}
+
+int mtn_scenario_double_erased(int handle, int group)
+{
+  static mtn_group_double_t ideal;
+  static mtn_cd_t p[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  mtn_job_t job;
+  double beta;
+  int mask = 0, m, n;
+
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok || group < 0 || group >= job.G ||
+      job.direction != MTN_DIRECTION_DOWNLINK)
+    return -1;
+  if (!mtn_double_precoder(&job, group, &ideal, p, &beta))
+    return (1 << job.M) - 1;
+  for (m = 0; m < job.M; m++) {
+    double column = 0.0;
+    for (n = 0; n < job.N; n++)
+      column += p[n][m].re * p[n][m].re + p[n][m].im * p[n][m].im;
+    if (!(column > 0.0))
+      mask |= 1 << m;
+  }
+  return mask;
 }

@@ -46,12 +46,21 @@ uint32_t mtn_noise_field_for_snr(int snr_centi_db);
 
 void mtn_scenario_release(int handle);
 
+/* Bytes written by a job that ended early against the model: every written
+ * byte of its records and reports must be written once with its value. The
+ * mismatches are printed and counted. */
+int mtn_scenario_check_partial(int handle);
+
 /* Expected job status: 0 OK or 1 DESC_ERROR */
 int mtn_scenario_expected_status(int handle);
 
 /* Completion record fields the model predicts for an OK job */
 int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures,
                          int *flags);
+
+/* Expected report of one group as 16 little-endian words, whether or not
+ * the job writes reports. Returns 0, or -1 for a bad handle or group. */
+int mtn_scenario_group_report(int handle, int group, uint32_t words[16]);
 
 /* Writes the expected records and reports as aligned 64-byte beats */
 int mtn_scenario_write_expected(int handle);
@@ -95,6 +104,11 @@ int mtn_scenario_downlink_quality(int handle, int source, int *leakage_centi_db,
  * interleaved as above, in inverse sample units) and beta, so that the
  * antenna samples are beta P s with unit-energy symbols s. */
 int mtn_scenario_double_precoder(int handle, int group, double *precoder, double *beta);
+
+/* Erased-layer mask of a downlink group in the double path: every layer
+ * when the precoder is absent, else the layers whose precoder column is
+ * exactly zero. Returns -1 for a bad handle or group. */
+int mtn_scenario_double_erased(int handle, int group);
 
 /* Sign errors of the double path's LLRs against the transmitted bits */
 int mtn_scenario_double_sign_errors(int handle);

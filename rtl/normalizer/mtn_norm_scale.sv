@@ -54,6 +54,8 @@ module mtn_norm_scale
     logic                       valid;
     logic                       zero;
     logic                       power_zero;
+    logic [MaxLayers-1:0]       erased;
+    logic                       erased_any;
     group_tag_t                 tag;
     group_flags_t               flags;
     logic [BankWidth-1:0]       bank;
@@ -79,6 +81,7 @@ module mtn_norm_scale
   logic        [      TargetMsb-1:0] target_top;
   logic        [      TargetMsb-1:0] target_top_q;
   logic        [                1:0] recip_delay_q;
+  logic        [      MaxLayers-1:0] layer_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,6 +101,16 @@ module mtn_norm_scale
         settle_q        <= SettleWidth'(SettleCycles);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_mask_q <= '0;
+    end else begin
+      for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+        layer_mask_q[layer] <= (LayerCountWidth'(layer) < layers_q);
       end
     end
   end
@@ -146,6 +159,7 @@ module mtn_norm_scale
   filter_info_t                    info_q;
   logic         [  WnormWidth-1:0] norm_pick;
   logic         [ ReportCount-1:0] reserved_q;
+  logic         [   MaxLayers-1:0] norm_zero_q;
   logic                            report_pop;
   logic                            settled;
 
@@ -184,6 +198,13 @@ module mtn_norm_scale
     end else if (sum_busy_q) begin
       low_acc_q  <= low_acc_q + LowAccWidth'(norm_pick[PowerLowBits-1:0]);
       high_acc_q <= high_acc_q + HighAccWidth'(norm_pick[WnormWidth-1:PowerLowBits]);
+    end
+  end
+
+  // Zero layer norms
+  always_ff @(posedge clk_i) begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      norm_zero_q[layer] <= (info_q.w_norm[layer] == '0);
     end
   end
 
@@ -230,6 +251,8 @@ module mtn_norm_scale
       side1_q.valid <= sum_done_q;
       side1_q.zero <= info_q.flags.failed || target_zero_q;
       side1_q.power_zero <= 1'b0;
+      side1_q.erased <= norm_zero_q & layer_mask_q;
+      side1_q.erased_any <= 1'b0;
       side1_q.tag <= info_q.tag;
       side1_q.flags <= info_q.flags;
       side1_q.bank <= info_q.bank;
@@ -241,12 +264,14 @@ module mtn_norm_scale
       side2_q.power_zero <= (power1_q == '0);
       side2_q.zero <= side1_q.zero || (power1_q == '0);
       side3_q <= side2_q;
+      side3_q.erased <= (side2_q.flags.failed || side2_q.power_zero) ? layer_mask_q : side2_q.erased;
       side3_q.power_shift <= (top2_q > PowerMsb'(ReportMant - 1)) ?
           5'(top2_q - PowerMsb'(ReportMant - 1)) : '0;
       side3_q.power_mant <= (top2_q > PowerMsb'(ReportMant - 1)) ?
           ReportMant'(power2_q >> (top2_q - PowerMsb'(ReportMant - 1))) :
           ReportMant'(power2_q);
       side4_q <= side3_q;
+      side4_q.erased_any <= (side3_q.erased != '0);
       side5_q <= side4_q;
       side5_q.half_exp <= half_d;
     end
@@ -381,7 +406,7 @@ module mtn_norm_scale
     end
     flags        = done_side.flags;
     flags.failed = done_side.flags.failed || done_side.power_zero;
-    flags.erased = 1'b0;
+    flags.erased = done_side.erased_any;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,6 +463,7 @@ module mtn_norm_scale
     data[22]      = flags.failed;
     data[23]      = done_side.flags.divergent;
     data[31:24]   = done_side.tag.exponent;
+    data[47:32]   = done_side.erased;
     data[63:48]   = done_side.tag.phi;
     data[80:64]   = beta_mant;
     data[87:81]   = done_side.layer_exp;
@@ -503,9 +529,15 @@ module mtn_norm_scale
               root_valid |-> root_rsqrt >= RinvWidth'(65534) && root_rsqrt <= RinvWidth'(131074))
   `MTN_ASSERT(norm_layers_known, info_take |-> layers_q != '0)
   `MTN_ASSERT(norm_common_exponent, info_take |-> common_exponent(info_i.w_exp, layers_q))
+  `MTN_ASSERT(norm_zero_aligned, sum_done_q |-> norm_zero_q == zero_norms(info_q.w_norm))
+  `MTN_ASSERT(norm_erased_in_layers, done_side.valid |-> (done_side.erased & ~layer_mask_q) == '0)
+  `MTN_ASSERT(norm_failed_erases_all,
+              done_side.valid && flags.failed |-> done_side.erased == layer_mask_q)
+  `MTN_ASSERT(norm_erased_any, done_side.valid |-> done_side.erased_any == (done_side.erased != '0))
   `MTN_ASSERT_KNOWN(norm_commit_known, commit_valid_o)
   `MTN_COVER(norm_zero_power, done_side.valid && done_side.power_zero && !done_side.flags.failed)
   `MTN_COVER(norm_back_to_back, info_take && sum_done_q)
+  `MTN_COVER(norm_layer_erased, done_side.valid && done_side.erased_any && !flags.failed)
 
   function automatic logic common_exponent(logic [MaxLayers-1:0][ShiftWidth-1:0] w_exp,
                                            logic [LayerCountWidth-1:0] layers);
@@ -515,6 +547,14 @@ module mtn_norm_scale
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic [MaxLayers-1:0] zero_norms(logic [MaxLayers-1:0][WnormWidth-1:0] w_norm);
+    logic [MaxLayers-1:0] zero;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      zero[layer] = (w_norm[layer] == '0);
+    end
+    return zero;
   endfunction
 
 endmodule

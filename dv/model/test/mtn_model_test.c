@@ -1200,6 +1200,98 @@ static void test_downlink(void)
 }
 
 /* ---------------------------------------------------------------------------
+ * Erased downlink layers
+ * ------------------------------------------------------------------------- */
+
+static int report_mask(int g)
+{
+  return mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 4) |
+         mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 5) << 8;
+}
+
+/* Groups whose report has this mask and failed bit, and whose double path
+ * gives the same mask */
+static int groups_with_mask(int handle, int groups, int mask, int failed_bit)
+{
+  uint32_t words[16];
+  int g, matching = 0;
+
+  for (g = 0; g < groups; g++)
+    matching += mtn_scenario_group_report(handle, g, words) == 0 &&
+                words[1] == mtn_mem_read_word(REPORT_BASE + 64u * (uint32_t)g + 4) &&
+                report_mask(g) == mask &&
+                ((mtn_mem_read_byte(REPORT_BASE + 64u * (uint32_t)g + 2) >> 6) & 1) == failed_bit &&
+                mtn_scenario_double_erased(handle, g) == mask;
+  return matching;
+}
+
+static void test_downlink_erased(void)
+{
+  static const int modes[2] = { MTN_INV_NEUMANN, MTN_INV_CHOLESKY };
+  char name[160];
+  int route, handle, groups, retries, failures, flags, all;
+  job_spec_t spec;
+
+  /* Zero column of layer 1, alpha > 0 so Cholesky keeps the group */
+  for (route = 0; route < 2; route++) {
+    spec = downlink_spec();
+    spec.layers = 6;
+    spec.inverse_mode = modes[route];
+    spec.neumann_terms = 2;
+    spec.noise = route ? mtn_noise_field_for_snr(1000) : 0;
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(810 + route), MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+    mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+    mtn_scenario_write_expected(handle);
+    printf("  downlink %s zero column: %d groups, %d failed, flags 0x%02x, mask 0x%04x\n",
+           route ? "Cholesky" : "Neumann k 2", groups, failures, flags, report_mask(0));
+    snprintf(name, sizeof(name),
+             "downlink %s zero column sets mask bit 1 in every group and flag 2",
+             route ? "Cholesky" : "Neumann k 2");
+    expect(groups == 6 && failures == 0 && (flags & MTN_FLAG_ERASED) &&
+           !(flags & MTN_FLAG_FAILED) && groups_with_mask(handle, groups, 0x2, 0) == groups &&
+           mtn_scenario_check(handle) == 0, name);
+
+    /* The check compares the mask */
+    mtn_mem_poke_byte(REPORT_BASE + 4, (uint8_t)(mtn_mem_read_byte(REPORT_BASE + 4) ^ 0x04));
+    snprintf(name, sizeof(name), "downlink %s check finds a wrong mask bit",
+             route ? "Cholesky" : "Neumann k 2");
+    expect(mtn_scenario_check(handle) == 1, name);
+    mtn_scenario_release(handle);
+  }
+
+  /* alpha = 0 fails every Cholesky group of a zero column */
+  spec = downlink_spec();
+  spec.layers = 5;
+  spec.noise = 0;
+  mtn_mem_reset();
+  handle = build(&spec, 812, MTN_CHANNEL_ZERO_COL, MTN_SNR_NOISELESS);
+  mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+  mtn_scenario_write_expected(handle);
+  all = (1 << spec.layers) - 1;
+  expect(failures == groups && (flags & MTN_FLAG_ERASED) && (flags & MTN_FLAG_FAILED) &&
+         groups_with_mask(handle, groups, all, 1) == groups && mtn_scenario_check(handle) == 0,
+         "failed downlink group sets the mask bits of all M layers and flag 2");
+  mtn_scenario_release(handle);
+
+  /* A full channel erases nothing, also at T = 0 */
+  for (route = 0; route < 2; route++) {
+    spec = downlink_spec();
+    spec.power_target = route ? 0 : spec.power_target;
+    mtn_mem_reset();
+    handle = build(&spec, (uint32_t)(813 + route), MTN_CHANNEL_RAYLEIGH, MTN_SNR_NOISELESS);
+    mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
+    mtn_scenario_write_expected(handle);
+    snprintf(name, sizeof(name), "downlink Rayleigh channel%s gives a zero mask and no flag 2",
+             route ? " at T = 0" : "");
+    expect(failures == 0 && !(flags & MTN_FLAG_ERASED) &&
+           groups_with_mask(handle, groups, 0, 0) == groups && mtn_scenario_check(handle) == 0,
+           name);
+    mtn_scenario_release(handle);
+  }
+}
+
+/* ---------------------------------------------------------------------------
  * Es of one half and a full slot
  * ------------------------------------------------------------------------- */
 
@@ -1332,6 +1424,7 @@ int main(void)
   test_erased_layers();
   test_routes();
   test_downlink();
+  test_downlink_erased();
   test_seed();
   test_es_half();
   test_random_jobs();

@@ -139,6 +139,20 @@ void nc_group(int f_high, int f_low, int target, int failed, int layer_exp,
   *power_word = (int)((uint32_t)pm | ((uint32_t)fs << 27));
 }
 
+/* Erased-layer mask of report bytes 4-5, section 7. Bit m of zero_norms is
+ * set when w_norm_m is zero, and failed is the report's failed bit. */
+int nc_erased_mask(int failed, int layers, int zero_norms)
+{
+  int mask = 0;
+
+  for (int m = 0; m < layers && m < 16; m++) {
+    if (failed || ((zero_norms >> m) & 1)) {
+      mask |= 1 << m;
+    }
+  }
+  return mask;
+}
+
 /* =============================================================================
  * Antenna sample, section 5
  * ============================================================================= */

@@ -23,6 +23,11 @@ module tb_normalizer;
     output int beta_word,
     output int power_word
   );
+  import "DPI-C" function int nc_erased_mask(
+    input int failed,
+    input int layers,
+    input int zero_norms
+  );
   import "DPI-C" function int nc_sample(
     input longint acc,
     input int     beta_mant,
@@ -62,6 +67,7 @@ module tb_normalizer;
     int          beta_mant;
     int          beta_shift;
     int          failed;
+    int          erased_mask;
     int          layer_exp;
     group_tag_t  tag;
     group_flags_t flags;
@@ -169,6 +175,7 @@ module tb_normalizer;
   int unsigned   checked_groups;
   int unsigned   saturated;
   int unsigned   zero_groups;
+  int unsigned   erased_groups;
   int unsigned   aborted_jobs;
   int unsigned   max_latency;
   int unsigned   stall_checks;
@@ -341,6 +348,8 @@ module tb_normalizer;
     int            beta_word;
     int            power_word;
     int            layer_exp;
+    int            zero_norms;
+    int            erased_mask;
     logic [511:0]  report;
 
     value                 = '0;
@@ -384,6 +393,16 @@ module tb_normalizer;
       zero_groups++;
     end
 
+    // Erased layers, the norms above M included so they are seen to be ignored
+    zero_norms = 0;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      zero_norms |= int'(value.w_norm[layer] == '0) << layer;
+    end
+    erased_mask = nc_erased_mask(failed_out, int'(lay_m), zero_norms);
+    if (erased_mask != 0 && !failed_out) begin
+      erased_groups++;
+    end
+
     report          = '0;
     report[15:0]    = 16'(group);
     report[18:16]   = value.flags.mode;
@@ -392,18 +411,20 @@ module tb_normalizer;
     report[22]      = 1'(failed_out);
     report[23]      = value.flags.divergent;
     report[31:24]   = value.tag.exponent;
+    report[47:32]   = 16'(erased_mask);
     report[63:48]   = value.tag.phi;
     report[95:64]   = beta_word;
     report[127:96]  = power_word;
 
-    group_expect[group].bank       = group % FilterBanks;
-    group_expect[group].beta_mant  = mant;
-    group_expect[group].beta_shift = shift;
-    group_expect[group].failed     = failed_out;
-    group_expect[group].layer_exp  = layer_exp;
-    group_expect[group].tag        = value.tag;
-    group_expect[group].flags      = value.flags;
-    group_expect[group].report     = report;
+    group_expect[group].bank        = group % FilterBanks;
+    group_expect[group].beta_mant   = mant;
+    group_expect[group].beta_shift  = shift;
+    group_expect[group].failed      = failed_out;
+    group_expect[group].erased_mask = erased_mask;
+    group_expect[group].layer_exp   = layer_exp;
+    group_expect[group].tag         = value.tag;
+    group_expect[group].flags       = value.flags;
+    group_expect[group].report      = report;
   endtask
 
   // ===========================================================================
@@ -456,8 +477,14 @@ module tb_normalizer;
       end
       if (!group_event_valid || group_event_flags.failed != 1'(expect_group.failed) ||
           group_event_flags.retries != expect_group.flags.retries ||
-          group_event_flags.mode != expect_group.flags.mode || group_event_flags.erased) begin
-        fail($sformatf("group %0d event flags %p", commits, group_event_flags));
+          group_event_flags.mode != expect_group.flags.mode ||
+          group_event_flags.erased != (expect_group.erased_mask != 0)) begin
+        fail($sformatf("group %0d event %0d failed %0d erased %0d retries %0d mode %0d, expected failed %0d erased %0d retries %0d mode %0d",
+                       commits, group_event_valid, group_event_flags.failed,
+                       group_event_flags.erased, group_event_flags.retries,
+                       group_event_flags.mode, expect_group.failed,
+                       expect_group.erased_mask != 0, expect_group.flags.retries,
+                       expect_group.flags.mode));
       end
       if (cycle - info_taken_cycle[commits] > commit_latency_max) begin
         commit_latency_max = cycle - info_taken_cycle[commits];
@@ -669,6 +696,7 @@ module tb_normalizer;
     checked_groups     = 0;
     saturated          = 0;
     zero_groups        = 0;
+    erased_groups      = 0;
     aborted_jobs       = 0;
     max_latency        = 0;
     stall_checks       = 0;
@@ -761,14 +789,14 @@ module tb_normalizer;
           end
         end
         default: begin
-          $display("tb_normalizer: %0d jobs, %0d aborted, %0d groups, %0d zero groups",
-                   job_index, aborted_jobs, checked_groups, zero_groups);
+          $display("tb_normalizer: %0d jobs, %0d aborted, %0d groups, %0d zero groups, %0d with an erased layer and not failed",
+                   job_index, aborted_jobs, checked_groups, zero_groups, erased_groups);
           $display("tb_normalizer: %0d beats, %0d saturated samples, %0d reports", checked_beats,
                    saturated, checked_reports);
           $display("tb_normalizer: block to write port %0d cycles, filter information to commit at most %0d cycles",
                    max_latency, commit_latency_max);
           if (errors != 0 || checked_beats == 0 || checked_reports == 0 || stall_checks == 0 ||
-              saturated == 0 || zero_groups == 0) begin
+              saturated == 0 || zero_groups == 0 || erased_groups == 0) begin
             $fatal(1, "tb_normalizer: FAIL with %0d errors", errors);
           end
           $display("tb_normalizer: PASS");
