@@ -23,6 +23,9 @@ LINT_VLT  := $(wildcard rtl/*/*_lint.vlt)
 MODEL_C   := $(wildcard dv/model/*.c)
 TB_C      := $(wildcard dv/tb/*.c)
 TB_F      := dv/tb/tb.f
+# The simulator's top-level runs build the RAMs from the register-file
+# model, Verilator's from registers
+TB_SIM_F  := dv/tb/tb_macros.f
 
 VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
@@ -30,7 +33,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
 .PHONY: ci lint test elab synth pnr equiv gls coverage formal formal-prove mutants mutants-draw clean
-.PHONY: lint-verilator lint-slang lint-format test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
+.PHONY: lint-verilator lint-slang lint-format lint-sizes test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 .PHONY: test-throughput
 
 ci: tools-check lint test elab coverage formal mutants
@@ -39,7 +42,7 @@ ci: tools-check lint test elab coverage formal mutants
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sizes
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module mtn_mimo
@@ -55,12 +58,36 @@ lint-slang:
 	$(SLANG) -f $(RTL_F) --top mtn_mimo
 	$(SLANG) -DMTN_RAM_MACROS $(MACROS) -f $(RTL_F) --top mtn_mimo
 
+# Units with size parameters of their own are also checked alone at reduced
+# sizes, written as top:name=value,.. Each reads its own file list
+# (rtl/neumann/neumann_lint.f for mtn_neumann), so that the packages of the
+# other units are not linted with it.
+UNIT_SIZES ?= mtn_neumann:MaxM=8 mtn_neumann:MaxM=4 mtn_former:MaxM=8 mtn_gram:MaxM=8 \
+              mtn_gram:MaxM=4 mtn_apply:MaxN=16,MaxM=4
+
+# Runs $(1) once per entry of UNIT_SIZES with top, list and params set
+define unit_size_loop
+for size in $(UNIT_SIZES); do \
+  top=$${size%%:*}; unit=$${top#mtn_}; list=rtl/$$unit/$${unit}_lint.f; \
+  params="-G$${size#*:}"; params=$${params//,/ -G}; \
+  echo "$$top $$params"; \
+  $(1) || exit 1; \
+done
+endef
+
+lint-sizes:
+	$(call unit_size_loop,$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $$list --top-module $$top $$params && \
+	  $(VERILATOR) --lint-only -Wall -DMTN_RAM_MACROS $(LINT_VLT) $(MACROS) -f $$list --top-module $$top $$params && \
+	  $(SLANG) -f $$list --top $$top $$params && \
+	  $(SLANG) -DMTN_RAM_MACROS $(MACROS) -f $$list --top $$top $$params)
+
 # =============================================================================
 # Elaboration for synthesis
 # =============================================================================
 
 elab:
 	$(ELAB_CMD)
+	$(call unit_size_loop,$(call elab_unit,$$top,$$params))
 
 # =============================================================================
 # Unit tests
@@ -118,9 +145,36 @@ unit-sim-%:
 	  || { tail -30 $(BUILD)/unit-sim/$*/run.log; echo "FAIL unit-sim-$*"; exit 1; }
 	echo "PASS unit-sim-$*"
 
-test-units: $(addprefix unit-,$(UNITS))
+# The RAM wrapper must stop a read and a write of one word in one cycle. The
+# run passes only when its ram_no_collision assertion ends it.
+ram_collision_F   := $(ram_macros_F)
+ram_collision_TOP := tb_ram
+ram_collision_LOG  = grep -q 'ram_no_collision' $(1) && ! grep -q 'were not flagged' $(1)
 
-test-units-sim: $(addprefix unit-sim-,$(UNITS))
+unit-ram_collision:
+	mkdir -p $(BUILD)/unit/ram_collision
+	$(VERILATOR) $(VERILATOR_TB) -f $(ram_collision_F) --top-module $(ram_collision_TOP) \
+	  -Mdir $(BUILD)/unit/ram_collision/obj -o tb > $(BUILD)/unit/ram_collision/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/ram_collision/build.log; echo "FAIL unit-ram_collision build"; exit 1; }
+	log=$(BUILD)/unit/ram_collision/run.log; \
+	if $(BUILD)/unit/ram_collision/obj/tb +seed=1 +collision > $$log 2>&1; then \
+	  tail -30 $$log; echo "FAIL unit-ram_collision: the run ended without an error"; exit 1; \
+	fi; \
+	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-ram_collision"; exit 1; }
+	echo "PASS unit-ram_collision"
+
+unit-sim-ram_collision:
+	mkdir -p $(BUILD)/unit-sim/ram_collision
+	log=$(BUILD)/unit-sim/ram_collision/run.log; \
+	if $(call sim_run,$(ram_collision_F),$(ram_collision_TOP),,1,+seed=1 +collision) > $$log 2>&1; then \
+	  tail -30 $$log; echo "FAIL unit-sim-ram_collision: the run ended without an error"; exit 1; \
+	fi; \
+	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-sim-ram_collision"; exit 1; }
+	echo "PASS unit-sim-ram_collision"
+
+test-units: $(addprefix unit-,$(UNITS)) unit-ram_collision
+
+test-units-sim: $(addprefix unit-sim-,$(UNITS)) unit-sim-ram_collision
 
 # =============================================================================
 # Reference model
@@ -154,9 +208,10 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              abort_outstanding:1 abort_outstanding:2 abort_random:1 abort_random:2 abort_random:3 \
              abort_random:4 abort_late flush_full drain_pushes deadline_queued:1 deadline_queued:2 \
              deadline_running:1 deadline_running:2 bus_errors_outstanding:1 \
-             bus_errors_outstanding:2 abort_meets_error abort_smoke reset_abort_flush \
+             bus_errors_outstanding:2 abort_meets_error abort_smoke abort_geometry reset_abort_flush \
              auto_rule auto_mixed:1 auto_mixed:2 auto_n16_m16 neumann_fallback_slot \
-             neumann_zero_diag zero_layer_uplink zero_layer_downlink neumann_k3 matched_filter \
+             neumann_zero_diag zero_layer_uplink zero_layer_downlink downlink_erased_report \
+             neumann_k3 matched_filter \
              use_case_2 use_case_2_k3 use_case_2_matched \
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
@@ -196,7 +251,7 @@ TOP_SIM_DONE  = $(foreach entry,$(TOP_TESTS),$(BUILD)/top-sim/$(call top_run_nam
 $(BUILD)/top-sim/%.done:
 	@mkdir -p $(BUILD)/top-sim
 	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(BUILD)/top-sim/$*.log; \
-	if $(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test) > $$log 2>&1; then \
+	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test) > $$log 2>&1; then \
 	  echo "PASS $$test seed $$seed"; \
 	elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
 	  echo "KNOWN ISSUE $$test seed $$seed fails, see the README"; \
@@ -221,7 +276,7 @@ test-top-verilator: $(BUILD)/top/obj/tb
 
 use-case-1:
 	mkdir -p $(BUILD)/top-sim
-	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
+	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
 
 test: test-model test-units test-units-sim test-top test-top-verilator
 
@@ -240,7 +295,7 @@ THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput
 	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; log=$(BUILD)/throughput/$*.log; \
-	if $(call sim_top_run,$(TB_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers,throughput) > $$log 2>&1; then \
+	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers,throughput) > $$log 2>&1; then \
 	  echo "PASS throughput $*"; \
 	elif [[ " $(TOP_KNOWN_FAILING) " == *" throughput.$* "* ]]; then \
 	  echo "KNOWN ISSUE throughput $* fails, see the README"; \
@@ -284,11 +339,14 @@ formal:
 	formal/faults_order.sh $(BUILD)/formal/faults_order
 
 # The abort cover task, which takes about ten minutes to reach and write its
-# traces, and the write engine's beat properties past the CI depth, where each
-# further cycle of bmc costs minutes
+# traces, the write engine's beat properties past the CI depth, where each
+# further cycle of bmc costs minutes, and the full completion FIFO, which
+# takes about half an hour to reach
 formal-prove:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_SLOW)
+	$(SBY) -f --prefix $(BUILD)/formal/registers_completion -j $(JOBS) \
+	  formal/registers_completion.sby cover_full
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) formal/write_engine.sby bmc_deep
 
 coverage:
@@ -326,14 +384,18 @@ synth:
 
 # Each unit instance of mtn_mimo is laid out as a block of its own, smallest
 # first. A unit too large to lay out here is built with the parameters in
-# PNR_PARAMS_<unit> (doc/synthesis.rst, section 7).
+# PNR_PARAMS_<unit> (Matane-MIMO Synthesis Results, section 7.3).
 PNR_UNITS ?= mtn_registers mtn_scheduler mtn_hbuf mtn_dma mtn_monitor mtn_cholesky mtn_normalizer \
              mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply
 PNR_DIR   := $(BUILD)/pnr
 
-# The filter application at 16 antennas and 4 layers, the only unit with size
-# parameters of its own
-PNR_PARAMS_mtn_apply ?= MaxN=16 MaxM=4
+# The filter application at 16 antennas and 4 layers, and the Neumann unit,
+# the former and the Gram array at 8 layers. The Gram array at full size left
+# global routing congested beside its queue's register files.
+PNR_PARAMS_mtn_apply   ?= MaxN=16 MaxM=4
+PNR_PARAMS_mtn_neumann ?= MaxM=8
+PNR_PARAMS_mtn_former  ?= MaxM=8
+PNR_PARAMS_mtn_gram    ?= MaxM=8
 
 # One unit in three steps, each with its own stamp, so that a rerun redoes
 # only what failed. The run time covers the layout alone.

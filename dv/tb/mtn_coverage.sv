@@ -51,7 +51,8 @@ module mtn_coverage
     ReportRetry,
     ReportFallback,
     ReportDivergent,
-    ReportFailed
+    ReportFailed,
+    ReportDownlinkErased
   } report_e;
 
   typedef enum int {
@@ -108,6 +109,7 @@ module mtn_coverage
       bins fallback = {ReportFallback};
       bins divergent = {ReportDivergent};
       bins failed = {ReportFailed};
+      bins downlink_erased = {ReportDownlinkErased};
     }
   endgroup
 
@@ -318,6 +320,12 @@ module mtn_coverage
       if (flags[3]) report_cover.sample(ReportFallback);
       if (flags[7]) report_cover.sample(ReportDivergent);
       if (flags[ReportFailedBit]) report_cover.sample(ReportFailed);
+
+      // A kept downlink group with an erased layer
+      if (job.downlink && !flags[ReportFailedBit] &&
+          (mtn_mem_read_byte(job.report_base + 64 * g + ReportMaskByte) != 0 ||
+           mtn_mem_read_byte(job.report_base + 64 * g + ReportMaskByte + 1) != 0))
+        report_cover.sample(ReportDownlinkErased);
     end
   endfunction
 

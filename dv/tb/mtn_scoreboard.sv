@@ -19,6 +19,7 @@ class mtn_scoreboard;
   int unsigned completion_statuses  [$];
   int unsigned completion_flags     [$];
   int unsigned partial_bytes             = 0;
+  int unsigned partial_checked_bytes     = 0;
 
   // A push is stamped when its APB write returns, a few cycles after the
   // block took it, so late statuses are judged with this much margin.
@@ -129,6 +130,7 @@ class mtn_scoreboard;
       written.push_back(job);
     end else if (job.writes_on_error) begin
       partial_bytes += job.written_output_bytes();
+      if (status inside {JOB_ABORTED, JOB_FLUSHED, JOB_DEADLINE_MISS}) check_partial(job);
     end else begin
       check_untouched(job);
     end
@@ -262,6 +264,30 @@ class mtn_scoreboard;
     if (written != 0)
       tb_error($sformatf(
                "%s: %0d output bytes written by a job that failed", job.describe(), written));
+  endfunction
+
+  // ===========================================================================
+  // Jobs that end early with part of their output
+  // ===========================================================================
+
+  // Every byte that the job wrote must hold the job's own value, written
+  // once. Bytes not written are allowed in any record or report. BUS_ERROR
+  // leaves the bytes undefined and is not compared.
+  function void check_partial(mtn_job job);
+    int unsigned bytes = job.written_output_bytes();
+    int          mismatches;
+
+    if (job.handle < 0) begin
+      tb_error($sformatf("%s: ended early without a model scenario", job.describe()));
+      return;
+    end
+    mismatches = mtn_scenario_check_partial(job.handle);
+    partial_checked_bytes += bytes;
+    if (mismatches != 0)
+      tb_error(
+          $sformatf(
+          "%s: %0d of %0d written bytes differ from the model", job.describe(), mismatches, bytes));
+    else tb_info($sformatf("%s: %0d written bytes match the model", job.describe(), bytes));
   endfunction
 
   // ===========================================================================

@@ -38,6 +38,7 @@ package mtn_tb_pkg;
     input int          snr_centi_db
   );
   import "DPI-C" function int mtn_scenario_check(input int handle);
+  import "DPI-C" function int mtn_scenario_check_partial(input int handle);
   import "DPI-C" function int mtn_scenario_sign_errors(input int handle);
   import "DPI-C" function int unsigned mtn_noise_field_for_snr(input int snr_centi_db);
   import "DPI-C" function void mtn_scenario_release(input int handle);
@@ -48,6 +49,12 @@ package mtn_tb_pkg;
     output int retries,
     output int failures,
     output int flags
+  );
+
+  import "DPI-C" function int mtn_scenario_group_report(
+    input  int          handle,
+    input  int          group,
+    output int unsigned words [16]
   );
 
   // Downlink figures from the written antenna samples, testbench C

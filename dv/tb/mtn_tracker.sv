@@ -160,6 +160,14 @@ module mtn_tracker
   // The abort sequence starts at most this many cycles after the abort cycle
   localparam int unsigned AbortStartCycles = 3;
 
+  // Port events of the latest job start and ABORT write
+  localparam logic [11:0] AbortRegister = 12'h02C;
+  longint unsigned descriptor_ar_cycle = 0;
+  longint unsigned descriptor_beat_cycle = 0;
+  longint unsigned irq_rise_cycle = 0;
+  longint unsigned abort_write_cycle = 0;
+  longint unsigned first_request_cycle = 0;
+
   function automatic int unsigned read_outstanding(ref burst_t open[64][$]);
     int unsigned total = 0;
     foreach (open[i]) total += open[i].size();
@@ -263,7 +271,8 @@ module mtn_tracker
     int unsigned rd1 = rd1_outstanding();
 
     descriptor_fetches++;
-    running_job = jobs_by_descriptor[addr];
+    descriptor_ar_cycle = cycle;
+    running_job         = jobs_by_descriptor[addr];
     if (abort_watch) abort_to_fetch = cycle - abort_cycle;
     abort_watch = 1'b0;
     if (rd0 != 0 || rd1 != 0 || write_outstanding != 0 || write_data.size() != 0)
@@ -319,6 +328,7 @@ module mtn_tracker
 
       // Read master 0, samples
       if (ports.rd0_arvalid && ports.rd0_arready) begin
+        if (first_request_cycle <= descriptor_ar_cycle) first_request_cycle = cycle;
         rd0_bursts++;
         rd0_last_addr = ports.rd0_ar.addr;
         rd0_last_span = (ports.rd0_ar.len + 1) * AxiBeatBytes;
@@ -335,6 +345,7 @@ module mtn_tracker
       // Read master 1, descriptors and estimates
       if (ports.rd1_arvalid && ports.rd1_arready) begin
         if (jobs_by_descriptor.exists(ports.rd1_ar.addr)) descriptor_fetch(ports.rd1_ar.addr);
+        else if (first_request_cycle <= descriptor_ar_cycle) first_request_cycle = cycle;
         rd1_bursts++;
         rd1_open[ports.rd1_ar.id].push_back(
             '{addr: ports.rd1_ar.addr, len: ports.rd1_ar.len, beat: 0});
@@ -346,6 +357,8 @@ module mtn_tracker
       if (ports.rd1_rvalid && ports.rd1_rready) begin
         automatic int unsigned addr = next_read_addr(rd1_open, ports.rd1_r.id, "rd1");
         rd1_beats++;
+        if (running_job != null && addr == running_job.descriptor_addr)
+          descriptor_beat_cycle = cycle;
         if (armed && estimate_last.exists(addr)) estimate_cycle[estimate_last[addr]] = cycle;
       end
 
@@ -371,6 +384,11 @@ module mtn_tracker
         commits++;
         if (armed) commit_cycle.push_back(cycle);
       end
+
+      // The abort cycle of an ABORT write is the cycle after its access phase
+      if (ports.psel && ports.penable && ports.pwrite && ports.paddr == AbortRegister)
+        abort_write_cycle = cycle + 1;
+      if (ports.irq && !irq_previous) irq_rise_cycle = cycle;
 
       // Completion interrupt
       if (armed && job_started && !job_ended && ports.irq && !irq_previous) begin

@@ -582,6 +582,7 @@ endtask
 `include "mtn_tests_inverse.svh"
 `include "mtn_tests_downlink.svh"
 `include "mtn_abort_smoke.svh"
+`include "mtn_abort_geometry.svh"
 `include "mtn_tests_gaps.svh"
 `include "mtn_tests_cover.svh"
 
@@ -624,6 +625,7 @@ task automatic run_test(string name);
     "neumann_zero_diag":      test_neumann_zero_diag();
     "zero_layer_uplink":      test_zero_layer_uplink();
     "zero_layer_downlink":    test_zero_layer_downlink();
+    "downlink_erased_report": test_downlink_erased_report();
     "neumann_k3":             test_neumann_k3();
     "matched_filter":         test_matched_filter();
     "use_case_2":             test_use_case_2();
@@ -636,6 +638,7 @@ task automatic run_test(string name);
     "downlink_saturate":      test_downlink_saturate();
     "mixed_random":           test_mixed_random();
     "abort_smoke":            test_abort_smoke();
+    "abort_geometry":         test_abort_geometry();
     "neumann_k3_mu":          test_neumann_k3_mu();
     "deadline_exact":         test_deadline_exact();
     "reset_block_alone":      test_reset_block_alone();

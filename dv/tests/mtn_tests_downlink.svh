@@ -346,6 +346,238 @@ task automatic test_zero_layer_downlink();
 endtask
 
 // ===========================================================================
+// Erased-layer report of downlink groups
+// ===========================================================================
+
+// Flag 2 of the record, named for the uplink's low mu in the package
+localparam int unsigned FlagErasedLayer = FlagLowMu;
+localparam int unsigned ModelFlagCount = 5;
+localparam int unsigned OtherFlagBits = 8'hFF & ~(1 << ReportFailedBit);
+
+typedef struct {
+  logic [31:0] jobs;
+  logic [31:0] errors;
+  logic [31:0] retries;
+  logic [31:0] failures;
+  logic [31:0] fallbacks;
+  logic [31:0] deadline_misses;
+} counters_t;
+
+task automatic read_counters(output counters_t counters);
+  u_apb.read(RegJobCount, counters.jobs);
+  u_apb.read(RegErrorCount, counters.errors);
+  u_apb.read(RegRetryCount, counters.retries);
+  u_apb.read(RegFailureCount, counters.failures);
+  u_apb.read(RegFallbackCount, counters.fallbacks);
+  u_apb.read(RegDeadlineMissCount, counters.deadline_misses);
+endtask
+
+function automatic void expect_value(mtn_job job, string field, longint expected, longint seen);
+  if (seen != expected)
+    tb_error($sformatf("%s: %s expected %0d seen %0d", job.describe(), field, expected, seen));
+endfunction
+
+function automatic void expect_hex(mtn_job job, int unsigned group, string field,
+                                   int unsigned expected, int unsigned seen);
+  if (seen != expected)
+    tb_error(
+        $sformatf(
+        "%s: group %0d %s expected 0x%0x seen 0x%0x", job.describe(), group, field, expected, seen
+        ));
+endfunction
+
+// Every group report against the model's, field by field, and the model's
+// mask against the rule for the channel: all M layers of a failed group,
+// else exactly the zero channel columns. Returns the report bytes that the
+// image check counts as mismatches.
+function automatic int unsigned check_erased_reports(
+    mtn_job job, output int unsigned erased_groups, output int unsigned failed_groups,
+    output int unsigned fallback_groups, output bit any_mask);
+  int unsigned all_layers = (1 << job.layers) - 1;
+  int unsigned mismatched = 0;
+
+  erased_groups   = 0;
+  failed_groups   = 0;
+  fallback_groups = 0;
+  any_mask        = 1'b0;
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    int unsigned expected[16];
+    byte unsigned model_bytes[64];
+    int unsigned model_mask;
+    bit model_failed;
+    int unsigned rule_mask;
+    int unsigned seen_mask = report_mask(job, g);
+    int unsigned seen_flags = report_byte(job, g, ReportFlagsByte);
+    bit seen_failed = seen_flags >> ReportFailedBit & 1;
+
+    if (mtn_scenario_group_report(job.handle, g, expected) != 0) begin
+      tb_error($sformatf("%s: group %0d has no model report", job.describe(), g));
+      continue;
+    end
+    foreach (model_bytes[b]) model_bytes[b] = expected[b/4] >> (8 * (b % 4));
+    model_mask   = model_bytes[ReportMaskByte] | model_bytes[ReportMaskByte+1] << 8;
+    model_failed = model_bytes[ReportFlagsByte] >> ReportFailedBit & 1;
+    rule_mask    = model_failed ? all_layers : zero_columns(job, g);
+
+    // Model against the rule
+    if (model_mask != rule_mask)
+      tb_error($sformatf(
+               "%s: group %0d model mask 0x%04x, the rule gives 0x%04x",
+               job.describe(),
+               g,
+               model_mask,
+               rule_mask
+               ));
+
+    // Image against the model
+    expect_hex(job, g, "erased-layer mask", model_mask, seen_mask);
+    expect_hex(job, g, "failed bit", model_failed, seen_failed);
+    expect_hex(job, g, "flags byte without failed", model_bytes[ReportFlagsByte] & OtherFlagBits,
+               seen_flags & OtherFlagBits);
+    for (int unsigned b = 0; b < 64; b++) begin
+      if (b == ReportFlagsByte || b == ReportMaskByte || b == ReportMaskByte + 1) continue;
+      expect_hex(job, g, $sformatf("report byte %0d", b), model_bytes[b], report_byte(job, g, b));
+    end
+    for (int unsigned b = 0; b < 64; b++) begin
+      int unsigned address = job.report_base + 64 * g + b;
+      if (mtn_mem_read_byte(address) != model_bytes[b] || mtn_mem_write_count(address) != 1)
+        mismatched++;
+    end
+
+    erased_groups += model_mask != 0 && !model_failed;
+    failed_groups += model_failed;
+    fallback_groups += model_bytes[ReportFlagsByte] >> ReportFallbackBit & 1;
+    any_mask |= seen_mask != 0;
+  end
+  return mismatched;
+endfunction
+
+// A downlink job with a zero channel column, checked against the model
+// and the interface's erasure rule beyond the scoreboard's own checks
+task automatic run_erased_job(mtn_job job, bit expect_failed);
+  counters_t    start_counts;
+  counters_t    end_counts;
+  mode_counts_t counts;
+  int           model_groups;
+  int           model_retries;
+  int           model_failures;
+  int           model_flags;
+  int           flags;
+  int unsigned  erased_groups;
+  int unsigned  failed_groups;
+  int unsigned  fallback_groups;
+  int unsigned  report_mismatches;
+  int           mismatches;
+  bit           any_mask;
+
+  if (job.report_base == 0) tb_error($sformatf("%s: the test needs reports", job.describe()));
+  read_counters(start_counts);
+  run_single(job);
+  counts = check_group_modes(job);
+  read_counters(end_counts);
+
+  // Stimulus must reach the rule
+  void'(mtn_scenario_summary(job.handle, model_groups, model_retries, model_failures, model_flags));
+  if (!model_flags[FlagErasedLayer] || (model_failures != 0) != expect_failed)
+    tb_error($sformatf(
+             "%s: the model gives flags 0x%02x and %0d failed groups, not the case the job is for",
+             job.describe(),
+             model_flags,
+             model_failures
+             ));
+
+  // Group reports
+  report_mismatches =
+      check_erased_reports(job, erased_groups, failed_groups, fallback_groups, any_mask);
+  if (erased_groups == 0 && !expect_failed)
+    tb_error($sformatf("%s: no group kept with an erased layer", job.describe()));
+
+  // Completion record
+  flags = scoreboard.flags_of(job.tag);
+  if (flags < 0) begin
+    tb_error($sformatf("%s: no completion record", job.describe()));
+  end else begin
+    for (int unsigned f = 0; f < ModelFlagCount; f++)
+    expect_value(job, $sformatf("record flag %0d", f), model_flags[f], flags[f]);
+    expect_value(job, "record flag 5", 0, flags[FlagDeadlineLate]);
+    if (flags[FlagErasedLayer] != any_mask)
+      tb_error($sformatf(
+               "%s: record flag 2 is %0d, but %s",
+               job.describe(),
+               flags[FlagErasedLayer],
+               any_mask ? "a report shows an erased layer" : "no report shows an erased layer"
+               ));
+  end
+  expect_value(job, "record groups", model_groups, scoreboard.last_groups);
+  expect_value(job, "record retries", model_retries, scoreboard.last_retries);
+  expect_value(job, "record failed groups", model_failures, scoreboard.last_failures);
+
+  // Counters
+  expect_value(job, "JOB_COUNT increment", 1, end_counts.jobs - start_counts.jobs);
+  expect_value(job, "ERROR_COUNT increment", 0, end_counts.errors - start_counts.errors);
+  expect_value(job, "RETRY_COUNT increment", model_retries,
+               end_counts.retries - start_counts.retries);
+  expect_value(job, "FAILURE_COUNT increment", model_failures,
+               end_counts.failures - start_counts.failures);
+  expect_value(job, "FALLBACK_COUNT increment", fallback_groups,
+               end_counts.fallbacks - start_counts.fallbacks);
+  expect_value(job, "FALLBACK_COUNT against the reports", counts.fallback,
+               end_counts.fallbacks - start_counts.fallbacks);
+  expect_value(job, "DEADLINE_MISS_COUNT increment", 0,
+               end_counts.deadline_misses - start_counts.deadline_misses);
+
+  // Antenna samples bit for bit, apart from the report bytes counted above
+  mismatches = mtn_scenario_check(job.handle);
+  expect_value(job, "antenna sample bytes unlike the model", 0,
+               longint'(mismatches) - longint'(report_mismatches));
+  tb_info($sformatf(
+          "%s: %0d groups, %0d kept with an erased layer, %0d failed, flags 0x%02x (model 0x%02x), %0d report bytes unlike the model",
+          job.describe(),
+          model_groups,
+          erased_groups,
+          failed_groups,
+          flags,
+          model_flags,
+          report_mismatches
+          ));
+
+  // The next job's check must not see this job's bytes
+  scoreboard.clear_write_counts();
+endtask
+
+// Layer 1 has a zero channel column in every group of the first two jobs.
+// With alpha = 0 the series erases it, and with alpha above zero Cholesky
+// keeps the group with a zero precoder column. The third job has no
+// diagonal loading, so its groups with a zero column fail.
+task automatic test_downlink_erased_report();
+  mtn_job series = downlink_job("dl_erased_neumann", INV_NEUMANN, Ant64, 8, 6, 2, 24);
+  mtn_job cholesky = downlink_job("dl_erased_cholesky", INV_CHOLESKY, Ant64, 6, 6, 2, 24);
+  mtn_job failing = downlink_job("dl_erased_failed", INV_CHOLESKY, Ant16, 5, 4, 2, 20);
+
+  watchdog_limit          = 400_000;
+  series.channel_kind     = ChannelZeroCol;
+  series.noise            = 0;
+  series.noise_given      = 1'b1;
+  series.neumann_terms    = 2;
+  series.fallback_enable  = 1'b0;
+  cholesky.channel_kind   = ChannelZeroCol;
+  cholesky.template_index = 1;
+  failing.channel_kind    = ChannelZeroOne;
+  failing.noise           = 0;
+  failing.noise_given     = 1'b1;
+  failing.load_step       = 0;
+  failing.template_index  = 2;
+  prepare(series);
+  prepare(cholesky);
+  prepare(failing);
+  setup_block();
+
+  run_erased_job(series, 1'b0);
+  run_erased_job(cholesky, 1'b0);
+  run_erased_job(failing, 1'b1);
+endtask
+
+// ===========================================================================
 // Saturated antenna samples
 // ===========================================================================
 
