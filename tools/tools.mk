@@ -34,10 +34,19 @@ $(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) --two-state=random:$(4) --two-s
 endef
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
-ELAB_FLAGS = --top mtn_mimo --rules chip --no-latches -DSYNTHESIS
+ELAB_RULES = --rules chip --no-latches -DSYNTHESIS
+ELAB_FLAGS = --top mtn_mimo $(ELAB_RULES)
 ELAB_CMD   = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/mtn_mimo.f && \
              $(GATESYN) lint $(ELAB_FLAGS) -DMTN_RAM_MACROS \
                --ours dv/macros/fakeregfile_64x64.sv -f rtl/mtn_mimo.f
+
+# Elaboration check of one unit as the top, at the parameters given
+# $(1) top, $(2) parameters as -G options
+define elab_unit
+$(GATESYN) lint --top $(1) $(ELAB_RULES) $(2) -f rtl/mtn_mimo.f && \
+  $(GATESYN) lint --top $(1) $(ELAB_RULES) $(2) -DMTN_RAM_MACROS \
+    --ours dv/macros/fakeregfile_64x64.sv -f rtl/mtn_mimo.f
+endef
 
 # Full-size synthesis at the slow corner
 SYNTH_CMD = $(GATESYN) tools/synth.tcl mtn_mimo $(BUILD)/syn 2>&1 | tee $(BUILD)/syn/mtn_mimo.log
