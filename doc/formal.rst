@@ -283,8 +283,9 @@ zero.
 
 outstanding_bursts is proved unbounded by induction (depth 3) with one
 helper invariant (burst_counts): the bursts counted by the engine equal
-those waiting on AW plus those owed W beats plus those owed a B response,
-and stay at or below 64. The other properties are checked by bmc to a depth
+those in the AW register or its skid entry plus those owed W beats plus
+those owed a B response plus one answered in the previous cycle, which
+the engine counts off a cycle late, and stay at or below 64. The other properties are checked by bmc to a depth
 of 16 cycles in CI and of 20 cycles by ``make formal-prove``. A beat
 reaches W no sooner than six cycles after it is taken into the staging
 buffer, and the first beat is taken in cycle 2, so depth 16 covers the
@@ -318,14 +319,14 @@ and are never applied to the RTL in the repository.
    pool_conserved             mtn_filter_banks  the commit queue pops on       6
                                                 every RE
    states_match_ports         mtn_filter_banks  a claim leaves the bank free   4
-   fifo_never_overflows       mtn_fifo          the FIFO reports full at two   9
+   fifo_never_overflows       mtn_fifo          the FIFO reports full at two   12
                                                 entries
-   records_in_write_order     mtn_registers     the FIFO pops on every record  8
+   records_in_write_order     mtn_registers     the FIFO pops on every record  10
                                                 written instead of on a pop
-   push_tag_forwarded         mtn_registers     the push carries the low bits  4
+   push_tag_forwarded         mtn_registers     the push carries the low bits  5
                                                 of the descriptor address as
                                                 its tag
-   push_from_descriptor_write mtn_registers     a refused push still reaches   4
+   push_from_descriptor_write mtn_registers     a refused push still reaches   5
                                                 the scheduler
    written_to_address         mtn_write_engine  a beat joins the open burst    14
                                                 at two beats past its end
@@ -349,11 +350,16 @@ reach of the bmc task.
 
 ``make formal`` runs every task below and the planted faults of section 5,
 and fails on any result other than the one listed. The bmc tasks of the
-filter-bank and completion FIFO proofs (depths 20 and 12) serve only the
+filter-bank and completion FIFO proofs (depths 20 and 16) serve only the
 planted faults, since the unbounded proofs cover them. The wall times below
 were measured by ``make formal`` with three jobs on an eight-core build
 machine that other jobs shared, and the proofs of one file ran side by
-side. The whole target took 8.0 minutes.
+side. The whole target took 8.0 minutes before the APB wait state, and the
+other tasks were not timed again after it. A push now takes three cycles,
+so a full completion FIFO is reached only at step 100. The cover task of
+``make formal`` therefore covers a FIFO of four entries, and the full FIFO
+is covered by the task cover_full of ``make formal-prove``, timed alone on
+one job.
 
 .. table:: Results
 
@@ -365,8 +371,10 @@ side. The whole target took 8.0 minutes.
    apply_banks cover          five cover points        all reached by step   60 s
                                                        14
    registers_completion prove four, five helper        proved, unbounded     38 s
-   registers_completion cover four cover points        all reached by step   2.1 min
-                                                       68
+   registers_completion cover four cover points, four  all reached by step   5 s
+                              entries                  16
+   registers_completion       four cover points, full  all reached by step   32 min
+   cover_full (formal-prove)  FIFO                     100
    write_engine prove_bursts  outstanding_bursts and   proved, unbounded     10 s
                               its helper
    write_engine bmc           all eight                pass, depth 16        1.9 min

@@ -243,22 +243,26 @@ still sets its IRQ_STATUS bit but does not change the status.
 Registers are 32 bits wide and word aligned. PSTRB is ignored and every
 write writes the whole register. An access to an unmapped address, a write
 to a read-only register or a read of a write-only register ends with
-PSLVERR and has no effect. Every access completes with no wait state
-(PREADY high in the access phase).
+PSLVERR and has no effect.
 
-A read returns the register as it stands in the setup phase of the read,
-which is the cycle before the access phase. No read has a side effect. A
-value that changes at the end of the setup phase therefore shows in the
-next read, with two exceptions that keep the effect of a write visible to
-the access right after it:
+Every access takes exactly one wait state. The access phase lasts two
+cycles: the wait state, with PREADY low, and the completing cycle, with
+PREADY, PRDATA and PSLVERR driven from registers. A write takes effect in
+the completing cycle, and the cycle of an access phase named elsewhere in
+this document is its completing cycle. PSLVERR is low outside the completing
+cycle of a refused access.
 
-- IRQ_STATUS returns its value in the access phase, so it includes the
-  events of the setup cycle (for example ABORT_IGNORED after an ABORT write).
-- STATUS.QUEUED counts a push accepted by the previous access, which
-  reaches the queue at the end of the setup phase.
+A read returns the register as it stands in its wait state. No read has a
+side effect. A value that changes at the end of the wait state therefore
+shows in the next read, with one exception that keeps the effect of a write
+visible to the access right after it:
 
-The counters, COMPLETION_COUNT, the completion words and the rest of STATUS
-are read as they stand in the setup phase. An event is therefore never lost
+- IRQ_STATUS returns its value in the completing cycle, so it includes the
+  events of the wait state (for example ABORT_IGNORED after an ABORT write).
+
+STATUS.QUEUED counts every push accepted by an earlier access. The
+counters, COMPLETION_COUNT, the completion words and the rest of STATUS
+are read as they stand in the wait state. An event is therefore never lost
 between IRQ_STATUS and the FIFO: when software clears JOB_DONE before it
 reads COMPLETION_COUNT, every record written before the clear is counted
 by the read and every later record sets JOB_DONE again.
@@ -391,8 +395,8 @@ at job start would otherwise queue in front of the Cholesky array.
    2      31:16  failed groups in the job
    ====== ====== ===========================================================
 
-Flag 2 is set by an uplink group with an erased layer and by a failed
-group of either direction. Reading the completion words with the FIFO
+Flag 2 is set by a group of either direction with an erased layer. A
+failed group has every layer erased, so it always sets flag 2. Reading the completion words with the FIFO
 empty returns zero. A pop of an
 empty FIFO ends with PSLVERR.
 
@@ -492,8 +496,8 @@ sent to the Cholesky array by the fallback rule of section 4.4. The
 divergent bit is set when phi >= 1, in every mode. phi is reported in
 every mode.
 
-A downlink report has a zero erased-layer mask and zero SINR words. Its
-bytes 8 to 15 hold two little-endian 32-bit words, listed below, which give
+A downlink report has zero SINR words. Its erased-layer mask follows
+section 7.2. Its bytes 8 to 15 hold two little-endian 32-bit words, listed below, which give
 the group's precoder scale and power (Precoder Normalizer Arithmetic,
 sections 4 and 7).
 
@@ -591,6 +595,13 @@ sets the failed bit of its report. A layer that the series erases
 (section 7.1) gets a zero precoder column, so its symbols add nothing to
 the antenna samples, and beta follows from the power of the other layers.
 The other layers are precoded as if the erased layer were absent.
+
+A downlink layer m < M is erased when its group is failed (the failed bit
+of the report, F = 0 included) or when its layer norm w_norm_m is zero.
+An erased layer sets bit m of the report's erased-layer mask, so a failed
+group sets the bits of all M layers, and a group with an erased layer
+sets flag 2 of its job's completion record. A group with T = 0 erases no
+layer for that reason alone. Layers at or above M never set a bit.
 
 The power of a downlink group is that of its applied precoder, the squared
 Frobenius norm of beta P as stored, and not the sample power of the group's
@@ -850,15 +861,16 @@ delay to the bound.
 10.6 Output Memory
 ------------------
 
-No write of an ended job reaches memory after its record is written, and
-no byte outside the job's LLR records and group reports is ever written,
-as for any job. Within the job's records and reports the state depends on
-the status.
+In this section a record is the LLR record of an uplink RE or the antenna
+samples of a downlink RE. No write of an ended job reaches memory after its
+completion record is written, and no byte outside the job's records and
+group reports is ever written, as for any job. Within the job's records and
+reports the state depends on the status.
 
 .. table:: Output memory after an early end
 
    ================= ======================================================
-   Status            Bytes of the job's LLR records and group reports
+   Status            Bytes of the job's records and group reports
    ================= ======================================================
    ABORTED, FLUSHED, each byte holds either its value from before the job
    DEADLINE_MISS     or the value the job computes for it, in any mix,
@@ -867,6 +879,13 @@ the status.
                      the datapath and a failed write leaves its burst to
                      the memory
    ================= ======================================================
+
+A job that ends ABORTED, FLUSHED or DEADLINE_MISS writes each byte of its
+records and reports at most once, and every byte it writes carries the
+value that the same job writes there when it runs to its end. Which of
+these bytes are written is not defined. Any record or report, the last one
+before the end included, may lack some or all of its bytes, and none of the
+bytes it holds from the job may differ from the job's value.
 
 A job that ends before it starts to move data (DESC_ERROR, or any cause
 during its descriptor read) writes nothing. A job that runs on

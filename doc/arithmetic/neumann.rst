@@ -202,7 +202,8 @@ Its k_ii = 0 makes the demapper erase the layer
 (Demapper Arithmetic, section 5.4), which sets its bit in the report's
 erased-layer mask, while flags.erased of the row stays 0. In a downlink
 group the layer gets a zero precoder column, and the power of the other
-layers sets beta.
+layers sets beta. Its layer norm is then zero, so the normalizer sets its
+bit of the mask (Precoder Normalizer Arithmetic, section 7).
 
 A failed group has every y, k, w_exp and shift equal to zero. Like a
 failed Cholesky group, it still emits its M rows and gets a zero filter.

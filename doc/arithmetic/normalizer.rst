@@ -179,8 +179,16 @@ filled as follows:
    word at bytes 12-15   pm | fs << 27
                          fs = max(0, msb(F) - 26),  pm = F >> fs,  both zero for F = 0
 
-Bytes 0 to 7 are filled as for an uplink group, with the erased-layer
-mask zero. Bytes 16 to 63 are zero. Note that pm and fs come from F even
+Bytes 0 to 7 are filled as for an uplink group. The erased-layer mask
+has bit m set for every layer m < M with
+
+.. code-block:: none
+
+   erase_m = failed  or  w_norm_m = 0
+
+where failed is the failed bit of byte 2 (flags.failed or F = 0), and
+flags.erased of the group event is set when any erase_m is set. Bytes 16
+to 63 are zero. Note that pm and fs come from F even
 for a failed or zero group, so a report shows the power that was found.
 
 8. Accuracy
@@ -287,9 +295,10 @@ computed by a C reference written from this document
 (dv/unit/normalizer/norm_check.c). It runs one full-rate job at N = 64,
 M = 8, S = 6, T = 14 and 40 random jobs with random N, M, S, T, K, power
 targets (zero in one job of twenty), report bases, failed groups, groups of
-zero power, random layer norms and exponents above M, random gaps and
-random readiness of the write ports. One job in seven is cleared at a
-random cycle.
+zero power, zero layer norms below and above M, random layer norms and
+exponents above M, random gaps and random readiness of the write ports.
+One job in seven is cleared at a random cycle. A seed fails unless some
+group that is not failed has an erased layer.
 
 .. table:: Testbench checks
 
@@ -297,7 +306,9 @@ random cycle.
    Check                            Method
    ================================ ==========================================
    beta_mant, beta_shift, exponents C reference, at every commit
-   group event flags                failed bit from the flags and F = 0
+   group event flags                failed bit from the flags and F = 0,
+                                    erased when the mask of section 7 is
+                                    not zero
    every sample beat                address, 16 samples, strobes, flush and
                                     last against the C reference
    every report                     all 64 bytes and the address

@@ -93,6 +93,14 @@ buffer, so read data is always accepted (RREADY is high outside reset). The
 admitted burst is registered onto AR with its slot number as ARID. Slots are allocated and retired in issue order, so up to 64 bursts
 are in flight with IDs 0 to 63.
 
+The AR register has one skid entry behind it. A request is admitted while
+the skid entry is empty, whatever ARREADY is, and a burst that meets a full
+AR register waits in the skid entry. ARREADY therefore only moves the two
+entries, and no path leads from it to the request ready or to the slot and
+buffer counts. With ARREADY high a burst can still be admitted every cycle.
+The count of beats still due on R is decremented from the registered beat,
+one cycle after the handshake, so RVALID reaches no adder either.
+
 Read data may return in any ID order and interleaved. Each beat is
 registered as it arrives. Its buffer address is then looked up from its slot
 (base plus beats received), and the beat is written in that cycle. Beats leave strictly in issue order
@@ -168,11 +176,14 @@ AW in any of these cases:
 * the next beat is not contiguous,
 * its first beat has been open for four cycles.
 
-AW and W are driven from registers. A closed burst is loaded into the AW
-register when fewer than 64 bursts await B and the W queue (eight bursts)
-will still have room when the burst leaves. A burst counts as awaiting B
-from the time it is loaded. When no closed burst is queued, a closing burst
-is loaded straight into the AW register, so the register adds no hold time.
+AW and W are driven from registers. The AW stage is the AW register and one
+skid entry behind it. A closed burst is loaded into the stage when its skid
+entry is empty, fewer than 64 bursts await B and the W queue (eight bursts)
+will still have room when the stage empties. A burst counts as awaiting B
+from the time it is loaded, and is counted off one cycle after its B
+handshake, so neither AWREADY nor BVALID reaches an adder. When no closed
+burst is queued, a closing burst is loaded straight into the AW stage, so
+the stage adds no hold time.
 The W queue is filled by the AW handshake, so W data never leads its
 address. The W data follows from the staging RAM in burst order through a
 four-entry FIFO and the W register, with WLAST on the last beat.
@@ -208,17 +219,20 @@ below.
    ============== ===========================================================
    read engines   every request is taken and dropped, so no walker is left
                   holding one. An AR already in the AR register stays until
-                  its handshake. R beats are taken as before.
+                  its handshake, and a burst in the AR skid entry is
+                  dropped. R beats are taken as before.
    write engine   the skids are emptied and their beats dropped, no burst is
-                  loaded into the AW register, and the bursts whose AW is
-                  presented or taken are sent in full. Each beat loaded
-                  into the W register during the abort has WSTRB = 0.
+                  loaded into the AW stage, a burst in the AW skid entry is
+                  dropped, and the bursts whose AW is presented or taken
+                  are sent in full. Each beat loaded into the W register
+                  during the abort has WSTRB = 0.
    ============== ===========================================================
 
 Each read engine counts the R beats still due, adding a burst's beats when
-it is admitted and subtracting each beat taken from R. The engine is quiet
-when no AR is waiting, no beat is due and no beat or error flag is in its
-input registers. The write engine is quiet when no AW is waiting, the W
+it is admitted and subtracting each beat taken from R, or all of them when
+its burst is dropped from the skid entry. The engine is quiet when no AR is
+waiting, no beat is due and no beat or error flag is in its input
+registers. The write engine is quiet when no AW is waiting, the W
 length queue and the W path are empty and no B is pending. abort_done_o is
 high when all three engines are quiet. The reorder buffers may still hold
 beats that no unit will read, and job_clear_i discards them. The skids are

@@ -11,25 +11,29 @@ registers, the counters and the 32-entry completion FIFO. The register map
 and the software view are given in the Matane-MIMO Interface document,
 section 5. The field definitions for software are in sw/include/mtn_regs.h.
 
-Every transfer completes without a wait state. The address is decoded in the
-setup phase into a register select, which is registered together with the
-template index and word, PWRITE and the access error for the write and the
-error response. A read is also completed in the setup phase. The registers
-below 0x080 are picked by the word address into one read register, which
-is zero unless one of them is read. The staging word of the addressed
-template is loaded into a second register in every setup phase, with a
-select flop per bit, so PRDATA is formed from flops by one AND-OR gate per
-bit. The values a read returns are
-defined in the Matane-MIMO Interface document, section 5. IRQ_STATUS is read
-with the events of the setup cycle already set, and STATUS.QUEUED adds the
-push on its way to the queue (push_valid_o). PRDATA and PSLVERR are not
-gated by PSEL or PENABLE, which keeps the APB ports free of input-to-output
-paths.
+Every transfer takes one wait state, so its access phase is a wait state
+followed by the completing cycle. The address is decoded in the setup phase
+into a register select, which is registered together with the template index
+and word, the word index of the registers below 0x080, PWRITE and the access
+error. In the wait state the read word is picked from these registered
+selects, either a register below 0x080 or the staging word of the addressed
+template, and the error response adds a refused push or a pop of an empty
+FIFO to the access error. Both are registered and leave flops in the
+completing cycle, together with PREADY, so prdata_o, pslverr_o and pready_o
+have no gate after their flops. The values a read returns are defined in the
+Matane-MIMO Interface document, section 5. IRQ_STATUS is read with the
+events of the wait state already set, and STATUS.QUEUED adds the push on its
+way to the queue (push_valid_o).
 
-PREADY is a flop that is cleared by reset and set at the first clock edge
-after it, so no transfer is accepted during reset and a setup phase in the
-first cycle after reset is served normally. An address that is not word
-aligned is unmapped.
+A write takes effect in the completing cycle, as decided by the registered
+error, so a refused push or pop has no effect. The push ready and the
+completion FIFO cannot change between the wait state and the completing
+cycle, because only APB accesses fill the queue, set the drain bit or pop
+the FIFO. Assertions check both.
+
+PREADY is a flop that is cleared by reset and set in the cycle after the
+wait state of each access. The first access after reset is served normally.
+An address that is not word aligned is unmapped.
 
 The unit has two parts.
 
@@ -55,9 +59,10 @@ The ports are those used by the top level and are listed below.
    clk_i                in     logic          clock
    rst_ni               in     logic          asynchronous reset, active low
    psel_i .. pprot_i    in     APB4           request, PSTRB and PPROT unused
-   pready_o             out    logic          low in reset, then high
-   prdata_o             out    32 bits        read data, zero unless a read
-   pslverr_o            out    logic          access error
+   pready_o             out    logic          high in the completing cycle
+   prdata_o             out    32 bits        read data, zero after an access
+                                              that is not a read
+   pslverr_o            out    logic          access error, with pready_o
    push_valid_o         out    logic          accepted push, one cycle
    push_o               out    push_t         tag, template snapshot,
                                               deadline, descriptor address
@@ -89,9 +94,9 @@ snapshot includes every earlier commit and no later one.
 A PUSH_DESCRIPTOR write is accepted when push_ready_i is high and fewer than
 32 completion entries are reserved. The reserved count is the sum below,
 and it never exceeds 32 (checked by an assertion). The count is compared
-with 32 in the setup phase, which keeps its adders off pslverr_o. Only a
-push or a pop changes it, and both are APB accesses, so it is the same in
-the access phase (also checked by an assertion).
+with 32 in the setup phase, which keeps its adders off the error register.
+Only a push or a pop changes it, and both are APB accesses, so it is the same
+in the access phase (also checked by an assertion).
 
 .. table:: Reserved completion entries
 
@@ -104,9 +109,9 @@ the access phase (also checked by an assertion).
    ==================== ======================================================
 
 The push is registered and reaches the scheduler one cycle after the access,
-which is the setup phase of the next access at the earliest. A read in that
-access counts the job in STATUS.QUEUED through push_valid_o, and every later
-access sees it in the queue. A refused push sets
+which is the setup phase of the next access at the earliest. The wait state
+of that access already sees the job in the queue, and push_valid_o is still
+added to STATUS.QUEUED so that the count never depends on this spacing. A refused push sets
 IRQ_STATUS.PUSH_REFUSED, ends with PSLVERR and leaves PUSH_DESCRIPTOR
 unchanged.
 
@@ -155,7 +160,7 @@ measured from the cycle of the push. The sequences are listed below.
    Sequence              Checks
    ===================== =====================================================
    first access          PREADY low in reset, setup in the first cycle after
-                         reset served without a wait state
+                         reset served with its one wait state
    reset values          every register and template word
    register access       read-write fields, read-only writes, write-only
                          reads, unmapped and unaligned addresses, empty pop,

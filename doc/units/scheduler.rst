@@ -191,8 +191,7 @@ them as listed below.
    ====== ================ ===================================================
    0      retry            a group with retries
    1      failed group     a group with failed set
-   2      erased layer     an uplink group with an erased layer, or a group
-                           of either direction with failed set
+   2      erased layer     a group of either direction with an erased layer
    3      divergence       a group with divergent set
    4      fallback         a group with fallback set
    5      deadline flagged late under deadline_flag_only
@@ -201,14 +200,10 @@ them as listed below.
 The group event of an uplink group comes from the demapper, and its
 flags.erased is set when the demapper erases any layer of the group (SINR
 and Demapper Arithmetic, section 5.4). The group event of a downlink group
-comes from the precoder normalizer, so a downlink group sets bit 2 only
-through failed.
-
-A layer that the series erases in a downlink group is seen only as a zero
-column of the precoder (Matane-MIMO Interface, section 7.2). It sets no
-bit of the report's erase mask and no flag of the record, so software
-cannot tell it from the report or the record. This is a limitation of the
-release.
+comes from the precoder normalizer, and its flags.erased is set when any
+layer of the group is erased by the rule of the Matane-MIMO Interface,
+section 7.2. A failed group of either direction erases every layer, so it
+sets bit 2 as well as bit 1.
 
 8. Status
 =========
