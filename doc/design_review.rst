@@ -215,7 +215,7 @@ model and the tests were written, and are listed first.
    * - 29
      - A failed downlink group set completion flag 2 in the design but not in the model, and the specification did not say which was right.
      - low
-     - Flag 2 is set by an uplink group with an erased layer and by a failed group of either direction (Matane-MIMO Interface, section 5).
+     - Flag 2 is set by a group of either direction with an erased layer, and a failed group erases every layer (Matane-MIMO Interface, sections 5 and 7.2).
      - zero_layer_downlink (matched filter job, M = 2)
    * - 30
      - A group with one zero column and N0 = 0 had phi = 2^16 - 1, so auto mode and fallback sent it to the Cholesky array, whose zero pivot failed all its layers with a load step below 2. The divergence flag of such a group could not be told from real divergence.
@@ -255,6 +255,54 @@ model and the tests were written, and are listed first.
    * - 37
      - A layer that the series erases in a downlink group sets no bit of the report's erase mask and no completion flag, so it is seen only as a zero precoder column.
      - medium
-     - None in this release. The limitation is stated in the Job Scheduler section 7 and in the README's known issues.
-     - zero_layer_downlink (zero precoder column checked)
+     - The normalizer sets bit m of the mask for every layer m < M whose norm w_norm_m is zero, and for all M layers of a failed group, and sets flags.erased of the group event, which sets flag 2 (Matane-MIMO Interface, sections 5 and 7.2).
+     - zero_layer_downlink, downlink_erased_report
 
+
+5. Review of the Release Candidate
+==================================
+
+The release candidate was reviewed against the requirements for tape-out
+readiness. The findings below were shown by a synthesis run, by a reading
+of the kit's views of the register file and by cases worked through the
+specification. Row 37 of section 4 was found again and is fixed there.
+
+.. list-table:: Review of the release candidate
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - The whole-block synthesis at e50cf1d missed the clock by 24 ps from template_read_q through four gates to prdata_o, and pslverr_o was an OR of several terms after their registers.
+     - high
+     - Every APB access takes one wait state. The read word and the error are formed in the wait state and registered, so prdata_o, pslverr_o and pready_o leave flops (Matane-MIMO Interface, section 5). The AR and AW registers of the DMA take a skid entry each, so ARREADY and AWREADY reach no admission logic.
+     - make synth, unit-regs, apb_after_reset, bus_errors
+   * - 39
+     - The Gram queue used the read word of its register file in cycles after one without a read enable, which the views of the macro leave undefined, and the simulation model returned the old word on a read of a word written in the same cycle.
+     - high
+     - The RAM wrapper gives data only in the cycle after a read and forbids a read and a write of one word in the same cycle (assertion ram_no_collision). The Gram queue reads its head word again while it waits. The model of the register file drives X in both cases, and the top-level regression runs on it.
+     - make test-top (macro build), unit-ram_macros, unit-ram_collision, unit-gram
+   * - 40
+     - The bytes written by a job that an abort ended were compared by address only, so a wrong value in the last record before an abort could not be seen.
+     - medium
+     - The scoreboard compares every byte that such a job writes with the model's value for its address. The Matane-MIMO Interface, section 10.6, states that a record or report may lack bytes but that no byte written may differ.
+     - abort_smoke, abort_random, abort_outstanding
+   * - 41
+     - An abort that arrives in the 16 cycles of the job geometry step was checked by no test at the ports and lies outside the abort proof.
+     - medium
+     - None in the design. abort_geometry sends the abort in the first, a middle and the last cycle of the step and checks the bound and the next job bit for bit.
+     - abort_geometry
+   * - 42
+     - The Neumann unit, the former and the Gram array had no size of their own, so a full-size layout that did not fit the machine had no fallback.
+     - medium
+     - Each takes a layer count MaxM that defaults to the block's size. Lint and elaboration check the units alone at reduced sizes, and make pnr lays out the Neumann unit and the former at 8 layers.
+     - make lint, make elab, make pnr
+   * - 43
+     - The DMA unit layout at the RTL of rows 38 and 39 missed setup by 38 ps from the job context port through the group-beat multiply of the estimate walker.
+     - medium
+     - The walker registers the two factors at job start and multiplies them in the next cycle, in which it takes no burst because the start clears its slot check.
+     - make pnr-mtn_dma, unit-dma

@@ -43,6 +43,26 @@ the whole clock and built ripple adders, and the register paths of the unit
 runs were far worse than in the block. A unit run times the unit's own
 register paths. Paths that cross units are timed only by the whole block.
 
+Every output port of the block is driven straight by a register, with no
+gate after it. The AXI payload fields other than the ID, address, length
+and W word are constants. PRDATA and PSLVERR are formed in the APB wait
+state and leave registers together with PREADY (Matane-MIMO Interface,
+section 5). Note that the ASAP7 registers with an asynchronous reset have
+only an inverted output, so synthesis places one inverter between such a
+register and its port. In a run of the register unit alone at 20df252,
+with the layout constraints (10% port delay), the worst of these output
+paths arrives 215 ps after the clock.
+
+The inputs reach registers through no more than their own handshake logic.
+The AXI payloads, RRESP and BRESP are registered as they are taken. ARREADY
+and AWREADY only move the address register and its skid entry, RVALID and
+BVALID are counted from their registered handshakes, and WREADY loads the W
+register and pops the four-entry FIFO behind it. PADDR is decoded into
+registers in the setup phase, and PSEL and PENABLE qualify the phase
+enables and the write strobe. PWDATA is written into the addressed register
+under that strobe, and for IRQ_STATUS and IRQ_ENABLE also passes the
+nine-bit interrupt mask into the irq_o register.
+
 2. Whole Block
 ==============
 
@@ -70,21 +90,42 @@ section 9 take unit by unit. The runs before it are flat.
    c16f062 4,406,138 611,288   609,145      -9 ps   24 minutes, 15 GB
    9faea0e 4,402,841 615,720   609,546      1 ps    30 minutes, 14.9 GB
    e50cf1d 4,403,869 619,192   621,816      -24 ps  19 minutes, 22.8 GB
+   95a7b3a 4,418,716 619,280   623,358      61 ps   16 minutes, 17.3 GB
    ======= ========= ========= ============ ======= =====================
 
-The worst paths of the release run, at e50cf1d, are listed below. It
+The run at 95a7b3a holds the RTL of this release. Every APB access
+takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
+with no logic after them, as does every other output of the block (section
+5). It ran alone on the machine and meets the clock with 61 ps to spare by
+the estimate of the layout, above the margin of 20 ps aimed at for every
+path. Its worst paths are listed below.
+
+.. table:: Worst paths at 95a7b3a
+
+   ================ ======== ==========================================================
+   Kind             Slack    Path
+   ================ ======== ==========================================================
+   Register         61 ps    u_cholesky/owner_q to g_lane[3].acc_q
+   Register         65 ps    u_former/u_tri_stage.u_x_rows.x_q to noise_scaled_q
+   Output           166 ps   u_dma/u_estimate_engine.ar_q to rd1_ar_o
+   Input            205 ps   psel_i to u_registers/u_template_bank.live_q
+   ================ ======== ==========================================================
+
+The worst paths of the run at e50cf1d are listed below. It
 misses the clock by 24 ps on the APB read data, which the flat run at
 9faea0e met by 1 ps, and which now ends at the port of the kept
 mtn_registers module. Its first cell is template_read_q, a register with an
 asynchronous reset and an inverted output (132 ps from the clock), followed
 by four gates to the port. That register needs no reset, because
 template_sel_q, which is reset, masks it, so a register without reset is
-the intended mend. It was not made in this release, because a further
-whole-block run to measure it did not fit the machine: a run with
-mtn_registers flattened into the top was stopped by the operating system
-at 23.5 GB. The area is 12,270 um^2 above the flat run at 9faea0e, which
-also differs in its register files. The share of each change was not
-measured.
+the intended mend. A further whole-block run to measure it did not fit the
+machine: a run with mtn_registers flattened into the top was stopped by
+the operating system at 23.5 GB. The wait state of 95a7b3a removed the
+path instead. PRDATA now leaves a register of its own behind an APB wait
+state (section 1), which removes the path, and no whole-block run has
+measured the change yet. The area is 12,270 um^2 above the flat run at
+9faea0e, which also differs in its register files. The share of each
+change was not measured.
 
 .. table:: Worst paths at e50cf1d
 
@@ -272,6 +313,31 @@ The Gram queues hold at most nine rows each, one per credit, but the macros
 are 64 words deep, and only the field that its reader uses is kept, so
 synthesis removes the unread half of each queue's macros.
 
+The LEF and Liberty views of the register file state neither a hold of the
+read data nor the result of a read of the word written in the same cycle.
+The wrapper therefore gives its users only what both mappings give, which
+is listed below. The register mapping holds its output while no read is
+enabled and returns the old word on a collision, but no user may rely on
+either.
+
+.. table:: Read rules of the RAM wrapper
+
+   ================================== ======================== ===========================
+   Case                               read_data_o              Check in simulation
+   ================================== ======================== ===========================
+   cycle after read_en_i              word at read_addr_i      compared by the testbenches
+   later cycle without read_en_i      undefined                X from the register-file
+                                                               model
+   read and write of one word in one  not allowed              assertion ram_no_collision
+   cycle                                                       in the wrapper
+   ================================== ======================== ===========================
+
+A user that needs a word for more than one cycle must keep it in its own
+register or read it again. The Gram queues read the head row again in
+every cycle that it waits, and the head's word is not written until the row
+leaves, so a queue holds one row fewer than its depth. The other users take
+the read word in the cycle after the read.
+
 The arrays below stay in registers.
 
 .. table:: Arrays in registers over 4,096 bits
@@ -295,10 +361,11 @@ stay in registers at full rate.
 =================
 
 The changes below were made to the units for the clock. None changes a
-result bit, and none adds a pipeline stage. The latencies of the Gram
-drain (22 cycles), the Cholesky array (392 cycles idle, 485 cycles with
-back-to-back input) and the demapper (commit after 18 cycles, RE to LLR
-stage output in 13 cycles) are unchanged in the unit testbenches.
+result bit. Only the APB wait state adds a cycle, to each register access.
+The latencies of the Gram drain (22 cycles), the Cholesky array (392
+cycles idle, 485 cycles with back-to-back input) and the demapper (commit
+after 18 cycles, RE to LLR stage output in 13 cycles) are unchanged in the
+unit testbenches.
 
 .. table:: Changes for the clock
 
@@ -319,9 +386,12 @@ stage output in 13 cycles) are unchanged in the unit testbenches.
    mtn_former     H row operands of the product stage copied once per layer (8
                   copies in place of one)
    mtn_dma        ARVALID, RREADY, AWVALID, WVALID and BREADY driven by flops
-                  that drive only the port
+                  that drive only the port, a skid entry behind the AR and AW
+                  registers so that ARREADY and AWREADY reach no admission
+                  logic, R beats and B responses counted off from registers
    mtn_registers  irq_o driven by a flop, loaded from the next IRQ_STATUS and
-                  IRQ_ENABLE, and PREADY by a flop that drives only the port
+                  IRQ_ENABLE, and PREADY by a flop that drives only the port,
+                  PRDATA and PSLVERR registered in one APB wait state
    ============== =================================================================
 
 The Gram accumulator keeps its split at bit 20. The low half adds in the
@@ -427,40 +497,41 @@ the layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     25,323       3,915     56%     +564.4     0.0     +26.8     0     0     0     0        pass        2.8
+   mtn_registers  full     26,178       3,956     57%     +685.5     0.0     +32.9     0     0     0     0        pass        5.1
    mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0     0     0        pass        3.2
    mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        6.2
-   mtn_normalizer full     121,985      13,688    25%     +146.7     0.0     +22.3     0     0     0     0        pass        5.4
+   mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        6.4
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        7.7
    mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0     0     0        pass        11.3
-   mtn_dma        full     94,604       24,510    36%     +115.7     0.0     +6.3      0     0     0     0        pass        5.4
+   mtn_dma        full     99,349       24,827    36%     +265.4     0.0     +4.5      0     0     0     0        pass        6.0
    mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
    mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0     0     0        pass        26.9
-   mtn_gram       full     644,009      87,561    56%     +23.3      0.0     +10.7     0     0     0     0        pass        23.8
-   mtn_former     full     1,216,067    150,159   58%     +50.9      0.0     -10.0 (1) 71    0     0     0        pass        83.8
-   mtn_neumann    full     not laid out (2)
+   mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        17.1
+   mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        45.6
+   mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        30.1
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-(1) At WC, on 14 endpoints. The report gives the worst hold slack over
-both corners, and the hold slack at BC alone was not read.
+Every unit passes. The full-size runs of mtn_gram, mtn_neumann and
+mtn_former that did not pass are given in section 7.4.
 
-(2) Both runs were stopped by the operating system for lack of memory
-(section 7.4).
-
-The rows of mtn_registers, mtn_monitor, mtn_normalizer and mtn_cholesky
-were laid out from the RTL at e9cffba, the logic of this release. The other
+The rows of mtn_registers and mtn_normalizer were laid out from the RTL at
+d37ef86 and the row of mtn_dma from the RTL at 95a7b3a, each the logic of
+this release, on two threads beside the tests. The rows of mtn_monitor and
+mtn_cholesky were laid out from the RTL at e9cffba, the logic of this
+release. The other
 rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
 mtn_apply and mtn_demapper build the same logic as this release (the
-scheduler differs only in assertions that synthesis does not read). The
-row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
-9c4e8e1 on two threads. The rows of mtn_dma, mtn_gram and mtn_former
-were laid out from the RTL at e50cf1d, the logic of this release, on four
-threads beside other layouts, mtn_dma and mtn_former without the slew
-repair of section 7.3. The slew and capacitance counts of the rows laid
-out before that repair existed were read later from the final metrics
-and reports of the runs that gave their other figures. The equivalence
-checks of mtn_demapper, mtn_gram and mtn_former took 464 s and 8.8 GB,
-419 s and 11.2 GB, and 876 s and 19.3 GB.
+scheduler differs only in assertions that synthesis does not read).
+The row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
+9c4e8e1 on two threads. The rows of mtn_neumann, mtn_gram and mtn_former
+were laid out at 8 layers from the RTL at 1866402, 95a7b3a and 95a7b3a,
+each the logic of this release, on two threads beside the tests of CI and
+other layouts and equivalence runs. Their routed netlists are proved equal
+to the RTL at 8 layers. The slew and capacitance counts of the rows laid
+out before the slew repair of section 7.3 existed were read later from the
+final metrics and reports of the runs that gave their other figures. The
+layouts of mtn_neumann, mtn_gram and mtn_former at 8 layers, with their
+synthesis and equivalence, peaked at 9.3, 4.1 and 12.2 GB.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -468,11 +539,62 @@ checks of mtn_demapper, mtn_gram and mtn_former took 464 s and 8.8 GB,
 Every unit that was laid out ran at full size but the filter application,
 which was built with its own parameters at 16 antennas and 4 layers
 (``PNR_PARAMS_mtn_apply``), 190,407 cells in synthesis against 973,975 at
-full size. The Gram array, the monitor, the Neumann unit, the Cholesky
-array, the former, the demapper and the normalizer have no size
-parameters. Their sizes come from MaxAntennas, MaxLayers and Lanes of
-mtn_pkg, which also set the ports of the whole block, so a smaller build of
-one of them would change every unit and the block itself.
+full size.
+
+The Neumann unit, the former and the Gram array take a layer count of
+their own, MaxM, which defaults to MaxLayers of mtn_pkg. It sizes the
+arrays, banks and RAMs inside the unit. The ports keep the full-size rows
+of mtn_pkg, so lanes at and above MaxM are not read on the inputs and are
+driven to zero on the outputs. The antenna count sizes no array in these
+units, which therefore have no MaxN. The top level instantiates all three
+with the default. The monitor, the Cholesky array, the demapper and the
+normalizer have no size parameters.
+
+The legal values and what MaxM sizes are listed below.
+
+.. table:: Layer-count parameter MaxM
+
+   ============ ========== =========================================================
+   Unit         MaxM       Sized by MaxM
+   ============ ========== =========================================================
+   mtn_neumann  2, 4, 8,   product array (MaxM x MaxM complex products), F and G
+                16         banks, A-row RAM, series and gain lanes, output queue
+                           depth (2 MaxM rows)
+   mtn_former   8, 16      Y slots, L and T row banks, triangular engine lanes,
+                           X rows, product stage terms, G store and K store words,
+                           row norms
+   mtn_gram     2, 4, 8,   PE array (upper triangle of MaxM x MaxM), operand
+                16         copies, scaling lanes
+   ============ ========== =========================================================
+
+The former needs at least 8 layers, because its triangular stage reads T
+rows in chunks of four and its product stage forms eight layers per pass.
+At a reduced size the adder trees of the Neumann unit and of the former
+have fewer levels, so their latency is shorter than at full size. The
+reduced builds of UNIT_SIZES in the Makefile are linted and elaborated as
+tops of their own by ``make lint`` and ``make elab``. They are not
+simulated.
+
+The Neumann unit and the former are laid out at 8 layers
+(``PNR_PARAMS_mtn_neumann`` and ``PNR_PARAMS_mtn_former``). Their unit
+synthesis at that size with the layout constraints is given below. The
+slack is that of the layout estimate, and the peak memory and wall time are
+those of the synthesis on four threads. The full-size unit runs of
+section 3 gave 1,084,984 cells for the Neumann unit and 882,510 for the
+former.
+
+.. table:: Unit synthesis at 8 layers
+
+   ============ ======= ========= ========= ========= ======= =========== =========
+   Unit         Commit  Cells     Registers Area um^2 Slack   Peak memory Wall time
+   ============ ======= ========= ========= ========= ======= =========== =========
+   mtn_neumann  0e2d833 319,018   31,905    45,342    -2 ps   2.2 GB      98 s
+   mtn_former   b9ab0ac 484,664   58,990    64,567    +5 ps   2.9 GB      238 s
+   ============ ======= ========= ========= ========= ======= =========== =========
+
+Both units are laid out at this size (section 7.2). The Gram array is
+laid out at 8 layers as well (224,223 cells), because its full-size run
+at this release left global routing congested (section 7.4).
 
 Every RAM of a unit is built from fakeregfile_64x64. The 128-word register
 file was dropped, because the router left DRC violations at its pin edges
@@ -520,33 +642,42 @@ a trial run it added 821 buffers.
 7.4 Missed Figures
 ------------------
 
-Two units did not pass, as listed below.
+Every unit now passes at the sizes of section 7.2. The full-size runs that
+did not pass are listed below.
 
-.. table:: Units that did not pass layout
+.. table:: Full-size runs that did not pass layout
 
    =========== ========================================= ==================
    Unit        Best figure                               Runs
    =========== ========================================= ==================
    mtn_former  hold -10.0 ps at WC on 14 endpoints, 71   two, 84 and 79
-               max-slew violations (first run)           minutes
+               max-slew violations (first run)           minutes, at e50cf1d
    mtn_neumann no layout                                 two, both stopped
                                                          for lack of memory
+   mtn_gram    global routing congested                  one, 38 minutes,
+                                                         at 95a7b3a
    =========== ========================================= ==================
 
-The hold misses of mtn_former run from the read data of the G store's
-register file (u_g_store) into the registers of the triangular stage.
-Most of the 71 slew violations lie on hold buffers added after global
-routing, which the slew repair of section 7.3 now covers. That repair was
-set for every unit after this run had started. The second run, with that
-repair, ended detailed routing with 270 DRC violations, and extraction
-refused its layout because 60 nets touch metal of another net, so it has
-no timing report. The first run stays the best figure.
+The hold misses of the first mtn_former run lie between the read data of
+the G store's register file (u_g_store) and the registers of the
+triangular stage. Most of its 71 slew violations lie on hold buffers added
+after global routing, which the slew repair of section 7.3 now covers. The
+second run, with that repair, ended detailed routing with 270 DRC
+violations, and extraction refused its layout because 60 nets touch metal
+of another net.
 
 The Neumann unit was laid out at full size twice, each time beside another
-layout. The first run was stopped at CTS at 11.4 GB and the second during
-the resizing after placement at 7.4 GB, both by the operating system for
-lack of memory. It has no size parameters (section 7.3), so it could not be
-reduced.
+layout, before it had a size parameter. The first run was stopped at CTS
+at 11.4 GB and the second during the resizing after placement at 7.4 GB,
+both by the operating system for lack of memory.
+
+The Gram array passed at full size at e50cf1d (644,009 cells, +23.3 ps at
+WC, 23.8 minutes). At 95a7b3a, with the queue that reads its head word
+again (section 4), its full-size run (527,915 cells in unit synthesis)
+stopped in global routing, where 3,259 nets had to cross an edge of the
+die beside the register files of u_a_queue that offers 2,824 tracks, and
+1.5% of the die was above the routing capacity. It was then laid out at
+8 layers.
 
 8. Equivalence
 ==============
@@ -604,6 +735,56 @@ separate synthesis of the unit do not help either. Given as hints to the
 proof of the monitor module, they raised its time from 70 s to 256 s and
 its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
 without hints.
+
+The results for the netlist of ``make synth`` at 95a7b3a (4,418,716 cells),
+the release, are listed below. Each proof ran with two threads, beside the
+tests of CI, unit layouts and the other proofs, so the times are far above
+those of an idle machine. The budgets were one hour and 16 GB unless the
+note says otherwise. Cells are the library cells and register files of
+each module, and time and peak memory are those of the proof with the
+writing of its reference.
+
+.. table:: Whole-block netlist at 95a7b3a by module (make equiv)
+
+   ============== ========= ========= ======== =========== ==========================
+   Module         Cells     Result    Time     Peak memory Note
+   ============== ========= ========= ======== =========== ==========================
+   mtn_mimo (top) 2,457     pass      3 s      0.1 GB      12 unit boxes compared at
+                                                           their pins
+   mtn_hbuf       2,148     pass      2 s      0.1 GB
+   mtn_scheduler  19,050    pass      10 s     0.1 GB
+   mtn_registers  20,061    pass      25 s     0.4 GB
+   mtn_monitor    35,214    pass      1,759 s  2.7 GB
+   mtn_dma        48,293    pass      38 s     0.5 GB
+   mtn_normalizer 93,038    no answer 2,691 s  2.6 GB      budget of 2,700 s and
+                                                           5 GB, 10,736 points
+                                                           undecided
+   mtn_cholesky   170,761   pass      361 s    1.6 GB
+   mtn_demapper   384,745   pass      2,780 s  2.9 GB
+   mtn_gram       543,824   pass      2,492 s  3.2 GB
+   mtn_former     980,097   no answer 124 s    4.5 GB      budget of 6 GB, memory
+                                                           ran out (1)
+   mtn_neumann    1,053,353 no answer 69 s     4.4 GB      budget of 6 GB, memory
+                                                           ran out (1)
+   mtn_apply      1,065,675 no answer 2,705 s  4.4 GB      budget of 2,700 s and
+                                                           7 GB, time ran out
+   ============== ========= ========= ======== =========== ==========================
+
+(1) A second attempt with a larger budget is given in the text below.
+
+Nine of the thirteen modules are proved, which hold 1,226,553 of the
+4,418,716 cells. The monitor took 1,759 s against 70 s for the netlist of
+e50cf1d on three threads of a quieter machine. The normalizer gave no
+answer for the third time, with 10,736 compare points undecided against
+10,738 in the run of e50cf1d, so more time alone is not expected to decide
+it.
+
+The former and the Neumann unit were tried a second time, with 9 and 10 GB
+and wall budgets of 1,200 and 660 s, which were all the time left for
+them. Both ran out of time, at 5.8 and 5.7 GB. The filter application,
+the former and the Neumann unit are therefore not proved at full size.
+Their routed netlists at reduced sizes are proved equal to the RTL at
+those sizes (section 7.2).
 
 The results for the netlist of ``make synth`` at e50cf1d (4,403,869 cells)
 are listed below. Cells are the library cells and register files of each
@@ -681,10 +862,12 @@ such cycles is printed, and ``make gls`` requires it to be above zero. A
 copy of a unit netlist with an unknown value on the input of the irq_o
 driver was stopped by that assertion in the first cycle after reset.
 
-The results are listed below. Both runs took the same netlist and test on
-a shared machine, the first beside a whole-block synthesis and the second
-beside layouts and equivalence runs, which explains the spread of the wall
-time.
+The results are listed below. The first two runs took the netlist of
+e50cf1d on a shared machine, the first beside a whole-block synthesis and
+the second beside layouts and equivalence runs, which explains the spread
+of the wall time. The third took the netlist of this release, with the APB
+wait state and the register-file model that drives X where its views leave
+the output undefined, beside one layout.
 
 .. table:: Gate-level runs
 
@@ -696,6 +879,9 @@ time.
                 cells              cycles after reset
    gls_uplink,  the same           the same                     220 s     8.4 GB,
    seed 1                                                                 9.3 GB (1)
+   gls_uplink,  make synth at      2 jobs bit exact, control    104 s     10.0 GB
+   seed 1       95a7b3a, 4.4 M     outputs known on all 2,492
+                cells              cycles after reset
    ============ ================== ============================ ========= ==========
 
 (1) Both processes of the simulator together, as proportional set size

@@ -11,10 +11,14 @@ masters and the write master from the reference model's memory image, and a
 tracker follows every burst and write beat at the ports. A scoreboard checks
 each completion record as software pops it. Once no job is running, it runs
 the bit-true C model over every job that ended OK and compares every output
-byte with the image. The testbench is plain SystemVerilog with classes and
-tasks. It runs in the simulator and in Verilator from one file list
-(dv/tb/tb.f, which includes rtl/mtn_mimo.f), with the model and the
-testbench's own C linked in.
+byte with the image. The bytes written by a job that an abort, a flush or
+its deadline ended are compared when its record is popped. The testbench
+is plain SystemVerilog with classes and tasks. Verilator builds it from
+dv/tb/tb.f, which includes rtl/mtn_mimo.f, with every RAM in registers.
+The simulator builds it from dv/tb/tb_macros.f, which adds MTN_RAM_MACROS
+and the register-file model, so the top-level regression runs the RAMs as
+they are synthesized. The model and the testbench's own C are linked in
+both.
 
 The components are listed below.
 
@@ -41,6 +45,7 @@ The components are listed below.
    mtn_tests_inverse.svh   Neumann, matched filter and auto mode tests
    mtn_tests_downlink.svh  downlink tests
    mtn_abort_smoke.svh     abort_smoke
+   mtn_abort_geometry.svh  abort_geometry
    mtn_tests_gaps.svh      gain above one, exact expiry, block reset, throughput
    mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
    ======================= =======================================================
@@ -116,6 +121,9 @@ Each test runs the checks below on every job it pushes.
                              fetched last
    No write on refusal       a job refused by its descriptor, or by a read error
                              on it, has no byte of its records or reports written
+   Partial outputs           every byte that a job ended ABORTED, FLUSHED or
+                             DEADLINE_MISS wrote into its records and reports
+                             was written once and holds the model's value
    Completion record         tag known, status as expected, groups, retries,
                              failures and flags 0 to 4 as the model predicts,
                              flags 0 and 1 agreeing with the counts, flag 5 clear
@@ -144,9 +152,16 @@ Each test runs the checks below on every job it pushes.
 
 A group without the failed flag has been inverted in the model without
 failure, and the bit-exact comparison then shows that the block agrees.
-The outputs of a job that ends early (ABORTED, FLUSHED, BUS_ERROR, or
-DEADLINE_MISS without running on) are not compared, but the bytes it wrote
-are counted, so the next comparison accounts for them.
+A job that ends ABORTED, FLUSHED, or DEADLINE_MISS without running on is
+compared byte by byte when its record is popped. The model runs only the
+groups into which the job wrote a byte, and each written byte of a record
+(LLRs or antenna samples) or report must have been written once and hold
+the value that the model gives for its address. A byte that was not
+written is accepted in any record or report, the last one included, as the
+Matane-MIMO Interface, section 10.6, allows. The outputs of a BUS_ERROR job
+are undefined and are not compared. The bytes of every job that ends early
+are also counted, so the next comparison of a job that ended OK accounts
+for them.
 
 Record times come from polls of COMPLETION_COUNT, which see a record up to
 about 20 cycles late, and a push is stamped when its APB write returns, a
@@ -191,6 +206,8 @@ that take them are listed below.
                               descriptor on rd1                                      seed 1
    abort_to_record            abort cycle, poll that finds the record   L + B + 16   abort_outstanding,
                               of a job aborted with none queued                      seed 1
+   ..._to_next_descriptor     abort cycle in the geometry step, AR      L + B + 16   abort_geometry
+                              handshake of the next descriptor on rd1
    ..._leakage_db             worst ratio over users and groups of      at least     use_case_4,
                               signal to leakage through H^T P           35 dB        downlink_slot
    ..._power_error_db         worst deviation over groups of the        0.1 dB       use_case_4,
@@ -210,7 +227,9 @@ every other test. The throughput runs print job_cycles against the
 sizes, and fail when group_interval_mean lies more than 1% below the
 smallest interval of the Matane-MIMO Interface, section 7.4. The downlink
 names start with the name of the measured job (uc4_job0, uc4_job1 or
-downlink_slot).
+downlink_slot). The abort_geometry names give the place of the abort in the
+geometry step and its abort cycle counted from the descriptor beat on rd1
+(for example abort_geometry_middle_beat14_to_next_descriptor).
 
 Read beats are mapped back to addresses through the outstanding bursts of
 their ID, and write beats through the write bursts in the order in which
@@ -329,6 +348,11 @@ the second's outputs.
                           256-QAM aborted 1,500 to 4,900 cycles after its descriptor within 488 cycles of the
                           push, with a job of N 32, M 4 queued. The last  ABORT write in the fixed rounds
                           three rounds on random memory
+   abort_geometry         a job of N 64, M 8 aborted at each cycle from   ABORTED and nothing moved or written
+                          the descriptor beat on rd1 to 40 cycles after   for an abort up to the end of the
+                          it, then in each candidate first and last cycle step, a run of 16 to 18 abort cycles
+                          of the geometry step and in its middle cycle,   with one record time, the next job bit
+                          each with a job of other N and M queued         exact, the abort bound of section 4
    flush_full             15 unread records, the long job running, 16     31 records within 20 cycles of the
                           queued and a 17th push refused, flush with      flush, every flushed job FLUSHED with
                           every port busy, then a push right after a      its tag, STATUS idle, ports idle,
@@ -433,36 +457,46 @@ otherwise.
 alpha is zero in use_case_4, downlink_slot, downlink_singular and
 zero_layer_downlink, and in
 the other tests it is the noise field of the job's SNR (25 dB unless
-drawn).
+drawn). downlink_erased_report sets alpha to zero in its first and third
+jobs.
 
 .. table:: Downlink tests
 
-   =================== ==================================================== =========================================
-   Test                Stimulus                                             Checks beyond section 3
-   =================== ==================================================== =========================================
-   use_case_4          two uplink jobs (N 64, M 8, K 48, 64-QAM) and two    leakage and power of each downlink job
-                       downlink jobs (N 64, M 8, T 4, K 60) in one queue
-   downlink_slot       N 64, M 8, S 6, T 14, K 3,276                        job_cycles, filter_ready (1,000),
-                                                                            re_latency, leakage and power
-   downlink_modes      12 jobs, each mode at N of 16, 32 and 64, M from 1   the inverse-mode rule of section 5.3
-                       to 16, random S, T and K, k 2 or 3, fallback in
-                       every other job, a = 2.0, skewed layouts
-   downlink_singular   zero channel column (N 16, M 4) and collinear users  at least one retry or failed group in
-                       (N 32, M 2)                                          each, zero samples in failed groups
-   downlink_saturate   N 16, M 4, K 36 with power target 2^32 - 1, then     at least one sample part at full scale,
-                       N 32, M 3 with a power target of zero                then every sample byte zero
-   zero_layer_downlink zero columns and fallback as in zero_layer_uplink,   precoder column fitted to the samples
-                       T 3: k = 2 at N 64, M 4, S 6, K 36 (one or two       below 10^-6 of the group's power
-                       columns), k = 3 at N 32, M 4, S 6, K 36 (one), and   exactly for the layers with a zero
-                       matched filter at N 64, M 2, S 4, K 36 (one or both) column, failed bit exactly when every
-                                                                            column is zero, leakage and power of
-                                                                            the other layers within 0.05 dB of the
-                                                                            bit-true model's, power within 0.1 dB
-                                                                            of the target
-   mixed_random        four jobs, each uplink or downlink, random mode, N,  the inverse-mode rule for every job
-                       M, S, T, K, first subcarrier, k, fallback, a and     with reports
-                       tau, reports on or off, random memory
-   =================== ==================================================== =========================================
+   ====================== ==================================================== =========================================
+   Test                   Stimulus                                             Checks beyond section 3
+   ====================== ==================================================== =========================================
+   use_case_4             two uplink jobs (N 64, M 8, K 48, 64-QAM) and two    leakage and power of each downlink job
+                          downlink jobs (N 64, M 8, T 4, K 60) in one queue
+   downlink_slot          N 64, M 8, S 6, T 14, K 3,276                        job_cycles, filter_ready (1,000),
+                                                                               re_latency, leakage and power
+   downlink_modes         12 jobs, each mode at N of 16, 32 and 64, M from 1   the inverse-mode rule of section 5.3
+                          to 16, random S, T and K, k 2 or 3, fallback in
+                          every other job, a = 2.0, skewed layouts
+   downlink_singular      zero channel column (N 16, M 4) and collinear users  at least one retry or failed group in
+                          (N 32, M 2)                                          each, zero samples in failed groups
+   downlink_saturate      N 16, M 4, K 36 with power target 2^32 - 1, then     at least one sample part at full scale,
+                          N 32, M 3 with a power target of zero                then every sample byte zero
+   zero_layer_downlink    zero columns and fallback as in zero_layer_uplink,   precoder column fitted to the samples
+                          T 3: k = 2 at N 64, M 4, S 6, K 36 (one or two       below 10^-6 of the group's power
+                          columns), k = 3 at N 32, M 4, S 6, K 36 (one), and   exactly for the layers with a zero
+                          matched filter at N 64, M 2, S 4, K 36 (one or both) column, failed bit exactly when every
+                                                                               column is zero, leakage and power of
+                                                                               the other layers within 0.05 dB of the
+                                                                               bit-true model's, power within 0.1 dB
+                                                                               of the target
+   downlink_erased_report three jobs, T 2: k = 2 at N 64, M 8, S 6, K 24 with  every group report against the model
+                          fallback off and Cholesky at N 64, M 6, S 6, K 24,   field by field, the model's mask equal to
+                          each with a zero channel column of layer 1 in every  the zero columns or to all M layers of a
+                          group, and Cholesky without diagonal loading at N    failed group, record flags 0 to 5,
+                          16, M 5, S 4, K 20 with one zero column in groups 1  groups, retries and failed groups against
+                          and 4, which fail                                    the model, flag 2 set exactly when a
+                                                                               report has a nonzero mask, the increments
+                                                                               of the six counters, and no antenna
+                                                                               sample byte unlike the model
+   mixed_random           four jobs, each uplink or downlink, random mode, N,  the inverse-mode rule for every job
+                          M, S, T, K, first subcarrier, k, fallback, a and     with reports
+                          tau, reports on or off, random memory
+   ====================== ==================================================== =========================================
 
 5.5 Throughput
 --------------
@@ -485,36 +519,42 @@ stay outside make ci.
 Each unit testbench drives one unit, or two units that work together, at
 their ports and checks them against a reference of its own. make test-units
 builds each one in Verilator and runs seeds 1 and 2, and make
-test-units-sim runs seed 1 of each in the simulator. The testbenches are listed below.
+test-units-sim runs seed 1 of each in the simulator. The testbenches of
+the DMA, the Gram array, the filter former and the Neumann unit build their
+RAMs from the register-file model under MTN_RAM_MACROS. The testbenches are
+listed below.
 
 .. table:: Unit testbenches
 
-   =============== ======================= ============================================= ===========================
-   Target          Units                   Reference and checks                          Described in
-   =============== ======================= ============================================= ===========================
-   unit-regs       registers and scheduler stubs of the descriptor port and datapath,    Registers, section 7
-                                           records, counters, deadlines, abort, flush
-   unit-dma        DMA                     AXI memory with reordering and errors, every  DMA, section 8
-                                           byte written once, abort sequence and bound
-   unit-gram       Gram array and H buffer C reference, A within 1 LSB of double         Gram Array Arithmetic,
-                                           precision, H buffer writes and reads, clears  section 7
-   unit-chol       Cholesky array          C reference, L against double precision,      Cholesky Array Arithmetic,
-                                           retries, pivot underflow, interval 256        section 9
-   unit-former     filter former           C reference and double precision, Cholesky    Filter Former Arithmetic,
-                                           and inverse groups mixed, downlink groups     sections 10 and 11
-   unit-apply      filter application      integer reference of every output, bank       Filter Application,
-                                           constants, pacing, throughput                 section 10
-   unit-demap      SINR and demapper       C reference of every record and report,       SINR and Demapper
-                                           back-pressure, reset in mid-job               Arithmetic, section 9
-   unit-neumann    conditioning monitor    C reference of every route and output row,    section 6.1
-                   and Neumann unit        latency and interval
-   unit-normalizer precoder normalizer     C reference of beta, samples and reports,     Precoder Normalizer
-                                           beta accuracy                                 Arithmetic, section 11
-   unit-ram_macros RAM wrapper on register reference array at 21 shapes, reads at the    section 6.2
-                   files                   word being written, across rows, held output
-   unit-ram_flops  RAM wrapper on          the same testbench without MTN_RAM_MACROS     section 6.2
-                   registers
-   =============== ======================= ============================================= ===========================
+   ================== ======================= ============================================= ===========================
+   Target             Units                   Reference and checks                          Described in
+   ================== ======================= ============================================= ===========================
+   unit-regs          registers and scheduler stubs of the descriptor port and datapath,    Registers, section 7
+                                              records, counters, deadlines, abort, flush
+   unit-dma           DMA                     AXI memory with reordering and errors, every  DMA, section 8
+                                              byte written once, abort sequence and bound
+   unit-gram          Gram array and H buffer C reference, A within 1 LSB of double         Gram Array Arithmetic,
+                                              precision, H buffer writes and reads, clears  section 7
+   unit-chol          Cholesky array          C reference, L against double precision,      Cholesky Array Arithmetic,
+                                              retries, pivot underflow, interval 256        section 9
+   unit-former        filter former           C reference and double precision, Cholesky    Filter Former Arithmetic,
+                                              and inverse groups mixed, downlink groups     sections 10 and 11
+   unit-apply         filter application      integer reference of every output, bank       Filter Application,
+                                              constants, pacing, throughput                 section 10
+   unit-demap         SINR and demapper       C reference of every record and report,       SINR and Demapper
+                                              back-pressure, reset in mid-job               Arithmetic, section 9
+   unit-neumann       conditioning monitor    C reference of every route and output row,    section 6.1
+                      and Neumann unit        latency and interval
+   unit-normalizer    precoder normalizer     C reference of beta, samples and reports,     Precoder Normalizer
+                                              beta accuracy                                 Arithmetic, section 11
+   unit-ram_macros    RAM wrapper on register reference array at 21 shapes, reads after     section 6.2
+                      files                   writes, across rows, unknown output after a
+                                              cycle without a read
+   unit-ram_flops     RAM wrapper on          the same testbench without MTN_RAM_MACROS     section 6.2
+                      registers
+   unit-ram_collision RAM wrapper on register a read and a write of one word in one cycle,  section 6.2
+                      files                   which the wrapper's assertion must stop
+   ================== ======================= ============================================= ===========================
 
 6.1 Conditioning Monitor and Neumann Unit
 -----------------------------------------
@@ -573,12 +613,14 @@ multiple of 64. unit-ram_macros compiles the testbench with MTN_RAM_MACROS
 and the register-file model, and unit-ram_flops without, so both mappings
 run the same sequences from the same seed.
 
-Every RAM is compared with a reference array on every cycle. A read returns
-the word as it stood before a write to it in the same cycle, and while
-read_en is low the output holds the last word read, also when that word is
-written. Both behaviours are those of the register-file model in
-dv/macros, which the gate-level run also uses. The sequences are listed
-below.
+Every RAM is compared with a reference array in the cycle after each read,
+under the read rules of the Matane-MIMO Synthesis Results, section 4. No
+sequence reads the word that it writes in the same cycle. The register-file
+model in dv/macros, which the gate-level run also uses, drives X on its
+output after a cycle without a read and on a read of the word being
+written. Under MTN_RAM_MACROS the simulator run checks that the output is
+unknown in every cycle after one without a read. Verilator has no X, so its
+runs skip that check. The sequences are listed below.
 
 .. table:: RAM wrapper sequences
 
@@ -587,22 +629,30 @@ below.
    ========= ===================================================================
    fill      every word written in order and read back in the next cycle
    random    6,000 cycles with a write in 60% and a read in 75% of them. A
-             quarter of the reads are at the address of the same cycle's
-             write, and a quarter in another row of tiles than the read before
+             quarter of the reads are at the address written in the cycle
+             before, and a quarter in another row of tiles than the read
+             before
    sweep     back-to-back reads up and down the whole RAM, then to and fro
              across each row boundary
-   hold      150 reads, each followed by 1 to 6 cycles with read_en low in
-             which the word just read and others of its row are written
+   gap       150 reads, each followed by 1 to 6 cycles with read_en low in
+             which the word just read and others of its row are written, and
+             then a read of the same word
    ========= ===================================================================
 
 The run fails on any mismatch and when a RAM is built from registers where
 register files were expected, or the other way round. Under MTN_RAM_MACROS
 it also fails unless exactly 218 register files are built and each of them
-is written and read. Every RAM must check at least 4,000 reads, 200 reads at
-a word written in the same cycle and 500 cycles of held output, and a RAM
-of more than one row of tiles at least 200 reads in another row than the
-read before. Reads past the last word are not made, because the wrapper's
-assertions forbid them.
+is written and read. Every RAM must check at least 4,000 reads and 200
+reads of a word written in the cycle before, a RAM of more than one row of
+tiles at least 200 reads in another row than the read before, and a RAM of
+register files in the simulator at least 500 cycles of unknown output.
+Reads past the last word are not made, because the wrapper's assertions
+forbid them.
+
+unit-ram_collision and unit-sim-ram_collision run the same testbench with
+``+collision``, which makes the first RAM read and write one word in one
+cycle. The run passes only when it ends on the failure of
+ram_no_collision.
 
 7. Reference Model Tests
 ========================
@@ -641,6 +691,11 @@ test-accuracy also runs alone. Their parts are listed below.
                          phi. Downlink samples and beta follow the double path,
                          failed groups and a zero target write zeros, and the
                          downlink figures from the image match the bit-true path.
+                         A downlink zero column in Neumann k = 2 and in Cholesky
+                         sets bit 1 of every group's mask and flag 2, a failed
+                         group sets the bits of all M layers, a full channel and
+                         a zero target set none, and the double path gives the
+                         same masks.
                          80 random jobs in every mode and both directions, and a
                          full slot, check clean against the model's own expected
                          image
@@ -737,10 +792,12 @@ The known gaps of the tests are listed below.
   or alpha of zero. A weak column whose diagonal is above zero but at the
   floor of the series is checked in the model self-test only.
 * The abort time bound is measured with the fixed memory only.
-* The outputs of a job that ends ABORTED, FLUSHED or DEADLINE_MISS are only
-  checked to lie inside its records and reports. The rule that each byte
-  holds either its old value or the job's value (Matane-MIMO Interface,
-  section 10.6) is not checked at the top level.
+* The geometry step is located at the ports by the record time of the
+  aborted job. The run of abort cycles that end the job at the end of the
+  step is 17 cycles long in abort_geometry, one more than the step, and the
+  ports cannot tell whether the extra cycle is the CHECK cycle before it or
+  the START cycle after it. Both candidates for the first and for the last
+  cycle are therefore run.
 * abort_smoke writes ABORT without starting the abort watch, so the checks
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the
@@ -774,8 +831,8 @@ point and bin is listed below.
    group_size              s2 to s12 (S)                                   record OK
    layer_modulation        qpsk, qam16, qam64, qam256 for each layer below record OK, uplink
                            M, and mixed for a job with more than one
-   group_report            retry, fallback, divergent, failed              each group report of a job
-                                                                           whose record is OK
+   group_report            retry, fallback, divergent, failed,             each group report of a job
+                           downlink_erased                                 whose record is OK
    llr_saturated           positive (+127), negative (-127)                record OK, uplink, from the
                                                                            strobed record bytes of its W
                                                                            beats
@@ -825,5 +882,6 @@ beat of a burst that is not the oldest open burst of its port, or a B
 response of a burst that is not the oldest one waiting.
 
 A saturated LLR is a strobed byte of 0x7F or 0x81 in an LLR record of an
-uplink job. The singular channels are the model's channel kinds of the
+uplink job. downlink_erased is a downlink group report with a nonzero
+erased-layer mask and the failed bit clear. The singular channels are the model's channel kinds of the
 zero_column, collinear and downlink_singular tests.

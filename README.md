@@ -56,8 +56,7 @@ samples. Software drives it through an APB4 register file.
   the fallback of divergent Neumann groups to Cholesky.
 - Neumann unit with LUT-seeded diagonal reciprocals and the explicit series
   for k = 1 (matched filter), 2 and 3, and the gain matrix of its groups. A
-  layer whose diagonal lies below the floor is erased alone. A
-  layer whose diagonal is at or below the floor is erased on its own.
+  layer whose diagonal lies at or below the floor is erased on its own.
 - Cholesky array with two interleaved matrices, LUT-seeded square-root and
   inverse-square-root units, one Newton step, and retry with diagonal
   loading on pivot underflow.
@@ -88,12 +87,15 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `lint` (Verilator and slang over the shipped builds, and the
-formatter's check of every RTL file), `test` (the
+It runs `lint` (Verilator and slang over the shipped builds and over the
+units with size parameters alone at the reduced sizes of UNIT_SIZES, and
+the formatter's check of every RTL file), `test` (the
 reference model's self-tests and accuracy checks, every unit testbench in
 Verilator and the simulator, the top-level regression in the simulator with
-its tests side by side, and a subset in Verilator), `elab` (the synthesis tool's check for latches, loops and
-undriven or multiply driven nets), `coverage` (line and branch coverage and
+its tests side by side and its RAMs built from the register-file model, and
+a subset in Verilator with its RAMs in registers), `elab` (the synthesis
+tool's check for latches, loops and undriven or multiply driven nets, over
+the block and the same reduced units), `coverage` (line and branch coverage and
 the cover points of the test plan, over every top-level test in Verilator),
 `formal` (the proofs of the filter banks at four antennas and
 two layers, of the completion FIFO, of the write engine, of the order of
@@ -108,7 +110,9 @@ the unit to GDS with the OpenROAD flow's scripts on the router, counts
 unrouted nets, proves the routed netlist equal to the unit's RTL with the
 equivalence checker and prints one line of figures per unit
 (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
-`make pnr-mtn_cholesky`. `make gls` runs the top-level test gls_uplink in
+`make pnr-mtn_cholesky`. The filter application, the Neumann unit and the
+former are laid out at the reduced sizes of PNR_PARAMS_<unit> in the
+Makefile. `make gls` runs the top-level test gls_uplink in
 the simulator on the whole-block netlist of `make synth` with the PDK's cell
 models, from unknown register values, or with GLS_UNITS set, on the routed
 netlists of those units with the rest in RTL. `make equiv` proves the
@@ -128,18 +132,19 @@ runs every top-level test named in the table.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact | `make use-case-1` |
-| Use case 1 job cycles from the descriptor read | at most 230,000 | 185,237 | `make use-case-1` |
+| Use case 1 job cycles from the descriptor read | at most 230,000 | 185,238 | `make use-case-1` |
 | Filter ready after the last estimate beat, Cholesky, every group of use case 1 | at most 1,000 | max 923, mean 885.2 | `make use-case-1` |
 | RE latency, last sample beat to its last LLR byte, every RE of use case 1 | at most 64 | max 47, mean 45.3 | `make use-case-1` |
 | Filter ready, Neumann k = 2, fallback disabled, every group (use_case_2) | at most 250 | max 236, mean 236 | `make test-top` |
 | Filter ready, Neumann k = 3 and matched filter (use_case_2_k3, _matched) | reported | 260 and 236 | `make test-top` |
-| Forced Neumann with fallback, full slot, job cycles (neumann_fallback_slot) | at most 230,000 | 185,252, filter ready max 938 | `make test-top` |
+| Forced Neumann with fallback, full slot, job cycles (neumann_fallback_slot) | at most 230,000 | 185,253, filter ready max 938 | `make test-top` |
 | RE latency with 2-byte records (m1_qpsk_s12) | at most 64 | max 47, mean 44.6 | `make test-top` |
-| Downlink slot, N = 64, M = 8, job cycles and RE latency (downlink_slot) | 230,000 and 64 | 185,366, RE max 53 | `make test-top` |
+| Downlink slot, N = 64, M = 8, job cycles and RE latency (downlink_slot) | 230,000 and 64 | 185,367, RE max 53 | `make test-top` |
 | Downlink leakage below signal at alpha = 0, N = 64, M = 8 (use_case_4, downlink_slot) | at least 35 dB | 59.5 to 62.6 dB | `make test-top` |
 | Downlink power per group against target (use_case_4, downlink_slot) | within 0.1 dB | 0.0 dB | `make test-top` |
-| Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 295 | `make test-top` |
-| Record of a running job against its deadline d, pushed in cycle P (deadline_exact) | OK exactly when written by P + d | exact, OK at d = 1,424 and 1,425, DEADLINE_MISS at 1,422 and 1,423 | `make test-top` |
+| Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 293 | `make test-top` |
+| Abort in the geometry step to the next job's descriptor read (abort_geometry) | at most 216 | 4 to 20 | `make test-top` |
+| Record of a running job against its deadline d, pushed in cycle P (deadline_exact) | OK exactly when written by P + d | exact, OK at d = 1,425 and 1,426, DEADLINE_MISS at 1,423 and 1,424 | `make test-top` |
 | Queued job, expiry in P + d + 1 to its record (deadline_exact) | at most 19 cycles | 2 cycles in each of three rounds | `make test-top` |
 | Layers left unerased with mu_min 1.03, N = 16, M = 8, SNR 40 dB (neumann_k3_mu) | reported | 51 of 64 at k = 3, none with Cholesky or k = 2 | `make test-top` |
 | Bit-true SINR against the double path, SNR up to 35 dB, N/M >= 2, every mode | within 0.2 dB | within 0.01 dB | `make test-accuracy` |
@@ -147,13 +152,19 @@ runs every top-level test named in the table.
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
-| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.6% lines, 95.1% branches | `make coverage` |
-| Cover points of the test plan, every top-level test | every bin hit | 122 of 122 bins in 24 points | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.7% lines, 95.3% branches | `make coverage` |
+| Cover points of the test plan, every top-level test | every bin hit | 123 of 123 bins in 24 points | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
-| Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | -24 ps at e50cf1d, each unit kept as a module (4.40 M cells, 619,192 registers); 1 ps flat at 9faea0e | `make synth` |
-| Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC), no max-slew or max-capacitance violation and a proved equivalence | every unit | 10 of 12 (9 at full size, the filter application at 16 antennas and 4 layers) | `make pnr` |
-| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 9 of 13 modules at e50cf1d (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array), 1,228,080 of 4,403,869 cells | `make equiv` |
-| Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,472 cycles after reset, netlist of e50cf1d, 128 to 220 s and at most 9.3 GB | `make gls` |
+| Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 61 ps at 95a7b3a, each unit kept as a module (4.42 M cells, 619,280 registers, 623,358 um^2), every output driven by a register | `make synth` |
+| Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC), no max-slew or max-capacitance violation and a proved equivalence | every unit | 12 of 12 (8 at full size, the filter application at 16 antennas and 4 layers, the Neumann unit, the former and the Gram array at 8 layers) | `make pnr` |
+| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 9 of 13 modules at 95a7b3a (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array), 1,226,553 of 4,418,716 cells | `make equiv` |
+| Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 95a7b3a, 104 s and 10.0 GB | `make gls` |
+
+The figures of the table above come from the `make ci` run at 95a7b3a.
+The job cycles of the throughput table below were measured before the APB
+wait state and before the write engine counted B responses off one cycle
+late, which ends a job one cycle later (use_case_1 gave 185,237 cycles
+before and 185,238 after), and those runs were not repeated.
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
 256-QAM) is given below for each inverse mode, M and group size S, as
@@ -182,21 +193,18 @@ target. The job-cycle bound of 230,000 applies at S = 6.
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- The whole-block synthesis of this release (`make synth` at e50cf1d, each unit kept as a module) misses 2,083 ps by 24 ps by the layout estimate, on template_read_q to prdata_o inside mtn_registers, which the flat run at 9faea0e met by 1 ps, and the margin of 20 ps aimed at for every path is not reached. template_read_q needs no reset, so a register without one is the intended mend. A further whole-block run to measure it did not fit the machine: the run with mtn_registers flattened into the top was stopped by the operating system at 23.5 GB (Matane-MIMO Synthesis Results, section 2).
-- Layout (`make pnr`) passes for ten of the twelve units, mtn_registers, mtn_scheduler, mtn_hbuf, mtn_dma, mtn_monitor, mtn_normalizer, mtn_cholesky, mtn_demapper and mtn_gram at full size and the filter application at 16 antennas and 4 layers, with every net routed, no DRC violation, no negative setup slack at WC, no negative hold slack at BC, no slew or capacitance violation and a proved equivalence (Matane-MIMO Synthesis Results, section 7).
-- The whole-block netlist of `make synth` at e50cf1d is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gives no answer within the hour, with 10,738 points undecided, and a second attempt with a register ladder cut from the whole-block stages was stopped after 253 s when the shared machine ran short of memory. The demapper passed on its second run (1,939 s), after the first was stopped by the operating system when the shared machine ran out of memory. The former, the Neumann unit and the filter application (0.98 to 1.06 million cells each) were not run, for lack of time. The stages of the whole-block synthesis cannot serve as hints, so these proofs run without them.
-- mtn_former misses layout. Its first run routes with no DRC violation and meets setup at WC by 50.9 ps, but misses hold by 10.0 ps at WC on 14 paths from the G store's register file into the triangular stage and has 71 max-slew violations, most on hold buffers, because it was laid out before the slew repair after global routing was set for every unit. Its routed netlist is proved equal to the RTL. A second run, with the slew repair, left 270 router DRC violations, among them 60 nets that touch metal of another net, so extraction refused it and it has no timing report. The first run stays the best figure.
-- mtn_neumann (1.07 million cells in its unit synthesis) has no layout. Both runs at full size were stopped by the operating system for lack of memory while other layouts shared the machine, at CTS at 11.4 GB and in placement at 7.4 GB. Only the filter application has size parameters of its own. The other units take their sizes from mtn_pkg, which also sets the ports of the block.
+- Layout (`make pnr`) passes for every unit, but four of them only at reduced sizes: the filter application at 16 antennas and 4 layers, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of this release left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
+- The whole-block netlist of `make synth` at 95a7b3a is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gave no answer for the third time (2,700 s, 10,736 points undecided). The filter application ran out of its 2,700 s, and the former and the Neumann unit (0.98 and 1.05 million cells) ran out of a 6 GB memory budget and, in a second attempt with 9 and 10 GB, of wall budgets of 1,200 and 660 s. These proofs ran beside CI, layouts and each other, and the stages of the whole-block synthesis cannot serve as hints, so they run without them.
+- The Neumann unit, the former and the Gram array are linted and elaborated at reduced layer counts, and the Neumann unit and the former are laid out at 8 layers, but no testbench simulates a reduced build. Their adder trees are shallower there, so the Neumann unit's assumption about when the monitor fields arrive is unchecked at reduced sizes, and the reduced builds serve the layout only.
 - The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
-- The register files are simulated with the project's own model of them (dv/macros). A read returns the old word when the same word is written in that cycle, and the output holds while no read is enabled, which the Gram queue relies on. The Verilog model in the kit does not match the pins of its own LEF and Liberty views and drives X when not enabled, so this behaviour is an assumption about the macro that no file of the kit confirms.
+- The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
-- The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3).
+- The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3). abort_geometry checks that case at the ports in simulation, where the step can be located only to within one cycle (Matane-MIMO Verification, section 9).
 - At the top level the zero-column tests use exact zero columns, whose gain column is zero under either rule, so the rule that keeps the gain column of an erased layer is checked by the Neumann unit test and the model self-test only.
-- A layer that the series erases in a downlink group shows only as a zero precoder column. It sets no bit of the report's erase mask and no flag of the completion record (Job Scheduler, section 7).
 - At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,670 cycles at S = 2 and 212,298 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound holds from S = 4, so it is not met at S = 2.
 - The bank-turnover term of the interval (Matane-MIMO Interface, section 7.4) takes its claim-to-commit time at M <= 8 from an estimate that no run measures. The run matched.s2.m10 of `make test-throughput` measures 169.0 cycles against 167 derived, inside the 2% margin of the test.
 - The throughput runs cover N = 64 with the memory at a fixed 200 cycles only. N of 16 and 32, other M and the random memory mode are not run.
-- auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2, and the values of bytes written by an aborted job are not compared (only their addresses). A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
+- auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2. A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
