@@ -161,10 +161,8 @@ runs every top-level test named in the table.
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 95a7b3a, 104 s and 10.0 GB | `make gls` |
 
 The figures of the table above come from the `make ci` run at 95a7b3a.
-The job cycles of the throughput table below were measured before the APB
-wait state and before the write engine counted B responses off one cycle
-late, which ends a job one cycle later (use_case_1 gave 185,237 cycles
-before and 185,238 after), and those runs were not repeated.
+The figures of the throughput table below come from `make test-throughput`
+at 0af7695.
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
 256-QAM) is given below for each inverse mode, M and group size S, as
@@ -176,17 +174,17 @@ target. The job-cycle bound of 230,000 applies at S = 6.
 
 | Mode | M | Target at S = 2, 4, 6, 12 | S = 2 | S = 4 | S = 6 | S = 12 |
 |---|---|---|---|---|---|---|
-| Cholesky | 16 | 256, 256, 336, 672 | 257.0 (422,670) | 257.0 (212,298) | 336.0 (185,237) | 672.0 (185,237) |
-| Cholesky | 8 | 146 to 230, 224 to 230, 336, 672 | 147.7 (243,195) | 224.0 (184,827) | 336.0 (184,827) | 672.0 (184,827) |
-| Neumann, k = 2 | 16 | 256, 256, 336, 672 | 257.0 (421,996) | 257.0 (211,624) | 336.0 (184,631) | 672.0 (184,631) |
-| Neumann, k = 2 | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,906) | 224.0 (184,557) | 336.0 (184,557) | 672.0 (184,557) |
-| Neumann, k = 3 | 16 | 256, 256, 336, 672 | 257.0 (422,020) | 257.0 (211,648) | 336.0 (184,655) | 672.0 (184,655) |
-| Neumann, k = 3 | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,922) | 224.0 (184,573) | 336.0 (184,573) | 672.0 (184,573) |
-| Matched filter | 16 | 256, 256, 336, 672 | 257.0 (421,996) | 257.0 (211,624) | 336.0 (184,631) | 672.0 (184,631) |
-| Matched filter | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,906) | 224.0 (184,557) | 336.0 (184,557) | 672.0 (184,557) |
-| Auto | 16 | 256, 256, 336, 672 | 257.0 (422,685) | 257.0 (212,313) | 336.0 (185,252) | 672.0 (185,252) |
-| Auto | 8 | 146 to 230, 224 to 230, 336, 672 | 147.7 (243,183) | 224.0 (184,644) | 336.0 (184,580) | 672.0 (184,580) |
-| Matched filter | 10 | 167 at S = 2 | 169.0 (277,917) | | | |
+| Cholesky | 16 | 256, 256, 336, 672 | 257.0 (422,671) | 257.0 (212,299) | 336.0 (185,238) | 672.0 (185,238) |
+| Cholesky | 8 | 146 to 230, 224 to 230, 336, 672 | 147.7 (243,196) | 224.0 (184,828) | 336.0 (184,828) | 672.0 (184,828) |
+| Neumann, k = 2 | 16 | 256, 256, 336, 672 | 257.0 (421,997) | 257.0 (211,625) | 336.0 (184,632) | 672.0 (184,632) |
+| Neumann, k = 2 | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,907) | 224.0 (184,558) | 336.0 (184,558) | 672.0 (184,558) |
+| Neumann, k = 3 | 16 | 256, 256, 336, 672 | 257.0 (422,021) | 257.0 (211,649) | 336.0 (184,656) | 672.0 (184,656) |
+| Neumann, k = 3 | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,923) | 224.0 (184,574) | 336.0 (184,574) | 672.0 (184,574) |
+| Matched filter | 16 | 256, 256, 336, 672 | 257.0 (421,997) | 257.0 (211,625) | 336.0 (184,632) | 672.0 (184,632) |
+| Matched filter | 8 | 146 to 150, 224, 336, 672 | 147.7 (242,907) | 224.0 (184,558) | 336.0 (184,558) | 672.0 (184,558) |
+| Auto | 16 | 256, 256, 336, 672 | 257.0 (422,686) | 257.0 (212,314) | 336.0 (185,253) | 672.0 (185,253) |
+| Auto | 8 | 146 to 230, 224 to 230, 336, 672 | 147.7 (243,184) | 224.0 (184,645) | 336.0 (184,581) | 672.0 (184,581) |
+| Matched filter | 10 | 167 at S = 2 | 169.0 (277,918) | | | |
 
 ## Known issues
 
