@@ -717,7 +717,7 @@ as Cholesky mode, because groups leave the former in sequence order.
 At S = 2 and 4 with M = 16 the matrix stream limits the rate, and the
 application waits for filters. A full slot of 3,276 subcarriers then takes
 about 1,638 x 256 = 419,000 cycles at S = 2 and 819 x 256 = 209,664 cycles
-plus the fill of the pipeline at S = 4 (212,298 measured by make
+plus the fill of the pipeline at S = 4 (212,299 measured by make
 test-throughput). The slot bound of section 7.3 therefore holds at M = 16
 from S = 4. From S = 5 the application time of 280 cycles exceeds the
 walker spacing of M = 16, and the application limits the rate in every
