@@ -10,9 +10,11 @@ EQCHECK  ?= eqcheck
 
 # Simulator: compile and run one test, stopping at the first $error or failed
 # assertion with exit 1
-# $(1) file list, $(2) top, $(3) C sources, $(4) seed, $(5) plusargs
+# $(1) file list, $(2) top, $(3) C sources, $(4) seed, $(5) plusargs,
+# $(6) parameters of the top as name=value, if any
 define sim_run
-$(POPPY) sim -f $(1) $(3) --top $(2) --seed $(4) --stop-after-errors 1 $(5)
+$(POPPY) sim -f $(1) $(3) --top $(2) $(foreach param,$(6),-G $(param)) --seed $(4) \
+  --stop-after-errors 1 $(5)
 endef
 
 # Simulator: one top-level test, stopping at the first error, and from a
