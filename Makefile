@@ -125,24 +125,52 @@ ram_flops_TOP  := tb_ram
 UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops
 UNIT_SEEDS ?= 1 2
 
+# The units with a MaxM of their own also run at the reduced sizes of the
+# layout and of UNIT_SIZES, as unit-NAME_mSIZE (unit-neumann_m8), with the
+# testbench's MaxM set to match and one seed
+REDUCED_UNITS ?= neumann:8 neumann:4 former:8 gram:8 gram:4
+REDUCED_SEEDS ?= 1
+
+define reduced_unit
+$(1)_m$(2)_F      := $$($(1)_F)
+$(1)_m$(2)_TOP    := $$($(1)_TOP)
+$(1)_m$(2)_C      := $$($(1)_C)
+$(1)_m$(2)_PARAMS := MaxM=$(2)
+$(1)_m$(2)_SEEDS  := $$(REDUCED_SEEDS)
+endef
+
+$(foreach size,$(REDUCED_UNITS), \
+  $(eval $(call reduced_unit,$(firstword $(subst :, ,$(size))),$(lastword $(subst :, ,$(size))))))
+
+REDUCED := $(subst :,_m,$(REDUCED_UNITS))
+
+# The testbench prints its parameters, so that a build that dropped them fails
+# $(1) parameters as name=value, $(2) log
+params_shown = ( for param in $(1); do grep -q "^parameter $$param$$" $(2) || exit 1; done )
+
 # Verilator: build once, run every seed
 unit-%:
 	mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VERILATOR_TB) -f $($*_F) $($*_C) --top-module $($*_TOP) \
+	  $(addprefix -G,$($*_PARAMS)) \
 	  -Mdir $(BUILD)/unit/$*/obj -o tb > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; echo "FAIL unit-$* build"; exit 1; }
-	for seed in $(UNIT_SEEDS); do \
+	for seed in $(or $($*_SEEDS),$(UNIT_SEEDS)); do \
 	  log=$(BUILD)/unit/$*/seed$$seed.log; \
 	  $(BUILD)/unit/$*/obj/tb +seed=$$seed +verilator+seed+$$seed > $$log 2>&1 \
 	    || { tail -30 $$log; echo "FAIL unit-$* seed $$seed"; exit 1; }; \
+	  $(call params_shown,$($*_PARAMS),$$log) \
+	    || { echo "FAIL unit-$* seed $$seed: built without $($*_PARAMS)"; exit 1; }; \
 	  echo "PASS unit-$* seed $$seed"; \
 	done
 
 # The simulator: one seed, compiled and run at once
 unit-sim-%:
 	mkdir -p $(BUILD)/unit-sim/$*
-	$(call sim_run,$($*_F),$($*_TOP),$($*_C),1,+seed=1) > $(BUILD)/unit-sim/$*/run.log 2>&1 \
+	$(call sim_run,$($*_F),$($*_TOP),$($*_C),1,+seed=1,$($*_PARAMS)) > $(BUILD)/unit-sim/$*/run.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit-sim/$*/run.log; echo "FAIL unit-sim-$*"; exit 1; }
+	$(call params_shown,$($*_PARAMS),$(BUILD)/unit-sim/$*/run.log) \
+	  || { echo "FAIL unit-sim-$*: built without $($*_PARAMS)"; exit 1; }
 	echo "PASS unit-sim-$*"
 
 # The RAM wrapper must stop a read and a write of one word in one cycle. The
@@ -172,9 +200,9 @@ unit-sim-ram_collision:
 	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-sim-ram_collision"; exit 1; }
 	echo "PASS unit-sim-ram_collision"
 
-test-units: $(addprefix unit-,$(UNITS)) unit-ram_collision
+test-units: $(addprefix unit-,$(UNITS) $(REDUCED)) unit-ram_collision
 
-test-units-sim: $(addprefix unit-sim-,$(UNITS)) unit-sim-ram_collision
+test-units-sim: $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collision
 
 # =============================================================================
 # Reference model

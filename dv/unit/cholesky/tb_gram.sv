@@ -3,15 +3,17 @@
 // Gram array and H buffer unit testbench
 // =============================================================================
 
-module tb_gram;
-
+module tb_gram
   import mtn_pkg::*;
+#(
+    parameter int MaxM = MaxLayers
+);
 
   localparam int Dim = 16;
   localparam int MaxGroups = 64;
   localparam int Timeout = 100000;
 
-  // Last H beat to the first row on a_o, idle array, N = 64 and M = 16
+  // Last H beat to the first row on a_o, idle array, N = 64 and M = MaxM
   localparam int DrainLatencyLimit = 22;
 
   // Mantissa error against Es G + N0 I in double, in output LSBs
@@ -77,7 +79,9 @@ module tb_gram;
 
   always #1 clk = !clk;
 
-  mtn_gram u_gram (
+  mtn_gram #(
+      .MaxM(MaxM)
+  ) u_gram (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .job_ctx_i        (job_ctx),
@@ -134,6 +138,11 @@ module tb_gram;
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
+
+  // Layer counts of the jobs, cut to the array's own size
+  function automatic int clamp_layers(int m);
+    return (m < MaxM) ? m : MaxM;
+  endfunction
 
   function automatic cplx16_t sample (int g, int row, int layer);
     cplx16_t value;
@@ -395,6 +404,7 @@ module tb_gram;
       seed = 1;
     end
     gram_seed(seed);
+    $display("parameter MaxM=%0d", MaxM);
     errors         = 0;
     rows_checked   = 0;
     writes_checked = 0;
@@ -418,9 +428,9 @@ module tb_gram;
     // Latency with an idle array and no back-pressure
     ready_percent = 100;
     gap_percent   = 0;
-    run_job("latency", 64, 16, 32768, 1000, 1, 0);
-    $display("latency N=64 M=16: last H beat to first a row %0d cycles, %0d rows in %0d cycles",
-             first_a_cycle[0] - last_beat_cycle[0], layers,
+    run_job("latency", 64, MaxM, 32768, 1000, 1, 0);
+    $display("latency N=64 M=%0d: last H beat to first a row %0d cycles, %0d rows in %0d cycles",
+             MaxM, first_a_cycle[0] - last_beat_cycle[0], layers,
              last_a_cycle[0] - first_a_cycle[0] + 1);
     if (first_a_cycle[0] - last_beat_cycle[0] > DrainLatencyLimit) begin
       $display("ERROR: drain latency %0d above %0d", first_a_cycle[0] - last_beat_cycle[0],
@@ -436,23 +446,23 @@ module tb_gram;
     // Every antenna count, random M, back-pressure on both ports
     ready_percent = 70;
     gap_percent   = 20;
-    run_job("n16", 16, 1 + gram_rand(16), 16384 + gram_rand(16384), gram_rand(1 << 20), 8, 0);
-    run_job("n32", 32, 1 + gram_rand(16), 32768, gram_rand(1 << 12), 8, 1);
-    run_job("n64", 64, 1 + gram_rand(16), 1 + gram_rand(65535), gram_rand(1 << 24), 8, -1);
+    run_job("n16", 16, 1 + gram_rand(MaxM), 16384 + gram_rand(16384), gram_rand(1 << 20), 8, 0);
+    run_job("n32", 32, 1 + gram_rand(MaxM), 32768, gram_rand(1 << 12), 8, 1);
+    run_job("n64", 64, 1 + gram_rand(MaxM), 1 + gram_rand(65535), gram_rand(1 << 24), 8, -1);
 
     // Back-to-back groups of 16 beats with slow consumers
     ready_percent = 30;
     gap_percent   = 0;
-    run_job("burst", 16, 16, 65535, 0, 14, -1);
+    run_job("burst", 16, MaxM, 65535, 0, 14, -1);
 
     // Clears in the middle of a group, of the drain and with rows held
     ready_percent = 80;
     gap_percent   = 10;
-    abort_job("abort", 64, 16, 4, 30);
-    run_job("after", 32, 7, 30000, 99, 3, 0);
-    abort_job("abort", 16, 9, 6, 70);
-    run_job("after", 64, 16, 30000, 99, 2, -1);
-    abort_job("abort", 32, 16, 3, 400);
+    abort_job("abort", 64, MaxM, 4, 30);
+    run_job("after", 32, clamp_layers(7), 30000, 99, 3, 0);
+    abort_job("abort", 16, clamp_layers(9), 6, 70);
+    run_job("after", 64, MaxM, 30000, 99, 2, -1);
+    abort_job("abort", 32, MaxM, 3, 400);
     run_job("after", 16, 2, 30000, 99, 7, -1);
 
     // Zero groups, no noise and no Es

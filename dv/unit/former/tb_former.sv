@@ -3,9 +3,11 @@
 // Filter former unit testbench
 // =============================================================================
 
-module tb_former;
-
+module tb_former
   import mtn_pkg::*;
+#(
+    parameter int MaxM = MaxLayers
+);
 
   // ===========================================================================
   // Reference model
@@ -140,7 +142,9 @@ module tb_former;
   filter_info_t                         info;
   logic                                 info_ready;
 
-  mtn_former dut (
+  mtn_former #(
+      .MaxM(MaxM)
+  ) dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .job_ctx_i         (job_ctx),
@@ -208,6 +212,11 @@ module tb_former;
 
   function automatic int slot_of(int group);
     return job_base + group;
+  endfunction
+
+  // Layer counts of the jobs, cut to the unit's own size
+  function automatic int clamp_layers(int m);
+    return (m < MaxM) ? m : MaxM;
   endfunction
 
   // ===========================================================================
@@ -684,7 +693,7 @@ module tb_former;
 
   // Reset in mid-traffic, then a clean job must still pass
   task automatic reset_job(int seed);
-    prepare_job(32, 16, 4, 32768, seed, 1'b1, KindNormal, 2);
+    prepare_job(32, MaxM, 4, 32768, seed, 1'b1, KindNormal, 2);
     fork
       drive_h();
       drive_g();
@@ -704,7 +713,7 @@ module tb_former;
 
   // Clear in mid-traffic, then a clean job must still pass
   task automatic abort_job(int seed);
-    prepare_job(64, 12, 4, 32768, seed, 1'b1, KindNormal, 2);
+    prepare_job(64, clamp_layers(12), 4, 32768, seed, 1'b1, KindNormal, 2);
     fork
       drive_h();
       drive_g();
@@ -730,6 +739,7 @@ module tb_former;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    $display("parameter MaxM=%0d", MaxM);
     errors           = 0;
     job_base         = 0;
     checked_double   = 0;
@@ -750,26 +760,26 @@ module tb_former;
     rst_ni = 1'b1;
     clear_job();
 
-    // Latency at N = 64, M = 16 on one group without back-pressure
-    run_job(64, 16, 1, 32768, seed, 1'b0, KindNormal);
+    // Latency at N = 64, M = MaxM on one group without back-pressure
+    run_job(64, MaxM, 1, 32768, seed, 1'b0, KindNormal);
     tri_cycles     = claim_cycle[0] - l_last_cycle[0];
     product_cycles = info_cycle[0] - claim_cycle[0];
     $display(
-        "latency N 64 M 16: triangular %0d cycles (last L row to bank claim), product %0d cycles (claim to filter information)",
-        tri_cycles, product_cycles);
+        "latency N 64 M %0d: triangular %0d cycles (last L row to bank claim), product %0d cycles (claim to filter information)",
+        MaxM, tri_cycles, product_cycles);
 
-    // Group interval at N = 64, M = 16 with inputs always ready
-    run_job(64, 16, 6, 32768, seed + 1, 1'b0, KindNormal);
-    $display("group interval N 64 M 16: %0d cycles between bank claims",
+    // Group interval at N = 64, M = MaxM with inputs always ready
+    run_job(64, MaxM, 6, 32768, seed + 1, 1'b0, KindNormal);
+    $display("group interval N 64 M %0d: %0d cycles between bank claims", MaxM,
              (claim_cycle[5] - claim_cycle[1]) / 4);
 
     // An uplink inverse group reaches the product stage right after row 7
-    run_job(64, 16, 1, 32768, seed + 2, 1'b0, KindNormal, 4);
+    run_job(64, MaxM, 1, 32768, seed + 2, 1'b0, KindNormal, 4);
     inv_claim_cycles = claim_cycle[0] - inv_head_cycle[0];
     product_cycles   = info_cycle[0] - claim_cycle[0];
     $display(
-        "latency N 64 M 16: inverse group %0d cycles (row 7 to bank claim), %0d cycles (last row to bank claim), product %0d cycles",
-        inv_claim_cycles, claim_cycle[0] - inv_last_cycle[0], product_cycles);
+        "latency N 64 M %0d: inverse group %0d cycles (row 7 to bank claim), %0d cycles (last row to bank claim), product %0d cycles",
+        MaxM, inv_claim_cycles, claim_cycle[0] - inv_last_cycle[0], product_cycles);
     if (inv_claim_cycles > 1) begin
       $error("inverse group waited %0d cycles for the product stage", inv_claim_cycles);
       errors++;
@@ -777,27 +787,27 @@ module tb_former;
 
     // Rows of the second pass held back well beyond the first pass
     inv_gap = 100;
-    run_job(64, 16, 4, 32768, seed + 15, 1'b0, KindNormal, 4);
-    run_job(32, 12, 4, 32768, seed + 16, 1'b1, -1, 4);
+    run_job(64, MaxM, 4, 32768, seed + 15, 1'b0, KindNormal, 4);
+    run_job(32, clamp_layers(12), 4, 32768, seed + 16, 1'b1, -1, 4);
     inv_gap = 0;
 
     // Cholesky and inverse groups mixed, the inverse ones overtaking
     for (int n = 16; n <= 64; n *= 2) begin
-      for (int m = 1; m <= 16; m += 5) begin
+      for (int m = 1; m <= MaxM; m += 5) begin
         run_job(n, m, 8, 16384 + $urandom_range(0, 32768), seed * 2000 + n + m, 1'b1, -1, 2);
       end
     end
-    run_job(64, 16, 8, 32768, seed + 3, 1'b0, KindNormal, 3);
+    run_job(64, MaxM, 8, 32768, seed + 3, 1'b0, KindNormal, 3);
     run_job(32, 6, 8, 32768, seed + 4, 1'b1, -1, 4);
 
     // Downlink groups share one exponent, from both sources
     run_job(64, 8, 6, 32768, seed + 5, 1'b1, -1, 0, 1'b1);
-    run_job(64, 16, 6, 32768, seed + 6, 1'b1, -1, 2, 1'b1);
+    run_job(64, MaxM, 6, 32768, seed + 6, 1'b1, -1, 2, 1'b1);
     run_job(16, 3, 4, 32768, seed + 14, 1'b1, KindZero, 2, 1'b1);
 
     // Sweep of N and M with back-pressure
     for (int n = 16; n <= 64; n *= 2) begin
-      for (int m = 1; m <= 16; m++) begin
+      for (int m = 1; m <= MaxM; m++) begin
         run_job(n, m, (m % 3 == 0) ? 8 : 3, 16384 + $urandom_range(0, 32768), seed * 1000 + n + m,
                 1'b1, -1);
       end
@@ -805,12 +815,12 @@ module tb_former;
 
     // Special groups
     run_job(32, 8, 4, 32768, seed + 7, 1'b1, KindFailed);
-    run_job(64, 16, 4, 32768, seed + 8, 1'b1, KindRetry);
+    run_job(64, MaxM, 4, 32768, seed + 8, 1'b1, KindRetry);
     run_job(64, 4, 4, 32768, seed + 9, 1'b1, KindZero);
 
     // Clear under traffic, then a clean job
     abort_job(seed + 10);
-    run_job(32, 16, 3, 24576, seed + 11, 1'b1, -1);
+    run_job(32, MaxM, 3, 24576, seed + 11, 1'b1, -1);
     reset_job(seed + 12);
     run_job(16, 5, 4, 40000, seed + 13, 1'b1, -1);
 

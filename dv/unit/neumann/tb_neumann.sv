@@ -3,18 +3,20 @@
 // Conditioning monitor and Neumann unit testbench
 // =============================================================================
 
-module tb_neumann;
-
+module tb_neumann
   import mtn_pkg::*;
+#(
+    parameter int MaxM = MaxLayers
+);
 
   localparam int Dim = 16;
   localparam int MaxCases = 64;
   localparam int Timeout = 400000;
 
-  // First A row at the monitor to last inverse row, N = 64, M = 16, k = 2
+  // First A row at the monitor to last inverse row, N = 64, M = MaxM, k = 2
   localparam int LatencyLimit = 70;
   localparam int IntervalLimit = 256;
-  localparam int FirstPassRows = 8;
+  localparam int FirstPassRows = (MaxM < 8) ? MaxM : 8;
 
   // Double-precision limits for groups that are not divergent
   localparam real YLimit = 1.0 / 256.0;
@@ -148,7 +150,9 @@ module tb_neumann;
       .former_g_ready_i (former_ready)
   );
 
-  mtn_neumann u_neumann (
+  mtn_neumann #(
+      .MaxM(MaxM)
+  ) u_neumann (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .job_ctx_i    (job_ctx),
@@ -219,6 +223,11 @@ module tb_neumann;
 
   function automatic int antenna_code(int n);
     return (n == 16) ? 0 : ((n == 32) ? 1 : 2);
+  endfunction
+
+  // Layer counts of the sequences, cut to the unit's own size
+  function automatic int clamp_layers(int m);
+    return (m < MaxM) ? m : MaxM;
   endfunction
 
   task automatic set_job(int n, int m);
@@ -795,6 +804,7 @@ module tb_neumann;
       seed = 1;
     end
     nm_seed(seed);
+    $display("parameter MaxM=%0d", MaxM);
     nm_clear_cases();
     errors            = 0;
     rows_checked      = 0;
@@ -837,14 +847,14 @@ module tb_neumann;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // Use case 2 latency: N = 64, M = 16, k = 2, fallback off, one group per 64 cycles
+    // Use case 2 latency: N = 64, M = MaxM, k = 2, fallback off, one group per 64 cycles
     mode          = int'(INV_NEUMANN);
     terms         = 2;
     fallback      = 0;
     ready_percent = 100;
     gap_percent   = 0;
     pace_cycles   = 64;
-    set_job(64, 16);
+    set_job(64, MaxM);
     repeat (12) add_case(0, 0);
     count = case_count;
     repeat (8) @(posedge clk);
@@ -855,14 +865,14 @@ module tb_neumann;
     if (worst_neumann_row > 1) begin
       error($sformatf("fixed-route row latency %0d above 1", worst_neumann_row));
     end
-    $display("latency N=64 M=16 k=2: first A row to inverse row 7 %0d cycles", worst_head_latency(
-             count));
-    $display("latency N=64 M=16 k=2: first A row to last inverse row %0d cycles", latency);
+    $display("latency N=64 M=%0d k=2: first A row to inverse row %0d %0d cycles", MaxM,
+             FirstPassRows - 1, worst_head_latency(count));
+    $display("latency N=64 M=%0d k=2: first A row to last inverse row %0d cycles", MaxM, latency);
     if (latency > LatencyLimit) begin
       error($sformatf("latency %0d above %0d", latency, LatencyLimit));
     end
 
-    // Interval at M = 16 with back-to-back groups: matched filter, k = 2 and 3,
+    // Interval at M = MaxM with back-to-back groups: matched filter, k = 2 and 3,
     // auto, then Cholesky and fallback, which only pass through
     pace_cycles = 0;
     for (int step = 0; step < 6; step++) begin
@@ -873,7 +883,7 @@ module tb_neumann;
       fallback = (step == 5) ? 1 : 0;
       tau = 65535;
       level = 16'hffff;
-      set_job(64, 16);
+      set_job(64, MaxM);
       repeat (10) add_case(0, 0);
       count          = case_count;
       neumann_groups = 0;
@@ -890,7 +900,8 @@ module tb_neumann;
       end
       if (neumann_groups == count) begin
         interval = mean_interval(count);
-        $display("interval M=16 mode %0d k %0d: %0d cycles per group", mode, terms, interval);
+        $display("interval M=%0d mode %0d k %0d: %0d cycles per group", MaxM, mode, terms,
+                 interval);
         if (interval > IntervalLimit) begin
           error($sformatf("interval %0d above %0d", interval, IntervalLimit));
         end
@@ -906,7 +917,7 @@ module tb_neumann;
       int n;
       int m;
       n        = 16 << nm_rand(3);
-      m        = 1 + nm_rand(n < 16 ? n : 16);
+      m        = 1 + nm_rand(clamp_layers(n));
       mode     = nm_rand(4);
       terms    = 1 + nm_rand(3);
       fallback = nm_rand(2);
@@ -925,13 +936,18 @@ module tb_neumann;
       terms    = 2 + (step % 2);
       fallback = step % 2;
       noise    = (step == 3) ? 0 : 4096;
-      set_job(32, 8);
+      set_job(32, clamp_layers(8));
       add_case(2, 2);
       add_case(0, 0);
-      add_case(1, nm_rand(8));
+      add_case(1, nm_rand(clamp_layers(8)));
       add_case(2, 8);
       add_case(0, 0);
       add_case(1, 0);
+      // Below M = 8 an i.i.d. channel at N = 32 is seldom divergent, so a group
+      // of nearly collinear columns is added
+      if (case_m < 8) begin
+        add_case(3, 16);
+      end
       run_job("divergence");
     end
     noise    = 4096;
@@ -944,7 +960,7 @@ module tb_neumann;
       mode     = (terms == 1) ? int'(INV_MATCHED) : int'(INV_NEUMANN);
       fallback = 0;
       noise    = (step < 3) ? 0 : 4096;
-      m        = (step < 3) ? 8 : 16;
+      m        = clamp_layers((step < 3) ? 8 : 16);
       set_job(step < 3 ? 32 : 64, m);
       add_case(1, nm_rand(m));
       add_case(4, nm_rand(m));
@@ -967,10 +983,10 @@ module tb_neumann;
     for (int step = 0; step < 4; step++) begin
       level = (step == 2) ? 64 : 1024;
       tau   = (step == 1) ? 256 : ((step == 3) ? 40000 : 65535);
-      set_job(64, 8);
-      $display("auto: tau %0d a %0d, bound %s", tau, level, nm_bound_ok(8) ? "met" : "missed");
+      set_job(64, clamp_layers(8));
+      $display("auto: tau %0d a %0d, bound %s", tau, level, nm_bound_ok(case_m) ? "met" : "missed");
       for (int t = 0; t < 6; t++) begin
-        add_case(t % 4, (t % 4 == 1) ? nm_rand(8) : 4 + 8 * t);
+        add_case(t % 4, (t % 4 == 1) ? nm_rand(case_m) : 4 + 8 * t);
       end
       run_job("auto");
     end
@@ -984,18 +1000,18 @@ module tb_neumann;
       fallback = 0;
       tau      = 65535;
       level    = 1024;
-      set_job(64, 16);
+      set_job(64, MaxM);
       repeat (4) add_case(0, 0);
       abort_job("abort", (hold == 0) ? 10 : ((hold == 1) ? 40 : 90));
-      set_job(32, 4 + hold);
+      set_job(32, clamp_layers(4 + hold));
       repeat (3) add_case(0, 0);
       run_job("after-abort");
     end
 
-    // N = M = 16 in auto mode with the largest tau a
+    // N = 16 and M = MaxM in auto mode with the largest tau a
     tau   = 65535;
     level = 65535;
-    set_job(16, 16);
+    set_job(16, MaxM);
     repeat (4) add_case(0, 0);
     run_job("auto-square");
 
