@@ -521,8 +521,14 @@ their ports and checks them against a reference of its own. make test-units
 builds each one in Verilator and runs seeds 1 and 2, and make
 test-units-sim runs seed 1 of each in the simulator. The testbenches of
 the DMA, the Gram array, the filter former and the Neumann unit build their
-RAMs from the register-file model under MTN_RAM_MACROS. The testbenches are
-listed below.
+RAMs from the register-file model under MTN_RAM_MACROS. The Neumann unit,
+the former and the Gram array also run at the reduced layer counts of the
+layout and the lint, as unit-neumann_m8, unit-neumann_m4, unit-former_m8,
+unit-gram_m8 and unit-gram_m4, with seed 1 in Verilator and in the
+simulator. The build sets the testbench parameter MaxM, which is passed on
+to the unit, and every sequence keeps M at or below MaxM, so a sequence
+given below at M = 16 runs at M = MaxM against the same reference and
+limits. The testbenches are listed below.
 
 .. table:: Unit testbenches
 
@@ -586,7 +592,9 @@ The sequences are listed below.
    random           12 jobs of random N, M, mode, k and fallback with random
                     readiness and gaps on every port
    divergence       phi on both sides of 1, with and without fallback, k = 2 and
-                    3, zero diagonal entries
+                    3, zero diagonal entries. Below M = 8 a group of nearly
+                    collinear columns is added, because an i.i.d. channel at
+                    N = 32 is seldom divergent there
    floored          one and two diagonals at or below the floor in k = 1, 2 and
                     3 without fallback, with and without noise, and a group
                     with every diagonal floored
