@@ -299,8 +299,8 @@ specification. Row 37 of section 4 was found again and is fixed there.
    * - 42
      - The Neumann unit, the former and the Gram array had no size of their own, so a full-size layout that did not fit the machine had no fallback.
      - medium
-     - Each takes a layer count MaxM that defaults to the block's size. Lint and elaboration check the units alone at reduced sizes, and make pnr lays out the Neumann unit and the former at 8 layers.
-     - make lint, make elab, make pnr
+     - Each takes a layer count MaxM that defaults to the block's size. Lint and elaboration check the units alone at reduced sizes, their unit testbenches run them at 8 and 4 layers (the former at 8), and make pnr lays out all three at 8 layers.
+     - make lint, make elab, make test-units, make pnr
    * - 43
      - The DMA unit layout at the RTL of rows 38 and 39 missed setup by 38 ps from the job context port through the group-beat multiply of the estimate walker.
      - medium

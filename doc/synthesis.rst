@@ -90,17 +90,17 @@ section 9 take unit by unit. The runs before it are flat.
    c16f062 4,406,138 611,288   609,145      -9 ps   24 minutes, 15 GB
    9faea0e 4,402,841 615,720   609,546      1 ps    30 minutes, 14.9 GB
    e50cf1d 4,403,869 619,192   621,816      -24 ps  19 minutes, 22.8 GB
-   95a7b3a 4,418,716 619,280   623,358      61 ps   16 minutes, 17.3 GB
+   2a09c8b 4,418,716 619,280   623,358      61 ps   8 minutes, 16.9 GB
    ======= ========= ========= ============ ======= =====================
 
-The run at 95a7b3a holds the RTL of this release. Every APB access
+The run at 2a09c8b holds the RTL of this release. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
 with no logic after them, as does every other output of the block (section
 5). It ran alone on the machine and meets the clock with 61 ps to spare by
 the estimate of the layout, above the margin of 20 ps aimed at for every
 path. Its worst paths are listed below.
 
-.. table:: Worst paths at 95a7b3a
+.. table:: Worst paths at 2a09c8b
 
    ================ ======== ==========================================================
    Kind             Slack    Path
@@ -120,10 +120,9 @@ by four gates to the port. That register needs no reset, because
 template_sel_q, which is reset, masks it, so a register without reset is
 the intended mend. A further whole-block run to measure it did not fit the
 machine: a run with mtn_registers flattened into the top was stopped by
-the operating system at 23.5 GB. The wait state of 95a7b3a removed the
-path instead. PRDATA now leaves a register of its own behind an APB wait
-state (section 1), which removes the path, and no whole-block run has
-measured the change yet. The area is 12,270 um^2 above the flat run at
+the operating system at 23.5 GB. The APB wait state of this release
+removed the path instead, because PRDATA now leaves a register of its own
+(section 1). The area is 12,270 um^2 above the flat run at
 9faea0e, which also differs in its register files. The share of each
 change was not measured.
 
@@ -867,7 +866,7 @@ e50cf1d on a shared machine, the first beside a whole-block synthesis and
 the second beside layouts and equivalence runs, which explains the spread
 of the wall time. The third took the netlist of this release, with the APB
 wait state and the register-file model that drives X where its views leave
-the output undefined, beside one layout.
+the output undefined, beside one layout and one equivalence proof.
 
 .. table:: Gate-level runs
 
@@ -879,8 +878,8 @@ the output undefined, beside one layout.
                 cells              cycles after reset
    gls_uplink,  the same           the same                     220 s     8.4 GB,
    seed 1                                                                 9.3 GB (1)
-   gls_uplink,  make synth at      2 jobs bit exact, control    104 s     10.0 GB
-   seed 1       95a7b3a, 4.4 M     outputs known on all 2,492
+   gls_uplink,  make synth at      2 jobs bit exact, control    56 s      10.6 GB
+   seed 1       2a09c8b, 4.4 M     outputs known on all 2,492
                 cells              cycles after reset
    ============ ================== ============================ ========= ==========
 
