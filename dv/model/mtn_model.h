@@ -44,7 +44,8 @@ enum mtn_channel_kind {
   MTN_CHANNEL_SATURATE  = 3, /* strong channel, noiseless, LLRs clip    */
   MTN_CHANNEL_UNEQUAL   = 4, /* layer m has amplitude 2^(-m/2)         */
   MTN_CHANNEL_ZERO_ONE  = 5, /* one zero column in groups 1, 4, 7, ...   */
-  MTN_CHANNEL_ZERO_TWO  = 6  /* as ZERO_ONE, two in groups 2, 5, 8, ...  */
+  MTN_CHANNEL_ZERO_TWO  = 6, /* as ZERO_ONE, two in groups 2, 5, 8, ...  */
+  MTN_CHANNEL_WEAK_ONE  = 7  /* odd groups: one column 2^-7 of layer 0's */
 };
 
 int mtn_scenario_build(uint32_t seed,

@@ -21,6 +21,10 @@
 
 #define MAX_SCENARIOS       256
 
+/* A weak column puts its diagonal of A near 2^-14 of layer 0's, under the
+ * series floor of 2^-12 to 2^-13 with room left for N0 at 40 dB. */
+#define WEAK_SCALE          (1.0 / 128.0)
+
 /* Unit energy of a downlink layer symbol part, Q2.14 */
 #define SYMBOL_ONE          16384.0
 
@@ -207,6 +211,14 @@ static uint32_t zero_columns(int channel_kind, int group, int M)
   return 0;
 }
 
+/* Layer whose column is a weak copy of layer 0's in a group, or -1 */
+static int weak_column(int channel_kind, int group, int M)
+{
+  if (channel_kind != MTN_CHANNEL_WEAK_ONE || group % 2 == 0)
+    return -1;
+  return 1 + (group / 2) % (M - 1);
+}
+
 int mtn_scenario_build(uint32_t seed,
                        const uint32_t template_words[8],
                        const uint32_t descriptor_words[16],
@@ -221,7 +233,7 @@ int mtn_scenario_build(uint32_t seed,
   double sigma, noise_sigma;
   int handle, word, group, n, m, t, k;
 
-  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_ZERO_TWO)
+  if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_WEAK_ONE)
     return -1;
   mtn_job_decode(template_words, descriptor_words, &job);
   if (channel_kind != MTN_CHANNEL_RAYLEIGH && channel_kind != MTN_CHANNEL_SATURATE &&
@@ -285,6 +297,7 @@ int mtn_scenario_build(uint32_t seed,
     int first = group * job.S;
     int size = mtn_job_group_size(&job, group);
     uint32_t zeroed = zero_columns(channel_kind, group, job.M);
+    int weak = weak_column(channel_kind, group, job.M);
 
     /* Channel, unused layers filled too */
     for (n = 0; n < job.N; n++)
@@ -301,6 +314,10 @@ int mtn_scenario_build(uint32_t seed,
       for (m = 0; m < job.M; m++)
         if (zeroed >> m & 1u)
           h[n][m].re = h[n][m].im = 0;
+      if (weak >= 0) {
+        h[n][weak].re = to_sample(WEAK_SCALE * h[n][0].re);
+        h[n][weak].im = to_sample(WEAK_SCALE * h[n][0].im);
+      }
       for (m = 0; m < MTN_MAX_LAYERS; m++)
         mtn_mem_poke_word(est + 64u * (uint32_t)n + 4u * (uint32_t)m,
                           pack_sample(h[n][m].re, h[n][m].im));

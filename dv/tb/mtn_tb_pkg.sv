@@ -89,6 +89,7 @@ package mtn_tb_pkg;
   localparam int ChannelSaturate = 3;
   localparam int ChannelZeroOne = 5;
   localparam int ChannelZeroTwo = 6;
+  localparam int ChannelWeakOne = 7;
 
   // The model adds no noise at or above this SNR
   localparam int SnrNoiseless = 20000;
