@@ -211,6 +211,7 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              bus_errors_outstanding:2 abort_meets_error abort_smoke abort_geometry reset_abort_flush \
              auto_rule auto_mixed:1 auto_mixed:2 auto_n16_m16 neumann_fallback_slot \
              neumann_zero_diag zero_layer_uplink zero_layer_downlink downlink_erased_report \
+             erased_gain_column \
              neumann_k3 matched_filter \
              use_case_2 use_case_2_k3 use_case_2_matched \
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \

@@ -48,6 +48,7 @@ The components are listed below.
    mtn_abort_geometry.svh  abort_geometry
    mtn_tests_gaps.svh      gain above one, exact expiry, block reset, throughput
    mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
+   mtn_tests_weak.svh      erased_gain_column
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -427,6 +428,19 @@ group reports, together with record flags 3 and 4 and FALLBACK_COUNT.
                          QPSK, and matched filter at N 64, M 2, S 4,      record's erased-layer flag and failure
                          K 36, 64-QAM                                     count. Zero columns are read from the
                                                                           estimates in memory
+   erased_gain_column    a copy of layer 0's channel column at 2^-7 in    erased-layer mask of the block and of the
+                         place of one other column in every odd group,    model equal to the layers whose diagonal
+                         SNR 40 dB, fallback off: k = 2 at N 16, M 2,     of A, formed from the estimates in
+                         S 4, K 24, 16-QAM and k = 3 at N 64, M 4, S 6,   memory, is at the series floor, a layer
+                         K 36, 64-QAM, both with llr_scale 1/64, matched  with a column not zero erased in every
+                         filter at N 32, M 2, S 4, K 24, QPSK, and a      odd group, LLRs zero in erased layers
+                         downlink job of k = 2 at N 32, M 4, S 6, K 24    only, the SINR of layer 0 in the block's
+                         with alpha 0                                     and the model's reports at most 0.5 dB
+                                                                          above the leak bound, the power ratio of
+                                                                          G_00 to G_0w, that bound 3 dB or more
+                                                                          below the SINR of a zeroed K column in
+                                                                          the M 2 jobs, record flag 2, failed
+                                                                          groups and the six counters
    neumann_k3            Neumann k = 3, N 16, M 8, S 4, K 32, SNR 40 dB,  every group on the series
                          then terms 0 and 1 at N 32, M 4
    matched_filter        N 64, M 4, K 30, 64-QAM, and N 32, M 7, K 14     every group on the matched filter
@@ -789,8 +803,14 @@ The known gaps of the tests are listed below.
   and no run measures it.
 * downlink_saturate requires only one clipped sample part.
 * zero_layer_uplink and zero_layer_downlink use exact zero columns with N0
-  or alpha of zero. A weak column whose diagonal is above zero but at the
-  floor of the series is checked in the model self-test only.
+  or alpha of zero. erased_gain_column covers a weak column whose diagonal
+  is above zero but at the floor of the series. Its SINR bound holds only
+  for a weak column collinear with a kept layer. The test asserts that the
+  bound separates keeping column w of K from zeroing it only at M = 2,
+  where one layer is kept, so in its k = 3 job the bit-exact comparison
+  with the model is the check that is sure to tell the two apart. Column
+  w of K reaches no downlink output, so its downlink job checks the
+  erasure alone.
 * The abort time bound is measured with the fixed memory only.
 * The geometry step is located at the ports by the record time of the
   aborted job. The run of abort cycles that end the job at the end of the

@@ -585,6 +585,7 @@ endtask
 `include "mtn_abort_geometry.svh"
 `include "mtn_tests_gaps.svh"
 `include "mtn_tests_cover.svh"
+`include "mtn_tests_weak.svh"
 
 // ===========================================================================
 // Selection
@@ -626,6 +627,7 @@ task automatic run_test(string name);
     "zero_layer_uplink":      test_zero_layer_uplink();
     "zero_layer_downlink":    test_zero_layer_downlink();
     "downlink_erased_report": test_downlink_erased_report();
+    "erased_gain_column":     test_erased_gain_column();
     "neumann_k3":             test_neumann_k3();
     "matched_filter":         test_matched_filter();
     "use_case_2":             test_use_case_2();
