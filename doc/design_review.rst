@@ -226,7 +226,7 @@ model and the tests were written, and are listed first.
      - With column j of K cleared for a weak erased layer, the SINR of the other layers left out its leak. At 35 dB with the weak user collinear with layer 0, SINR_0 was overstated by about 15 dB.
      - medium
      - Only the row of an erased layer is zero. Its column of K is formed as any other (Neumann Unit Arithmetic, section 6).
-     - Neumann unit test (weak column case), model self-test
+     - Neumann unit test (weak column case), model self-test, erased_gain_column
    * - 32
      - Section 7.4 left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
      - medium
