@@ -127,22 +127,27 @@ UNIT_SEEDS ?= 1 2
 
 # The units with a MaxM of their own also run at the reduced sizes of the
 # layout and of UNIT_SIZES, as unit-NAME_mSIZE (unit-neumann_m8), with the
-# testbench's MaxM set to match and one seed
+# testbench's MaxM set to match and one seed. The filter application also has
+# a MaxN and runs at its layout size as unit-apply_n16m4.
 REDUCED_UNITS ?= neumann:8 neumann:4 former:8 gram:8 gram:4
 REDUCED_SEEDS ?= 1
 
+# $(1) unit, $(2) name suffix, $(3) testbench parameters as name=value
 define reduced_unit
-$(1)_m$(2)_F      := $$($(1)_F)
-$(1)_m$(2)_TOP    := $$($(1)_TOP)
-$(1)_m$(2)_C      := $$($(1)_C)
-$(1)_m$(2)_PARAMS := MaxM=$(2)
-$(1)_m$(2)_SEEDS  := $$(REDUCED_SEEDS)
+$(1)_$(2)_F      := $$($(1)_F)
+$(1)_$(2)_TOP    := $$($(1)_TOP)
+$(1)_$(2)_C      := $$($(1)_C)
+$(1)_$(2)_PARAMS := $(3)
+$(1)_$(2)_SEEDS  := $$(REDUCED_SEEDS)
 endef
 
-$(foreach size,$(REDUCED_UNITS), \
-  $(eval $(call reduced_unit,$(firstword $(subst :, ,$(size))),$(lastword $(subst :, ,$(size))))))
+reduced_layers = $(call reduced_unit,$(1),m$(2),MaxM=$(2))
 
-REDUCED := $(subst :,_m,$(REDUCED_UNITS))
+$(foreach size,$(REDUCED_UNITS), \
+  $(eval $(call reduced_layers,$(firstword $(subst :, ,$(size))),$(lastword $(subst :, ,$(size))))))
+$(eval $(call reduced_unit,apply,n16m4,MaxN=16 MaxM=4))
+
+REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4
 
 # The testbench prints its parameters, so that a build that dropped them fails
 # $(1) parameters as name=value, $(2) log

@@ -3,9 +3,12 @@
 // Filter application unit testbench
 // =============================================================================
 
-module tb_apply;
-
+module tb_apply
   import mtn_pkg::*;
+#(
+    parameter int MaxN = MaxAntennas,
+    parameter int MaxM = MaxLayers
+);
 
   // ===========================================================================
   // Settings
@@ -21,6 +24,13 @@ module tb_apply;
   localparam int unsigned ThroughputT[ThroughputJobs] = '{14, 7, 7, 7, 7, 14};
   localparam int unsigned ThroughputK[ThroughputJobs] = '{60, 18, 30, 30, 18, 30};
   localparam bit ThroughputDownlink[ThroughputJobs] = '{0, 0, 0, 1, 1, 1};
+
+  // Unit size, N of 16 up to MaxN
+  localparam int unsigned AntennaChoices = $clog2(MaxN / Lanes) + 1;
+
+  // A downlink slice gives the sums of MaxM antennas, so a reduced unit sends
+  // N/MaxM blocks of MaxM antennas per RE
+  localparam int unsigned BlockAntennas = MaxM;
 
   typedef enum logic [1:0] {
     TB_FREE,
@@ -87,7 +97,10 @@ module tb_apply;
   logic                    re_ready;
   pace_t                   pace;
 
-  mtn_apply u_dut (
+  mtn_apply #(
+    .MaxN(MaxN),
+    .MaxM(MaxM)
+  ) u_dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
     .job_ctx_i            (job_ctx),
@@ -248,6 +261,15 @@ module tb_apply;
     return -1;
   endfunction
 
+  // Sizes of the jobs, cut to the unit's own
+  function automatic int unsigned clamp_antennas(int unsigned n);
+    return (n < MaxN) ? n : MaxN;
+  endfunction
+
+  function automatic int unsigned clamp_layers(int unsigned m);
+    return (m < MaxM) ? m : MaxM;
+  endfunction
+
   // ===========================================================================
   // Job choice
   // ===========================================================================
@@ -257,8 +279,8 @@ module tb_apply;
     if (index < ThroughputJobs) begin
       throughput_job    = 1'b1;
       downlink          = ThroughputDownlink[index];
-      ant_n             = ThroughputN[index];
-      lay_m             = ThroughputM[index];
+      ant_n             = clamp_antennas(ThroughputN[index]);
+      lay_m             = clamp_layers(ThroughputM[index]);
       size_s            = ThroughputS[index];
       sym_t             = ThroughputT[index];
       sub_k             = ThroughputK[index];
@@ -273,9 +295,9 @@ module tb_apply;
     end else begin
       throughput_job    = 1'b0;
       downlink          = chance(40);
-      pick              = $urandom % 3;
+      pick              = $urandom % AntennaChoices;
       ant_n             = 16 << pick;
-      lay_m             = random_range(1, 16);
+      lay_m             = random_range(1, MaxM);
       size_s            = random_range(2, 12);
       sym_t             = chance(20) ? 14 : random_range(1, 4);
       sub_k             = random_range(1, 40);
@@ -291,7 +313,7 @@ module tb_apply;
     groups       = (sub_k + size_s - 1) / size_s;
     last_size    = sub_k - (groups - 1) * size_s;
     beats_per_re  = downlink ? 1 : ant_n / 16;
-    blocks_per_re = downlink ? ant_n / 16 : 1;
+    blocks_per_re = downlink ? ant_n / BlockAntennas : 1;
     total_res     = sub_k * sym_t;
     total_outputs = total_res * blocks_per_re;
     if (abort_at != 0) begin
@@ -375,8 +397,9 @@ module tb_apply;
     return out;
   endfunction
 
-  // Antenna block of a downlink RE: 16 antennas, each a sum over the layers
-  // below M. Lanes at or above M carry random words that must not count.
+  // Antenna block of a downlink RE: BlockAntennas antennas, each a sum over
+  // the layers below M. Lanes at or above M carry random words that must not
+  // count.
   function automatic re_out_t reference_block(int unsigned block);
     re_out_t     out;
     int unsigned bank;
@@ -388,8 +411,8 @@ module tb_apply;
     for (int unsigned row = 0; row < MaxLayers; row++) begin
       sum_i = 0;
       sum_q = 0;
-      for (int unsigned layer = 0; layer < lay_m; layer++) begin
-        coef = layer * 64 + block * 16 + row;
+      for (int unsigned layer = 0; layer < lay_m && row < BlockAntennas; layer++) begin
+        coef = layer * 64 + block * BlockAntennas + row;
         sum_i += longint'(shadow_i[bank][coef]) * longint'(drive_y_i[layer]) -
                  longint'(shadow_q[bank][coef]) * longint'(drive_y_q[layer]);
         sum_q += longint'(shadow_i[bank][coef]) * longint'(drive_y_q[layer]) +
@@ -648,6 +671,11 @@ module tb_apply;
   // ===========================================================================
 
   initial begin
+    $display("parameter MaxN=%0d", MaxN);
+    $display("parameter MaxM=%0d", MaxM);
+    if (MaxN < Lanes || MaxN > MaxAntennas || MaxM > MaxLayers || MaxN / MaxM > 4) begin
+      $fatal(1, "tb_apply: FAIL, no test for MaxN %0d and MaxM %0d", MaxN, MaxM);
+    end
     rst_n              = 1'b0;
     job_ctx            = '0;
     job_start          = 1'b0;
