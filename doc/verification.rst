@@ -542,7 +542,10 @@ unit-gram_m8 and unit-gram_m4, with seed 1 in Verilator and in the
 simulator. The build sets the testbench parameter MaxM, which is passed on
 to the unit, and every sequence keeps M at or below MaxM, so a sequence
 given below at M = 16 runs at M = MaxM against the same reference and
-limits. The testbenches are listed below.
+limits. The filter application runs in the same way at the 16 antennas and
+4 layers of its layout, as unit-apply_n16m4, with N also kept at or below
+MaxN and a downlink RE checked as N/MaxM blocks of MaxM antennas each. The
+testbenches are listed below.
 
 .. table:: Unit testbenches
 
