@@ -72,6 +72,9 @@ module mtn_apply
   if (MaxN > MaxAntennas || MaxM > MaxLayers || (MaxM >> MaxMode) == 0) begin : g_size_check
     $error("unsupported MaxN and MaxM");
   end
+  if (MaxN / MaxM > (1 << SliceWidth)) begin : g_slice_check
+    $error("a downlink RE of MaxN antennas needs more slices than the slice field counts");
+  end
 
   logic        [LayerCountWidth-1:0] layers_q;
   logic                              downlink;

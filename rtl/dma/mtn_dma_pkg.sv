@@ -59,6 +59,13 @@ package mtn_dma_pkg;
     logic [BurstBeatsWidth-1:0] beats;
   } write_burst_t;
 
+  // AR skid entry, the fields that change from burst to burst
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiLenWidth-1:0]  len;
+  } ar_fields_t;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================

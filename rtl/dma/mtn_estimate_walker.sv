@@ -184,7 +184,8 @@ module mtn_estimate_walker
       walk_q.group_beats  <= '0;
       walk_q.first_beat   <= '0;
     end else if (starting_q) begin
-      walk_q.group_beats <= GroupBeatsWidth'(start_chunk_beats_q) * GroupBeatsWidth'(start_symbols_q);
+      walk_q.group_beats <= GroupBeatsWidth'(start_chunk_beats_q) *
+                            GroupBeatsWidth'(start_symbols_q);
     end else if (accept) begin
       if (group_end) begin
         walk_q.group      <= walk_q.group + 1'b1;

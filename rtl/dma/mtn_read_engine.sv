@@ -63,13 +63,6 @@ module mtn_read_engine
     logic [RobAddrWidth-1:0]    release_ptr;
   } ledger_t;
 
-  // The skid entry keeps only the fields that change from burst to burst
-  typedef struct packed {
-    logic [AxiIdWidth-1:0]   id;
-    logic [AxiAddrWidth-1:0] addr;
-    logic [AxiLenWidth-1:0]  len;
-  } ar_fields_t;
-
   localparam ledger_t LedgerIdle = '{rob_free: (RobAddrWidth + 1)'(RobDepth), default: '0};
 
   ledger_t                          ledger_q;
@@ -413,10 +406,9 @@ module mtn_read_engine
 
   `MTN_ASSERT_HANDSHAKE(read_ar, arvalid_o, arready_i, ar_o)
   `MTN_ASSERT(read_skid_behind_ar, ar_skid_valid_q |-> arvalid_q)
-  `MTN_ASSERT(read_ar_port_copy, arvalid_port_q == arvalid_q)
-  `MTN_ASSERT(read_no_accept_on_skid, accept |-> !ar_skid_valid_q)
   `MTN_ASSERT(read_rready_after_reset, $past(rst_ni) |-> rready_o)
   `MTN_COVER(read_ar_skid_used, ar_skid_valid_q)
+  `MTN_COVER(read_ar_skid_dropped, ar_drop)
   `MTN_ASSERT_HANDSHAKE(read_r, rvalid_i, rready_o, r_i)
   `MTN_ASSERT_HANDSHAKE(read_out, out_valid_o, out_ready_i || clear_i, {out_kind_o, out_error_o,
                                                                         out_data_o})

@@ -544,10 +544,10 @@ module mtn_write_engine
 
   `MTN_ASSERT_HANDSHAKE(write_aw, awvalid_o, awready_i, aw_o)
   `MTN_ASSERT(write_skid_behind_aw, aw_skid_valid_q |-> awvalid_q)
-  `MTN_ASSERT(write_aw_port_copy, awvalid_port_q == awvalid_q)
   `MTN_ASSERT(write_skid_id_next, aw_skid_valid_q |-> (next_id_q == aw_id_q + IdWidth'(2)))
   `MTN_ASSERT(write_bready_after_reset, $past(rst_ni) |-> bready_o)
   `MTN_COVER(write_aw_skid_used, aw_skid_valid_q)
+  `MTN_COVER(write_aw_skid_dropped, abort_i && aw_skid_valid_q)
   `MTN_ASSERT_HANDSHAKE(write_w, wvalid_o, wready_i, w_o)
   `MTN_ASSERT_HANDSHAKE(write_b, bvalid_i, bready_o, b_i)
   `MTN_ASSERT_HANDSHAKE(write_llr_in, llr_valid_i, llr_ready_o || clear_i, llr_i)

@@ -58,6 +58,10 @@ module mtn_product_stage
   localparam int unsigned PassWidth = (Passes > 1) ? $clog2(Passes) : 1;
   localparam int unsigned BlockWidth = AntennaIndexWidth - BlockIndexWidth;
 
+  if (Passes == 0) begin : g_size_check
+    $error("MaxM must be at least the eight layers of one pass");
+  end
+
   typedef struct packed {
     logic                         last;
     logic [PassWidth-1:0]         pass;

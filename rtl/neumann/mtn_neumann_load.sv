@@ -113,7 +113,8 @@ module mtn_neumann_load
       if (ld_valid_pipe_q[RecipLatency]) begin
         rc_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= fresh_rc;
         msb_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= fresh_msb;
-        tiny_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <= ld_tiny_q[RecipLatency];
+        tiny_q[ld_ctx_q[RecipLatency]][RowWidth'(ld_row_q[RecipLatency])] <=
+            ld_tiny_q[RecipLatency];
         if (ld_last_q[RecipLatency]) begin
           control_q.ready[ld_ctx_q[RecipLatency]] <= 1'b1;
         end

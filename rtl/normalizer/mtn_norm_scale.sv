@@ -264,7 +264,8 @@ module mtn_norm_scale
       side2_q.power_zero <= (power1_q == '0);
       side2_q.zero <= side1_q.zero || (power1_q == '0);
       side3_q <= side2_q;
-      side3_q.erased <= (side2_q.flags.failed || side2_q.power_zero) ? layer_mask_q : side2_q.erased;
+      side3_q.erased <= (side2_q.flags.failed || side2_q.power_zero) ? layer_mask_q :
+                                                                         side2_q.erased;
       side3_q.power_shift <= (top2_q > PowerMsb'(ReportMant - 1)) ?
           5'(top2_q - PowerMsb'(ReportMant - 1)) : '0;
       side3_q.power_mant <= (top2_q > PowerMsb'(ReportMant - 1)) ?

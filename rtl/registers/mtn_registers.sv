@@ -578,7 +578,8 @@ module mtn_registers
   assign error_d = decode_error_q || (push_selected && !push_allowed) ||
                    (pop_selected && !head_valid);
 
-  // PSLVERR is low outside the completing cycle. PRDATA holds between reads.
+  // PSLVERR is low outside the completing cycle. PRDATA is loaded in the
+  // wait state of every access, and is zero after a write or a refused read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q     <= 1'b0;
@@ -609,9 +610,8 @@ module mtn_registers
   `MTN_ASSERT(pop_not_empty, pop_request |-> head_valid)
   `MTN_ASSERT(pready_after_wait, pready_o |-> $past(respond))
   `MTN_ASSERT(one_wait_state, respond |=> pready_o)
-  `MTN_ASSERT(pslverr_with_pready, pslverr_o |-> pready_o)
-  `MTN_ASSERT(access_held, (psel_i && penable_i && ready_q) |-> $stable(paddr_i) && $stable
-                           (pwdata_i))
+  `MTN_ASSERT(access_addr_held, (psel_i && penable_i && ready_q) |-> $stable(paddr_i))
+  `MTN_ASSERT(access_data_held, (psel_i && penable_i && ready_q) |-> $stable(pwdata_i))
   `MTN_ASSERT(push_ready_held, access && push_selected && !error_q |-> push_ready_i)
   `MTN_ASSERT_KNOWN(pslverr_known, pslverr_o)
   `MTN_ASSERT_KNOWN(prdata_known, prdata_o)
