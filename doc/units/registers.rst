@@ -26,10 +26,11 @@ events of the wait state already set, and STATUS.QUEUED adds the push on its
 way to the queue (push_valid_o).
 
 A write takes effect in the completing cycle, as decided by the registered
-error, so a refused push or pop has no effect. The push ready and the
-completion FIFO cannot change between the wait state and the completing
-cycle, because only APB accesses fill the queue, set the drain bit or pop
-the FIFO. Assertions check both.
+error, so a refused push or pop has no effect. The push ready cannot fall
+between the wait state and the completing cycle, because only APB accesses
+fill the queue or set the drain bit. The completion FIFO can gain a record
+in that window but cannot become empty, because only APB accesses pop it.
+Assertions check both.
 
 PREADY is a flop that is cleared by reset and set in the cycle after the
 wait state of each access. The first access after reset is served normally.
