@@ -571,8 +571,10 @@ rows in chunks of four and its product stage forms eight layers per pass.
 At a reduced size the adder trees of the Neumann unit and of the former
 have fewer levels, so their latency is shorter than at full size. The
 reduced builds of UNIT_SIZES in the Makefile are linted and elaborated as
-tops of their own by ``make lint`` and ``make elab``. They are not
-simulated.
+tops of their own by ``make lint`` and ``make elab``, and the unit
+testbenches run the Neumann unit and the Gram array at 8 and 4 layers, the
+former at 8 and the filter application at 16 antennas and 4 layers
+(Matane-MIMO Verification, section 6).
 
 The Neumann unit and the former are laid out at 8 layers
 (``PNR_PARAMS_mtn_neumann`` and ``PNR_PARAMS_mtn_former``). Their unit

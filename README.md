@@ -193,7 +193,7 @@ check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, but four of them only at reduced sizes: the filter application at 16 antennas and 4 layers, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of this release left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
 - The whole-block netlist of `make synth` at 95a7b3a is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gave no answer for the third time (2,700 s, 10,736 points undecided). The filter application ran out of its 2,700 s, and the former and the Neumann unit (0.98 and 1.05 million cells) ran out of a 6 GB memory budget and, in a second attempt with 9 and 10 GB, of wall budgets of 1,200 and 660 s. These proofs ran beside CI, layouts and each other, and the stages of the whole-block synthesis cannot serve as hints, so they run without them.
-- The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application is not simulated at the 16 antennas and 4 layers of its layout.
+- The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
