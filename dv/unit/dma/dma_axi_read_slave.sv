@@ -30,6 +30,9 @@ module dma_axi_read_slave
   bit          reorder = 1'b0;
   int unsigned error_salt = 0;
 
+  // ARREADY stays low while set, also within a job
+  bit          ar_hold = 1'b0;
+
   // Statistics
   int unsigned bursts = 0;
   int unsigned beats = 0;
@@ -92,7 +95,7 @@ module dma_axi_read_slave
         bursts++;
         if (table_q.num() > max_inflight) max_inflight = table_q.num();
       end
-      arready_o <= ($urandom_range(0, 99) < ready_pct);
+      arready_o <= !ar_hold && ($urandom_range(0, 99) < ready_pct);
 
       // Data channel
       if (rvalid_o && rready_i) begin

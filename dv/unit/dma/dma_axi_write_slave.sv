@@ -39,6 +39,9 @@ module dma_axi_write_slave
   int unsigned       error_one_in = 0;
   bit                reorder = 1'b0;
 
+  // AWREADY stays low while set, also within a job
+  bit                aw_hold = 1'b0;
+
   // Byte image of the job
   int unsigned       written          [longint];
   longint            beat_shown       [longint];
@@ -103,7 +106,7 @@ module dma_axi_write_slave
         aw_first = -1;
         bursts++;
       end
-      awready_o <= ($urandom_range(0, 99) < ready_pct);
+      awready_o <= !aw_hold && ($urandom_range(0, 99) < ready_pct);
 
       if (wvalid_i && wready_o) begin
         logic [31:0] addr;

@@ -11,6 +11,7 @@ package dma_tb_pkg;
   localparam int unsigned HoldLimit = 8;
   localparam int unsigned AbortSlack = 9;
   localparam longint Watchdog = 400_000;
+  localparam int unsigned SkidWait = 4000;
 
   // ===========================================================================
   // Memory patterns
@@ -75,5 +76,12 @@ package dma_tb_pkg;
     bit            write_error;
     bit            strict;
   } job_cfg_t;
+
+  // Engines whose AR or AW skid entry an abort must find full
+  typedef struct packed {
+    logic sample;
+    logic estimate;
+    logic write;
+  } skid_set_t;
 
 endpackage

@@ -827,6 +827,7 @@ module tb;
   int unsigned abort_rd1_beats;
   int unsigned abort_w_beats;
   int unsigned abort_b_responses;
+  int unsigned abort_ready_low;
   int unsigned aborts_all_ports = 0;
 
   always @(posedge clk_i) begin
@@ -841,6 +842,10 @@ module tb;
       if (rd1_rvalid && rd1_rready) abort_rd1_beats++;
       if (wr_wvalid && wr_wready) abort_w_beats++;
       if (wr_bvalid && wr_bready) abort_b_responses++;
+      if ((rd0_arvalid && !rd0_arready) || (rd1_arvalid && !rd1_arready) ||
+          (wr_awvalid && !wr_awready)) begin
+        abort_ready_low++;
+      end
     end
     abort_prev  = rst_ni && job_abort;
     rd0_ar_held = rd0_arvalid && !rd0_arready;
@@ -849,13 +854,57 @@ module tb;
     w_held      = wr_wvalid && !wr_wready;
   end
 
+  // Skid entries dropped by an abort
+  int unsigned sample_skid_drops = 0;
+  int unsigned estimate_skid_drops = 0;
+  int unsigned write_skid_drops = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dma.u_sample_engine.ar_drop) sample_skid_drops++;
+    if (rst_ni && u_dma.u_estimate_engine.ar_drop) estimate_skid_drops++;
+    if (rst_ni && u_dma.u_write_engine.abort_i && u_dma.u_write_engine.aw_skid_valid_q) begin
+      write_skid_drops++;
+    end
+  end
+
+  function automatic bit skids_full(skid_set_t skids);
+    return (!skids.sample || u_dma.u_sample_engine.ar_skid_valid_q) &&
+           (!skids.estimate || u_dma.u_estimate_engine.ar_skid_valid_q) &&
+           (!skids.write || u_dma.u_write_engine.aw_skid_valid_q);
+  endfunction
+
+  // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst
+  task automatic fill_skids(job_cfg_t cfg, skid_set_t skids, output int unsigned waited);
+    u_rd0.ar_hold = skids.sample;
+    u_rd1.ar_hold = skids.estimate;
+    u_wr.aw_hold  = skids.write;
+    waited        = 0;
+    while (!skids_full(skids) && (waited < SkidWait)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (!skids_full(skids)) fail($sformatf("%s: skid entries %b never filled", cfg.name, skids));
+  endtask
+
+  task automatic release_skids();
+    u_rd0.ar_hold = 1'b0;
+    u_rd1.ar_hold = 1'b0;
+    u_wr.aw_hold  = 1'b0;
+  endtask
+
   // Abort a job in mid-traffic, check that every burst completes and that
-  // the bus is quiet within the bound of the specification
-  task automatic run_abort(job_cfg_t cfg, int unsigned abort_after);
+  // the bus is quiet within the bound of the specification. With skids
+  // set, the abort comes while the chosen readies are held low and the
+  // skid entries behind AR or AW are full.
+  task automatic run_abort(job_cfg_t cfg, int unsigned abort_after, skid_set_t skids = '0);
     longint      abort_start;
     longint      quiet;
     int unsigned owed;
     int unsigned bound;
+    int unsigned sample_drops_before;
+    int unsigned estimate_drops_before;
+    int unsigned write_drops_before;
+    int unsigned skid_wait;
 
     u_rd0.ready_pct    = cfg.ready_pct;
     u_rd0.valid_pct    = cfg.ready_pct;
@@ -874,18 +923,30 @@ module tb;
 
     start_job(cfg);
     repeat (abort_after) @(posedge clk_i);
+    skid_wait = 0;
+    if (skids != '0) fill_skids(cfg, skids, skid_wait);
 
-    abort_new_ar      = 0;
-    abort_new_aw      = 0;
-    abort_strobed_w   = 0;
-    abort_rd0_beats   = 0;
-    abort_rd1_beats   = 0;
-    abort_w_beats     = 0;
-    abort_b_responses = 0;
+    abort_new_ar          = 0;
+    abort_new_aw          = 0;
+    abort_strobed_w       = 0;
+    abort_rd0_beats       = 0;
+    abort_rd1_beats       = 0;
+    abort_w_beats         = 0;
+    abort_b_responses     = 0;
+    abort_ready_low       = 0;
+    sample_drops_before   = sample_skid_drops;
+    estimate_drops_before = estimate_skid_drops;
+    write_drops_before    = write_skid_drops;
     job_abort <= 1'b1;
     @(posedge clk_i);
     abort_start = cycle;
     job_running = 1'b0;
+
+    // The readies stay low for a few cycles into the abort
+    if (skids != '0) begin
+      repeat ($urandom_range(1, 4)) @(posedge clk_i);
+      release_skids();
+    end
 
     while (!abort_done && (cycle - abort_start < 5000)) @(posedge clk_i);
     quiet = cycle;
@@ -911,11 +972,13 @@ module tb;
       fail($sformatf("%s: %0d W beats with strobes in the abort", cfg.name, abort_strobed_w));
 
     // Bound of the specification, less the 7 cycles that the scheduler adds
-    // before the sequence starts and after the bus is quiet
+    // before the sequence starts and after the bus is quiet. Cycles with
+    // ARREADY or AWREADY low are added, as for any memory that lowers a
+    // ready.
     owed  = abort_rd0_beats;
     if (abort_rd1_beats > owed) owed = abort_rd1_beats;
     if (abort_w_beats > owed) owed = abort_w_beats;
-    bound = Latency + owed + AbortSlack;
+    bound = Latency + owed + AbortSlack + abort_ready_low;
     if (cfg.strict && (quiet - abort_start > longint'(bound))) begin
       fail($sformatf("%s: quiet %0d cycles after the abort, bound %0d", cfg.name,
                      quiet - abort_start, bound));
@@ -924,6 +987,14 @@ module tb;
         (abort_b_responses > 1)) begin
       aborts_all_ports++;
     end
+
+    // Each chosen skid entry was dropped by this abort
+    if (skids.sample && (sample_skid_drops == sample_drops_before))
+      fail($sformatf("%s: the sample engine dropped no AR skid entry", cfg.name));
+    if (skids.estimate && (estimate_skid_drops == estimate_drops_before))
+      fail($sformatf("%s: the estimate engine dropped no AR skid entry", cfg.name));
+    if (skids.write && (write_skid_drops == write_drops_before))
+      fail($sformatf("%s: the write engine dropped no AW skid entry", cfg.name));
 
     job_abort  <= 1'b0;
     job_active <= 1'b0;
@@ -949,9 +1020,9 @@ module tb;
     u_wr.bad_bytes = 0;
 
     $display(
-      "%s: abort after %0d cycles, quiet after %0d, owed rd0 %0d rd1 %0d W %0d, B %0d, %0d bytes written",
-      cfg.name, abort_after, quiet - abort_start, abort_rd0_beats, abort_rd1_beats, abort_w_beats,
-      abort_b_responses, u_wr.written.num());
+      "%s: abort after %0d cycles, quiet after %0d, owed rd0 %0d rd1 %0d W %0d, B %0d, ready low %0d, %0d bytes written",
+      cfg.name, abort_after + skid_wait, quiet - abort_start, abort_rd0_beats, abort_rd1_beats,
+      abort_w_beats, abort_b_responses, abort_ready_low, u_wr.written.num());
   endtask
 
   // ===========================================================================
@@ -1109,6 +1180,28 @@ module tb;
     cfg = base_cfg("after_abort", 32, 7, 5, 19);
     run_job(cfg);
 
+    // Aborts that meet a full AR or AW skid entry behind a held ready, one
+    // engine at a time and all three at once, each followed by a short job
+    for (int round = 0; round < 2; round++) begin
+      skid_set_t skid_sets[4];
+      skid_sets = '{'{1'b1, 1'b0, 1'b0}, '{1'b0, 1'b1, 1'b0}, '{1'b0, 1'b0, 1'b1},
+                    '{1'b1, 1'b1, 1'b1}};
+      foreach (skid_sets[index]) begin
+        cfg = base_cfg($sformatf("abort_skid%0d", 4 * round + index), 16 << $urandom_range(0, 2),
+                       6, 14, 96);
+        cfg.reorder       = 1'b0;
+        cfg.ready_pct     = 100;
+        cfg.consume_pct   = 100;
+        cfg.write_pct     = 100;
+        cfg.sample_lead   = 4000;
+        cfg.estimate_lead = 32'hffff;
+        cfg.strict        = 1'b1;
+        run_abort(cfg, $urandom_range(20, 600), skid_sets[index]);
+        cfg = base_cfg($sformatf("after_skid%0d", 4 * round + index), 16 << $urandom_range(0, 1),
+                       $urandom_range(2, 6), $urandom_range(1, 3), $urandom_range(4, 16));
+        run_job(cfg);
+      end
+    end
     // Writes at one beat per cycle with many bursts awaiting B
     cfg              = base_cfg("write_rate", 64, 12, 14, 48);
     cfg.record_bytes = 128;
@@ -1145,6 +1238,11 @@ module tb;
     if (write_chunk_splits == 0 || write_page_splits == 0) fail("no 4 KB split on writes");
     $display("4 KB splits: read chunks %0d, read bursts %0d, write chunks %0d, write bursts %0d",
              read_page_splits, u_rd0.page_splits, write_chunk_splits, write_page_splits);
+    if (sample_skid_drops == 0) fail("the sample engine never dropped its AR skid entry");
+    if (estimate_skid_drops == 0) fail("the estimate engine never dropped its AR skid entry");
+    if (write_skid_drops == 0) fail("the write engine never dropped its AW skid entry");
+    $display("skid entries dropped: sample %0d, estimate %0d, write %0d", sample_skid_drops,
+             estimate_skid_drops, write_skid_drops);
 
     if (failures == 0) begin
       $display("PASS: DMA unit test, %0d cycles", cycle);
