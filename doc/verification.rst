@@ -579,6 +579,11 @@ testbenches are listed below.
                       files                   which the wrapper's assertion must stop
    ================== ======================= ============================================= ===========================
 
+The DMA testbench also aborts eight jobs while ARREADY or AWREADY is held
+low and the skid entry behind the AR or AW register is full, twice for each
+engine alone and twice for all three at once, runs a short job after each
+and fails when an engine has dropped no skid entry by the end of the run.
+
 6.1 Conditioning Monitor and Neumann Unit
 -----------------------------------------
 
