@@ -87,7 +87,7 @@ endtask
 task automatic test_abort_geometry();
   mtn_job          reference;
   longint unsigned call;
-  longint unsigned first_request;
+  longint          first_request;
   longint unsigned beat;
   int unsigned     run_first;
   int unsigned     run_length;
@@ -119,7 +119,9 @@ task automatic test_abort_geometry();
   reference.expected_status = -1;
   run_single(reference);
   geometry_beat_delay = int'(u_tracker.descriptor_beat_cycle - u_tracker.descriptor_ar_cycle);
-  first_request       = u_tracker.first_request_cycle - u_tracker.descriptor_beat_cycle;
+  // Signed, so that a request ahead of the descriptor beat fails the step check
+  first_request = longint'(u_tracker.first_request_cycle) -
+      longint'(u_tracker.descriptor_beat_cycle);
   tb_info($sformatf(
           "ABORT acts %0d cycles after the call, descriptor beat %0d cycles after its AR",
           geometry_write_delay,
@@ -182,7 +184,7 @@ task automatic test_abort_geometry();
           run_first,
           run_first + run_length - 1
           ));
-  if (first_request < run_first + run_length)
+  if (first_request < longint'(run_first + run_length))
     tb_error($sformatf("first request at beat + %0d, before the end of the step", first_request));
 
   // A job ended before its start moves no data
