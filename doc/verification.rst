@@ -147,8 +147,8 @@ Each test runs the checks below on every job it pushes.
    Ports in reset            pready, every AXI valid and every AXI ready low
                              while rst_ni is low, and no control output unknown
                              after it
-   APB timing                every access completes without a wait state, and
-                             no read returns unknown bits
+   APB timing                every access completes after exactly one wait
+                             state, and no read returns unknown bits
    ========================= =====================================================
 
 A group without the failed flag has been inverted in the model without
