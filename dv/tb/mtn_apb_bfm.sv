@@ -82,6 +82,13 @@ module mtn_apb_bfm
     penable_o = 1'b0;
   endtask
 
+  // PSLVERR is low outside the completing cycle of an access
+  always @(negedge clk_i) begin
+    #0.1;
+    if (pslverr_i === 1'b1 && !(psel_o && penable_o && pready_i === 1'b1))
+      tb_error("PSLVERR high outside the completing cycle of an access");
+  end
+
   // ===========================================================================
   // Register helpers
   // ===========================================================================
