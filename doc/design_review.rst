@@ -306,3 +306,52 @@ specification. Row 37 of section 4 was found again and is fixed there.
      - medium
      - The walker registers the two factors at job start and multiplies them in the next cycle, in which it takes no burst because the start clears its slot check.
      - make pnr-mtn_dma, unit-dma
+
+6. Review of the Release Changes
+================================
+
+The RTL changes of section 5 were read again against the Matane-MIMO
+Interface and the unit documents, and the newest testbench checks were
+each shown to fail on a fault planted in a copy of the testbench, the model
+or the port signals. The findings are listed below. None of them changes
+the logic of the block at its release sizes.
+
+.. list-table:: Review of the release changes
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 44
+     - The former's product stage at MaxM = 4 forms no pass of eight layers, so every row norm stays zero. The triangular stage already refuses that size, so no build of the former reached it.
+     - low
+     - The product stage refuses a MaxM below eight layers itself.
+     - make elab
+   * - 45
+     - At MaxN = 64 and MaxM below 16 a downlink RE of the filter application needs more than the four slices its slice field counts, and no check refused the size.
+     - low
+     - The unit refuses a MaxN / MaxM above four.
+     - make elab, unit-apply_n16m4
+   * - 46
+     - Four assertions of the read engine, the write engine and the registers restated their own assignments and could not fail.
+     - low
+     - They are removed. The abort drop of the AR and AW skid entries, which CI's seeds reached once or never, has covers, and the DMA unit testbench aborts with each engine's skid entry full.
+     - unit-dma
+   * - 47
+     - abort_geometry took the first request of the next job as an unsigned distance from its descriptor beat, so a read issued before the beat wrapped to a large distance and passed.
+     - medium
+     - The distance is signed. A read injected 20 cycles after the descriptor AR now fails the test.
+     - abort_geometry
+   * - 48
+     - The APB master of the testbench did not check that PSLVERR is low outside the completing cycle.
+     - low
+     - The master flags PSLVERR in any other cycle. A copy of the registers that raised it in the setup phase failed smoke.
+     - every top-level test
+   * - 49
+     - The Gram queue reads its head word again in every cycle that it waits, across all 19 tiles of its row, and its ready inputs select the read address of every tile.
+     - low
+     - Open. A one-entry output register would keep the RAM contract with one read per row. The power cost and any share in the congestion of the full-size layout were not measured (Matane-MIMO Synthesis Results, section 7.4).
+     - none

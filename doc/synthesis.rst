@@ -488,49 +488,40 @@ utilization are those of the same cells in the core. WNS and TNS are the
 worst and total setup slack at WC, and hold is the worst hold slack at BC,
 in picoseconds. Slew and Cap count the pins above their maximum slew and
 capacitance. The run time is the wall time of the layout from floorplan
-to GDS, on a shared machine of eight cores with two to four threads for
-the layout.
+to GDS, on a shared machine of eight cores with three threads for the
+layout.
 
 .. table:: Unit layouts at 2,083 ps
 
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     26,178       3,956     57%     +685.5     0.0     +32.9     0     0     0     0        pass        5.1
-   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0     0     0        pass        3.2
-   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        6.2
-   mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        6.4
-   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        7.7
-   mtn_apply      N=16 M=4 237,883      30,466    57%     +204.7     0.0     +21.6     0     0     0     0        pass        11.3
-   mtn_dma        full     99,349       24,827    36%     +265.4     0.0     +4.5      0     0     0     0        pass        6.0
+   mtn_registers  full     26,178       3,956     57%     +685.5     0.0     +32.9     0     0     0     0        pass        0.9
+   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0     0     0        pass        1.4
+   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        1.8
+   mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
+   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
+   mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
+   mtn_dma        full     99,349       24,827    36%     +265.4     0.0     +4.5      0     0     0     0        pass        3.1
    mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
-   mtn_demapper   full     472,260      56,127    58%     +161.2     0.0     +13.0     0     0     0     0        pass        26.9
-   mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        17.1
-   mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        45.6
-   mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        30.1
+   mtn_demapper   full     472,260      56,126    58%     +161.2     0.0     +13.0     0     0     0     0        pass        13.3
+   mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        7.4
+   mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        21.0
+   mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        11.4
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
 Every unit passes. The full-size runs of mtn_gram, mtn_neumann and
 mtn_former that did not pass are given in section 7.4.
 
-The rows of mtn_registers and mtn_normalizer were laid out from the RTL at
-d37ef86 and the row of mtn_dma from the RTL at 95a7b3a, each the logic of
-this release, on two threads beside the tests. The rows of mtn_monitor and
-mtn_cholesky were laid out from the RTL at e9cffba, the logic of this
-release. The other
-rows were laid out from the RTL at 0cccc28, whose mtn_scheduler,
-mtn_apply and mtn_demapper build the same logic as this release (the
-scheduler differs only in assertions that synthesis does not read).
-The row of mtn_hbuf was laid out by ``make pnr-mtn_hbuf`` from the RTL at
-9c4e8e1 on two threads. The rows of mtn_neumann, mtn_gram and mtn_former
-were laid out at 8 layers from the RTL at 1866402, 95a7b3a and 95a7b3a,
-each the logic of this release, on two threads beside the tests of CI and
-other layouts and equivalence runs. Their routed netlists are proved equal
-to the RTL at 8 layers. The slew and capacitance counts of the rows laid
-out before the slew repair of section 7.3 existed were read later from the
-final metrics and reports of the runs that gave their other figures. The
-layouts of mtn_neumann, mtn_gram and mtn_former at 8 layers, with their
-synthesis and equivalence, peaked at 9.3, 4.1 and 12.2 GB.
+Every row was laid out by ``make pnr-<unit>`` with three threads, two
+layouts at a time beside equivalence runs and unit tests, on a machine of
+eight cores. The rows of mtn_registers, mtn_normalizer, mtn_dma, mtn_gram
+and mtn_former were built from the RTL at 2a09c8b and the others from the
+RTL at 6509552. The commits between them change assertions, covers,
+elaboration checks of the parameters, line breaks and the package of one
+type, and no logic. Each routed netlist is proved equal to the RTL of its
+unit at the size of its row. The layout steps of mtn_neumann, mtn_gram and
+mtn_former at 8 layers peaked at 5.1, 3.0 and 7.2 GB.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -656,7 +647,8 @@ did not pass are listed below.
    mtn_neumann no layout                                 two, both stopped
                                                          for lack of memory
    mtn_gram    global routing congested                  one, 38 minutes,
-                                                         at 95a7b3a
+                                                         with the RTL of
+                                                         this release
    =========== ========================================= ==================
 
 The hold misses of the first mtn_former run lie between the read data of
@@ -673,12 +665,16 @@ at 11.4 GB and the second during the resizing after placement at 7.4 GB,
 both by the operating system for lack of memory.
 
 The Gram array passed at full size at e50cf1d (644,009 cells, +23.3 ps at
-WC, 23.8 minutes). At 95a7b3a, with the queue that reads its head word
-again (section 4), its full-size run (527,915 cells in unit synthesis)
-stopped in global routing, where 3,259 nets had to cross an edge of the
+WC, 23.8 minutes). With the RTL of this release, whose queue reads its
+head word again (section 4), its full-size run (527,915 cells in unit
+synthesis) stopped in global routing, where 3,259 nets had to cross an edge of the
 die beside the register files of u_a_queue that offers 2,824 tracks, and
 1.5% of the die was above the routing capacity. It was then laid out at
-8 layers.
+8 layers. The queue reads its head word in every cycle that it waits,
+across all 19 register-file tiles of its 1,212-bit row, and the ready
+inputs select the read address of every tile. A one-entry output register
+would keep the RAM contract with one read per row. Its effect on power and
+on the congestion was not measured.
 
 8. Equivalence
 ==============
