@@ -8,7 +8,7 @@
 # STAGES is a folder of synthesis stages for hints, or none. EQUIV_BOXES
 # names modules that both designs hold as boxes compared at their pins, and
 # the netlist must then lack their text. EQUIV_BUDGET_S, EQUIV_BUDGET_GB and
-# EQUIV_THREADS bound the checker.
+# EQUIV_THREADS bound the checker, and EQUIV_RESET names a reset to start from.
 set -euo pipefail
 
 unit=$1
@@ -105,6 +105,14 @@ if [ -n "${EQUIV_BUDGET_GB:-}" ]; then
 fi
 if [ -n "${EQUIV_THREADS:-}" ]; then
   echo "threads: $EQUIV_THREADS" >> "$workdir/job.yaml"
+fi
+
+# With EQUIV_RESET (rst_ni=0) both designs start from that reset, held for
+# one tick, so the pass covers every state reached from reset, not every
+# power-up state of the netlist
+if [ -n "${EQUIV_RESET:-}" ]; then
+  echo "reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}" >> "$workdir/job.yaml"
+  echo "reset_cycles: 1" >> "$workdir/job.yaml"
 fi
 
 cd "$workdir"
