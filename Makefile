@@ -479,6 +479,7 @@ EQUIV_STAGES    ?= none
 EQUIV_BUDGET_S  ?= 3600
 EQUIV_BUDGET_GB ?= 16
 EQUIV_THREADS   ?= 3
+EQUIV_RESET     ?=
 EQUIV_DIR       := $(BUILD)/equiv
 EQUIV_MODULES   := $(EQUIV_DIR)/modules
 
@@ -494,7 +495,7 @@ $(EQUIV_DIR)/%/equiv.status: $(EQUIV_MODULES)/split.done
 	mkdir -p $(EQUIV_DIR)/$*
 	status=0; \
 	EQUIV_BOXES="$(if $(filter $(EQUIV_TOP),$*),$$(paste -s -d " " $(EQUIV_MODULES)/units.txt))" \
-	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) \
+	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_RESET=$(EQUIV_RESET) \
 	  /usr/bin/time -v -o $(EQUIV_DIR)/$*/time.txt \
 	  $(call equiv_run,$*,$(EQUIV_MODULES)/$*.v,$(EQUIV_STAGES),$(EQUIV_DIR)/$*/work) \
 	  || status=$$?; \
