@@ -152,7 +152,7 @@ runs every top-level test named in the table.
 | Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` |
 | Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` |
 | Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` |
-| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.7% lines, 95.3% branches | `make coverage` |
+| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.7% lines, 95.5% branches | `make coverage` |
 | Cover points of the test plan, every top-level test | every bin hit | 123 of 123 bins in 24 points | `make coverage` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 61 ps at 2a09c8b, each unit kept as a module (4.42 M cells, 619,280 registers, 623,358 um^2), every output driven by a register | `make synth` |
@@ -160,7 +160,7 @@ runs every top-level test named in the table.
 | Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 9 of 13 modules at 95a7b3a (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array), 1,226,553 of 4,418,716 cells | `make equiv` |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 2a09c8b, 56 s and 10.6 GB | `make gls` |
 
-The figures of the table above come from the `make ci` run at 95a7b3a.
+The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone at 3b6b714, which took 50 minutes with four jobs beside layouts and equivalence runs. The others come from the targets and commits named with them.
 The figures of the throughput table below come from `make test-throughput`
 at 0af7695.
 
