@@ -690,7 +690,9 @@ Registers are not paired one to one, every power-up state of the netlist
 must act as some power-up state of the reference, and where the reference
 leaves a value unknown the netlist must agree for every value it can hold.
 Only a proof passes. A difference, an undecided proof or a time-out after
-one hour is a failure.
+one hour is a failure. With EQUIV_RESET set (rst_ni=0), both designs start from
+that reset held for one tick, so a pass covers every state reached from
+reset rather than every power-up state of the netlist.
 
 8.2 Routed Units
 ----------------
@@ -733,55 +735,65 @@ proof of the monitor module, they raised its time from 70 s to 256 s and
 its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
 without hints.
 
-The results for the netlist of ``make synth`` at 95a7b3a (4,418,716 cells),
-the release, are listed below. Each proof ran with two threads, beside the
-tests of CI, unit layouts and the other proofs, so the times are far above
-those of an idle machine. The budgets were one hour and 16 GB unless the
-note says otherwise. Cells are the library cells and register files of
-each module, and time and peak memory are those of the proof with the
-writing of its reference.
+The results for the netlist of ``make synth`` at 2a09c8b (4,418,716 cells),
+the release, are listed below. The top and the units up to the Gram array
+ran one at a time with two threads, beside unit layouts, the tests of CI
+and the longer proofs. The normalizer and the former ran with three
+threads and the filter application and the Neumann unit from reset with
+two or three, as the notes say. Cells are the library cells and register
+files of each module, and time and peak memory are those of the proof with
+the writing of its reference.
 
-.. table:: Whole-block netlist at 95a7b3a by module (make equiv)
+.. table:: Whole-block netlist at 2a09c8b by module (make equiv)
 
    ============== ========= ========= ======== =========== ==========================
    Module         Cells     Result    Time     Peak memory Note
    ============== ========= ========= ======== =========== ==========================
-   mtn_mimo (top) 2,457     pass      3 s      0.1 GB      12 unit boxes compared at
+   mtn_mimo (top) 2,457     pass      1 s      0.1 GB      12 unit boxes compared at
                                                            their pins
-   mtn_hbuf       2,148     pass      2 s      0.1 GB
-   mtn_scheduler  19,050    pass      10 s     0.1 GB
-   mtn_registers  20,061    pass      25 s     0.4 GB
-   mtn_monitor    35,214    pass      1,759 s  2.7 GB
-   mtn_dma        48,293    pass      38 s     0.5 GB
-   mtn_normalizer 93,038    no answer 2,691 s  2.6 GB      budget of 2,700 s and
-                                                           5 GB, 10,736 points
-                                                           undecided
-   mtn_cholesky   170,761   pass      361 s    1.6 GB
-   mtn_demapper   384,745   pass      2,780 s  2.9 GB
-   mtn_gram       543,824   pass      2,492 s  3.2 GB
-   mtn_former     980,097   no answer 124 s    4.5 GB      budget of 6 GB, memory
+   mtn_hbuf       2,148     pass      1 s      0.1 GB
+   mtn_scheduler  19,050    pass      3 s      0.1 GB
+   mtn_registers  20,061    pass      9 s      0.3 GB
+   mtn_monitor    35,214    pass      1,161 s  3.2 GB
+   mtn_dma        48,293    pass      17 s     0.4 GB
+   mtn_normalizer 93,038    no answer 3,589 s  2.9 GB      10,736 points undecided,
+                                                           also from reset (1)
+   mtn_cholesky   170,761   pass      166 s    1.6 GB
+   mtn_demapper   384,745   pass      1,581 s  2.8 GB
+   mtn_gram       543,824   pass      1,643 s  3.1 GB
+   mtn_former     980,097   no answer 3,541 s  5.7 GB      no register relation
+                                                           found, from reset the
+                                                           memory ran out (1)
+   mtn_neumann    1,053,353 no answer 3,601 s  5.5 GB      from reset (2), the hour
                                                            ran out (1)
-   mtn_neumann    1,053,353 no answer 69 s     4.4 GB      budget of 6 GB, memory
-                                                           ran out (1)
-   mtn_apply      1,065,675 no answer 2,705 s  4.4 GB      budget of 2,700 s and
-                                                           7 GB, time ran out
+   mtn_apply      1,065,675 pass      1,809 s  4.4 GB      from reset (2)
    ============== ========= ========= ======== =========== ==========================
 
-(1) A second attempt with a larger budget is given in the text below.
+(1) The second attempt is given in the text below.
 
-Nine of the thirteen modules are proved, which hold 1,226,553 of the
-4,418,716 cells. The monitor took 1,759 s against 70 s for the netlist of
-e50cf1d on three threads of a quieter machine. The normalizer gave no
-answer for the third time, with 10,736 compare points undecided against
-10,738 in the run of e50cf1d, so more time alone is not expected to decide
-it.
+(2) Both designs start from rst_ni held low for one tick (EQUIV_RESET,
+section 8.1).
 
-The former and the Neumann unit were tried a second time, with 9 and 10 GB
-and wall budgets of 1,200 and 660 s, which were all the time left for
-them. Both ran out of time, at 5.8 and 5.7 GB. The filter application,
-the former and the Neumann unit are therefore not proved at full size.
-Their routed netlists at reduced sizes are proved equal to the RTL at
-those sizes (section 7.2).
+Ten of the thirteen modules are proved, which hold 2,292,228 of the
+4,418,716 cells. The normalizer gave no answer in one hour without a
+reset and again in one hour from reset (3,589 s, 3.1 GB), with the same
+10,736 compare points undecided each time. Earlier attempts on a netlist
+of the same RTL with the same cell count ended the same way three times,
+so more time is not expected to decide it.
+
+The former ran out of its hour without a reset, and the checker reported
+that it had found no relation between the registers and asked for the
+reset. From reset, with three threads and a budget of 14 GB, it ran out of
+memory after 2,434 s at 12.0 GB. Earlier attempts on a netlist of the same
+RTL ran out of 6 GB, and then of wall budgets of 1,200 s for the former
+and 660 s for the Neumann unit. The Neumann unit ran out of its hour from
+reset, with three threads, at 5.5 GB. The filter application passed from
+reset after an attempt without a reset on that netlist ran out of 2,700 s.
+
+The modules that are not proved are proved at reduced sizes instead,
+where their routed netlists are proved equal to the RTL at the size of
+their layout (section 7.2). The whole-block netlist is therefore not
+proved equal to the RTL at full size.
 
 The results for the netlist of ``make synth`` at e50cf1d (4,403,869 cells)
 are listed below. Cells are the library cells and register files of each

@@ -157,7 +157,7 @@ runs every top-level test named in the table.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 61 ps at 2a09c8b, each unit kept as a module (4.42 M cells, 619,280 registers, 623,358 um^2), every output driven by a register | `make synth` |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC), no max-slew or max-capacitance violation and a proved equivalence | every unit | 12 of 12 (8 at full size, the filter application at 16 antennas and 4 layers, the Neumann unit, the former and the Gram array at 8 layers) | `make pnr` |
-| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 9 of 13 modules at 95a7b3a (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array), 1,226,553 of 4,418,716 cells | `make equiv` |
+| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 10 of 13 modules at 2a09c8b (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array, and the filter application from reset), 2,292,228 of 4,418,716 cells | `make equiv` |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 2a09c8b, 56 s and 10.6 GB | `make gls` |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone at 3b6b714, which took 50 minutes with four jobs beside layouts and equivalence runs. The others come from the targets and commits named with them.
@@ -192,7 +192,7 @@ Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, but four of them only at reduced sizes: the filter application at 16 antennas and 4 layers, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of this release left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The whole-block netlist of `make synth` at 95a7b3a is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass. The normalizer gave no answer for the third time (2,700 s, 10,736 points undecided). The filter application ran out of its 2,700 s, and the former and the Neumann unit (0.98 and 1.05 million cells) ran out of a 6 GB memory budget and, in a second attempt with 9 and 10 GB, of wall budgets of 1,200 and 660 s. These proofs ran beside CI, layouts and each other, and the stages of the whole-block synthesis cannot serve as hints, so they run without them.
+- The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
