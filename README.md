@@ -119,7 +119,7 @@ netlists of those units with the rest in RTL. `make equiv` proves the
 whole-block netlist of `make synth` equal to the RTL unit by unit, each unit
 module against the RTL of its unit and the top module with the units as
 boxes, and prints one line per module (`syn/equiv_report.py`).
-`make equiv-<module>` runs one of them. These targets run outside CI. The
+`make equiv-<module>` runs one of them, and with `EQUIV_RESET=rst_ni=0` both designs start from reset. These targets run outside CI. The
 tool behind each step is named in `tools/README.rst`.
 
 ## Measured results
