@@ -1063,6 +1063,18 @@ module tb;
     return cfg;
   endfunction
 
+  // In-order memory at full rate with deep prefetch, so that bursts are owed
+  // on every port when the abort comes and the quiet bound is checked
+  function automatic void strict_abort(ref job_cfg_t cfg);
+    cfg.reorder       = 1'b0;
+    cfg.ready_pct     = 100;
+    cfg.consume_pct   = 100;
+    cfg.write_pct     = 100;
+    cfg.sample_lead   = 4000;
+    cfg.estimate_lead = 32'hffff;
+    cfg.strict        = 1'b1;
+  endfunction
+
   initial begin
     job_cfg_t cfg;
 
@@ -1152,13 +1164,7 @@ module tb;
     // Aborts with bursts in flight on every port, then a full job
     for (int job = 0; job < 3; job++) begin
       cfg               = base_cfg($sformatf("abort%0d", job), 64, 6, 14, 48);
-      cfg.reorder       = 1'b0;
-      cfg.ready_pct     = 100;
-      cfg.consume_pct   = 100;
-      cfg.write_pct     = 100;
-      cfg.sample_lead   = 4000;
-      cfg.estimate_lead = 32'hffff;
-      cfg.strict        = 1'b1;
+      strict_abort(cfg);
       run_abort(cfg, $urandom_range(250, 700));
     end
 
@@ -1189,13 +1195,7 @@ module tb;
       foreach (skid_sets[index]) begin
         cfg = base_cfg($sformatf("abort_skid%0d", 4 * round + index), 16 << $urandom_range(0, 2),
                        6, 14, 96);
-        cfg.reorder       = 1'b0;
-        cfg.ready_pct     = 100;
-        cfg.consume_pct   = 100;
-        cfg.write_pct     = 100;
-        cfg.sample_lead   = 4000;
-        cfg.estimate_lead = 32'hffff;
-        cfg.strict        = 1'b1;
+        strict_abort(cfg);
         run_abort(cfg, $urandom_range(20, 600), skid_sets[index]);
         cfg = base_cfg($sformatf("after_skid%0d", 4 * round + index), 16 << $urandom_range(0, 1),
                        $urandom_range(2, 6), $urandom_range(1, 3), $urandom_range(4, 16));
