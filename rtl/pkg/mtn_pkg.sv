@@ -22,6 +22,9 @@ package mtn_pkg;
   localparam int unsigned FilterBanks = 3;
   localparam int unsigned HSlots = 6;
   localparam int unsigned BankCoefs = MaxAntennas * MaxLayers;
+  localparam int unsigned MaxSpanGroups = 16;
+  localparam int unsigned LinvBuffers = 2;
+  localparam int unsigned LinvChunks = MaxAntennas / Lanes;
 
   localparam int unsigned AntennaIndexWidth = $clog2(MaxAntennas);
   localparam int unsigned LayerIndexWidth = $clog2(MaxLayers);
@@ -40,6 +43,10 @@ package mtn_pkg;
   localparam int unsigned LeadWidth = 16;
   localparam int unsigned PhiWidth = 16;
   localparam int unsigned LayerShiftWidth = 8;
+  localparam int unsigned SpanLengthWidth = 5;
+  localparam int unsigned LinvChunkWidth = $clog2(LinvChunks);
+  localparam int unsigned LinvBufferWidth = $clog2(LinvBuffers);
+  localparam int unsigned CovRemainingWidth = 16;
 
   // ===========================================================================
   // Bus widths
@@ -163,6 +170,9 @@ package mtn_pkg;
     logic [15:0]                 llr_scale;
     logic [31:0]                 power_target;
     logic [15:0]                 mu_min;
+    logic                        irc_enable;
+    logic [SpanLengthWidth-1:0]  span_length;
+    logic [15:0]                 cov_load_step;
   } template_t;
 
   // ===========================================================================
@@ -180,6 +190,8 @@ package mtn_pkg;
     logic [AxiAddrWidth-1:0]    output_base;
     logic [AxiAddrWidth-1:0]    output_stride;
     logic [AxiAddrWidth-1:0]    report_base;
+    logic [AxiAddrWidth-1:0]    covariance_base;
+    logic [AxiAddrWidth-1:0]    span_stride;
   } descriptor_t;
 
   // Descriptor beat, 32-bit word offsets
@@ -192,6 +204,8 @@ package mtn_pkg;
   localparam int unsigned DescWordOutBase = 6;
   localparam int unsigned DescWordOutStr = 7;
   localparam int unsigned DescWordReportBase = 8;
+  localparam int unsigned DescWordCovBase = 9;
+  localparam int unsigned DescWordSpanStr = 10;
 
   // ===========================================================================
   // Job context, broadcast by the scheduler while a job runs
@@ -246,6 +260,8 @@ package mtn_pkg;
   localparam int unsigned FlagDivergence = 3;
   localparam int unsigned FlagFallback = 4;
   localparam int unsigned FlagDeadlineLate = 5;
+  localparam int unsigned FlagCovRetry = 6;
+  localparam int unsigned FlagCovFailed = 7;
 
 
   // ===========================================================================
@@ -256,6 +272,7 @@ package mtn_pkg;
     logic [LeadWidth-1:0] sample_lead;
     logic [LeadWidth-1:0] estimate_lead_cholesky;
     logic [LeadWidth-1:0] estimate_lead_neumann;
+    logic [LeadWidth-1:0] irc_lead;
     logic                 drain;
     logic                 quiesce;
   } ctrl_t;
@@ -263,6 +280,7 @@ package mtn_pkg;
   localparam logic [LeadWidth-1:0] SampleLeadDefault = 16'd208;
   localparam logic [LeadWidth-1:0] EstimateLeadCholeskyDefault = 16'd1400;
   localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault = 16'd736;
+  localparam logic [LeadWidth-1:0] IrcLeadDefault = 16'd256;
 
   typedef struct packed {
     logic                busy;
@@ -284,18 +302,51 @@ package mtn_pkg;
     logic fallback;
     logic retry;
     logic failure;
+    logic cov_retry;
+    logic cov_fallback;
   } events_t;
 
   // ===========================================================================
   // DMA streams
   // ===========================================================================
 
+  // Covariance state of a group's span, set by the whitening array. irc is
+  // set for a whitened group. A group of a failed span is not whitened.
+  typedef struct packed {
+    logic       irc;
+    logic [1:0] cov_retries;
+    logic       cov_failed;
+  } irc_status_t;
+
   typedef struct packed {
     logic [SeqWidth-1:0]          seq;
     logic [AntennaIndexWidth-1:0] row;
     logic                         last;
+    irc_status_t                  irc;
     beat16_t                      data;
   } est_beat_t;
+
+  // Covariance beat, in memory order, from the covariance walker
+  typedef struct packed {
+    logic [SeqWidth-1:0] span;
+    logic                last;
+    beat16_t             data;
+  } cov_beat_t;
+
+  // An L^-1 buffer's contents, published by the covariance factor unit
+  typedef struct packed {
+    logic [SeqWidth-1:0]             span;
+    logic signed [ExponentWidth-1:0] exponent;
+    logic [1:0]                      retries;
+    logic                            failed;
+  } linv_info_t;
+
+  // B of one IRC group written into its H slot, from the whitening array
+  typedef struct packed {
+    logic [SeqWidth-1:0]             seq;
+    logic [HSlotWidth-1:0]           slot;
+    logic signed [ExponentWidth-1:0] exponent;
+  } bdone_t;
 
   // Write beat handed to the write engine, already aligned to memory
   typedef struct packed {
@@ -319,6 +370,7 @@ package mtn_pkg;
     logic                            divergent;
     logic                            fallback;
     logic [PhiWidth-1:0]             phi;
+    irc_status_t                     irc;
   } group_tag_t;
 
   typedef struct packed {
