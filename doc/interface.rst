@@ -890,3 +890,226 @@ bytes it holds from the job may differ from the job's value.
 A job that ends before it starts to move data (DESC_ERROR, or any cause
 during its descriptor read) writes nothing. A job that runs on
 under deadline_flag_only writes all of its output.
+
+11. Interference-Rejection Combining
+====================================
+
+11.1 Detection
+--------------
+
+Interference-rejection combining (IRC) is an option of uplink jobs, set by
+irc_enable in the template, and works with every inverse mode. The channel
+estimator leaves one interference-plus-noise covariance R (N x N,
+Hermitian, positive definite, noise included) per covariance span, a run
+of span_length consecutive groups of the job (1 to 16). Group g belongs to
+span s = floor(g / span_length), and the last span may be short.
+
+The block factors R = L L^H and whitens the channel, H~ = L^-1 H. The
+Gram array, the conditioning monitor, the inverse units and the
+triangular stage then run on H~ as for a plain job, with the noise level
+of the whitened channel, which is one, in place of N0. They form
+A~ = Es H~^H H~ + I and its inverse X chosen for the group. The applied
+filter is
+
+.. code-block:: none
+
+   W = Es X B^H,    B = L^-H H~ = R^-1 H
+
+which equals Es (Es H^H R^-1 H + I)^-1 H^H R^-1. It acts on the raw
+samples, so the records, the filter application and the demapper are those
+of section 7.1. The gain matrix is K = Es X G~ with G~ = H~^H H~, and the
+SINR of layer i is
+
+.. code-block:: none
+
+   SINR_i = Es |K_ii|^2 / ( Es sum_{j != i} |K_ij|^2 + Es Re sum_j K_ij conj(X_ij) )
+
+The last term is w_i R w_i^H, the noise and interference at the output of
+layer i. With R = N0 I the IRC filter, gains and SINR equal those of the
+plain job of section 7.1, and the specification requires the results of
+the two jobs to agree as listed below, for every mode, N and M.
+
+.. table:: IRC against plain MMSE at R = N0 I
+
+   ============================ ==================================================
+   Result                       Agreement
+   ============================ ==================================================
+   LLR                          abs(LLR_irc - LLR_plain) <= 2 + abs(LLR_plain) / 32
+   reported SINR                within 0.1 dB where the plain SINR is above 0 dB
+   erased-layer mask, mode used equal
+   ============================ ==================================================
+
+For IRC groups the reported exponent and phi are those of the whitened
+matrix A~.
+
+11.2 Fields
+-----------
+
+IRC uses template word 8 and descriptor words 9 and 10. Word 8 reads back
+as written. The template's noise field is used only by the groups of a
+failed span (section 11.5).
+
+.. table:: Template word 8
+
+   ====== ====== =================== ========================================
+   Word   Bits   Field               Format
+   ====== ====== =================== ========================================
+   8      0      irc_enable          1 for an IRC job
+   8      12:8   span_length         groups per covariance span, 1 to 16
+   8      31:16  cov_load_step       delta_c, unsigned Q0.16 of the
+                                     normalized covariance (Covariance
+                                     Factor Arithmetic)
+   ====== ====== =================== ========================================
+
+.. table:: Descriptor words of IRC
+
+   ====== ============ ==================================================
+   Word   Bits         Field
+   ====== ============ ==================================================
+   9      31:0         covariance_base
+   10     31:0         span_stride
+   ====== ============ ==================================================
+
+A job with irc_enable set adds three checks to those of section 4.4, and
+fails them with DESC_ERROR:
+
+* the direction is uplink;
+* span_length is 1 to 16;
+* covariance_base and span_stride are multiples of 64.
+
+A job with irc_enable clear ignores word 8's other fields and descriptor
+words 9 and 10.
+
+11.3 Covariance Layout
+----------------------
+
+The covariance of span s starts at covariance_base + s * span_stride. It
+holds the lower triangle of R in row order, row n (0 to N - 1) in
+ceil((n + 1) / 16) beats, each row starting on a new beat and the rows
+following each other without gaps. Word k of row n's beats (k <= n) is
+R_nk, a complex word of section 3. Words k > n are ignored, except word 15
+of row 0's beat, whose bits 7:0 hold the span exponent e_R, signed. The
+covariance in squared sample units is R_nk * 2^e_R. The imaginary part of
+a diagonal word is ignored. A span occupies the beats listed below.
+
+.. table:: Covariance beats per span
+
+   ======= ======= ==========
+   N       Beats   Bytes
+   ======= ======= ==========
+   16      16      1,024
+   32      48      3,072
+   64      160     10,240
+   ======= ======= ==========
+
+11.4 Order
+----------
+
+Covariances are read on read master 1, as INCR bursts of at most 16 beats
+split at 4 KB boundaries. The covariance of span 0 is requested before any
+channel estimate of the job. The covariance of span s + 1 is requested as
+soon as the factor unit has taken span s's covariance out of its buffer,
+that is when span s's factorization has succeeded or failed for good.
+Until every burst of that covariance is issued, covariance bursts go
+before estimate bursts.
+
+The estimate walker issues a group of span s only when the L^-1 of span s
+is ready, or when span s is being factored and the factor unit's own count
+of the cycles left is at most FACTOR_LEAD. A group of a failed span is
+issued once the failure is known. For IRC jobs the estimate lead of
+section 5 is taken from IRC_LEAD in place of ESTIMATE_LEAD, because the
+whitening lengthens the matrix stream. With the reset leads no group waits
+for its span's factor after its estimate is issued.
+
+Two L^-1 buffers hold the factors of two spans. The factor unit starts on
+span s when its covariance has arrived and a buffer is free, and a buffer
+is freed when the last group of its span has been whitened. An abort or
+bus error clears both buffers with the rest of the block (section 10.4).
+
+11.5 Retries and Failure
+------------------------
+
+A pivot of the covariance factorization at or below its underflow limit
+(Covariance Factor Arithmetic) restarts the span from its kept covariance
+with R + delta_c 16^r I for r = 1 and then 2. After a third underflow the
+span fails. The groups of a failed span are detected as plain MMSE with
+the template's N0 (section 7.1), bit for bit as the same groups of a plain
+job.
+
+.. table:: IRC flags and counters
+
+   ================================= ===========================================
+   Place                             Content
+   ================================= ===========================================
+   group report byte 48, bit 0       group whitened (IRC used)
+   group report byte 48, bits 2:1    retries of the group's span, 0 to 2
+   group report byte 48, bit 3       the group's span failed, group detected as
+                                     plain MMSE
+   completion record flag 6          a span of the job was retried
+   completion record flag 7          a span of the job failed
+   COV_RETRY_COUNT (0x05C)           1 for every restart of a span's
+                                     factorization
+   COV_FALLBACK_COUNT (0x060)        1 for every group of a failed span
+   ================================= ===========================================
+
+Bytes 49 to 63 of the group report stay zero, and byte 48 is zero for a
+job without IRC. A read response other than OKAY on a covariance beat ends
+the job with BUS_ERROR as for estimates (section 4.5).
+
+11.6 Registers
+--------------
+
+IRC adds the registers below to the map of section 5. The counters follow
+the rules of section 5.
+
+.. table:: IRC registers
+
+   ======== =================== ==== ==========================================
+   Offset   Name                Type Description
+   ======== =================== ==== ==========================================
+   0x05C    COV_RETRY_COUNT     RO   covariance factor restarts since reset
+   0x060    COV_FALLBACK_COUNT  RO   groups of failed spans since reset
+   0x064    IRC_LEAD            RW   estimate leads of IRC jobs in beats,
+                                     bits 15:0 for jobs that can reach the
+                                     Cholesky array (reset 1,600), bits
+                                     31:16 for Neumann and matched-filter
+                                     jobs without fallback (reset 936)
+   0x068    FACTOR_LEAD         RW   bits 15:0, cycles before its span's L^-1
+                                     is ready at which a group may be issued
+                                     (reset 256)
+   ======== =================== ==== ==========================================
+
+11.7 Targets
+------------
+
+The targets below hold with the memory at a fixed 200-cycle latency
+returning in order, at the reset leads, and are measured at the ports.
+
+.. table:: IRC targets
+
+   ============================================== ==============================
+   Path or figure                                 Bound
+   ============================================== ==============================
+   Slot: N = 64, M = 16, 256-QAM, S = 6,          LLRs bit exact with the
+   Cholesky, spans of 8 groups, two interferers   reference model, job within
+                                                  230,000 cycles of its
+                                                  descriptor read
+   Last estimate beat of a group to its filter    1,200 cycles with Cholesky,
+   ready, every group of that slot                450 with Neumann k = 2 and
+                                                  fallback disabled
+   Last covariance beat of a span to its L^-1     2,300 cycles at N = 64
+   ready, without retry
+   RE latency                                     64 cycles, as section 7.3
+   SINR against the double-precision IRC path,    within 0.2 dB
+   N in {16, 32, 64}, M in {2, 4, 8, 16},
+   N/M >= 2, 1, 2 or 4 interferers at INR up to
+   20 dB, SNR up to 30 dB
+   Mean post-equalization SINR at N = 64, M = 4,  at least 10 dB above plain
+   two interferers at 20 dB INR, SNR 10 dB,       MMSE on the same slot
+   covariance estimated from the residuals
+   ============================================== ==============================
+
+The last figure cannot be read from group reports, because the SINR of a
+plain job counts N0 alone. The reference model computes it for both jobs
+from the applied filters, which the LLR comparison ties to the block, and
+the true interference-plus-noise covariance.

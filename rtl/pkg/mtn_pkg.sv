@@ -272,7 +272,9 @@ package mtn_pkg;
     logic [LeadWidth-1:0] sample_lead;
     logic [LeadWidth-1:0] estimate_lead_cholesky;
     logic [LeadWidth-1:0] estimate_lead_neumann;
-    logic [LeadWidth-1:0] irc_lead;
+    logic [LeadWidth-1:0] irc_lead_cholesky;
+    logic [LeadWidth-1:0] irc_lead_neumann;
+    logic [LeadWidth-1:0] factor_lead;
     logic                 drain;
     logic                 quiesce;
   } ctrl_t;
@@ -280,7 +282,9 @@ package mtn_pkg;
   localparam logic [LeadWidth-1:0] SampleLeadDefault = 16'd208;
   localparam logic [LeadWidth-1:0] EstimateLeadCholeskyDefault = 16'd1400;
   localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault = 16'd736;
-  localparam logic [LeadWidth-1:0] IrcLeadDefault = 16'd256;
+  localparam logic [LeadWidth-1:0] IrcLeadCholeskyDefault = 16'd1600;
+  localparam logic [LeadWidth-1:0] IrcLeadNeumannDefault = 16'd936;
+  localparam logic [LeadWidth-1:0] FactorLeadDefault = 16'd256;
 
   typedef struct packed {
     logic                busy;
