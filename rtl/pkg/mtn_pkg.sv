@@ -381,7 +381,11 @@ package mtn_pkg;
     irc_status_t                     irc;
   } group_tag_t;
 
+  // cov_retried and cov_failed are set only in the group events of the
+  // demapper, from the group's irc_status_t
   typedef struct packed {
+    logic          cov_retried;
+    logic          cov_failed;
     logic [1:0]    retries;
     logic          failed;
     logic          erased;
