@@ -161,7 +161,7 @@ case.
    * - 22
      - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.
      - medium
-     - The power of a group is that of its applied precoder (interface specification, section 7.2), recovered from the written samples by least squares.
+     - The power of a group is that of its applied precoder (Matane-MIMO Interface, section 7.2), recovered from the written samples by least squares.
      - use_case_4
    * - 23
      - At alpha = 0, N = 64, M = 8 the series inverses leak about 20 dB below the signal, so the 35 dB leakage figure cannot hold in Neumann mode.
@@ -176,7 +176,7 @@ case.
    * - 25
      - No filter-ready bound was stated for auto jobs, jobs with fallback, or groups behind a retry.
      - low
-     - The interface specification, section 7.3, gives 250 cycles only for Neumann k = 2 without fallback and 1,000 cycles otherwise, with retried groups and those behind them exempt.
+     - The Matane-MIMO Interface, section 7.3, gives 250 cycles only for Neumann k = 2 without fallback and 1,000 cycles otherwise, with retried groups and those behind them exempt.
      - use_case_1, use_case_2, neumann_fallback_slot
    * - 26
      - The abort time bound assumed only a first-beat latency, so a memory that delays later beats of a burst broke it.
@@ -228,7 +228,7 @@ model and the tests were written, and are listed first.
      - Only the row of an erased layer is zero. Its column of K is formed as any other (Neumann Unit Arithmetic, section 6).
      - Neumann unit test (weak column case), model self-test, erased_gain_column
    * - 32
-     - Section 7.4 left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
+     - The Matane-MIMO Interface, section 7.4, left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
      - medium
      - The bank turnover is a term of the interval (Matane-MIMO Interface, section 7.4). Its claim-to-commit time at M <= 8 is an estimate that no run measures.
      - make test-throughput
@@ -238,7 +238,7 @@ model and the tests were written, and are listed first.
      - The term is T S max(N/16, B), with B write beats per record.
      - none at N = 16 (throughput runs are at N = 64)
    * - 34
-     - Section 7.4 stated the 230,000-cycle slot bound at S = 6 and above only, while at M = 16 it holds from S = 4, and the application sets the rate from S = 5.
+     - The Matane-MIMO Interface, section 7.4, stated the 230,000-cycle slot bound at S = 6 and above only, while at M = 16 it holds from S = 4, and the application sets the rate from S = 5.
      - low
      - The statement was corrected.
      - make test-throughput (S = 4 and 6)
@@ -248,7 +248,7 @@ model and the tests were written, and are listed first.
      - None in the design, which ends such a job DEADLINE_MISS as the Matane-MIMO Interface, section 10.3, requires. The scheduler document now states the compare at the record cycle.
      - deadline_exact (deadline one cycle before the record)
    * - 36
-     - The Demapper Arithmetic listed report bytes 6 and 7 as zero, while the interface carries phi there in every mode.
+     - The SINR and Demapper Arithmetic listed report bytes 6 and 7 as zero, while the interface carries phi there in every mode.
      - low
      - The demapper document now gives phi, as the model and the design write it.
      - every top-level test (report bytes compared with the model)

@@ -568,19 +568,21 @@ The proved bounds add up to the bound of the Matane-MIMO Interface, section
 
 * The DMA raises abort_done_i no later than L + max(B_R, B_W) + 9 cycles
   after the start of the sequence, for a memory that keeps ARREADY, AWREADY
-  and WREADY high and meets the latency rules of section 10.5. The DMA unit
-  testbench checks this with its strict memory.
+  and WREADY high and meets the latency rules of the Matane-MIMO Interface,
+  section 10.5. The DMA unit testbench checks this with its strict memory.
 * The read engine presents the descriptor AR on read master 1 one cycle
   after desc_req_valid_o, because its AR register is free when abort_done_i
   has been seen.
-* A cause reaches the scheduler in the abort cycle of section 10.
+* A cause reaches the scheduler in the abort cycle of the Matane-MIMO
+  Interface, section 10.
 
 The next AR is then presented at most 5 + (L + max(B_R, B_W) + 9) + 1 =
 L + max(B_R, B_W) + 15 cycles after the abort cycle, one cycle inside the
 bound. A bus error pulse that reaches the scheduler one cycle after its R
 beat or B response takes that cycle. A cause that arrives before the job
-starts ends the job without an abort sequence (section 10), and the 16
-cycles of the geometry unit are then not covered by these properties.
+starts ends the job without an abort sequence (Matane-MIMO Interface,
+section 10), and the 16 cycles of the geometry unit are then not covered
+by these properties.
 
 9.4 Results
 -----------
@@ -599,7 +601,7 @@ The results are listed below, with the wall time on the same loaded machine.
    ============= ================== ===================== =========
 
 10. Planted Faults of the Merge and Abort Proofs
-===============================================
+================================================
 
 formal/faults_order.sh plants one fault per property of sections 8 and 9 in
 a copy of the RTL under build/formal/faults_order, keeps only that property

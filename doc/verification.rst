@@ -216,6 +216,7 @@ that take them are listed below.
    group_interval_mean        last sample beat of the first RE of       2% above the throughput
                               consecutive groups on rd0, mean over the  largest
                               middle three quarters of the slot         interval of
+                                                                        Matane-MIMO
                                                                         Interface,
                                                                         section 7.4
    queued_expiry_to_record    expiry cycle P + d + 1 of a queued job,   19           deadline_exact

@@ -146,9 +146,9 @@ column then still gets a gain near zero, which the second form cannot give
 once the rounding of A is as large as nu.
 
 The regularization is the noise term of the Gram array plus the diagonal
-loading of the Cholesky attempt that succeeded (Cholesky Arithmetic,
-section 2). With r = flags.retries, d_r = load_step * 16^r for r >= 1 and
-d_0 = 0:
+loading of the Cholesky attempt that succeeded (Cholesky Array
+Arithmetic, section 2). With r = flags.retries, d_r = load_step * 16^r
+for r >= 1 and d_0 = 0:
 
 .. code-block:: none
 

@@ -22,7 +22,8 @@ The monitor works on the mantissas a_ij of gram_row_t (Gram Array
 Arithmetic, section 5). phi does not depend on the block exponent, so the
 exponent is not used. Indices i and j run over 0 to M - 1 (M = template
 layers). No divider is used. The reciprocal of each diagonal entry is
-formed by the seeded reciprocal of the Demapper Arithmetic, section 3.
+formed by the seeded reciprocal of the SINR and Demapper Arithmetic,
+section 3.
 
 The operators rnd, msb and bitlen are those of the Gram Array and Filter
 Former Arithmetic documents. In addition, min(x, y) is the smaller of two

@@ -145,7 +145,7 @@ place of the row exponent of the Filter Former Arithmetic, section 4.3.
 
 k_ij is K_ij = Es (X_true G)_ij with 16 fraction bits. Row i carries k_ij
 for j < M and zero for j >= M. The clamp of the amount changes no result
-(Filter Former Arithmetic, section 7).
+(Filter Former Arithmetic, section 9).
 
 Row i of K is zero when layer i is erased. For an erased layer j and a
 kept layer i, k_ij is formed by the same sum and rounding as every other
@@ -199,8 +199,8 @@ Row i (0 to M - 1) of inv_row_t is filled as listed below.
 The row of an erased layer is still emitted. Its y, k and shift are zero
 and its w_exp is -64. Its column of k in the other rows follows section 6.
 Its k_ii = 0 makes the demapper erase the layer
-(Demapper Arithmetic, section 5.4), which sets its bit in the report's
-erased-layer mask, while flags.erased of the row stays 0. In a downlink
+(SINR and Demapper Arithmetic, section 5.4), which sets its bit in the
+report's erased-layer mask, while flags.erased of the row stays 0. In a downlink
 group the layer gets a zero precoder column, and the power of the other
 layers sets beta. Its layer norm is then zero, so the normalizer sets its
 bit of the mask (Precoder Normalizer Arithmetic, section 7).

@@ -14,7 +14,7 @@ writes the downlink group report.
 
 The precoder in the bank is P^T with P_true,nm = Wm_mn * 2^e, where Wm are
 the 16-bit coefficients and e is the common layer exponent of the group
-(Filter Former Arithmetic, section 5). The application sums over layers with
+(Filter Former Arithmetic, section 7). The application sums over layers with
 the raw coefficients and the raw layer-symbol words, so the sample of
 antenna n is
 

@@ -43,7 +43,7 @@ static int clamp_int(int value, int low, int high)
 }
 
 /* ---------------------------------------------------------------------------
- * Product stage (filter former arithmetic, section 5)
+ * Product stage (Filter Former Arithmetic, section 5)
  * ------------------------------------------------------------------------- */
 
 static void product_stage(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],

@@ -73,7 +73,7 @@ package mtn_pkg;
   // L, K and the normalized A are fixed point with this many fraction bits
   localparam int unsigned MatFrac = 16;
 
-  // Layer shift of the inverse result (filter former arithmetic, section 4.5),
+  // Layer shift of the inverse result (Filter Former Arithmetic, section 4.5),
   // used by the former and the Neumann unit alike
   localparam int signed SHeadroom = 14;
   localparam int signed WExpMin = -64;
@@ -360,7 +360,7 @@ package mtn_pkg;
 
   // Inverse result of one layer, handed to the product stage of the former.
   // Row i carries row i of Y = Es X and of K with the layer's exponent and
-  // shift, in the formats of the filter former arithmetic, section 4.
+  // shift, in the formats of the Filter Former Arithmetic, section 4.
   typedef struct packed {
     group_tag_t                 tag;
     group_flags_t               flags;

@@ -11,7 +11,7 @@ package mtn_round_pkg;
   localparam int unsigned AmountWidth = 8;
   localparam int unsigned ExpSumWidth = 12;
 
-  // Row energy of the layer shift (filter former arithmetic, section 4.5)
+  // Row energy of the layer shift (Filter Former Arithmetic, section 4.5)
   localparam int unsigned EnergyWidth = 40;
   localparam int unsigned EnergyLengthWidth = $clog2(EnergyWidth + 1);
   localparam int signed EnergyOffset = 16;

@@ -59,7 +59,7 @@ static int bitlen64(int64_t x)
 
 static int64_t mag(int64_t v) { return (v >= 0) ? v : -v - 1; }
 
-/* Reciprocal of the demapper arithmetic, section 3 */
+/* Reciprocal of the SINR and Demapper Arithmetic, section 3 */
 static int64_t recip(int64_t xm)
 {
   int64_t y0 = mtn_recip_seed[(xm >> 9) - 256];
@@ -164,7 +164,7 @@ int nm_bound_ok(int m)
 }
 
 /* =============================================================================
- * Gram array, section 3 to 5 of its arithmetic
+ * Gram array (Gram Array Arithmetic, sections 3 to 5)
  * ============================================================================= */
 
 static void gram(nm_case_t *cs, int h_re[MAX_ANT][DIM], int h_im[MAX_ANT][DIM])

@@ -82,7 +82,7 @@ static int64_t rsqrt(int64_t s, int *k)
 }
 
 /* =============================================================================
- * Group scale, sections 4 and 6
+ * Group scale (Precoder Normalizer Arithmetic, sections 4 and 6)
  * ============================================================================= */
 
 static void group_scale(uint64_t f, uint32_t t, int failed, int *mant, int *shift, int *root_mant)
@@ -139,8 +139,9 @@ void nc_group(int f_high, int f_low, int target, int failed, int layer_exp,
   *power_word = (int)((uint32_t)pm | ((uint32_t)fs << 27));
 }
 
-/* Erased-layer mask of report bytes 4-5, section 7. Bit m of zero_norms is
- * set when w_norm_m is zero, and failed is the report's failed bit. */
+/* Erased-layer mask of report bytes 4-5 (Precoder Normalizer Arithmetic,
+ * section 7). Bit m of zero_norms is set when w_norm_m is zero, and failed
+ * is the report's failed bit. */
 int nc_erased_mask(int failed, int layers, int zero_norms)
 {
   int mask = 0;
@@ -154,7 +155,7 @@ int nc_erased_mask(int failed, int layers, int zero_norms)
 }
 
 /* =============================================================================
- * Antenna sample, section 5
+ * Antenna sample (Precoder Normalizer Arithmetic, section 5)
  * ============================================================================= */
 
 int nc_sample(long long acc, int beta_mant, int beta_shift)
@@ -164,7 +165,7 @@ int nc_sample(long long acc, int beta_mant, int beta_shift)
 }
 
 /* =============================================================================
- * Accuracy of beta against double precision, section 8
+ * Beta against double precision (Precoder Normalizer Arithmetic, section 8)
  * ============================================================================= */
 
 static uint64_t rng_state = 0x9e3779b97f4a7c15ULL;
@@ -179,7 +180,8 @@ static uint64_t rng_next(void)
 
 /* Largest relative error of beta over random F and T, log-uniform and
  * uniform, plus the ends of both ranges. Also counts mantissas outside
- * [2^16 - 2, 2^17], which the saturation argument of section 5 needs. */
+ * [2^16 - 2, 2^17], which the saturation argument of the Precoder Normalizer
+ * Arithmetic, section 5, needs. */
 double nc_beta_error(int seed, int count, int *range_faults)
 {
   double   worst = 0.0;
