@@ -300,6 +300,9 @@ by the read and every later record sets JOB_DONE again.
    0x2C0    TEMPLATE7           RW   template 7, 16 words
    ======== =================== ==== =======================================
 
+VERSION holds the major release in bits 31:16 and the minor release in
+bits 15:0, so 0x00010000 is release 1.0.
+
 The CTRL, STATUS and IRQ bits are below. Every counter is cleared by reset
 only and saturates at 2^32 - 1.
 
