@@ -200,7 +200,7 @@ check, with its reason. None of them fails `make ci`.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
-- A write beat can wait more than 8 cycles in the write engine when AW is back-pressured or every write ID has bursts awaiting responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write address channel flows.
+- A write beat can wait more than 8 cycles in the write engine when AW or W is back-pressured or 64 bursts await their B responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write channels flow.
 - The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3). abort_geometry checks that case at the ports in simulation, where the step can be located only to within one cycle (Matane-MIMO Verification, section 9).
 - At the top level, erased_gain_column erases a weak channel column (a copy of layer 0's at 2^-7) whose gain column is not zero, and checks that the column is kept, bit for bit against the model and through a bound on the SINR of layer 0. The bound relies on the weak column being collinear with a kept layer, and the test asserts that it separates keeping the column from zeroing it only at M = 2, so in its k = 3 job the bit-exact comparison alone tells the two rules apart. No downlink output depends on the column, so its downlink job checks the erasure alone (Matane-MIMO Verification, section 9).
 - At M = 16 and S of 2 or 4 the matrix stream limits the rate to one group every 257 cycles, so a full slot takes 422,671 cycles at S = 2 and 212,299 at S = 4 (Matane-MIMO Interface, section 7.4). The 230,000-cycle slot bound holds from S = 4, so it is not met at S = 2.
