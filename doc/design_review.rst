@@ -355,3 +355,49 @@ the logic of the block at its release sizes.
      - low
      - Open. A one-entry output register would keep the RAM contract with one read per row. The power cost and any share in the congestion of the full-size layout were not measured (Matane-MIMO Synthesis Results, section 7.4).
      - none
+
+7. Review of Interference-Rejection Combining
+=============================================
+
+The plan of interference-rejection combining (Matane-MIMO Interface,
+section 11) was reviewed once before design work, by a reviewer with the
+requirements and the whole plan, who hunted faults in ordinary operation,
+at limits and errors, and against the budgets. The whitening algebra
+(B = R^-1 H, W = Es X B^H, K = Es X G~), the ownership of the L^-1
+buffers under abort and bus error, and the feeding of the whitening array
+were worked through without a fault. The findings are below.
+
+.. list-table:: Review of interference-rejection combining
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - The SINR logic ran unchanged with a noise level of one on the norm of the applied filter, whose input noise is R and not I. With R = N0 I and N0 = 0.01 the noise term was 100 times too large, so the SINR read about 17 dB instead of 37 dB and every LLR scale was 100 times low. With interferers the error was arbitrary.
+     - high
+     - For IRC groups the noise term is w_i R w_i^H = Es Re sum_j K_ij conj(X_ij), formed by the unit that forms K.
+     - irc_identity, and the IRC accuracy sweep of make test-accuracy
+   * - 51
+     - The factor unit had no storage of its own. A retry restarts from R + delta I, but a factorization in place in the L^-1 buffer had overwritten R. The next covariance could land only when the span before it freed its buffer, so fetch (360 cycles) and factor (2,600) exceeded the span of 2,688 cycles and the lag grew by about 370 cycles a group. A one-port buffer gives at most 16 words a cycle, so 87,000 products took over 5,400 cycles.
+     - high
+     - A kept R buffer, a working store that gives one word per product per cycle, at least 128 complex MACs, a factor target of 2,300 cycles, and the span rule stated as fetch plus factor within the span time.
+     - unit-cov (retries bit exact, L^-1 latency), irc_retry, irc_slot (job cycles with spans of 8 groups)
+   * - 52
+     - The estimate walker did not wait for a span's L^-1. At job start it issued groups 0 to 3 under the Cholesky lead before span 0's covariance arrived, so group 1's filter committed about 4,000 cycles after its last estimate beat against 1,200. A retry later in the slot did the same to the groups behind it.
+     - medium
+     - Span 0's covariance is requested before any estimate, covariance bursts go first until the next needed covariance is issued, and the estimate walker issues a group only when its span's L^-1 is ready or due within FACTOR_LEAD.
+     - irc_slot (filter ready of every group), irc_retry_gating, unit-dma
+   * - 53
+     - The rejection target read the SINR from group reports. A plain report counts N0 alone, so it shows about 28 dB where the true SINR is about 5 dB, and a correct IRC design (about 27 dB) failed the 10 dB margin.
+     - medium
+     - The reference model computes the SINR of both jobs from the applied bit-true filters and the true interference-plus-noise covariance.
+     - the IRC rejection test of make test-accuracy
+   * - 54
+     - The plan said that spans add about a tenth to the traffic of read master 1. A span's 160 beats against the 512 of its eight groups add 31%, from 19% to 25% of the port.
+     - low
+     - The figure is corrected.
+     - irc_slot (job cycles)
