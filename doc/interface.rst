@@ -930,7 +930,9 @@ SINR of layer i is
 The last term is w_i R w_i^H, the noise and interference at the output of
 layer i. With R = N0 I the IRC filter, gains and SINR equal those of the
 plain job of section 7.1, and the specification requires the results of
-the two jobs to agree as listed below, for every mode, N and M.
+the two jobs to agree as listed below, for every mode and for every N and M
+with N/M of at least 2. At smaller ratios the channel is near singular, and
+two roundings of one group cannot be held to these figures.
 
 .. table:: IRC against plain MMSE at R = N0 I
 
