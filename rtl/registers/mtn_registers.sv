@@ -122,6 +122,10 @@ module mtn_registers
       RegFailureCount:      sel_d = SEL_FAILURE_COUNT;
       RegFallbackCount:     sel_d = SEL_FALLBACK_COUNT;
       RegDeadlineMissCount: sel_d = SEL_DEADLINE_MISS_COUNT;
+      RegCovRetryCount:     sel_d = SEL_COV_RETRY_COUNT;
+      RegCovFallbackCount:  sel_d = SEL_COV_FALLBACK_COUNT;
+      RegIrcLead:           sel_d = SEL_IRC_LEAD;
+      RegFactorLead:        sel_d = SEL_FACTOR_LEAD;
       default: begin
         // Templates occupy 0x100 to 0x2FF, 64 bytes each
         if ((paddr_i[11:10] == 2'b00) && (paddr_i[9] != paddr_i[8]) &&
@@ -145,7 +149,7 @@ module mtn_registers
       end
       SEL_CTRL, SEL_IRQ_ENABLE, SEL_IRQ_STATUS, SEL_SAMPLE_LEAD,
       SEL_ESTIMATE_LEAD, SEL_PUSH_CONFIG, SEL_PUSH_DEADLINE,
-      SEL_PUSH_DESCRIPTOR, SEL_TEMPLATE_WORD: begin
+      SEL_PUSH_DESCRIPTOR, SEL_IRC_LEAD, SEL_FACTOR_LEAD, SEL_TEMPLATE_WORD: begin
         writable = 1'b1;
       end
       SEL_COMPLETION_POP, SEL_TEMPLATE_COMMIT, SEL_ABORT: begin
@@ -202,14 +206,20 @@ module mtn_registers
   logic [LeadWidth-1:0] sample_lead_q;
   logic [LeadWidth-1:0] lead_cholesky_q;
   logic [LeadWidth-1:0] lead_neumann_q;
+  logic [LeadWidth-1:0] irc_lead_cholesky_q;
+  logic [LeadWidth-1:0] irc_lead_neumann_q;
+  logic [LeadWidth-1:0] factor_lead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_q         <= 1'b0;
-      quiesce_q       <= 1'b0;
-      sample_lead_q   <= SampleLeadDefault;
-      lead_cholesky_q <= EstimateLeadCholeskyDefault;
-      lead_neumann_q  <= EstimateLeadNeumannDefault;
+      drain_q             <= 1'b0;
+      quiesce_q           <= 1'b0;
+      sample_lead_q       <= SampleLeadDefault;
+      lead_cholesky_q     <= EstimateLeadCholeskyDefault;
+      lead_neumann_q      <= EstimateLeadNeumannDefault;
+      irc_lead_cholesky_q <= IrcLeadCholeskyDefault;
+      irc_lead_neumann_q  <= IrcLeadNeumannDefault;
+      factor_lead_q       <= FactorLeadDefault;
     end else if (write) begin
       if (sel_q == SEL_CTRL) begin
         drain_q   <= pwdata_i[CtrlDrainBit];
@@ -222,6 +232,13 @@ module mtn_registers
         lead_cholesky_q <= pwdata_i[LeadWidth-1:0];
         lead_neumann_q  <= pwdata_i[LeadNeumannLsb+:LeadWidth];
       end
+      if (sel_q == SEL_IRC_LEAD) begin
+        irc_lead_cholesky_q <= pwdata_i[LeadWidth-1:0];
+        irc_lead_neumann_q  <= pwdata_i[LeadNeumannLsb+:LeadWidth];
+      end
+      if (sel_q == SEL_FACTOR_LEAD) begin
+        factor_lead_q <= pwdata_i[LeadWidth-1:0];
+      end
     end
   end
 
@@ -230,6 +247,9 @@ module mtn_registers
     ctrl_o.sample_lead            = sample_lead_q;
     ctrl_o.estimate_lead_cholesky = lead_cholesky_q;
     ctrl_o.estimate_lead_neumann  = lead_neumann_q;
+    ctrl_o.irc_lead_cholesky      = irc_lead_cholesky_q;
+    ctrl_o.irc_lead_neumann       = irc_lead_neumann_q;
+    ctrl_o.factor_lead            = factor_lead_q;
     ctrl_o.drain                  = drain_q;
     ctrl_o.quiesce                = quiesce_q;
   end
@@ -474,6 +494,8 @@ module mtn_registers
   logic [CounterWidth-1:0] failure_count_q;
   logic [CounterWidth-1:0] fallback_count_q;
   logic [CounterWidth-1:0] deadline_miss_count_q;
+  logic [CounterWidth-1:0] cov_retry_count_q;
+  logic [CounterWidth-1:0] cov_fallback_count_q;
 
   function automatic logic [CounterWidth-1:0] saturate_add(logic [CounterWidth-1:0] count,
                                                            logic [15:0] step);
@@ -496,14 +518,18 @@ module mtn_registers
     end
   end
 
-  // Group fallbacks arrive apart from the records
+  // Group fallbacks and covariance events arrive apart from the records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fallback_count_q      <= '0;
       deadline_miss_count_q <= '0;
+      cov_retry_count_q     <= '0;
+      cov_fallback_count_q  <= '0;
     end else begin
       fallback_count_q      <= saturate_add(fallback_count_q, 16'(events_i.fallback));
       deadline_miss_count_q <= saturate_add(deadline_miss_count_q, 16'(events_i.deadline_miss));
+      cov_retry_count_q     <= saturate_add(cov_retry_count_q, 16'(events_i.cov_retry));
+      cov_fallback_count_q  <= saturate_add(cov_fallback_count_q, 16'(events_i.cov_fallback));
     end
   end
 
@@ -563,6 +589,11 @@ module mtn_registers
     low_words[RegFailureCount[6:2]] = failure_count_q;
     low_words[RegFallbackCount[6:2]] = fallback_count_q;
     low_words[RegDeadlineMissCount[6:2]] = deadline_miss_count_q;
+    low_words[RegCovRetryCount[6:2]] = cov_retry_count_q;
+    low_words[RegCovFallbackCount[6:2]] = cov_fallback_count_q;
+
+    low_words[RegIrcLead[6:2]] = {irc_lead_neumann_q, irc_lead_cholesky_q};
+    low_words[RegFactorLead[6:2]] = ApbDataWidth'(factor_lead_q);
   end
 
   // Write-only and unmapped words are kept out by the setup-phase decode

@@ -34,12 +34,16 @@ package mtn_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegFailureCount = 12'h050;
   localparam logic [ApbAddrWidth-1:0] RegFallbackCount = 12'h054;
   localparam logic [ApbAddrWidth-1:0] RegDeadlineMissCount = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] RegCovRetryCount = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] RegCovFallbackCount = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] RegIrcLead = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] RegFactorLead = 12'h068;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4D54_4E31;
   localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
 
   // Templates
-  localparam int unsigned TemplateWords = 8;
+  localparam int unsigned TemplateWords = 9;
   localparam int unsigned TemplateWordWidth = $clog2(TemplateWords);
   localparam int unsigned TemplateCommitWord = 15;
 
@@ -72,6 +76,10 @@ package mtn_regs_pkg;
     SEL_FAILURE_COUNT,
     SEL_FALLBACK_COUNT,
     SEL_DEADLINE_MISS_COUNT,
+    SEL_COV_RETRY_COUNT,
+    SEL_COV_FALLBACK_COUNT,
+    SEL_IRC_LEAD,
+    SEL_FACTOR_LEAD,
     SEL_TEMPLATE_WORD,
     SEL_TEMPLATE_COMMIT
   } reg_sel_e;
@@ -105,7 +113,7 @@ package mtn_regs_pkg;
   localparam int unsigned IrqAbortIgnored = 8;
   localparam int unsigned IrqDeadlineMiss = 9;
 
-  // ESTIMATE_LEAD and PUSH_CONFIG
+  // ESTIMATE_LEAD, IRC_LEAD and PUSH_CONFIG
   localparam int unsigned LeadNeumannLsb = 16;
   localparam int unsigned PushTagLsb = 16;
 
@@ -136,6 +144,9 @@ package mtn_regs_pkg;
     tmpl.neumann_tau   = words[5][31:16];
     tmpl.llr_scale     = words[6][15:0];
     tmpl.power_target  = words[7];
+    tmpl.irc_enable    = words[8][0];
+    tmpl.span_length   = words[8][12:8];
+    tmpl.cov_load_step = words[8][31:16];
     return tmpl;
   endfunction
 

@@ -49,11 +49,16 @@ module mtn_template_bank
     end
   end
 
-  assign read_data_o = staging_q[read_index_i][read_word_i];
-  assign live_o      = live_q[live_index_i];
+  // The word index spans 16 words, of which the staging copy holds nine.
+  // The others read as zero, so that no read passes the end of the array.
+  assign read_data_o = (read_word_i < TemplateWordWidth'(TemplateWords)) ?
+                       staging_q[read_index_i][read_word_i] : '0;
+  assign live_o = live_q[live_index_i];
 
   // A write and a commit come from separate APB accesses
   `MTN_ASSERT(template_write_or_commit, !(write_en_i && commit_en_i))
+  `MTN_ASSERT(template_word_mapped,
+              write_en_i |-> (write_word_i < TemplateWordWidth'(TemplateWords)))
   `MTN_ASSERT_KNOWN(template_live_known, live_o)
 
 endmodule
