@@ -13,10 +13,13 @@ module mtn_desc_check
     input  logic                                rst_ni,
     input  logic                                load_i,
     input  descriptor_t                         desc_i,
+    input  direction_e                          direction_i,
     input  antennas_e                           antennas_i,
     input  logic          [LayerCountWidth-1:0] layers_i,
     input  logic          [ GroupSizeWidth-1:0] group_size_i,
     input  inverse_mode_e                       inverse_mode_i,
+    input  logic                                irc_enable_i,
+    input  logic          [SpanLengthWidth-1:0] span_length_i,
     output job_status_e                         status_o
 );
 
@@ -24,6 +27,7 @@ module mtn_desc_check
   logic                       symbols_ok;
   logic                       align_ok;
   logic                       template_ok;
+  logic                       irc_ok;
   logic [  SubcarrierWidth:0] subcarrier_end;
   logic [AntennaIndexWidth:0] antenna_count;
 
@@ -54,11 +58,19 @@ module mtn_desc_check
                        (inverse_mode_i inside {INV_MATCHED, INV_NEUMANN,
                                                     INV_CHOLESKY, INV_AUTO});
 
+  // Interference-rejection combining, checked only when enabled
+  assign irc_ok = !irc_enable_i ||
+                  ((direction_i == DIR_UPLINK) &&
+                   (span_length_i != '0) &&
+                   (span_length_i <= SpanLengthWidth'(MaxSpanGroups)) &&
+                   ((desc_i.covariance_base[AlignBits-1:0] |
+                     desc_i.span_stride[AlignBits-1:0]) == '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_o <= JOB_OK;
     end else if (load_i) begin
-      if (!(range_ok && symbols_ok && align_ok && template_ok)) begin
+      if (!(range_ok && symbols_ok && align_ok && template_ok && irc_ok)) begin
         status_o <= JOB_DESC_ERROR;
       end else begin
         status_o <= JOB_OK;

@@ -40,6 +40,8 @@ package mtn_sched_pkg;
     desc.output_base      = desc_word(beat, DescWordOutBase);
     desc.output_stride    = desc_word(beat, DescWordOutStr);
     desc.report_base      = desc_word(beat, DescWordReportBase);
+    desc.covariance_base  = desc_word(beat, DescWordCovBase);
+    desc.span_stride      = desc_word(beat, DescWordSpanStr);
     return desc;
   endfunction
 

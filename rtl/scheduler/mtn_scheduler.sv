@@ -46,6 +46,7 @@ module mtn_scheduler
     input logic         output_done_i,
     input logic         group_event_valid_i,
     input group_flags_t group_event_flags_i,
+    input logic         cov_retry_i,
 
     // Completion and status
     output logic          completion_valid_o,
@@ -366,10 +367,13 @@ module mtn_scheduler
       .rst_ni        (rst_ni),
       .load_i        (desc_load),
       .desc_i        (decode_descriptor(desc_rsp_data_i)),
+      .direction_i   (job_q.tmpl.direction),
       .antennas_i    (job_q.tmpl.antennas),
       .layers_i      (job_q.tmpl.layers),
       .group_size_i  (job_q.tmpl.group_size),
       .inverse_mode_i(job_q.tmpl.inverse_mode),
+      .irc_enable_i  (job_q.tmpl.irc_enable),
+      .span_length_i (job_q.tmpl.span_length),
       .status_o      (check_status)
   );
 
@@ -433,6 +437,8 @@ module mtn_scheduler
   logic              flag_erased_q;
   logic              flag_divergent_q;
   logic              flag_fallback_q;
+  logic              flag_cov_retry_q;
+  logic              flag_cov_fail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,6 +450,8 @@ module mtn_scheduler
       flag_erased_q    <= 1'b0;
       flag_divergent_q <= 1'b0;
       flag_fallback_q  <= 1'b0;
+      flag_cov_retry_q <= 1'b0;
+      flag_cov_fail_q  <= 1'b0;
     end else if (queue_pop) begin
       groups_q         <= '0;
       retries_q        <= '0;
@@ -453,6 +461,8 @@ module mtn_scheduler
       flag_erased_q    <= 1'b0;
       flag_divergent_q <= 1'b0;
       flag_fallback_q  <= 1'b0;
+      flag_cov_retry_q <= 1'b0;
+      flag_cov_fail_q  <= 1'b0;
     end else if (group_event_valid_i && job_running) begin
       groups_q         <= groups_q + 1'b1;
       retries_q        <= retries_q + 16'(group_event_flags_i.retries);
@@ -462,6 +472,8 @@ module mtn_scheduler
       flag_erased_q    <= flag_erased_q || group_event_flags_i.erased || group_event_flags_i.failed;
       flag_divergent_q <= flag_divergent_q || group_event_flags_i.divergent;
       flag_fallback_q  <= flag_fallback_q || group_event_flags_i.fallback;
+      flag_cov_retry_q <= flag_cov_retry_q || group_event_flags_i.cov_retried;
+      flag_cov_fail_q  <= flag_cov_fail_q || group_event_flags_i.cov_failed;
     end
   end
 
@@ -484,6 +496,8 @@ module mtn_scheduler
     job_record.flags[FlagDivergence] = flag_divergent_q;
     job_record.flags[FlagFallback] = flag_fallback_q;
     job_record.flags[FlagDeadlineLate] = late && job_q.tmpl.deadline_flag_only;
+    job_record.flags[FlagCovRetry] = flag_cov_retry_q;
+    job_record.flags[FlagCovFailed] = flag_cov_fail_q;
     job_record.groups = groups_q;
     job_record.retries = retries_q;
     job_record.failures = failures_q;
@@ -513,6 +527,8 @@ module mtn_scheduler
     events_o.retry = group_event_valid_i && (group_event_flags_i.retries != '0);
     events_o.failure = group_event_valid_i && group_event_flags_i.failed;
     events_o.fallback = group_event_valid_i && group_event_flags_i.fallback;
+    events_o.cov_retry = cov_retry_i;
+    events_o.cov_fallback = group_event_valid_i && group_event_flags_i.cov_failed;
   end
 
   // A retired job waiting for the completion port still holds its entry
@@ -531,8 +547,9 @@ module mtn_scheduler
   // Leads go to the walkers and the group mode is not recorded
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.sample_lead, ctrl_i.estimate_lead_cholesky,
-                           ctrl_i.estimate_lead_neumann, job_q.template_index, job_q.deadline,
-                           group_event_flags_i.mode};
+                           ctrl_i.estimate_lead_neumann, ctrl_i.irc_lead_cholesky,
+                           ctrl_i.irc_lead_neumann, ctrl_i.factor_lead, job_q.template_index,
+                           job_q.deadline, group_event_flags_i.mode};
 
   // ===========================================================================
   // Checks
@@ -551,6 +568,7 @@ module mtn_scheduler
   // The units run on until the clear in the finish cycle of an aborted job
   `MTN_ASSERT(group_event_in_job, group_event_valid_i |-> (job_active_o || finish))
   `MTN_ASSERT(output_done_in_job, output_done_i |-> (job_active_o || finish))
+  `MTN_ASSERT(cov_retry_in_job, cov_retry_i |-> (job_active_o || finish))
   `MTN_ASSERT(outstanding_range, jobs_outstanding_o <= 6'(QueueDepth + 1))
   `MTN_ASSERT(abort_has_cause, job_abort_o |-> end_q)
   `MTN_ASSERT(abort_after_start, job_abort_o |-> started_q)
@@ -567,6 +585,7 @@ module mtn_scheduler
   `MTN_COVER(cover_abort_before_start, finish && end_q && !started_q)
   `MTN_COVER(cover_retire_at_finish, finish && retire_valid)
   `MTN_COVER(cover_late_flag, finish && job_record.flags[FlagDeadlineLate])
+  `MTN_COVER(cover_cov_failed_flag, finish && job_record.flags[FlagCovFailed])
 
 `ifndef SYNTHESIS
   // Every job taken from the queue writes exactly one completion record

@@ -281,6 +281,7 @@ module mtn_mimo
       .output_done_i      (output_done),
       .group_event_valid_i(group_event_valid),
       .group_event_flags_i(group_event_flags),
+      .cov_retry_i        (1'b0),
       .completion_valid_o (completion_valid),
       .completion_o       (completion),
       .status_o           (sched_status),
