@@ -33,6 +33,10 @@
 #define MTN_FAILURE_COUNT           0x050u
 #define MTN_FALLBACK_COUNT          0x054u
 #define MTN_DEADLINE_MISS_COUNT     0x058u
+#define MTN_COV_RETRY_COUNT         0x05Cu
+#define MTN_COV_FALLBACK_COUNT      0x060u
+#define MTN_IRC_LEAD                0x064u
+#define MTN_FACTOR_LEAD             0x068u
 
 #define MTN_ID_VALUE                0x4D544E31u
 #define MTN_VERSION_VALUE           0x00010000u
@@ -44,7 +48,7 @@
 #define MTN_TEMPLATES               8u
 #define MTN_TEMPLATE_BASE           0x100u
 #define MTN_TEMPLATE_STRIDE         0x040u
-#define MTN_TEMPLATE_WORDS          8u
+#define MTN_TEMPLATE_WORDS          9u
 #define MTN_TEMPLATE_COMMIT_WORD    15u
 
 #define MTN_TEMPLATE_WORD(t, w)     (MTN_TEMPLATE_BASE + (t) * MTN_TEMPLATE_STRIDE + (w) * 4u)
@@ -109,6 +113,17 @@
 #define MTN_TMPL_LLR_SCALE_MASK     0x0000FFFFu
 #define MTN_TMPL_POWER_WORD         7u
 
+/* Word 8, interference-rejection combining. span_length and cov_load_step
+ * are ignored while irc_enable is clear */
+#define MTN_TMPL_IRC_WORD           8u
+#define MTN_TMPL_IRC_ENABLE_SHIFT   0u
+#define MTN_TMPL_IRC_ENABLE_MASK    0x00000001u
+#define MTN_TMPL_SPAN_LENGTH_SHIFT  8u
+#define MTN_TMPL_SPAN_LENGTH_MASK   0x00001F00u
+#define MTN_TMPL_SPAN_LENGTH_MAX    16u
+#define MTN_TMPL_COV_LOAD_SHIFT     16u
+#define MTN_TMPL_COV_LOAD_MASK      0xFFFF0000u
+
 /* Downlink: Es is taken as 1.0, word 3 is alpha in Q24.8 and word 7 is the
  * power target in squared output units, unsigned 32-bit */
 #define MTN_TMPL_ES_ONE             0x8000u
@@ -149,7 +164,13 @@
 #define MTN_LEAD_CHOLESKY_RESET     1400u
 #define MTN_LEAD_NEUMANN_SHIFT      16u
 #define MTN_LEAD_NEUMANN_MASK       0xFFFF0000u
-#define MTN_LEAD_NEUMANN_RESET      700u
+#define MTN_LEAD_NEUMANN_RESET      736u
+
+/* IRC_LEAD has the fields of ESTIMATE_LEAD, FACTOR_LEAD is in cycles */
+#define MTN_IRC_LEAD_CHOLESKY_RESET 1600u
+#define MTN_IRC_LEAD_NEUMANN_RESET  936u
+#define MTN_FACTOR_LEAD_MASK        0x0000FFFFu
+#define MTN_FACTOR_LEAD_RESET       256u
 
 /* =============================================================================
  * Push and completion
@@ -184,6 +205,8 @@
 #define MTN_FLAG_DIVERGENCE         0x008u
 #define MTN_FLAG_FALLBACK           0x010u
 #define MTN_FLAG_DEADLINE           0x020u
+#define MTN_FLAG_COV_RETRY          0x040u
+#define MTN_FLAG_COV_FAILED         0x080u
 
 #define MTN_JOB_OK                  0u
 #define MTN_JOB_DESC_ERROR          1u
@@ -212,5 +235,7 @@
 #define MTN_DESC_OUTPUT_BASE_WORD   6u
 #define MTN_DESC_OUTPUT_STRIDE_WORD 7u
 #define MTN_DESC_REPORT_BASE_WORD   8u
+#define MTN_DESC_COV_BASE_WORD      9u
+#define MTN_DESC_SPAN_STRIDE_WORD   10u
 
 #endif
