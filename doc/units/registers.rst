@@ -9,7 +9,9 @@ The register unit is the APB4 slave of the block. It holds the control
 registers, the eight job templates, the push registers, the interrupt
 registers, the counters and the 32-entry completion FIFO. The register map
 and the software view are given in the Matane-MIMO Interface document,
-section 5. The field definitions for software are in sw/include/mtn_regs.h.
+section 5, and the registers of interference-rejection combining (IRC) in
+section 11.6. The field definitions for software are in
+sw/include/mtn_regs.h.
 
 Every transfer takes one wait state, so its access phase is a wait state
 followed by the completing cycle. The address is decoded in the setup phase
@@ -69,23 +71,29 @@ The ports are those used by the top level and are listed below.
                                               deadline, descriptor address
    push_ready_i         in     logic          queue not full, not draining
    jobs_outstanding_i   in     6 bits         jobs queued or running
-   ctrl_o               out    ctrl_t         leads, drain, quiesce
+   ctrl_o               out    ctrl_t         leads, IRC and factor leads,
+                                              drain, quiesce
    abort_valid_o        out    logic          ABORT written, one cycle
    abort_tag_o          out    16 bits        bits 15:0 of the ABORT write
    flush_o              out    logic          CTRL written with FLUSH set
    completion_valid_i   in     logic          record written
    completion_i         in     completion_t   record
    status_i             in     sched_status_t scheduler status
-   events_i             in     events_t       event pulses
+   events_i             in     events_t       event pulses, covariance
+                                              retries and fallbacks included
    irq_o                out    logic          interrupt
    ==================== ====== ============== ================================
 
 3. Templates
 ============
 
-The staging copy keeps every word 0 to 7 as written. A write to the COMMIT
-word decodes the eight staging words into template_t and stores the result
-as the live copy in the same cycle. A push reads the live copy of the
+The staging copy keeps every word 0 to 8 as written. A write to the COMMIT
+word decodes the nine staging words into template_t and stores the result as
+the live copy in the same cycle. Word 8 holds the IRC fields irc_enable,
+span_length and cov_load_step (Matane-MIMO Interface, section 11.2), and
+words 9 to 14 are unmapped. The word index of the address spans 16 words, so
+the staging read returns zero for an index above 8, and the read multiplexer
+never passes the end of the array. A push reads the live copy of the
 template named in PUSH_CONFIG during the PUSH_DESCRIPTOR access, so the
 snapshot includes every earlier commit and no later one.
 
@@ -140,20 +148,44 @@ with no gate before the port.
 JOB_COUNT, ERROR_COUNT, RETRY_COUNT and FAILURE_COUNT count from the
 completion record. FALLBACK_COUNT counts the fallback event of each group
 and DEADLINE_MISS_COUNT the deadline_miss event, which the scheduler raises
-with the record of an expired job. Every counter saturates at 2^32 - 1.
+with the record of an expired job. COV_RETRY_COUNT adds one for every cycle
+with events_i.cov_retry, which the scheduler passes on from the covariance
+factor unit, and COV_FALLBACK_COUNT one for every cycle with
+events_i.cov_fallback, which marks a group event with flags.cov_failed.
+Every counter is cleared by reset only and saturates at 2^32 - 1.
 
-7. Verification
+7. Leads
+========
+
+The leads are stored here and used by the DMA, which reads them from
+ctrl_o. The IRC leads are listed below.
+
+.. table:: IRC leads in ctrl_o
+
+   ===================== =========== ===== ====================================
+   Field                 Register    Bits  Reset
+   ===================== =========== ===== ====================================
+   irc_lead_cholesky     IRC_LEAD    15:0  1,600
+   irc_lead_neumann      IRC_LEAD    31:16 936
+   factor_lead           FACTOR_LEAD 15:0  256, bits 31:16 read as zero
+   ===================== =========== ===== ====================================
+
+8. Verification
 ===============
 
 The unit testbench in dv/unit/regs drives the register unit and the
 scheduler together over APB, with a descriptor port stub that returns
 descriptors from memory and a datapath stub that emits group events,
 output_done_i, the idle signals and injected bus errors, and that takes a
-random time to answer job_abort_o. A scoreboard matches every completion
-record to its push by tag and checks the status, the group counts against
-the group events seen, the job context of every started job and the
-deadline rules of the Matane-MIMO Interface document, section 10.3,
-measured from the cycle of the push. The sequences are listed below.
+random time to answer job_abort_o. In an IRC job the stub also sets the
+covariance flags of the group events by span, as the job's tag selects, and
+raises cov_retry_i at random while the job runs. A scoreboard matches every
+completion record to its push by tag and checks the status, the group counts
+and flags against the group events seen, the job context of every started
+job and the deadline rules of the Matane-MIMO Interface document, section
+10.3, measured from the cycle of the push. The counters are compared with
+the events and pulses seen at the scheduler ports. The sequences are listed
+below.
 
 .. table:: Testbench sequences
 
@@ -162,10 +194,11 @@ measured from the cycle of the push. The sequences are listed below.
    ===================== =====================================================
    first access          PREADY low in reset, setup in the first cycle after
                          reset served with its one wait state
-   reset values          every register and template word
-   register access       read-write fields, read-only writes, write-only
-                         reads, unmapped and unaligned addresses, empty pop,
-                         staging read-back
+   reset values          every register, template word and lead in ctrl_o
+   register access       read-write fields and their ctrl_o fields,
+                         read-only writes, write-only reads, unmapped and
+                         unaligned addresses, empty pop, staging read-back
+                         of words 0 to 8
    interrupts            W1C, enables, irq_o, DRAINED and PUSH_REFUSED
    basic job             N = 64, M = 16, K = 3,276, record words and counters
    template snapshot     rewrite and commit while jobs run and wait, commit
@@ -176,6 +209,13 @@ measured from the cycle of the push. The sequences are listed below.
    descriptor checks     every failing descriptor and template field, limits
                          that pass, every direction and mode, descriptor read error,
                          unaligned descriptor address
+   IRC                   word 8 read back and in the job context, each IRC
+                         check failing alone, span_length limits that pass,
+                         the same faults ignored with irc_enable clear, IRC
+                         in every inverse mode, record flags 6 and 7 in all
+                         four combinations, random retry pulses counted
+                         back to back, an IRC job aborted with its flags
+                         kept
    geometry              K = 3,276 and short last groups for S = 2 to 12
    bus errors            read and write errors during a job, each ending it
                          through the abort sequence
@@ -194,6 +234,7 @@ measured from the cycle of the push. The sequences are listed below.
                          expiry, deadline_flag_only, expiry during the
                          descriptor read, deadlines swept across the job's
                          own duration
-   counter saturation    every counter forced near its maximum
+   counter saturation    every counter forced near its maximum, the
+                         covariance counters included
    reset during a job    asynchronous reset with a job running and queued
    ===================== =====================================================

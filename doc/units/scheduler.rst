@@ -8,9 +8,9 @@ Job Scheduler (mtn_scheduler)
 The scheduler keeps the 16-entry job queue, runs one job at a time in push
 order, and writes one completion record for every pushed job. For each job
 it fetches the descriptor, checks it against the Matane-MIMO Interface
-document, section 4.4, computes the job geometry and broadcasts the job
-context while the job runs. It also counts every job's deadline and ends
-jobs early on an abort, a flush, an expired deadline or a bus error, as
+document, sections 4.4 and 11.2, computes the job geometry and broadcasts
+the job context while the job runs. It also counts every job's deadline and
+ends jobs early on an abort, a flush, an expired deadline or a bus error, as
 given in the Matane-MIMO Interface document, section 10.
 
 The unit has three parts.
@@ -28,7 +28,8 @@ The unit has three parts.
 
 The queue keeps the template snapshots and the other job fields in two
 slot arrays, because one 16-entry array of push_t would exceed the
-4,096-bit limit that synthesis sets for flop memories.
+4,096-bit limit that synthesis sets for flop memories. With the IRC fields
+a template_t has 233 bits, so the snapshot array holds 3,728 bits.
 
 2. Ports
 ========
@@ -69,6 +70,8 @@ The ports are those used by the top level and are listed below.
    output_done_i         in     logic          last LLR beat and report out
    group_event_valid_i   in     logic          group finished
    group_event_flags_i   in     group_flags_t  flags of a finished group
+   cov_retry_i           in     logic          covariance factor restart,
+                                               one cycle per restart
    completion_valid_o    out    logic          record written
    completion_o          out    completion_t   record
    status_o              out    sched_status_t status fields
@@ -101,6 +104,14 @@ job_clear_o pulse.
    ========== ================================================================
 
 job_id counts the started jobs modulo 256.
+
+The checks of CHECK are formed from the descriptor beat in the cycle it
+arrives and registered in mtn_desc_check. A template with irc_enable set
+adds the three checks of the Matane-MIMO Interface, section 11.2: the
+direction is uplink, span_length is 1 to 16, and covariance_base and
+span_stride are multiples of 64. With irc_enable clear these fields are not
+checked. Descriptor words 9 and 10 are decoded for every job and carried in
+the job context as covariance_base and span_stride.
 
 4. Early End
 ============
@@ -195,6 +206,8 @@ them as listed below.
    3      divergence       a group with divergent set
    4      fallback         a group with fallback set
    5      deadline flagged late under deadline_flag_only
+   6      covariance retry a group with cov_retried set
+   7      covariance fail  a group with cov_failed set
    ====== ================ ===================================================
 
 The group event of an uplink group comes from the demapper, and its
@@ -203,7 +216,27 @@ and Demapper Arithmetic, section 5.4). The group event of a downlink group
 comes from the precoder normalizer, and its flags.erased is set when any
 layer of the group is erased by the rule of the Matane-MIMO Interface,
 section 7.2. A failed group of either direction erases every layer, so it
-sets bit 2 as well as bit 1.
+sets bit 2 as well as bit 1. The demapper sets cov_retried and cov_failed
+from the covariance state of the group's span, so only the groups of an IRC
+job set bits 6 and 7.
+
+The scheduler also raises the events counted by the registers. Two of them
+belong to IRC and are listed below.
+
+.. table:: IRC events
+
+   ============= ============================================================
+   Event         Source
+   ============= ============================================================
+   cov_retry     cov_retry_i, passed on in the same cycle
+   cov_fallback  a group event with flags.cov_failed set
+   ============= ============================================================
+
+cov_retry_i comes from the covariance factor unit, one cycle for every
+restart of a span's factorization, and must arrive while a job is active or
+in its FINISH cycle, which an assertion checks. The scheduler takes the
+pulse rather than the registers, so that every event of the registers comes
+from one port (events_o).
 
 8. Status
 =========
