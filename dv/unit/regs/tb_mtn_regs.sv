@@ -37,6 +37,10 @@ module tb;
   localparam bit [11:0] AddrFailCount = 12'h050;
   localparam bit [11:0] AddrFallbackCount = 12'h054;
   localparam bit [11:0] AddrDeadlineCount = 12'h058;
+  localparam bit [11:0] AddrCovRetryCount = 12'h05C;
+  localparam bit [11:0] AddrCovFallbackCount = 12'h060;
+  localparam bit [11:0] AddrIrcLead = 12'h064;
+  localparam bit [11:0] AddrFactorLead = 12'h068;
 
   localparam int IrqJobDone = 0;
   localparam int IrqJobError = 1;
@@ -58,7 +62,9 @@ module tb;
   localparam bit [3:0] StatusFlushed = 4'd5;
   localparam int RetireBound = 20;
 
-  typedef bit [7:0][31:0] words_t;
+  localparam int TemplateWords = 9;
+
+  typedef bit [TemplateWords-1:0][31:0] words_t;
 
   typedef struct {
     bit [11:0] first;
@@ -71,6 +77,8 @@ module tb;
     bit [31:0] output_base;
     bit [31:0] output_stride;
     bit [31:0] report_base;
+    bit [31:0] covariance_base;
+    bit [31:0] span_stride;
   } desc_fields_t;
 
   // A record may have any status in allowed. runs is checked unless
@@ -138,6 +146,7 @@ module tb;
   logic                             output_done;
   logic                             group_event_valid;
   group_flags_t                     group_event_flags;
+  logic                             cov_retry;
 
   mtn_registers u_registers (
       .clk_i             (clk),
@@ -197,6 +206,7 @@ module tb;
       .output_done_i      (output_done),
       .group_event_valid_i(group_event_valid),
       .group_event_flags_i(group_event_flags),
+      .cov_retry_i        (cov_retry),
       .completion_valid_o (completion_valid),
       .completion_o       (completion),
       .status_o           (sched_status),
@@ -345,6 +355,31 @@ module tb;
     return flags;
   endfunction
 
+  // Covariance flags of an IRC job's group, by span. Tag bit 0 lets odd
+  // spans be retried and tag bit 1 lets every third span fail, so the
+  // tests choose the flags of a job by its tag.
+  function automatic group_flags_t irc_pattern(int group, job_ctx_t ctx);
+    group_flags_t flags;
+    int           span;
+    flags = group_pattern(group);
+    if (ctx.tmpl.irc_enable) begin
+      span              = group / ((ctx.tmpl.span_length == 0) ? 1 : int'(ctx.tmpl.span_length));
+      flags.cov_retried = ctx.tag[0] && (span % 2 == 1);
+      flags.cov_failed  = ctx.tag[1] && (span % 3 == 2);
+    end
+    return flags;
+  endfunction
+
+  // Covariance retry pulses at random while an IRC job runs or aborts,
+  // back to back at times
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_retry <= 1'b0;
+    end else begin
+      cov_retry <= running && job_ctx.tmpl.irc_enable && ($urandom_range(0, 3) == 0);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running           <= 1'b0;
@@ -390,7 +425,7 @@ module tb;
         dma_idle <= 1'b0;
         if (groups_sent < int'(job_ctx.group_count)) begin
           group_event_valid <= 1'b1;
-          group_event_flags <= group_pattern(groups_sent);
+          group_event_flags <= irc_pattern(groups_sent, job_ctx);
           groups_sent       <= groups_sent + 1;
           if (groups_sent == 1 && read_error_armed && job_ctx.tag == read_error_tag) begin
             read_error <= 1'b1;
@@ -434,6 +469,14 @@ module tb;
     words[5] = {16'h2000 + 16'(seed), 16'h0180 + 16'(seed)};
     words[6] = 32'h0000_0100 + 32'(seed * 3);
     words[7] = 32'hA500_0000 + 32'(seed);
+    // IRC off, with the other bits of word 8 set, which must be ignored
+    words[8] = {16'h3000 + 16'(seed), 3'(seed), 5'(seed), 7'(seed * 3), 1'b0};
+    return words;
+  endfunction
+
+  function automatic words_t irc_template(words_t words, bit [4:0] span_length,
+                                          bit [15:0] cov_load_step);
+    words[8] = {cov_load_step, 3'd0, span_length, 7'd0, 1'b1};
     return words;
   endfunction
 
@@ -450,6 +493,9 @@ module tb;
     desc.output_base   = 32'h3000_0000 + 32'(seed) * 32'h1_0000;
     desc.output_stride = 32'h0001_9980;
     desc.report_base   = 32'h4000_0000 + 32'(seed) * 32'h1_0000;
+    // Ten 1,024-byte spans of N = 16 apart
+    desc.covariance_base = 32'h5000_0000 + 32'(seed) * 32'h1_0000;
+    desc.span_stride     = 32'h0000_2800;
     return desc;
   endfunction
 
@@ -465,8 +511,10 @@ module tb;
     beat[223:192] = desc.output_base;
     beat[255:224] = desc.output_stride;
     beat[287:256] = desc.report_base;
+    beat[319:288] = desc.covariance_base;
+    beat[351:320] = desc.span_stride;
     // Reserved words carry junk, which must be ignored
-    beat[511:288] = {7{32'hDEAD_BEEF}};
+    beat[511:352] = {5{32'hDEAD_BEEF}};
     return beat;
   endfunction
 
@@ -477,11 +525,14 @@ module tb;
     int layers;
     int group_size;
     int mode;
+    int span_length;
     bit desc_ok;
+    bit irc_ok;
     antennas   = int'(tmpl[0][2:1]);
     layers     = int'(tmpl[0][7:3]);
     group_size = int'(tmpl[0][11:8]);
     mode       = int'(tmpl[0][14:12]);
+    span_length = int'(tmpl[8][12:8]);
     if (desc_addr[5:0] != 0) return 4'd1;
     if (desc_bad.exists(desc_addr)) return 4'd2;
     desc_ok = (desc.count >= 1) && (int'(desc.first) + int'(desc.count) <= 3276) &&
@@ -493,7 +544,10 @@ module tb;
               (antennas <= 2) && (layers >= 1) && (layers <= 16) &&
               (layers <= (16 << antennas)) && (group_size >= 2) && (group_size <= 12) &&
               (mode <= 3);
-    if (!desc_ok) return 4'd1;
+    irc_ok = !tmpl[8][0] ||
+             ((tmpl[0][0] == 1'b0) && (span_length >= 1) && (span_length <= 16) &&
+              (desc.covariance_base[5:0] == 0) && (desc.span_stride[5:0] == 0));
+    if (!desc_ok || !irc_ok) return 4'd1;
     if ((read_error_armed && tag == read_error_tag) ||
         (write_error_armed && tag == write_error_tag)) begin
       return 4'd2;
@@ -518,6 +572,8 @@ module tb;
   longint         model_failures = 0;
   longint         model_fallbacks = 0;
   longint         model_deadline_misses = 0;
+  longint         model_cov_retries = 0;
+  longint         model_cov_fallbacks = 0;
   longint         cycle = 0;
   longint         abort_access_cycle = -1;
   longint         abort_start_cycle = -1;
@@ -534,7 +590,7 @@ module tb;
   int             seen_groups;
   int             seen_retries;
   int             seen_failures;
-  bit       [4:0] seen_flags;
+  bit       [7:0] seen_flags;
 
   task automatic check_ctx(expect_t exp, job_ctx_t ctx);
     int groups;
@@ -571,6 +627,9 @@ module tb;
     check(ctx.tmpl.neumann_tau == exp.tmpl[5][31:16], "ctx neumann tau");
     check(ctx.tmpl.llr_scale == exp.tmpl[6][15:0], "ctx llr scale");
     check(ctx.tmpl.power_target == exp.tmpl[7], "ctx power target");
+    check(ctx.tmpl.irc_enable == exp.tmpl[8][0], "ctx irc enable");
+    check(ctx.tmpl.span_length == exp.tmpl[8][12:8], "ctx span length");
+    check(ctx.tmpl.cov_load_step == exp.tmpl[8][31:16], "ctx covariance load step");
     check(ctx.desc.first_subcarrier == exp.desc.first, "ctx first subcarrier");
     check(ctx.desc.subcarrier_count == exp.desc.count, "ctx subcarrier count");
     check(ctx.desc.symbol_count == exp.desc.symbols, "ctx symbols");
@@ -581,6 +640,8 @@ module tb;
     check(ctx.desc.output_base == exp.desc.output_base, "ctx output base");
     check(ctx.desc.output_stride == exp.desc.output_stride, "ctx output stride");
     check(ctx.desc.report_base == exp.desc.report_base, "ctx report base");
+    check(ctx.desc.covariance_base == exp.desc.covariance_base, "ctx covariance base");
+    check(ctx.desc.span_stride == exp.desc.span_stride, "ctx span stride");
     check(int'(ctx.antenna_count) == (16 << int'(exp.tmpl[0][2:1])), "ctx antenna count");
     check(int'(ctx.group_count) == groups, $sformatf(
           "ctx group count %0d exp %0d (K %0d S %0d)", ctx.group_count, groups, exp.desc.count, size
@@ -651,8 +712,12 @@ module tb;
         seen_flags[2] |= group_event_flags.failed;
         seen_flags[3] |= group_event_flags.divergent;
         seen_flags[4] |= group_event_flags.fallback;
+        seen_flags[6] |= group_event_flags.cov_retried;
+        seen_flags[7] |= group_event_flags.cov_failed;
         model_fallbacks += longint'(group_event_flags.fallback);
+        model_cov_fallbacks += longint'(group_event_flags.cov_failed);
       end
+      if (cov_retry) model_cov_retries++;
       if (completion_valid) begin
         expect_t        exp;
         int             index;
@@ -748,7 +813,7 @@ module tb;
   words_t templates[8];
 
   task automatic write_template(input int index, input words_t words, input bit commit = 1'b1);
-    for (int w = 0; w < 8; w++) begin
+    for (int w = 0; w < TemplateWords; w++) begin
       apb_write(12'(32'h100 + 64 * index + 4 * w), words[w]);
     end
     if (commit) begin
@@ -826,6 +891,8 @@ module tb;
     apb_expect(AddrFailCount, 32'(model_failures));
     apb_expect(AddrFallbackCount, 32'(model_fallbacks));
     apb_expect(AddrDeadlineCount, 32'(model_deadline_misses));
+    apb_expect(AddrCovRetryCount, 32'(model_cov_retries));
+    apb_expect(AddrCovFallbackCount, 32'(model_cov_fallbacks));
   endtask
 
   // ===========================================================================
@@ -890,14 +957,20 @@ module tb;
     apb_expect(AddrFailCount, 32'h0);
     apb_expect(AddrFallbackCount, 32'h0);
     apb_expect(AddrDeadlineCount, 32'h0);
+    apb_expect(AddrCovRetryCount, 32'h0);
+    apb_expect(AddrCovFallbackCount, 32'h0);
+    apb_expect(AddrIrcLead, {16'd936, 16'd1600});
+    apb_expect(AddrFactorLead, 32'd256);
     for (int t = 0; t < 8; t++) begin
-      for (int w = 0; w < 8; w++) begin
+      for (int w = 0; w < TemplateWords; w++) begin
         apb_expect(12'(32'h100 + 64 * t + 4 * w), 32'h0);
       end
     end
     check(
         ctrl.sample_lead == 16'd208 && ctrl.estimate_lead_cholesky == 16'd1400 &&
-          ctrl.estimate_lead_neumann == 16'd736 && !ctrl.drain && !ctrl.quiesce,
+          ctrl.estimate_lead_neumann == 16'd736 && ctrl.irc_lead_cholesky == 16'd1600 &&
+          ctrl.irc_lead_neumann == 16'd936 && ctrl.factor_lead == 16'd256 && !ctrl.drain &&
+          !ctrl.quiesce,
         "ctrl reset values");
     check(!irq, "irq low after reset");
     $display("[%0t] reset values done", $time);
@@ -918,19 +991,24 @@ module tb;
         AddrRetryCount,
         AddrFailCount,
         AddrFallbackCount,
-        AddrDeadlineCount
+        AddrDeadlineCount,
+        AddrCovRetryCount,
+        AddrCovFallbackCount
     };
     bit [11:0] unmapped[] = '{
-        12'h05C,
+        12'h06C,
+        12'h070,
+        12'h07C,
         12'h080,
         12'h0FC,
         12'h001,
         12'h00A,
+        12'h066,
         12'h102,
-        12'h120,
+        12'h122,
         12'h124,
         12'h138,
-        12'h2E0,
+        12'h2E4,
         12'h2F8,
         12'h300,
         12'h3C0,
@@ -947,8 +1025,23 @@ module tb;
     apb_expect(AddrEstLead, 32'h0BCD_0123);
     check(ctrl.estimate_lead_cholesky == 16'h0123 && ctrl.estimate_lead_neumann == 16'h0BCD,
           "estimate leads reach ctrl");
+    apb_write(AddrIrcLead, 32'hFEDC_0BA9);
+    apb_expect(AddrIrcLead, 32'hFEDC_0BA9);
+    check(ctrl.irc_lead_cholesky == 16'h0BA9 && ctrl.irc_lead_neumann == 16'hFEDC,
+          "IRC leads reach ctrl");
+    apb_write(AddrFactorLead, 32'h8765_4321);
+    apb_expect(AddrFactorLead, 32'h0000_4321);
+    check(ctrl.factor_lead == 16'h4321, "factor lead reaches ctrl");
+    check(ctrl.sample_lead == 16'hABCD && ctrl.estimate_lead_cholesky == 16'h0123 &&
+          ctrl.estimate_lead_neumann == 16'h0BCD, "other leads kept");
     apb_write(AddrSampleLead, 32'd208);
     apb_write(AddrEstLead, {16'd736, 16'd1400});
+    apb_write(AddrIrcLead, {16'd936, 16'd1600});
+    apb_write(AddrFactorLead, 32'd256);
+    apb_expect(AddrIrcLead, {16'd936, 16'd1600});
+    apb_expect(AddrFactorLead, 32'd256);
+    check(ctrl.irc_lead_cholesky == 16'd1600 && ctrl.irc_lead_neumann == 16'd936 &&
+          ctrl.factor_lead == 16'd256, "IRC and factor leads restored");
     apb_write(AddrPushConfig, 32'hFFFF_FFFF);
     apb_expect(AddrPushConfig, 32'hFFFF_0007);
     apb_write(AddrPushConfig, 32'hBEEF_0005);
@@ -974,6 +1067,8 @@ module tb;
     apb_expect(AddrVersion, 32'h0001_0000);
     apb_expect(AddrCplCount, 32'h0);
     apb_expect(AddrJobCount, 32'h0);
+    apb_expect(AddrCovRetryCount, 32'h0);
+    apb_expect(AddrCovFallbackCount, 32'h0);
 
     // Write-only registers refuse reads
     apb_read(AddrCplPop, data, 1'b1);
@@ -992,6 +1087,8 @@ module tb;
     end
     apb_expect(12'h100, 32'h0);
     apb_expect(12'h11C, 32'h0);
+    apb_expect(12'h120, 32'h0);
+    apb_expect(12'h2E0, 32'h0);
 
     // Pop of an empty FIFO
     apb_write(AddrCplPop, 32'h0, 1'b1);
@@ -999,14 +1096,16 @@ module tb;
 
     // Staging words read back as written
     for (int t = 0; t < 8; t++) begin
-      for (int w = 0; w < 8; w++) begin
-        apb_write(12'(32'h100 + 64 * t + 4 * w), {8'(t), 8'(w), 16'hA55A ^ 16'(t * 8 + w)});
+      for (int w = 0; w < TemplateWords; w++) begin
+        apb_write(12'(32'h100 + 64 * t + 4 * w), {8'(t), 8'(w), 16'hA55A ^ 16'(t * 16 + w)});
       end
     end
     for (int t = 0; t < 8; t++) begin
-      for (int w = 0; w < 8; w++) begin
-        apb_expect(12'(32'h100 + 64 * t + 4 * w), {8'(t), 8'(w), 16'hA55A ^ 16'(t * 8 + w)});
+      for (int w = 0; w < TemplateWords; w++) begin
+        apb_expect(12'(32'h100 + 64 * t + 4 * w), {8'(t), 8'(w), 16'hA55A ^ 16'(t * 16 + w)});
       end
+      apb_write(12'(32'h100 + 64 * t + 32), 32'hFFFF_FFFF);
+      apb_expect(12'(32'h100 + 64 * t + 32), 32'hFFFF_FFFF);
     end
     $display("[%0t] register access done", $time);
   endtask
@@ -1270,6 +1369,154 @@ module tb;
     apb_write(AddrIrqStatus, IrqAll);
     check_counters();
     $display("[%0t] descriptor checks done", $time);
+  endtask
+
+  // Template word 8, the IRC checks of descriptor words 9 and 10, the
+  // covariance flags of the record and the covariance counters
+  task automatic test_irc();
+    desc_fields_t        base;
+    desc_fields_t        desc;
+    words_t              plain;
+    words_t              good;
+    words_t              bad;
+    int                  tag;
+    int                  combos    [4];
+    bit           [31:0] w0;
+    bit           [31:0] w1;
+    bit           [31:0] w2;
+    tag   = 32'hF000;
+    plain = make_template(2'd0, 5'd4, 4'd3, 32'h0000_00E4, 150);
+    good  = irc_template(plain, 5'd8, 16'h1234);
+    base  = make_desc(10, 60, 2, 150);
+    write_template(4, good);
+    apb_expect(12'h220, {16'h1234, 3'd0, 5'd8, 7'd0, 1'b1});
+    apb_write(AddrIrqStatus, IrqAll);
+
+    // Descriptor and template fields of IRC, each failing alone, and limits
+    // that pass
+    for (int c = 0; c < 12; c++) begin
+      desc = base;
+      bad  = good;
+      unique case (c)
+        0:  bad[8][12:8] = 5'd0;
+        1:  bad[8][12:8] = 5'd17;
+        2:  bad[8][12:8] = 5'd31;
+        3:  bad[0][0] = 1'b1;
+        4:  desc.covariance_base[5] = 1'b1;
+        5:  desc.covariance_base[0] = 1'b1;
+        6:  desc.span_stride[3] = 1'b1;
+        7:  desc.span_stride[5] = 1'b1;
+        8:  bad[8][12:8] = 5'd1;
+        9:  bad[8][12:8] = 5'd16;
+        10: begin
+          desc.covariance_base = 32'h0;
+          desc.span_stride     = 32'h0;
+        end
+        11: begin
+          desc.covariance_base = 32'hFFFF_FFC0;
+          desc.span_stride     = 32'hFFFF_FFC0;
+        end
+      endcase
+      write_template(5, bad);
+      push_job(5, 16'(tag++), desc, next_desc_addr());
+    end
+    wait_idle();
+    check(record_status[16'hF000] == StatusDescError && record_status[16'hF003] == StatusDescError &&
+          record_status[16'hF004] == StatusDescError && record_status[16'hF008] == StatusOk &&
+          record_status[16'hF009] == StatusOk, "IRC checks");
+    apb_expect(AddrIrqStatus, (32'h1 << IrqDescError) | (32'h1 << IrqJobError),
+               (32'h1 << IrqDescError) | (32'h1 << IrqJobError));
+    pop_all(12);
+
+    // With IRC off the same faults are ignored
+    for (int c = 0; c < 4; c++) begin
+      desc = base;
+      bad  = plain;
+      unique case (c)
+        0: bad[8][12:8] = 5'd0;
+        1: bad[8][12:8] = 5'd31;
+        2: begin
+          bad[0][0]            = 1'b1;
+          desc.covariance_base = 32'h0000_0021;
+        end
+        3: begin
+          desc.covariance_base = 32'h1234_5678;
+          desc.span_stride     = 32'h0000_0004;
+        end
+      endcase
+      write_template(5, bad);
+      push_job(5, 16'(tag++), desc, next_desc_addr());
+    end
+
+    // An IRC job runs in every inverse mode and still fails the checks of
+    // the plain job
+    for (int mode = 0; mode < 4; mode++) begin
+      bad          = good;
+      bad[0][14:12] = 3'(mode);
+      write_template(5, bad);
+      push_job(5, 16'(tag++), base, next_desc_addr());
+    end
+    bad          = good;
+    bad[0][11:8] = 4'd13;
+    write_template(5, bad);
+    push_job(5, 16'(tag++), base, next_desc_addr());
+    desc                = base;
+    desc.sample_base[4] = 1'b1;
+    push_job(4, 16'(tag++), desc, next_desc_addr());
+    wait_idle();
+    pop_all(10);
+
+    // Record flags 6 and 7 by the tag's choice of retried and failed spans,
+    // with spans of one, three and sixteen groups
+    apb_write(AddrIrqStatus, IrqAll);
+    combos = '{default: 0};
+    for (int length = 0; length < 3; length++) begin
+      bit [4:0] span_length;
+      span_length = (length == 0) ? 5'd1 : ((length == 1) ? 5'd3 : 5'd16);
+      write_template(6, irc_template(plain, span_length, 16'(length)));
+      for (int choice = 0; choice < 4; choice++) begin
+        push_job(6, 16'(16'hF100 + 16 * length + choice), make_desc(0, 12'(60 + 30 * length), 1,
+                                                                    151), next_desc_addr());
+      end
+    end
+    // A plain job beside them never carries the flags
+    write_template(5, plain);
+    push_job(5, 16'hF1F3, base, next_desc_addr());
+    wait_idle();
+    for (int i = 0; i < 13; i++) begin
+      pop_record(w0, w1, w2);
+      if (w0[15:0] != 16'hF1F3) begin
+        combos[w0[27:26]]++;
+      end
+      check(w0[19:16] == StatusOk, $sformatf("tag %h status %0d", w0[15:0], w0[19:16]));
+      if (w0[1:0] == 2'b00 || w0[15:0] == 16'hF1F3) begin
+        check(w0[27:26] == 2'b00, $sformatf("tag %h without covariance flags", w0[15:0]));
+      end
+    end
+    foreach (combos[i]) begin
+      check(combos[i] > 0, $sformatf("record with covariance flags %02b seen", i));
+    end
+    check_counters();
+    check(model_cov_retries > 0 && model_cov_fallbacks > 0, "covariance counters moved");
+
+    // Retries keep counting while an IRC job is aborted, and its record
+    // keeps the flags of its groups
+    hold_jobs = 1'b1;
+    write_template(6, irc_template(plain, 5'd2, 16'h0001));
+    push_job(6, 16'hF203, make_desc(0, 60, 1, 152), next_desc_addr(), 1'b0, 0, allow(
+             StatusAborted));
+    wait_running(16'hF203);
+    wait (groups_sent == int'(job_ctx.group_count));
+    repeat (30) @(posedge clk);
+    apb_write(AddrAbort, 32'h0000_F203);
+    hold_jobs = 1'b0;
+    wait_idle();
+    pop_record(w0, w1, w2);
+    check(w0[19:16] == StatusAborted && w0[27:26] == 2'b11, $sformatf("aborted IRC record %h", w0));
+    apb_write(AddrIrqStatus, IrqAll);
+    check_counters();
+    $display("[%0t] IRC fields and counters done, %0d retry pulses, %0d failed-span groups", $time,
+             model_cov_retries, model_cov_fallbacks);
   endtask
 
   task automatic test_geometry();
@@ -1635,6 +1882,8 @@ module tb;
     force u_registers.failure_count_q = 32'hFFFF_FFF0;
     force u_registers.fallback_count_q = 32'hFFFF_FFFE;
     force u_registers.deadline_miss_count_q = 32'hFFFF_FFFE;
+    force u_registers.cov_retry_count_q = 32'hFFFF_FFF0;
+    force u_registers.cov_fallback_count_q = 32'hFFFF_FFFE;
     @(posedge clk);
     release u_registers.job_count_q;
     release u_registers.error_count_q;
@@ -1642,6 +1891,10 @@ module tb;
     release u_registers.failure_count_q;
     release u_registers.fallback_count_q;
     release u_registers.deadline_miss_count_q;
+    release u_registers.cov_retry_count_q;
+    release u_registers.cov_fallback_count_q;
+    write_template(2, irc_template(make_template(2'd0, 5'd2, 4'd2, 32'h0, 133), 5'd1, 16'h0040));
+    push_job(2, 16'hE033, make_desc(0, 3276, 1, 133), next_desc_addr());
     for (int i = 0; i < 3; i++) begin
       push_job(0, 16'(16'hE000 + i), make_desc(0, 3276, 14, 130), next_desc_addr());
       push_job(3, 16'(16'hE010 + i), make_desc(0, 8, 1, 131), next_desc_addr() + 32'h20);
@@ -1649,13 +1902,15 @@ module tb;
                StatusDeadline), 0);
     end
     wait_idle();
-    pop_all(9);
+    pop_all(10);
     apb_expect(AddrJobCount, 32'hFFFF_FFFF);
     apb_expect(AddrErrorCount, 32'hFFFF_FFFF);
     apb_expect(AddrRetryCount, 32'hFFFF_FFFF);
     apb_expect(AddrFailCount, 32'hFFFF_FFFF);
     apb_expect(AddrFallbackCount, 32'hFFFF_FFFF);
     apb_expect(AddrDeadlineCount, 32'hFFFF_FFFF);
+    apb_expect(AddrCovRetryCount, 32'hFFFF_FFFF);
+    apb_expect(AddrCovFallbackCount, 32'hFFFF_FFFF);
     apb_write(AddrIrqStatus, IrqAll);
     $display("[%0t] counter saturation done", $time);
   endtask
@@ -1682,6 +1937,8 @@ module tb;
     model_failures        = 0;
     model_fallbacks       = 0;
     model_deadline_misses = 0;
+    model_cov_retries     = 0;
+    model_cov_fallbacks   = 0;
     hold_jobs             = 1'b0;
     foreach (templates[t]) templates[t] = '0;
     repeat (3) @(posedge clk);
@@ -1714,6 +1971,7 @@ module tb;
     test_full_queue();
     test_reservation();
     test_desc_checks();
+    test_irc();
     test_geometry();
     test_bus_errors();
     test_quiesce_drain();
