@@ -233,7 +233,7 @@ task automatic test_template_commit();
   staged.template_words(words);
   foreach (words[w]) u_apb.write(base + 4 * w, words[w]);
   foreach (words[w]) u_apb.expect_read(base + 4 * w, words[w]);
-  u_apb.read_refused(base + 4 * 8);
+  u_apb.read_refused(base + 4 * 9);
   u_apb.read_refused(base + 4 * TemplateCommitWord);
   push_accepted(third);
 
