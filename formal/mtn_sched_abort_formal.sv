@@ -29,7 +29,8 @@ module mtn_sched_abort_formal
   input  logic                    write_error_i,
   input  logic                    output_done_i,
   input  logic                    group_event_valid_i,
-  input  group_flags_t            group_event_flags_i
+  input  group_flags_t            group_event_flags_i,
+  input  logic                    cov_retry_i
 );
 
   logic          first_cycle_q = 1'b1;
@@ -106,6 +107,7 @@ module mtn_sched_abort_formal
     .output_done_i      (output_done_i),
     .group_event_valid_i(group_event_valid_i),
     .group_event_flags_i(group_event_flags_i),
+    .cov_retry_i        (cov_retry_i),
     .completion_valid_o (completion_valid),
     .completion_o       (completion),
     .status_o           (status),
@@ -148,7 +150,7 @@ module mtn_sched_abort_formal
   errors_in_job : assume property (@(posedge clk_i) disable iff (!rst_ni)
                                    !(read_error_i || write_error_i) || job_active);
   events_in_job : assume property (@(posedge clk_i) disable iff (!rst_ni)
-                                   !(output_done_i || group_event_valid_i) ||
+                                   !(output_done_i || group_event_valid_i || cov_retry_i) ||
                                    job_active || completion_valid);
 
   // ===========================================================================
