@@ -295,6 +295,10 @@ by the read and every later record sets JOB_DONE again.
    0x050    FAILURE_COUNT       RO   failed groups since reset
    0x054    FALLBACK_COUNT      RO   groups that fell back since reset
    0x058    DEADLINE_MISS_COUNT RO   expired jobs since reset
+   0x05C    COV_RETRY_COUNT     RO   covariance factor restarts (section 11.6)
+   0x060    COV_FALLBACK_COUNT  RO   groups of failed spans (section 11.6)
+   0x064    IRC_LEAD            RW   estimate leads of IRC jobs (section 11.6)
+   0x068    FACTOR_LEAD         RW   L^-1 lead of IRC jobs (section 11.6)
    0x100    TEMPLATE0           RW   template 0, 16 words
    ...
    0x2C0    TEMPLATE7           RW   template 7, 16 words
@@ -424,7 +428,8 @@ The events counted by the counters are listed below.
 
 Template t occupies 16 words at 0x100 + 64t. Words 0 to 7 are the staging
 copy and read back as written. A write to word 15 (COMMIT) copies the staging
-copy to the live copy. Words 8 to 14 are unmapped.
+copy to the live copy. Word 8 holds the fields of interference-rejection
+combining (section 11.2), and words 9 to 14 are unmapped.
 
 .. table:: Template words
 
