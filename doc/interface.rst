@@ -426,7 +426,7 @@ The events counted by the counters are listed below.
 5.1 Template words
 ------------------
 
-Template t occupies 16 words at 0x100 + 64t. Words 0 to 7 are the staging
+Template t occupies 16 words at 0x100 + 64t. Words 0 to 8 are the staging
 copy and read back as written. A write to word 15 (COMMIT) copies the staging
 copy to the live copy. Word 8 holds the fields of interference-rejection
 combining (section 11.2), and words 9 to 14 are unmapped.
