@@ -61,6 +61,14 @@ module mtn_dma
     input  logic      est_ready_i,
     input  logic      hslot_release_i,
 
+    // Covariance stream and factor progress
+    output logic                              cov_valid_o,
+    output cov_beat_t                         cov_o,
+    input  logic                              cov_ready_i,
+    input  logic      [           SeqWidth:0] cov_taken_i,
+    input  logic      [           SeqWidth:0] linv_ready_i,
+    input  logic      [CovRemainingWidth-1:0] factor_remaining_i,
+
     // Sample stream
     output logic                     smp_valid_o,
     output logic  [AxiDataWidth-1:0] smp_data_o,
@@ -139,12 +147,15 @@ module mtn_dma
   );
 
   // ===========================================================================
-  // Estimate and descriptor path
+  // Estimate, covariance and descriptor path
   // ===========================================================================
 
   logic                          estimate_req_valid;
   read_req_t                     estimate_req;
   logic                          estimate_req_ready;
+  logic                          cov_req_valid;
+  read_req_t                     cov_req;
+  logic                          cov_req_ready;
   logic                          engine1_req_valid;
   read_req_t                     engine1_req;
   logic                          engine1_req_ready;
@@ -159,33 +170,50 @@ module mtn_dma
   logic                          estimate_read_error;
 
   mtn_estimate_walker u_estimate_walker (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_start_i    (job_start_i),
-      .job_clear_i    (job_clear_i),
-      .job_ctx_i      (job_ctx_i),
-      .ctrl_i         (ctrl_i),
-      .pace_i         (pace_i),
-      .hslot_release_i(hslot_release_i),
-      .req_valid_o    (estimate_req_valid),
-      .req_o          (estimate_req),
-      .req_ready_i    (estimate_req_ready)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_start_i       (job_start_i),
+      .job_clear_i       (job_clear_i),
+      .job_ctx_i         (job_ctx_i),
+      .ctrl_i            (ctrl_i),
+      .pace_i            (pace_i),
+      .hslot_release_i   (hslot_release_i),
+      .linv_ready_i      (linv_ready_i),
+      .factor_remaining_i(factor_remaining_i),
+      .req_valid_o       (estimate_req_valid),
+      .req_o             (estimate_req),
+      .req_ready_i       (estimate_req_ready)
   );
 
-  // Descriptor fetch goes ahead of estimate bursts
+  mtn_covariance_walker u_covariance_walker (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_start_i(job_start_i),
+      .job_clear_i(job_clear_i),
+      .job_ctx_i  (job_ctx_i),
+      .cov_taken_i(cov_taken_i),
+      .req_valid_o(cov_req_valid),
+      .req_o      (cov_req),
+      .req_ready_i(cov_req_ready)
+  );
+
+  // Descriptor fetch goes first, then covariance bursts, then estimates
   always_comb begin
     if (desc_req_valid_i) begin
       engine1_req.addr  = desc_req_addr_i;
       engine1_req.beats = BurstBeatsWidth'(1);
       engine1_req.kind  = READ_DESCRIPTOR;
+    end else if (cov_req_valid) begin
+      engine1_req = cov_req;
     end else begin
       engine1_req = estimate_req;
     end
   end
 
-  assign engine1_req_valid  = desc_req_valid_i || estimate_req_valid;
+  assign engine1_req_valid  = desc_req_valid_i || cov_req_valid || estimate_req_valid;
   assign desc_req_ready_o   = desc_req_valid_i && engine1_req_ready;
-  assign estimate_req_ready = !desc_req_valid_i && engine1_req_ready;
+  assign cov_req_ready      = !desc_req_valid_i && engine1_req_ready;
+  assign estimate_req_ready = !desc_req_valid_i && !cov_req_valid && engine1_req_ready;
 
   mtn_read_engine #(
       .RobDepth(Rob1Depth),
@@ -220,7 +248,15 @@ module mtn_dma
   assign desc_rsp_data_o  = engine1_data;
   assign desc_rsp_error_o = engine1_error;
   assign est_valid_o      = engine1_valid && (engine1_kind == READ_DATA);
-  assign engine1_ready    = (engine1_kind == READ_DESCRIPTOR) || est_ready_i;
+  assign cov_valid_o      = engine1_valid && (engine1_kind == READ_COVARIANCE);
+
+  always_comb begin
+    case (engine1_kind)
+      READ_DESCRIPTOR: engine1_ready = 1'b1;
+      READ_COVARIANCE: engine1_ready = cov_ready_i;
+      default:         engine1_ready = est_ready_i;
+    endcase
+  end
 
   // ===========================================================================
   // Estimate beat tags
@@ -235,6 +271,7 @@ module mtn_dma
   assign est_o.seq  = est_seq_q;
   assign est_o.row  = est_row_q;
   assign est_o.last = (est_row_q == est_last_row_q);
+  assign est_o.irc  = '0;
   assign est_o.data = beat16_t'(engine1_data);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,6 +293,43 @@ module mtn_dma
         est_row_q <= '0;
       end else begin
         est_row_q <= est_row_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Covariance beat tags
+  // ===========================================================================
+
+  logic [     SeqWidth-1:0] cov_span_q;
+  logic [CovBeatsWidth-1:0] cov_beat_q;
+  logic [CovBeatsWidth-1:0] cov_last_beat_q;
+  logic                     cov_fire;
+
+  assign cov_fire   = cov_valid_o && cov_ready_i;
+  assign cov_o.span = cov_span_q;
+  assign cov_o.last = (cov_beat_q == cov_last_beat_q);
+  assign cov_o.data = beat16_t'(engine1_data);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cov_span_q      <= '0;
+      cov_beat_q      <= '0;
+      cov_last_beat_q <= '0;
+    end else if (job_clear_i) begin
+      cov_span_q      <= '0;
+      cov_beat_q      <= '0;
+      cov_last_beat_q <= '0;
+    end else if (job_start_i) begin
+      cov_span_q      <= '0;
+      cov_beat_q      <= '0;
+      cov_last_beat_q <= cov_span_beats(job_ctx_i.antenna_count) - 1'b1;
+    end else if (cov_fire) begin
+      if (cov_o.last) begin
+        cov_span_q <= cov_span_q + 1'b1;
+        cov_beat_q <= '0;
+      end else begin
+        cov_beat_q <= cov_beat_q + 1'b1;
       end
     end
   end
@@ -297,7 +371,8 @@ module mtn_dma
   // Status
   // ===========================================================================
 
-  // Read errors are flagged as the beat arrives, not when it is consumed
+  // Read errors are flagged as the beat arrives, not when it is consumed.
+  // Covariance beats count as estimates.
   assign read_error_o = sample_read_error || estimate_read_error;
   assign idle_o       = sample_idle && estimate_idle && write_idle_o;
   assign abort_done_o = sample_quiet && estimate_quiet && write_quiet;
@@ -314,7 +389,10 @@ module mtn_dma
   `MTN_ASSERT_HANDSHAKE(dma_est, est_valid_o, est_ready_i || job_clear_i, est_o)
   `MTN_ASSERT_HANDSHAKE(dma_smp, smp_valid_o, smp_ready_i || job_clear_i, smp_data_o)
   `MTN_ASSERT_HANDSHAKE(dma_desc_req, desc_req_valid_i, desc_req_ready_o, desc_req_addr_i)
+  `MTN_ASSERT_HANDSHAKE(dma_cov, cov_valid_o, cov_ready_i || job_clear_i, cov_o)
   `MTN_ASSERT_KNOWN(dma_est_valid_known, est_valid_o)
+  `MTN_ASSERT_KNOWN(dma_cov_valid_known, cov_valid_o)
+  `MTN_ASSERT(dma_cov_in_irc, cov_valid_o |-> job_ctx_i.tmpl.irc_enable)
   `MTN_ASSERT_KNOWN(dma_smp_valid_known, smp_valid_o)
   `MTN_ASSERT_KNOWN(dma_desc_rsp_valid_known, desc_rsp_valid_o)
   `MTN_ASSERT(dma_desc_aligned, desc_req_valid_i |-> (desc_req_addr_i[BeatShift-1:0] == '0))
@@ -327,5 +405,6 @@ module mtn_dma
   `MTN_ASSERT(dma_no_desc_in_abort, job_abort_i |-> !desc_req_valid_i)
   `MTN_ASSERT(dma_start_inactive, job_start_i |-> !job_active_i || $past(!job_active_i))
   `MTN_COVER(dma_desc_fetch, desc_rsp_valid_o)
+  `MTN_COVER(dma_cov_before_estimate, cov_req_valid && estimate_req_valid)
 
 endmodule

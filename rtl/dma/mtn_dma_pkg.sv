@@ -19,6 +19,7 @@ package mtn_dma_pkg;
   localparam int unsigned ChunkBeatsWidth = 7;
   localparam int unsigned GroupBeatsWidth = 10;
   localparam int unsigned BeatIndexWidth = 24;
+  localparam int unsigned CovBeatsWidth = 8;
 
   localparam logic [AntennaIndexWidth:0] Antennas32 = 32;
   localparam logic [AntennaIndexWidth:0] Antennas64 = 64;
@@ -42,9 +43,10 @@ package mtn_dma_pkg;
   // Read request from a walker or the descriptor port
   // ===========================================================================
 
-  typedef enum logic {
-    READ_DATA       = 1'b0,
-    READ_DESCRIPTOR = 1'b1
+  typedef enum logic [1:0] {
+    READ_DATA       = 2'd0,
+    READ_DESCRIPTOR = 2'd1,
+    READ_COVARIANCE = 2'd2
   } read_kind_e;
 
   typedef struct packed {
@@ -87,6 +89,15 @@ package mtn_dma_pkg;
       limit = ChunkBeatsWidth'(AxiMaxBurst);
     end
     return BurstBeatsWidth'(limit);
+  endfunction
+
+  // Covariance beats of one span, the lower triangle in rows of whole beats
+  function automatic logic [CovBeatsWidth-1:0] cov_span_beats(logic [AntennaIndexWidth:0] antennas);
+    case (antennas)
+      Antennas32: return CovBeatsWidth'(48);
+      Antennas64: return CovBeatsWidth'(160);
+      default:    return CovBeatsWidth'(16);
+    endcase
   endfunction
 
 endpackage

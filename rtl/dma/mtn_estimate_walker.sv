@@ -1,6 +1,6 @@
 // =============================================================================
 // mtn_estimate_walker.sv
-// Channel-estimate burst walker with H-slot limit
+// Channel-estimate burst walker with slot and span gating
 // =============================================================================
 
 `include "mtn_assert.svh"
@@ -21,6 +21,10 @@ module mtn_estimate_walker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     hslot_release_i,
 
+    // Factor progress of the covariance unit
+    input logic [           SeqWidth:0] linv_ready_i,
+    input logic [CovRemainingWidth-1:0] factor_remaining_i,
+
     output logic      req_valid_o,
     output read_req_t req_o,
     input  logic      req_ready_i
@@ -33,6 +37,7 @@ module mtn_estimate_walker
   typedef struct packed {
     logic                       active;
     logic                       neumann_lead;
+    logic                       irc;
     logic [SeqWidth-1:0]        group;
     logic [SeqWidth-1:0]        last_group;
     logic [AxiAddrWidth-1:0]    group_addr;
@@ -42,6 +47,9 @@ module mtn_estimate_walker
     logic [ChunkBeatsWidth-1:0] rows;
     logic [GroupBeatsWidth-1:0] group_beats;
     logic [BeatIndexWidth-1:0]  first_beat;
+    logic [SeqWidth-1:0]        span;
+    logic [SpanLengthWidth-1:0] span_group;
+    logic [SpanLengthWidth-1:0] span_last_group;
   } walk_t;
 
   localparam walk_t WalkIdle = '0;
@@ -55,6 +63,9 @@ module mtn_estimate_walker
   logic                        starting_q;
   logic  [ChunkBeatsWidth-1:0] start_chunk_beats_q;
   logic  [    SymbolWidth-1:0] start_symbols_q;
+  logic  [         SeqWidth:0] linv_ready_q;
+  logic                        factor_near_q;
+  logic                        span_opened_q;
 
   logic  [ChunkBeatsWidth-1:0] start_chunk_beats;
   logic                        start_neumann;
@@ -62,6 +73,9 @@ module mtn_estimate_walker
   logic                        group_end;
   logic                        group_start;
   logic                        spaced;
+  logic                        span_open;
+  logic                        span_end;
+  logic                        factored;
   logic                        accept;
   logic  [      LeadWidth-1:0] lead;
   logic  [         SeqWidth:0] groups_held;
@@ -85,7 +99,14 @@ module mtn_estimate_walker
                          ((job_ctx_i.tmpl.inverse_mode == INV_NEUMANN) ||
                           (job_ctx_i.tmpl.inverse_mode == INV_MATCHED));
 
-  assign lead = walk_q.neumann_lead ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
+  always_comb begin
+    if (walk_q.irc) begin
+      lead = walk_q.neumann_lead ? ctrl_i.irc_lead_neumann : ctrl_i.irc_lead_cholesky;
+    end else begin
+      lead = walk_q.neumann_lead ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
+    end
+  end
+
   assign groups_held = {1'b0, walk_q.group} - released_q;
 
   assign beats = burst_beats(walk_q.burst_addr[BeatShift+:PageBeatWidth], walk_q.remain);
@@ -94,7 +115,16 @@ module mtn_estimate_walker
   assign group_start = (walk_q.remain == walk_q.rows);
   assign spaced = !group_start || (spacing_q == '0);
 
-  assign req_valid_o = walk_q.active && slot_free_q && spaced &&
+  // A group of an IRC job starts once its span's L^-1 is ready or due
+  // within the factor lead. The span stays open until its last group has
+  // been issued, so that a restart of the factorization never withdraws a
+  // request.
+  assign span_open = span_opened_q || ({1'b0, walk_q.span} < linv_ready_q) ||
+                     (({1'b0, walk_q.span} == linv_ready_q) && factor_near_q);
+  assign span_end = group_end && (walk_q.span_group == walk_q.span_last_group);
+  assign factored = !walk_q.irc || !group_start || span_open;
+
+  assign req_valid_o = walk_q.active && slot_free_q && spaced && factored &&
                        ({1'b0, walk_q.first_beat} < beat_limit_q);
   assign req_o.addr = walk_q.burst_addr;
   assign req_o.beats = beats;
@@ -143,6 +173,29 @@ module mtn_estimate_walker
     end
   end
 
+  // Factor progress, registered like the pacing inputs. Both counts are
+  // taken in the same cycle, because the remaining cycles belong to the
+  // span that linv_ready_i names. An all-ones count means that span is not
+  // being factored and never opens it, even at a FACTOR_LEAD of all ones,
+  // because its estimates would then sit in the reorder buffer ahead of
+  // the covariance they wait for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      linv_ready_q  <= '0;
+      factor_near_q <= 1'b0;
+      span_opened_q <= 1'b0;
+    end else if (job_clear_i || job_start_i) begin
+      linv_ready_q  <= '0;
+      factor_near_q <= 1'b0;
+      span_opened_q <= 1'b0;
+    end else begin
+      span_opened_q <= span_open && !(accept && span_end);
+      linv_ready_q <= linv_ready_i;
+      factor_near_q <= (factor_remaining_i != '1) &&
+                       (factor_remaining_i <= CovRemainingWidth'(ctrl_i.factor_lead));
+    end
+  end
+
   // ===========================================================================
   // Walk
   // ===========================================================================
@@ -172,17 +225,21 @@ module mtn_estimate_walker
     end else if (job_clear_i) begin
       walk_q <= WalkIdle;
     end else if (job_start_i) begin
-      walk_q.active       <= (job_ctx_i.group_count != '0);
-      walk_q.neumann_lead <= start_neumann;
-      walk_q.group        <= '0;
-      walk_q.last_group   <= job_ctx_i.group_count - 1'b1;
-      walk_q.group_addr   <= job_ctx_i.desc.estimate_base;
-      walk_q.burst_addr   <= job_ctx_i.desc.estimate_base;
-      walk_q.stride       <= job_ctx_i.desc.group_stride;
-      walk_q.remain       <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      walk_q.rows         <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
-      walk_q.group_beats  <= '0;
-      walk_q.first_beat   <= '0;
+      walk_q.active          <= (job_ctx_i.group_count != '0);
+      walk_q.neumann_lead    <= start_neumann;
+      walk_q.irc             <= job_ctx_i.tmpl.irc_enable;
+      walk_q.group           <= '0;
+      walk_q.last_group      <= job_ctx_i.group_count - 1'b1;
+      walk_q.group_addr      <= job_ctx_i.desc.estimate_base;
+      walk_q.burst_addr      <= job_ctx_i.desc.estimate_base;
+      walk_q.stride          <= job_ctx_i.desc.group_stride;
+      walk_q.remain          <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.rows            <= ChunkBeatsWidth'(job_ctx_i.antenna_count);
+      walk_q.group_beats     <= '0;
+      walk_q.first_beat      <= '0;
+      walk_q.span            <= '0;
+      walk_q.span_group      <= '0;
+      walk_q.span_last_group <= job_ctx_i.tmpl.span_length - 1'b1;
     end else if (starting_q) begin
       walk_q.group_beats <= GroupBeatsWidth'(start_chunk_beats_q) *
                             GroupBeatsWidth'(start_symbols_q);
@@ -193,6 +250,12 @@ module mtn_estimate_walker
         walk_q.burst_addr <= walk_q.group_addr + walk_q.stride;
         walk_q.remain     <= walk_q.rows;
         walk_q.first_beat <= walk_q.first_beat + BeatIndexWidth'(walk_q.group_beats);
+        if (span_end) begin
+          walk_q.span       <= walk_q.span + 1'b1;
+          walk_q.span_group <= '0;
+        end else begin
+          walk_q.span_group <= walk_q.span_group + 1'b1;
+        end
         if (walk_q.group == walk_q.last_group) begin
           walk_q.active <= 1'b0;
         end
@@ -215,6 +278,9 @@ module mtn_estimate_walker
   `MTN_ASSERT(
       estimate_burst_in_page,
       req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
+  `MTN_ASSERT(estimate_span_reached,
+              req_valid_o && group_start && walk_q.irc |-> ({1'b0, walk_q.span} <= linv_ready_q))
+  `MTN_COVER(estimate_span_waits, walk_q.active && walk_q.irc && group_start && !span_open)
   `MTN_COVER(estimate_slots_full, walk_q.active && (groups_held == (SeqWidth + 1)'(HSlots)))
 
 endmodule

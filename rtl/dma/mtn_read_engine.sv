@@ -47,7 +47,8 @@ module mtn_read_engine
   localparam int unsigned SlotWidth = $clog2(Bursts);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
-  localparam int unsigned OutWidth = AxiDataWidth + 2;
+  localparam int unsigned KindWidth = $bits(read_kind_e);
+  localparam int unsigned OutWidth = AxiDataWidth + 1 + KindWidth;
 
   // ===========================================================================
   // Burst slots, one per AXI ID, allocated and retired in issue order
@@ -357,7 +358,7 @@ module mtn_read_engine
 
   assign out_data_o    = out_word[AxiDataWidth-1:0];
   assign out_error_o   = out_word[AxiDataWidth];
-  assign out_kind_o    = read_kind_e'(out_word[AxiDataWidth+1]);
+  assign out_kind_o    = read_kind_e'(out_word[AxiDataWidth+1+:KindWidth]);
 
   assign outstanding_o = (ledger_q.slots_used != '0) || arvalid_q || ar_skid_valid_q;
   assign idle_o        = !outstanding_o && !out_valid_o && !read_pending_q && !r_valid_q;
@@ -388,7 +389,7 @@ module mtn_read_engine
     end else begin
       beats_due_q <= beats_due_q + (accept ? (RobAddrWidth + 1)'(req_i.beats) : '0)
                    - (RobAddrWidth + 1)'(r_valid_q) - (ar_drop ? skid_beats : '0);
-      error_q <= r_valid_q && r_error_q && (slot_kind_q[r_slot_q] == READ_DATA);
+      error_q <= r_valid_q && r_error_q && (slot_kind_q[r_slot_q] != READ_DESCRIPTOR);
     end
   end
 
