@@ -107,6 +107,11 @@ module mtn_mimo
   beat16_t                               hbuf_read_data;
   logic                                  hslot_release;
 
+  // Covariance stream, without a covariance unit yet
+  logic                                  cov_valid;
+  cov_beat_t                             cov;
+  logic                                  unused_cov;
+
   // Matrix stream
   logic                                  gram_a_valid;
   gram_row_t                             gram_a;
@@ -292,61 +297,72 @@ module mtn_mimo
   // ===========================================================================
 
   mtn_dma u_dma (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .job_start_i     (job_start),
-      .job_active_i    (job_active),
-      .job_abort_i     (job_abort),
-      .job_clear_i     (job_clear),
-      .job_ctx_i       (job_ctx),
-      .ctrl_i          (ctrl),
-      .rd0_ar_o        (rd0_ar_o),
-      .rd0_arvalid_o   (rd0_arvalid_o),
-      .rd0_arready_i   (rd0_arready_i),
-      .rd0_r_i         (rd0_r_i),
-      .rd0_rvalid_i    (rd0_rvalid_i),
-      .rd0_rready_o    (rd0_rready_o),
-      .rd1_ar_o        (rd1_ar_o),
-      .rd1_arvalid_o   (rd1_arvalid_o),
-      .rd1_arready_i   (rd1_arready_i),
-      .rd1_r_i         (rd1_r_i),
-      .rd1_rvalid_i    (rd1_rvalid_i),
-      .rd1_rready_o    (rd1_rready_o),
-      .wr_aw_o         (wr_aw_o),
-      .wr_awvalid_o    (wr_awvalid_o),
-      .wr_awready_i    (wr_awready_i),
-      .wr_w_o          (wr_w_o),
-      .wr_wvalid_o     (wr_wvalid_o),
-      .wr_wready_i     (wr_wready_i),
-      .wr_b_i          (wr_b_i),
-      .wr_bvalid_i     (wr_bvalid_i),
-      .wr_bready_o     (wr_bready_o),
-      .desc_req_valid_i(desc_req_valid),
-      .desc_req_addr_i (desc_req_addr),
-      .desc_req_ready_o(desc_req_ready),
-      .desc_rsp_valid_o(desc_rsp_valid),
-      .desc_rsp_data_o (desc_rsp_data),
-      .desc_rsp_error_o(desc_rsp_error),
-      .est_valid_o     (est_valid),
-      .est_o           (est),
-      .est_ready_i     (est_ready),
-      .hslot_release_i (hslot_release),
-      .smp_valid_o     (smp_valid),
-      .smp_data_o      (smp_data),
-      .smp_ready_i     (smp_ready),
-      .pace_i          (pace),
-      .wr_llr_valid_i  (wr_llr_valid),
-      .wr_llr_i        (wr_llr),
-      .wr_llr_ready_o  (wr_llr_ready),
-      .wr_rep_valid_i  (wr_rep_valid),
-      .wr_rep_i        (wr_rep),
-      .wr_rep_ready_o  (wr_rep_ready),
-      .idle_o          (dma_idle),
-      .write_idle_o    (write_idle),
-      .abort_done_o    (abort_done),
-      .read_error_o    (read_error),
-      .write_error_o   (write_error)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_start_i       (job_start),
+      .job_active_i      (job_active),
+      .job_abort_i       (job_abort),
+      .job_clear_i       (job_clear),
+      .job_ctx_i         (job_ctx),
+      .ctrl_i            (ctrl),
+      .rd0_ar_o          (rd0_ar_o),
+      .rd0_arvalid_o     (rd0_arvalid_o),
+      .rd0_arready_i     (rd0_arready_i),
+      .rd0_r_i           (rd0_r_i),
+      .rd0_rvalid_i      (rd0_rvalid_i),
+      .rd0_rready_o      (rd0_rready_o),
+      .rd1_ar_o          (rd1_ar_o),
+      .rd1_arvalid_o     (rd1_arvalid_o),
+      .rd1_arready_i     (rd1_arready_i),
+      .rd1_r_i           (rd1_r_i),
+      .rd1_rvalid_i      (rd1_rvalid_i),
+      .rd1_rready_o      (rd1_rready_o),
+      .wr_aw_o           (wr_aw_o),
+      .wr_awvalid_o      (wr_awvalid_o),
+      .wr_awready_i      (wr_awready_i),
+      .wr_w_o            (wr_w_o),
+      .wr_wvalid_o       (wr_wvalid_o),
+      .wr_wready_i       (wr_wready_i),
+      .wr_b_i            (wr_b_i),
+      .wr_bvalid_i       (wr_bvalid_i),
+      .wr_bready_o       (wr_bready_o),
+      .desc_req_valid_i  (desc_req_valid),
+      .desc_req_addr_i   (desc_req_addr),
+      .desc_req_ready_o  (desc_req_ready),
+      .desc_rsp_valid_o  (desc_rsp_valid),
+      .desc_rsp_data_o   (desc_rsp_data),
+      .desc_rsp_error_o  (desc_rsp_error),
+      .est_valid_o       (est_valid),
+      .est_o             (est),
+      .est_ready_i       (est_ready),
+      .hslot_release_i   (hslot_release),
+      .cov_valid_o       (cov_valid),
+      .cov_o             (cov),
+      .cov_ready_i       (1'b1),
+      .cov_taken_i       ('0),
+      .linv_ready_i      ('0),
+      .factor_remaining_i('1),
+      .smp_valid_o       (smp_valid),
+      .smp_data_o        (smp_data),
+      .smp_ready_i       (smp_ready),
+      .pace_i            (pace),
+      .wr_llr_valid_i    (wr_llr_valid),
+      .wr_llr_i          (wr_llr),
+      .wr_llr_ready_o    (wr_llr_ready),
+      .wr_rep_valid_i    (wr_rep_valid),
+      .wr_rep_i          (wr_rep),
+      .wr_rep_ready_o    (wr_rep_ready),
+      .idle_o            (dma_idle),
+      .write_idle_o      (write_idle),
+      .abort_done_o      (abort_done),
+      .read_error_o      (read_error),
+      .write_error_o     (write_error)
   );
+
+  // The covariance unit is not placed yet. Its counts are held at zero and
+  // the factor count at all ones, which leaves plain jobs as they were. An
+  // IRC job would stop before its first estimate.
+  assign unused_cov = ^{cov_valid, cov};
 
   // ===========================================================================
   // Matrix stream
