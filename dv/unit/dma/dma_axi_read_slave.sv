@@ -29,6 +29,8 @@ module dma_axi_read_slave
   int unsigned valid_pct = 100;
   bit          reorder = 1'b0;
   int unsigned error_salt = 0;
+  logic [31:0] error_low = '0;
+  logic [31:0] error_high = '1;
 
   // ARREADY stays low while set, also within a job
   bit          ar_hold = 1'b0;
@@ -53,7 +55,7 @@ module dma_axi_read_slave
     addr  = burst.addr + 32'(64 * burst.sent);
     r_o.id   <= AxiIdWidth'(id);
     r_o.data <= pattern_beat(addr);
-    r_o.resp <= error_at(addr, error_salt) ? AxiRespSlverr : AxiRespOkay;
+    r_o.resp <= error_within(addr, error_salt, error_low, error_high) ? AxiRespSlverr : AxiRespOkay;
     r_o.last <= (burst.sent + 1 == burst.beats);
     rvalid_o <= 1'b1;
     showing = 1'b1;

@@ -13,6 +13,11 @@ package dma_tb_pkg;
   localparam longint Watchdog = 400_000;
   localparam int unsigned SkidWait = 4000;
 
+  // Clock period in time units, and the cycles from a covariance span
+  // falling due to the point where no estimate burst may pass it
+  localparam int unsigned ClockPeriod = 2;
+  localparam int unsigned DueCycles = 2;
+
   // ===========================================================================
   // Memory patterns
   // ===========================================================================
@@ -45,6 +50,20 @@ package dma_tb_pkg;
     return (mix[13:8] == 6'd5);
   endfunction
 
+  // Error responses limited to one address window
+  function automatic bit error_within(logic [31:0] addr, int unsigned salt, logic [31:0] low,
+                                      logic [31:0] high);
+    return error_at(addr, salt) && (addr >= low) && (addr <= high);
+  endfunction
+
+  // Covariance beats of one span, counted row by row from the layout
+  function automatic int unsigned covariance_beats(int unsigned antennas);
+    int unsigned beats;
+    beats = 0;
+    for (int unsigned row = 0; row < antennas; row++) beats += (row + 16) / 16;
+    return beats;
+  endfunction
+
   // ===========================================================================
   // Job settings
   // ===========================================================================
@@ -75,6 +94,18 @@ package dma_tb_pkg;
     int unsigned   error_salt;
     bit            write_error;
     bit            strict;
+    logic [31:0]   error_low;
+    logic [31:0]   error_high;
+    bit            irc;
+    int unsigned   span_length;
+    logic [31:0]   covariance_base;
+    logic [31:0]   span_stride;
+    int unsigned   irc_lead;
+    int unsigned   factor_lead;
+    int unsigned   factor_min;
+    int unsigned   factor_max;
+    int unsigned   retry_per_mille;
+    int unsigned   cov_ready_pct;
   } job_cfg_t;
 
   // Engines whose AR or AW skid entry an abort must find full

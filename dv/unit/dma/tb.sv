@@ -66,6 +66,13 @@ module tb;
   logic      [      SeqWidth:0] pace_committed = '0;
   logic      [      SeqWidth:0] pace_finished = '0;
 
+  logic                              cov_valid;
+  cov_beat_t                         cov;
+  logic                              cov_ready = 1'b0;
+  logic      [           SeqWidth:0] cov_taken = '0;
+  logic      [           SeqWidth:0] linv_ready = '0;
+  logic      [CovRemainingWidth-1:0] factor_remaining = '1;
+
   assign pace.beat_position    = pace_position;
   assign pace.committed_groups = pace_committed;
   assign pace.finished_groups  = pace_finished;
@@ -123,6 +130,12 @@ module tb;
     .est_o           (est),
     .est_ready_i     (est_ready),
     .hslot_release_i (hslot_release),
+    .cov_valid_o     (cov_valid),
+    .cov_o           (cov),
+    .cov_ready_i     (cov_ready),
+    .cov_taken_i     (cov_taken),
+    .linv_ready_i    (linv_ready),
+    .factor_remaining_i(factor_remaining),
     .smp_valid_o     (smp_valid),
     .smp_data_o      (smp_data),
     .smp_ready_i     (smp_ready),
@@ -244,6 +257,14 @@ module tb;
     $error("%s", text);
   endfunction
 
+  // Error window of the read models, set with the job
+  logic [31:0] error_low = '0;
+  logic [31:0] error_high = '1;
+
+  function automatic bit read_fails(logic [31:0] addr);
+    return error_within(addr, cfg_now.error_salt, error_low, error_high);
+  endfunction
+
   function automatic longint beat_key(logic [31:0] addr, logic [AxiStrbWidth-1:0] strb);
     int unsigned first;
     first = 0;
@@ -358,7 +379,7 @@ module tb;
             "sample beat %0d (address %h) has wrong data", sample_index, sample_addr_q[sample_index]
             ));
         end
-        if (error_at(sample_addr_q[sample_index], cfg_now.error_salt)) expected_read_errors++;
+        if (read_fails(sample_addr_q[sample_index])) expected_read_errors++;
         if (sample_index == 0) sample_first = cycle;
         sample_last = cycle;
         sample_index++;
@@ -396,7 +417,7 @@ module tb;
           fail($sformatf("estimate group %0d row %0d has wrong data", estimate_group, estimate_row
                ));
         end
-        if (error_at(addr, cfg_now.error_salt)) expected_read_errors++;
+        if (read_fails(addr)) expected_read_errors++;
         if (estimate_beats == 0) estimate_first = cycle;
         estimate_last = cycle;
         estimate_beats++;
@@ -407,7 +428,8 @@ module tb;
         end
       end
     end
-    est_ready <= (job_running || job_abort) && ($urandom_range(0, 99) < cfg_now.consume_pct);
+    est_ready <= (job_running || job_abort) && ($urandom_range(0, 99) < cfg_now.consume_pct) &&
+                 whitening_ready();
   end
 
   // Filter commits need the group's estimates and one of three banks, and
@@ -437,6 +459,298 @@ module tb;
     end
     if (job_start) pace_committed <= '0;
   end
+
+  // ===========================================================================
+  // Covariance unit model
+  // ===========================================================================
+
+  // Coverage of the IRC jobs
+  int unsigned        cov_page_splits = 0;
+  int unsigned        cov_errors = 0;
+  int unsigned        cov_retries = 0;
+  int unsigned        groups_at_gate = 0;
+  int unsigned        groups_in_factor_lead = 0;
+  int unsigned        cov_interleaved = 0;
+  int unsigned        aborts_cov_owed = 0;
+
+  // Covariance plan of the job, from the layout of the specification
+  int unsigned        span_count;
+  int unsigned        span_beats;
+  logic        [31:0] cov_addr_q                [$];
+  logic        [31:0] cov_burst_addr_q          [$];
+  int unsigned        cov_burst_beats_q         [$];
+  int unsigned        cov_burst_span_q          [$];
+  int unsigned        span_burst_end_q          [$];
+
+  function automatic void plan_covariance(job_cfg_t cfg);
+    cov_addr_q.delete();
+    cov_burst_addr_q.delete();
+    cov_burst_beats_q.delete();
+    cov_burst_span_q.delete();
+    span_burst_end_q.delete();
+    span_count = 0;
+    span_beats = covariance_beats(cfg.antennas);
+    if (!cfg.irc) return;
+    span_count = (group_count + cfg.span_length - 1) / cfg.span_length;
+    for (int unsigned span = 0; span < span_count; span++) begin
+      logic        [31:0] addr;
+      int unsigned        rest;
+      addr = cfg.covariance_base + span * cfg.span_stride;
+      rest = span_beats;
+      for (int unsigned beat = 0; beat < span_beats; beat++) begin
+        cov_addr_q.push_back(addr + 64 * beat);
+      end
+      while (rest != 0) begin
+        int unsigned beats;
+        int unsigned page_rest;
+        page_rest = (4096 - int'(addr[11:0])) / 64;
+        beats = (rest < 16) ? rest : 16;
+        if (page_rest < beats) beats = page_rest;
+        if ((beats < 16) && (beats < rest)) cov_page_splits++;
+        cov_burst_addr_q.push_back(addr);
+        cov_burst_beats_q.push_back(beats);
+        cov_burst_span_q.push_back(span);
+        addr += 64 * beats;
+        rest -= beats;
+      end
+      span_burst_end_q.push_back(cov_burst_addr_q.size());
+    end
+  endfunction
+
+  // Model state. The unit keeps one span in its R buffer, factors one span
+  // at a time into one of two L^-1 buffers, and frees the R buffer some
+  // cycles before the span's L^-1 is ready.
+  bit                 irc_active = 1'b0;
+  int unsigned        cov_index;
+  int unsigned        taken_count;
+  int unsigned        linv_count;
+  bit                 r_full;
+  int unsigned        r_span;
+  bit                 factoring;
+  bit                 retried;
+  int unsigned        countdown;
+  int unsigned        factor_full;
+  int unsigned        take_lag;
+  int unsigned        factor_slack;
+  int unsigned        gate_marked;
+  int unsigned        taken_marked;
+  longint             gate_time                 [int unsigned];
+  longint             taken_time                [int unsigned];
+  int unsigned        cov_ar_index;
+  bit                 last_ar_estimate;
+
+  // The whitening array takes a group's estimates once its span's L^-1 is
+  // ready
+  function automatic bit whitening_ready();
+    return !cfg_now.irc || (estimate_group / cfg_now.span_length < linv_count);
+  endfunction
+
+  // L^-1 buffer of span s, free once every group of span s-2 is whitened
+  function automatic bit linv_buffer_free(int unsigned span);
+    return (span < 2) || (estimate_group >= (span - 1) * cfg_now.span_length);
+  endfunction
+
+  function automatic void reset_covariance_model();
+    cov_index    = 0;
+    taken_count  = 0;
+    linv_count   = 0;
+    r_full       = 1'b0;
+    r_span       = 0;
+    factoring    = 1'b0;
+    retried      = 1'b0;
+    countdown    = 0;
+    gate_marked  = 0;
+    taken_marked = 0;
+    cov_ar_index = 0;
+    last_ar_estimate = 1'b0;
+    gate_time.delete();
+    taken_time.delete();
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || job_clear) irc_active = 1'b0;
+    if (irc_active) begin
+      // Gate and release times, from the values of the cycle ending here
+      while (gate_marked < int'(linv_ready)) begin
+        gate_time[gate_marked] = $time;
+        gate_marked++;
+      end
+      if ((int'(linv_ready) < span_count) && (factor_remaining != '1) &&
+          (factor_remaining <= CovRemainingWidth'(cfg_now.factor_lead)) &&
+          !gate_time.exists(int'(linv_ready))) begin
+        gate_time[int'(linv_ready)] = $time;
+      end
+      while ((taken_marked <= int'(cov_taken)) && (taken_marked < span_count)) begin
+        taken_time[taken_marked] = $time;
+        taken_marked++;
+      end
+
+      // Covariance beats in memory order, into a free R buffer
+      if (cov_valid && cov_ready) begin
+        if (cov_index >= cov_addr_q.size()) begin
+          fail("covariance beat beyond the job");
+        end else begin
+          int unsigned span;
+          int unsigned beat;
+          span = cov_index / span_beats;
+          beat = cov_index % span_beats;
+          if ((cov.span != SeqWidth'(span)) || (cov.last != (beat == span_beats - 1))) begin
+            fail($sformatf("covariance tag span %0d last %0b, expected span %0d beat %0d",
+                           cov.span, cov.last, span, beat));
+          end
+          if (cov.data !== beat16_t'(pattern_beat(cov_addr_q[cov_index]))) begin
+            fail($sformatf("covariance span %0d beat %0d (address %h) has wrong data", span, beat,
+                           cov_addr_q[cov_index]));
+          end
+          if (span > taken_count) begin
+            fail($sformatf("covariance of span %0d arrived before span %0d left the R buffer",
+                           span, span - 1));
+          end
+          if (read_fails(cov_addr_q[cov_index])) begin
+            expected_read_errors++;
+            cov_errors++;
+          end
+          cov_index++;
+          if (beat == span_beats - 1) begin
+            r_full = 1'b1;
+            r_span = span;
+          end
+        end
+      end
+
+      // Factorization, with at most one restart per span
+      if (!factoring && r_full && (r_span == linv_count) && linv_buffer_free(r_span)) begin
+        factoring    = 1'b1;
+        retried      = 1'b0;
+        factor_full  = $urandom_range(cfg_now.factor_min, cfg_now.factor_max);
+        take_lag     = $urandom_range(0, 24);
+        factor_slack = $urandom_range(0, 16);
+        countdown    = factor_full + take_lag;
+      end else if (factoring) begin
+        if (!retried && (countdown > take_lag + 1) && ($urandom_range(0, 999) < cfg_now.retry_per_mille)) begin
+          retried   = 1'b1;
+          countdown = factor_full + take_lag;
+          cov_retries++;
+        end
+        countdown--;
+        if (countdown == take_lag) begin
+          taken_count++;
+          r_full = 1'b0;
+        end
+        if (countdown == 0) begin
+          linv_count++;
+          factoring = 1'b0;
+        end
+      end
+
+      cov_ready        <= ($urandom_range(0, 99) < cfg_now.cov_ready_pct);
+      cov_taken        <= (SeqWidth + 1)'(taken_count);
+      linv_ready       <= (SeqWidth + 1)'(linv_count);
+      factor_remaining <= factoring ? CovRemainingWidth'(countdown + factor_slack) : '1;
+    end else begin
+      if (rst_ni && cov_valid && (job_running || job_abort)) fail("covariance beat in a job without IRC");
+      cov_ready        <= 1'b0;
+      cov_taken        <= '0;
+      linv_ready       <= '0;
+      factor_remaining <= '1;
+    end
+  end
+
+  // ===========================================================================
+  // Read requests on master 1
+  // ===========================================================================
+
+  // Each new AR on master 1 is a descriptor, an estimate burst of the job or
+  // the next covariance burst of the plan. Estimate bursts of an IRC job
+  // must follow their span's covariance, the span's gate and the IRC lead,
+  // and with ARREADY high no estimate burst passes a covariance burst that
+  // has been due for DueCycles.
+  bit rd1_ar_waiting = 1'b0;
+  bit check_priority = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_running && rd1_arvalid && !rd1_ar_waiting) begin
+      check_read_request(rd1_ar.addr, int'(rd1_ar.len) + 1);
+    end
+    rd1_ar_waiting = rd1_arvalid && !rd1_arready;
+  end
+
+  function automatic void check_read_request(logic [31:0] addr, int unsigned beats);
+    logic [31:0] cov_end;
+    logic [31:0] estimate_end;
+    cov_end      = cfg_now.covariance_base + span_count * cfg_now.span_stride;
+    estimate_end = cfg_now.estimate_base + group_count * cfg_now.group_stride;
+    if (addr[31:24] inside {8'h08, 8'h09, 8'h0a}) return;
+    if (cfg_now.irc && (addr >= cfg_now.covariance_base) && (addr < cov_end)) begin
+      check_covariance_request(addr, beats);
+    end else if ((addr >= cfg_now.estimate_base) && (addr < estimate_end)) begin
+      if (cfg_now.irc) check_estimate_request(addr);
+    end else begin
+      fail($sformatf("%s: read burst at %h outside the job", cfg_now.name, addr));
+    end
+  endfunction
+
+  function automatic void check_covariance_request(logic [31:0] addr, int unsigned beats);
+    int unsigned span;
+    if (cov_ar_index >= cov_burst_addr_q.size()) begin
+      fail($sformatf("%s: covariance burst at %h beyond the job", cfg_now.name, addr));
+      return;
+    end
+    span = cov_burst_span_q[cov_ar_index];
+    if ((addr != cov_burst_addr_q[cov_ar_index]) || (beats != cov_burst_beats_q[cov_ar_index])) begin
+      fail($sformatf("%s: covariance burst %0d at %h of %0d beats, expected %h of %0d beats",
+                     cfg_now.name, cov_ar_index, addr, beats, cov_burst_addr_q[cov_ar_index],
+                     cov_burst_beats_q[cov_ar_index]));
+    end
+    if ((span == 0) || (cov_burst_span_q[cov_ar_index-1] != span)) begin
+      if (!taken_time.exists(span) || (taken_time[span] >= $time)) begin
+        fail($sformatf("%s: covariance of span %0d requested before span %0d was taken",
+                       cfg_now.name, span, span - 1));
+      end
+    end
+    if (last_ar_estimate) cov_interleaved++;
+    last_ar_estimate = 1'b0;
+    cov_ar_index++;
+  endfunction
+
+  function automatic void check_estimate_request(logic [31:0] addr);
+    int unsigned group;
+    int unsigned span;
+    int unsigned first_beat;
+    group = (addr - cfg_now.estimate_base) / cfg_now.group_stride;
+    span  = group / cfg_now.span_length;
+    last_ar_estimate = 1'b1;
+
+    // Every estimate burst yields to a covariance burst that is due
+    if (check_priority && (cov_ar_index < cov_burst_addr_q.size())) begin
+      int unsigned next_span;
+      next_span = cov_burst_span_q[cov_ar_index];
+      if (taken_time.exists(next_span) &&
+          ($time - taken_time[next_span] >= longint'(DueCycles * ClockPeriod))) begin
+        fail($sformatf("%s: estimate burst at %h passed covariance burst %0d of span %0d",
+                       cfg_now.name, addr, cov_ar_index, next_span));
+      end
+    end
+    if (addr != cfg_now.estimate_base + group * cfg_now.group_stride) return;
+
+    // The first burst of a group
+    if (cov_ar_index < span_burst_end_q[span]) begin
+      fail($sformatf("%s: group %0d issued before the covariance of span %0d", cfg_now.name,
+                     group, span));
+    end
+    if (!gate_time.exists(span) || (gate_time[span] >= $time)) begin
+      fail($sformatf("%s: group %0d issued before span %0d was factored or within the lead",
+                     cfg_now.name, group, span));
+    end else begin
+      if ($time - gate_time[span] <= longint'(8 * ClockPeriod)) groups_at_gate++;
+      if (int'(linv_ready) <= span) groups_in_factor_lead++;
+    end
+    first_beat = (group == 0) ? 0 : group_end_q[group-1];
+    if (first_beat >= pace_position + cfg_now.irc_lead) begin
+      fail($sformatf("%s: group %0d issued at beat %0d, beyond position %0d and IRC lead %0d",
+                     cfg_now.name, group, first_beat, pace_position, cfg_now.irc_lead));
+    end
+  endfunction
 
   // ===========================================================================
   // Demapper side
@@ -507,7 +821,8 @@ module tb;
   function automatic bit job_streams_done();
     return (sample_index == sample_addr_q.size()) && (estimate_group == group_count) &&
            (released_groups == group_count) && (llr_index == llr_beats_q.size()) &&
-           ((cfg_now.report_base == 0) || (report_index == group_count));
+           ((cfg_now.report_base == 0) || (report_index == group_count)) &&
+           (!cfg_now.irc || ((cov_index == cov_addr_q.size()) && (linv_count == span_count)));
   endfunction
 
   // ===========================================================================
@@ -541,7 +856,7 @@ module tb;
         if (desc_rsp_data !== pattern_beat(desc_addr)) begin
           fail($sformatf("descriptor at %h has wrong data", desc_addr));
         end
-        if (desc_rsp_error !== error_at(desc_addr, desc_salt)) begin
+        if (desc_rsp_error !== error_within(desc_addr, desc_salt, error_low, error_high)) begin
           fail($sformatf("descriptor at %h error flag", desc_addr));
         end
       end
@@ -592,11 +907,24 @@ module tb;
     ctx.desc.output_base      = cfg.output_base;
     ctx.desc.output_stride    = cfg.output_stride;
     ctx.desc.report_base      = cfg.report_base;
+    ctx.tmpl.irc_enable       = cfg.irc;
+    ctx.tmpl.span_length      = SpanLengthWidth'(cfg.span_length);
+    ctx.desc.covariance_base  = cfg.covariance_base;
+    ctx.desc.span_stride      = cfg.span_stride;
     ctx.antenna_count         = (AntennaIndexWidth + 1)'(cfg.antennas);
     ctx.group_count           = SeqWidth'(group_count);
     ctx.last_group_size       = GroupSizeWidth'(size_of_group(cfg, group_count - 1));
     ctx.record_bytes          = 8'(cfg.record_bytes);
     return ctx;
+  endfunction
+
+  function automatic void set_error_window(job_cfg_t cfg);
+    u_rd0.error_low  = cfg.error_low;
+    u_rd0.error_high = cfg.error_high;
+    u_rd1.error_low  = cfg.error_low;
+    u_rd1.error_high = cfg.error_high;
+    error_low        = cfg.error_low;
+    error_high       = cfg.error_high;
   endfunction
 
   task automatic run_job(job_cfg_t cfg);
@@ -622,6 +950,7 @@ module tb;
     u_rd1.reorder      = cfg.reorder;
     u_rd1.error_salt   = cfg.error_salt;
     u_rd1.max_inflight = 0;
+    set_error_window(cfg);
     u_wr.ready_pct     = cfg.strict ? 100 : cfg.ready_pct;
     u_wr.reorder       = cfg.reorder;
     u_wr.error_one_in  = cfg.write_error ? 23 : 0;
@@ -736,6 +1065,14 @@ module tb;
       cycle - start, sample_addr_q.size(), sample_last - sample_first + 1, estimate_beats,
       estimate_last - estimate_first + 1, u_rd0.max_inflight, u_rd1.max_inflight, u_wr.max_pending,
       hold_max);
+    if (cfg.irc) begin
+      if (cov_ar_index != cov_burst_addr_q.size()) begin
+        fail($sformatf("%s: %0d covariance bursts, expected %0d", cfg.name, cov_ar_index,
+                       cov_burst_addr_q.size()));
+      end
+      $display("%s: %0d spans of %0d groups, %0d covariance beats in %0d bursts", cfg.name,
+               span_count, cfg.span_length, cov_index, cov_ar_index);
+    end
   endtask
 
   // ===========================================================================
@@ -759,6 +1096,8 @@ module tb;
     group_count = (cfg.subcarriers + cfg.group_size - 1) / cfg.group_size;
     plan_samples(cfg);
     plan_writes(cfg);
+    plan_covariance(cfg);
+    reset_covariance_model();
     cfg_now          = cfg;
     sample_index     = 0;
     estimate_group   = 0;
@@ -777,13 +1116,32 @@ module tb;
     ctrl.sample_lead            <= LeadWidth'(cfg.sample_lead);
     ctrl.estimate_lead_cholesky <= LeadWidth'(cfg.estimate_lead);
     ctrl.estimate_lead_neumann  <= LeadWidth'(cfg.estimate_lead / 2);
+    set_irc_leads(cfg);
+    check_priority = cfg.irc && (cfg.ready_pct == 100);
     @(posedge clk_i);
+    irc_active = cfg.irc;
     job_start  <= 1'b1;
     job_active <= 1'b1;
     job_ctx    <= make_ctx(cfg);
     @(posedge clk_i);
     job_start <= 1'b0;
     job_running = 1'b1;
+  endtask
+
+  // An IRC job gets the lead of its own mode, and every other lead is large
+  // so that a wrong choice issues too early. A plain job gets IRC leads of
+  // one beat, which would slow it down if they were used.
+  task automatic set_irc_leads(job_cfg_t cfg);
+    bit neumann;
+    neumann = !cfg.fallback && ((cfg.mode == INV_NEUMANN) || (cfg.mode == INV_MATCHED));
+    if (cfg.irc) begin
+      ctrl.irc_lead_cholesky <= neumann ? 16'hffff : LeadWidth'(cfg.irc_lead);
+      ctrl.irc_lead_neumann  <= neumann ? LeadWidth'(cfg.irc_lead) : 16'hffff;
+    end else begin
+      ctrl.irc_lead_cholesky <= 16'd1;
+      ctrl.irc_lead_neumann  <= 16'd1;
+    end
+    ctrl.factor_lead <= LeadWidth'(cfg.factor_lead);
   endtask
 
   // Reset lands while every port is busy, and a descriptor request is
@@ -875,6 +1233,7 @@ module tb;
 
   // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst
   task automatic fill_skids(job_cfg_t cfg, skid_set_t skids, output int unsigned waited);
+    check_priority = 1'b0;
     u_rd0.ar_hold = skids.sample;
     u_rd1.ar_hold = skids.estimate;
     u_wr.aw_hold  = skids.write;
@@ -896,7 +1255,8 @@ module tb;
   // the bus is quiet within the bound of the specification. With skids
   // set, the abort comes while the chosen readies are held low and the
   // skid entries behind AR or AW are full.
-  task automatic run_abort(job_cfg_t cfg, int unsigned abort_after, skid_set_t skids = '0);
+  task automatic run_abort(job_cfg_t cfg, int unsigned abort_after, skid_set_t skids = '0,
+                           bit cov_owed = 1'b0);
     longint      abort_start;
     longint      quiet;
     int unsigned owed;
@@ -905,6 +1265,7 @@ module tb;
     int unsigned estimate_drops_before;
     int unsigned write_drops_before;
     int unsigned skid_wait;
+    int unsigned cov_beats_owed;
 
     u_rd0.ready_pct    = cfg.ready_pct;
     u_rd0.valid_pct    = cfg.ready_pct;
@@ -914,6 +1275,7 @@ module tb;
     u_rd1.valid_pct    = cfg.ready_pct;
     u_rd1.reorder      = cfg.reorder;
     u_rd1.error_salt   = cfg.error_salt;
+    set_error_window(cfg);
     u_wr.ready_pct     = cfg.ready_pct;
     u_wr.reorder       = cfg.reorder;
     u_wr.error_one_in  = 0;
@@ -937,6 +1299,18 @@ module tb;
     sample_drops_before   = sample_skid_drops;
     estimate_drops_before = estimate_skid_drops;
     write_drops_before    = write_skid_drops;
+
+    // Covariance beats still due from memory
+    cov_beats_owed        = 0;
+    foreach (u_rd1.table_q[id]) begin
+      if (cfg.irc && (u_rd1.table_q[id].addr >= cfg.covariance_base) &&
+          (u_rd1.table_q[id].addr < cfg.covariance_base + span_count * cfg.span_stride)) begin
+        cov_beats_owed += u_rd1.table_q[id].beats - u_rd1.table_q[id].sent;
+      end
+    end
+    if (cov_beats_owed != 0) aborts_cov_owed++;
+    if (cov_owed && (cov_beats_owed == 0))
+      fail($sformatf("%s: no covariance beat owed at the abort", cfg.name));
     job_abort <= 1'b1;
     @(posedge clk_i);
     abort_start = cycle;
@@ -1023,6 +1397,7 @@ module tb;
       "%s: abort after %0d cycles, quiet after %0d, owed rd0 %0d rd1 %0d W %0d, B %0d, ready low %0d, %0d bytes written",
       cfg.name, abort_after + skid_wait, quiet - abort_start, abort_rd0_beats, abort_rd1_beats,
       abort_w_beats, abort_b_responses, abort_ready_low, u_wr.written.num());
+    if (cfg.irc) $display("%s: %0d covariance beats owed at the abort", cfg.name, cov_beats_owed);
   endtask
 
   // ===========================================================================
@@ -1060,7 +1435,35 @@ module tb;
     cfg.error_salt = 0;
     cfg.write_error = 1'b0;
     cfg.strict = 1'b0;
+    cfg.error_low = '0;
+    cfg.error_high = '1;
+    cfg.irc = 1'b0;
+    cfg.span_length = 1;
+    cfg.covariance_base = '0;
+    cfg.span_stride = '0;
+    cfg.irc_lead = 0;
+    cfg.factor_lead = 0;
+    cfg.factor_min = 0;
+    cfg.factor_max = 0;
+    cfg.retry_per_mille = 0;
+    cfg.cov_ready_pct = 0;
     return cfg;
+  endfunction
+
+  // IRC settings. The covariance region lies apart from every other region
+  // of the job, so that each burst on master 1 can be told by its address.
+  function automatic void irc_settings(ref job_cfg_t cfg, input int unsigned span_length);
+    cfg.irc             = 1'b1;
+    cfg.span_length     = span_length;
+    cfg.covariance_base = 32'h5000_0000 + 64 * $urandom_range(0, 4095);
+    cfg.span_stride     = 64 * covariance_beats(cfg.antennas) + 64 * $urandom_range(0, 40);
+    cfg.estimate_lead   = 32'hffff;
+    cfg.irc_lead        = $urandom_range(150, 1500);
+    cfg.factor_lead     = $urandom_range(0, 300);
+    cfg.factor_min      = 80;
+    cfg.factor_max      = 900;
+    cfg.retry_per_mille = 1;
+    cfg.cov_ready_pct   = 80;
   endfunction
 
   // In-order memory at full rate with deep prefetch, so that bursts are owed
@@ -1226,6 +1629,94 @@ module tb;
     if (u_wr.overtaking == 0) fail("no write response overtook another");
     $display("write IDs %0d, overtaking responses %0d", u_wr.ids_seen.num(), u_wr.overtaking);
 
+    // IRC jobs, each covariance span ahead of its groups' estimates
+    cfg = base_cfg("irc_n64_s6", 64, 6, 14, 96);
+    irc_settings(cfg, 4);
+    run_job(cfg);
+
+    // Short last span, and spans of 17 beats apart that cross 4 KB pages
+    cfg                 = base_cfg("irc_n16_short", 16, 2, 2, 21);
+    irc_settings(cfg, 3);
+    cfg.covariance_base = 32'h5000_0e00;
+    cfg.span_stride     = 17 * 64;
+    run_job(cfg);
+
+    // One span for the whole job, with the Neumann lead
+    cfg      = base_cfg("irc_n32_one_span", 32, 5, 3, 40);
+    cfg.mode = INV_NEUMANN;
+    irc_settings(cfg, 16);
+    run_job(cfg);
+
+    // A span per group and frequent restarts
+    cfg                 = base_cfg("irc_span1", 32, 4, 4, 48);
+    irc_settings(cfg, 1);
+    cfg.retry_per_mille = 4;
+    run_job(cfg);
+
+    // Memory in order with ARREADY high, so that covariance bursts falling
+    // due while estimates flow must go first
+    cfg               = base_cfg("irc_priority", 64, 4, 6, 64);
+    irc_settings(cfg, 2);
+    cfg.reorder       = 1'b0;
+    cfg.ready_pct     = 100;
+    cfg.consume_pct   = 100;
+    cfg.cov_ready_pct = 100;
+    cfg.sample_lead   = 4000;
+    cfg.irc_lead      = 4000;
+    cfg.factor_min    = 40;
+    cfg.factor_max    = 200;
+    run_job(cfg);
+
+    // FACTOR_LEAD at zero and at all ones
+    cfg             = base_cfg("irc_factor_lead_zero", 32, 3, 2, 30);
+    irc_settings(cfg, 2);
+    cfg.factor_lead = 0;
+    run_job(cfg);
+    cfg             = base_cfg("irc_factor_lead_max", 64, 6, 3, 60);
+    irc_settings(cfg, 3);
+    cfg.factor_lead = 32'hffff;
+    run_job(cfg);
+
+    // Read errors on covariance beats only
+    cfg            = base_cfg("irc_cov_errors", 64, 6, 2, 72);
+    irc_settings(cfg, 2);
+    cfg.error_salt = 32'h0bad_c0de;
+    cfg.error_low  = cfg.covariance_base;
+    cfg.error_high = cfg.covariance_base + 32'h00ff_ffff;
+    run_job(cfg);
+
+    for (int job = 0; job < 4; job++) begin
+      cfg = base_cfg($sformatf("irc_random%0d", job), 16 << $urandom_range(0, 2),
+                     $urandom_range(2, 12), $urandom_range(1, 6), $urandom_range(2, 60));
+      irc_settings(cfg, $urandom_range(1, 16));
+      cfg.mode          = inverse_mode_e'($urandom_range(0, 2));
+      cfg.fallback      = $urandom_range(0, 1);
+      cfg.consume_pct   = $urandom_range(20, 100);
+      cfg.ready_pct     = $urandom_range(30, 100);
+      cfg.write_pct     = $urandom_range(20, 100);
+      cfg.cov_ready_pct = $urandom_range(20, 100);
+      run_job(cfg);
+    end
+
+    // Aborts with covariance beats owed, then one with a covariance burst
+    // in the AR skid entry, and a clean IRC job after them
+    for (int job = 0; job < 2; job++) begin
+      cfg = base_cfg($sformatf("irc_abort%0d", job), 64, 6, 14, 96);
+      irc_settings(cfg, 4);
+      strict_abort(cfg);
+      run_abort(cfg, $urandom_range(5, 120), '0, 1'b1);
+    end
+    cfg = base_cfg("irc_abort_late", 32, 4, 6, 60);
+    irc_settings(cfg, 2);
+    run_abort(cfg, $urandom_range(800, 2500));
+    cfg = base_cfg("irc_abort_skid", 64, 6, 14, 96);
+    irc_settings(cfg, 4);
+    strict_abort(cfg);
+    run_abort(cfg, 0, '{1'b0, 1'b1, 1'b0});
+    cfg = base_cfg("irc_after_abort", 16, 4, 3, 40);
+    irc_settings(cfg, 5);
+    run_job(cfg);
+
     // Coverage of the job list
     foreach (seen_antennas[value]) $display("covered N = %0d", value);
     if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
@@ -1243,6 +1734,17 @@ module tb;
     if (write_skid_drops == 0) fail("the write engine never dropped its AW skid entry");
     $display("skid entries dropped: sample %0d, estimate %0d, write %0d", sample_skid_drops,
              estimate_skid_drops, write_skid_drops);
+    if (cov_page_splits == 0) fail("no covariance span split at 4 KB");
+    if (cov_errors == 0) fail("no covariance read error");
+    if (cov_retries == 0) fail("no factor restart");
+    if (groups_at_gate == 0) fail("no group waited for its span's factor");
+    if (groups_in_factor_lead == 0) fail("no group issued within the factor lead");
+    if (cov_interleaved == 0) fail("no covariance burst between estimate bursts");
+    if (aborts_cov_owed == 0) fail("no abort with covariance beats owed");
+    $display(
+      "IRC: %0d covariance splits, %0d errors, %0d restarts, groups at the gate %0d, in the factor lead %0d, covariance after estimates %0d, aborts with covariance owed %0d",
+      cov_page_splits, cov_errors, cov_retries, groups_at_gate, groups_in_factor_lead,
+      cov_interleaved, aborts_cov_owed);
 
     if (failures == 0) begin
       $display("PASS: DMA unit test, %0d cycles", cycle);
