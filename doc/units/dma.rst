@@ -6,25 +6,27 @@ DMA (mtn_dma)
 =========
 
 The DMA moves every byte between the block and shared memory. Two read
-engines fetch samples (master 0) and channel estimates and descriptors
-(master 1), and one write engine stores LLR beats and group reports. Two
-walkers turn the job context into bursts for the read engines, paced by the
-filter application.
+engines fetch samples (master 0) and channel estimates, covariances and
+descriptors (master 1), and one write engine stores LLR beats and group
+reports. Three walkers turn the job context into bursts for the read
+engines. The sample and estimate walkers are paced by the filter
+application, and the covariance walker by the covariance factor unit.
 
-The unit has four submodules and a package of its own.
+The unit has five submodules and a package of its own.
 
 .. table:: Submodules
 
-   ==================== ======================================================
-   Module               Contents
-   ==================== ======================================================
-   mtn_dma_pkg          read request and write burst types, burst helpers
-   mtn_sample_walker    sample bursts of group g, symbol t, in job order
-   mtn_estimate_walker  estimate bursts of group g, H-slot limit
-   mtn_read_engine      AR issue, 64 burst slots, reorder buffer, output FIFO
-   mtn_write_engine     input skids, burst forming, staging buffer, AW, W, B
-   mtn_dma              engine instances, descriptor priority, estimate tags
-   ==================== ======================================================
+   ===================== =====================================================
+   Module                Contents
+   ===================== =====================================================
+   mtn_dma_pkg           read request and write burst types, burst helpers
+   mtn_sample_walker     sample bursts of group g, symbol t, in job order
+   mtn_estimate_walker   estimate bursts of group g, H-slot limit, span gating
+   mtn_covariance_walker covariance bursts of span s in an IRC job
+   mtn_read_engine       AR issue, 64 burst slots, reorder buffer, output FIFO
+   mtn_write_engine      input skids, burst forming, staging buffer, AW, W, B
+   mtn_dma               engine instances, master 1 priority, beat tags
+   ===================== =====================================================
 
 Every burst is INCR with 64-byte beats, at most 16 beats long, and never
 crosses a 4 KB boundary. ARCACHE, ARPROT, AWCACHE and AWPROT are zero.
@@ -46,11 +48,12 @@ The ports are those that the top level uses. They are listed below.
    job_abort_i           in     logic          abort sequence, until the clear
    job_clear_i           in     logic          return to the reset state
    job_ctx_i             in     job_ctx_t      job geometry and addresses
-   ctrl_i                in     ctrl_t         sample and estimate leads
+   ctrl_i                in     ctrl_t         sample, estimate, IRC and factor
+                                                 leads
    rd0_*                 both   axi_ax_t,      AXI4 read master 0, samples
                                 axi_r_t
-   rd1_*                 both   axi_ax_t,      AXI4 read master 1, estimates and
-                                axi_r_t        descriptors
+   rd1_*                 both   axi_ax_t,      AXI4 read master 1, estimates,
+                                axi_r_t        covariances and descriptors
    wr_*                  both   axi_ax_t,      AXI4 write master
                                 axi_w_t,
                                 axi_b_t
@@ -64,6 +67,14 @@ The ports are those that the top level uses. They are listed below.
    est_o                 out    est_beat_t     seq g, row n, last, 16 layers
    est_ready_i           in     logic          estimate beat taken
    hslot_release_i       in     logic          one H slot freed, in group order
+   cov_valid_o           out    logic          covariance beat valid
+   cov_o                 out    cov_beat_t     span s, last, 16 words
+   cov_ready_i           in     logic          covariance beat taken
+   cov_taken_i           in     SeqWidth+1     spans taken out of the R buffer
+   linv_ready_i          in     SeqWidth+1     spans whose L^-1 is ready or
+                                               whose span failed
+   factor_remaining_i    in     16 bits        cycles left of span linv_ready_i,
+                                               all ones when it is not factored
    smp_valid_o           out    logic          sample beat valid
    smp_data_o            out    512 bits       sample beat, in job order
    smp_ready_i           in     logic          sample beat taken
@@ -77,7 +88,8 @@ The ports are those that the top level uses. They are listed below.
    idle_o                out    logic          nothing outstanding anywhere
    write_idle_o          out    logic          nothing staged, every B returned
    abort_done_o          out    logic          no R beat, W beat or B owed
-   read_error_o          out    logic          pulse, sample or estimate error
+   read_error_o          out    logic          pulse, sample, estimate or
+                                               covariance error
    write_error_o         out    logic          pulse, B response not OKAY
    ===================== ====== ============== ===================================
 
@@ -118,13 +130,24 @@ read in flight and the engine sustains one beat per cycle.
    output FIFO                   4 beats        4 beats
    ============================= ============== ==============
 
-On master 1 a descriptor request goes ahead of any estimate burst and is
-issued as one single-beat burst. Its beat leaves the engine in issue order
-like any other beat and is presented on desc_rsp for one cycle, with
-desc_rsp_error_o set when RRESP was not OKAY. read_error_o pulses two
-cycles after a sample or estimate beat with a non-OKAY RRESP is taken from
-R, whether or not the beat has been handed over. The beat itself is
-delivered unchanged.
+On master 1 a descriptor request goes ahead of any covariance or estimate
+burst and is issued as one single-beat burst, and a covariance burst goes
+ahead of any estimate burst. Each burst carries its kind through the burst
+slot. A beat leaves the engine in issue order like any other beat and is
+presented on desc_rsp for one cycle, on cov or on est by its kind.
+desc_rsp_error_o is set when RRESP was not OKAY. read_error_o pulses two
+cycles after a sample, estimate or covariance beat with a non-OKAY RRESP
+is taken from R, whether or not the beat has been handed over, so a
+covariance read error ends the job with BUS_ERROR as an estimate error
+does. The beat itself is delivered unchanged.
+
+Covariance and estimate beats share the reorder buffer of master 1 and
+leave it in issue order. A covariance beat at the head waits for
+cov_ready_i, and an estimate beat for est_ready_i. The covariance unit
+must therefore take the beats of span s whenever s is at most
+cov_taken_i, which holds because its R buffer is then free. The estimates
+of span s are issued only after the covariance of span s has been taken
+in whole, so they never wait for a covariance beat behind them.
 
 4. Walkers
 ==========
@@ -153,9 +176,35 @@ Cholesky array long enough to miss the filter-ready bound (1,555 cycles
 measured in use_case_1). Estimate beats are tagged on the way out with
 seq = g, row = n and last on row N-1.
 
-Both walkers register pace_i and ctrl_i before the comparison. The position
+The sample and estimate walkers register pace_i and ctrl_i before the
+comparison. The position
 is one cycle old, which only delays an issue, because every pacing count
 rises monotonically within a job.
+
+In a job with irc_enable set, the covariance walker issues span s as
+16, 48 or 160 beats (N = 16, 32, 64) at covariance_base + s x span_stride,
+cut into bursts in the same way. Span 0 is issued from the cycle after job
+start, and span s >= 1 once s <= cov_taken_i. The walker counts the
+groups covered by the spans it has issued, adding span_length for each,
+and stops after the span that reaches group_count, so the job has
+ceil(groups / span_length) spans. The compare with cov_taken_i is
+registered for the current and the next span, so the request valid leaves
+a flop. While the covariance walker holds a request, every estimate
+request waits, so every burst of a due span is issued before the next
+estimate burst. Covariance beats are tagged with span = s and last on the
+span's last beat.
+
+In an IRC job the estimate walker also tracks the span s of group g by
+counting groups up to span_length. The first burst of a group waits until
+s < linv_ready_i, or s = linv_ready_i and factor_remaining_i is at most
+FACTOR_LEAD. An all-ones factor_remaining_i marks a span that is not being
+factored and never opens it, even with FACTOR_LEAD at all ones, because
+that span's estimates would then enter the reorder buffer ahead of its
+covariance. Once open, a span stays open until its last group has been
+issued, so that a restart of the factorization never withdraws a request.
+Both inputs are registered in the same cycle. The lead is
+irc_lead_neumann or irc_lead_cholesky, chosen by the rule above. A plain
+job ignores the new inputs and runs cycle for cycle as before.
 
 5. Write Engine
 ===============
@@ -259,7 +308,15 @@ across IDs, random ready and valid on every channel and injected error
 responses. Read data is a function of the address. An application model
 consumes samples and estimates at random rates, commits groups after their
 estimates within three banks and releases H slots in order. A demapper model
-writes records of 2 to 128 bytes with random flushes and group reports.
+writes records of 2 to 128 bytes with random flushes and group reports. In
+IRC jobs a model of the covariance unit takes covariance beats at a random
+rate into one R buffer, factors one span at a time for a random time with
+occasional restarts, frees the R buffer up to 24 cycles before the span's
+L^-1 is ready and reports an upper bound of the cycles left. Its second
+L^-1 buffer is freed when the estimates of the span two back have been
+taken, and the estimates of a span are taken only once its L^-1 is ready.
+Expected covariance addresses and bursts are computed from the layout of
+the interface specification.
 
 .. table:: Checks of the testbench
 
@@ -287,12 +344,35 @@ writes records of 2 to 128 bytes with random flushes and group reports.
    abort: staging buffer full                abort_stage_full job
    one W beat per cycle, 16 bursts in flight write_rate job
    several AWIDs, B responses out of order   every job, checked at the end
+   every AR on master 1 inside the job's     AR monitor
+   estimate, covariance or descriptor region
+   covariance bursts, address and length in  AR monitor, IRC jobs
+   plan order, 4 KB splits
+   span s requested only after cov_taken     AR monitor, IRC jobs
+   reached s
+   every covariance beat, span, last, data,  covariance model
+   only into a free R buffer
+   first estimate burst of a span's group    AR monitor, IRC jobs
+   after all of the span's covariance
+   bursts, after its gate opened, and within
+   the IRC lead of the job's mode
+   no estimate burst passes a covariance     AR monitor, IRC jobs with
+   burst due for 2 cycles                    ARREADY high
+   covariance read errors counted            irc_cov_errors job
+   abort with covariance beats owed, and     irc_abort jobs
+   with a covariance burst in the AR skid
    ========================================= =================================
 
 The job list covers N = 16, 32 and 64, group sizes 2, 5 and 12, T = 1 and 14,
 short last groups, 4 KB splits on both sides and at least one abort with R
 beats owed on both read masters, W beats owed and two or more B responses
-pending, and the run fails if any of these is missing. The write model
+pending, and the run fails if any of these is missing. The IRC jobs cover
+spans of 1 to 16 groups, a short last span, one span for the whole job,
+FACTOR_LEAD at zero and at all ones, and fail the run without a covariance
+span split at 4 KB, a covariance read error, a factor restart, a group
+issued in the factor lead, a group that waited for its gate, a covariance
+burst issued between estimate bursts and an abort with covariance beats
+owed. The plain jobs get IRC leads of one beat, which they must ignore. The write model
 returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,
