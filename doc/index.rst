@@ -8,6 +8,7 @@ Matane-MIMO
 
    interface
    arithmetic/gram
+   arithmetic/whiten
    arithmetic/monitor
    arithmetic/neumann
    arithmetic/cholesky

@@ -64,6 +64,12 @@ so that A_true = X * 2^-15. X fits in 56 signed bits. The product es * G_ij
 is exact. It is split into three partial products in hardware, which
 changes nothing in the result.
 
+A group whose first H beat has irc.irc set is a whitened group of an IRC
+job. Its beats hold H~ (Whitening Array Arithmetic), and the array uses
+noise = WhitenedNoise = 2^18 (N0 = 2^10) in place of the template's noise
+field, here and in section 5. Every other group uses the template's
+noise field, including the groups of a failed covariance span.
+
 5. Normalization
 ================
 
@@ -101,6 +107,7 @@ The fields of gram_row_t are filled as listed below.
    tag.seq        group sequence number (seq of the group's H beats)
    tag.last_group 1 when seq = group_count - 1
    tag.job_id     job identifier of the running job
+   tag.irc        irc field of the group's first H beat
    row            row index i, 0 to M - 1
    last           1 on row M - 1
    ============== ===============================================================

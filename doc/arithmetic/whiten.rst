@@ -1,0 +1,387 @@
+==========================================
+Whitening Array Arithmetic (mtn_whiten)
+==========================================
+
+1. Design
+=========
+
+The whitening array sits between the estimate stream of the DMA and the
+Gram array. In a job with irc_enable set it whitens the channel estimate
+of every group with the L^-1 of the group's covariance span, streams the
+whitened channel H~ = L^-1 H to the Gram array in antenna order, then
+forms B = L^-H H~ and writes it into the group's H slot in place of H.
+A message on the bdone port tells the filter former that the slot is
+complete and gives the exponent of B and a bound on the growth of the
+filter energy.
+
+H~ leaves with a fixed scale, so that its noise has the same variance in
+every group and every span. The Gram array and the units behind it treat
+H~ as a channel estimate in sample units with a fixed noise level in
+place of the template's N0. B carries one block exponent per group.
+
+Every sum below is an exact integer sum, so the order of accumulation is
+free. Rounding and saturation happen only where this document names them.
+M is the template layer count and N the antenna count of the job. Indices
+n and k run over the antennas 0 to N - 1 and m over the layers 0 to 15.
+
+2. Notation
+===========
+
+The operators used below are defined on unbounded two's-complement
+integers. Complex values are rounded and clamped part by part.
+
+.. table:: Operators
+
+   ============== ==============================================================
+   Operator       Definition
+   ============== ==============================================================
+   x >> s         arithmetic shift right (floor of x / 2^s)
+   rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
+   clamp16(x)     x clamped to [-2^15, 2^15 - 1], the range of a sample part
+   bitlen(x)      number of bits of x > 0 (bitlen(1) = 1), and 0 for x = 0
+   \|z\|^2        Re(z)^2 + Im(z)^2 of a complex integer z
+   conj(z)        complex conjugate
+   ============== ==============================================================
+
+Note that clamp16 is not the symmetric saturation of the Filter Former
+Arithmetic. It keeps -2^15, so that a sample passes through unchanged.
+
+3. Inputs
+=========
+
+The values used by the arithmetic are listed below.
+
+.. table:: Inputs
+
+   =============== ===============================================================
+   Input           Use
+   =============== ===============================================================
+   h_nm            est_beat_t.data of row n, layer m, complex 16-bit sample units
+   linv_nk         L^-1 buffer, row n and column k, complex with signed 18-bit
+                   parts, zero above the diagonal (k > n)
+   e               linv_info_t.exponent of the buffer, signed 8-bit
+   failed          linv_info_t.failed of the buffer
+   retries         linv_info_t.retries of the buffer
+   M               template layers, 1 to 16
+   N               antennas of the job, 16, 32 or 64
+   span_length     template span_length, 1 to 16
+   =============== ===============================================================
+
+The covariance factor unit supplies L^-1 in squared-sample terms, that is
+L^-1_true = linv * 2^e in units of 1/sample, with R = L L^H the covariance
+of the span in squared sample units (Covariance Factor Arithmetic).
+
+4. Whitened Channel
+===================
+
+4.1 Products
+------------
+
+Layers at or above M take no part in whitening. For every row n and
+layer m < M the array forms
+
+.. code-block:: none
+
+   S_nm  = sum over k <= n of linv_nk * h_km
+
+and S_nm = 0 for m >= M. Entries linv_nk with k > n are not used, whatever
+the buffer holds there.
+
+4.2 Scale and Rounding
+----------------------
+
+The whitened channel leaves at the fixed scale H~_int = 2^5 * H~_true,
+where H~_true = L^-1_true H has noise of unit variance. Since
+H~_true = S * 2^e, the entries are
+
+.. code-block:: none
+
+   st     = -(e + 5)
+   ht_nm  = clamp16( rnd(S_nm, st) )
+
+The noise of ht then has variance 2^10 in squared integer units, and the
+rounding adds 1/6, which is not counted. The five bits above unit noise
+leave 2^10 in true units, or a whitened entry of 60 dB above the noise,
+before clamp16 acts. The shift st may be clamped to [-20, 60] in hardware,
+which changes no result, because |S_nm| < 2^40.
+
+4.3 Whitened Noise Level
+------------------------
+
+For a group with irc.irc set, the Gram array uses the noise level of the
+whitened channel in place of the template's noise field (Gram Array
+Arithmetic, section 4). It is the package constant WhitenedNoise, in the
+Q24.8 format of the template's noise field:
+
+.. code-block:: none
+
+   WhitenedNoise = 2^18        (N0 = 2^10 in squared integer units of ht)
+
+Every unit that takes N0 from the template for a plain group takes
+WhitenedNoise for a whitened group.
+
+5. Slot Matrix B
+================
+
+5.1 Products and Norms
+----------------------
+
+B replaces H in the product stage of the filter former. With the scale
+of section 4 the product stage needs
+
+.. code-block:: none
+
+   B_true = 2^5 * L^-H_true * H~_int = 2^10 * R^-1 * H
+
+because the inverse that the former forms is that of Es G~ + 2^10 I in the
+integer units of ht. With R = N0 I this is H * 2^10 / N0, and the filter
+equals that of the plain group. The array forms the exact products and
+three norms:
+
+.. code-block:: none
+
+   P_nm  = sum over k >= n of conj(linv_kn) * ht_km
+   C_n   = sum over k >= n of |linv_kn|^2            (column norm of L^-1)
+   D_m   = sum over n of |ht_nm|^2                   (column norm of H~, m < M)
+   F     = sum over n of C_n                         (Frobenius norm of L^-1)
+
+Entries linv_kn with k < n are not used. P_nm = 0 for m >= M, because
+ht_km = 0 there.
+
+5.2 Exponent and Rounding
+-------------------------
+
+By Cauchy-Schwarz, |P_nm|^2 <= C_n D_m <= max C_n * max D_m. The shift of B
+follows from the bit lengths of the largest norms:
+
+.. code-block:: none
+
+   bc     = bitlen( max over n < N of C_n )
+   bd     = bitlen( max over m < M of D_m )
+   T      = (bc + bd + 1) >> 1
+   sb     = T - 14
+   b_nm   = rnd(P_nm, sb)
+
+Then |P_nm| < 2^T, and every part of b_nm lies in [-2^14, 2^14], so B
+never saturates. sb lies in [-14, 26]. A group with an all-zero H~ has
+b = 0.
+
+B_true ~= b * 2^exponent holds with
+
+.. code-block:: none
+
+   exponent = clamp(sb + e + 5, -128, 127)
+
+The clamp cannot act for e in [-119, 97], which covers every covariance
+whose exponent e_R fits its signed 8-bit field.
+
+5.3 Norm Shift
+--------------
+
+The product stage sets its layer shift from the row energy of the
+whitened filter, which it knows from K and Y. Let Q~ = y ht^H be the
+product that the stage would form from ht, as in a plain group, and
+Q = y b^H the one that it forms from b. Since b = 2^-sb linv^H ht up to
+its rounding, row i obeys
+
+.. code-block:: none
+
+   ||Q_i||^2 <= 2^(-2 sb) * sigma_max(linv)^2 * ||Q~_i||^2 <= 2^(-2 sb) * F * ||Q~_i||^2
+
+so the bound on the growth of the row energy, log2 of ||w_i||^2 / ||w~_i||^2
+in the mantissa units of the product stage, is
+
+.. code-block:: none
+
+   bf          = bitlen(F)
+   norm_shift  = max(0, bf - 2 sb)
+
+In the Filter Former Arithmetic, section 4.5, a whitened group then takes
+v_i + norm_shift in place of v_i, and its layer exponent grows by
+exponent, because W = y b^H * 2^(c_i + exponent) for the applied filter.
+With this, no coefficient saturates more than in a plain group. The bound
+is loose by up to log2 N bits of energy for a white covariance, where
+F = N sigma_max^2. The clamp at zero costs precision only for a very
+strong H~ (bd above about 30), where the true growth is below one.
+
+6. Groups and Spans
+===================
+
+6.1 Span and Buffer
+-------------------
+
+Group g belongs to span s = floor(g / span_length), and span s uses L^-1
+buffer s mod 2. The array starts the arithmetic of a group only when
+linv_valid_i of that buffer is set and linv_info_i.span equals s. It reads
+no buffer outside that condition. The H beats of the group are taken
+while it waits.
+
+6.2 Whitened Groups
+-------------------
+
+A group whose buffer has failed = 0 is whitened. Its beats on h_o carry
+ht with irc.irc = 1, irc.cov_retries = retries and irc.cov_failed = 0. Its
+H slot receives b, all 16 layers, with zero in layers m >= M.
+
+6.3 Groups of a Failed Span
+---------------------------
+
+A group whose buffer has failed = 1 is not whitened. Its beats pass to
+h_o unchanged, all 16 layers, with irc.irc = 0, irc.cov_retries = retries
+and irc.cov_failed = 1. The Gram array then uses the template noise, so
+the group is detected bit for bit as in a plain job. Its H slot receives
+the H beats unchanged. Its bdone message carries exponent 0 and
+norm_shift 0.
+
+6.4 Buffer Release
+------------------
+
+A buffer is released (linv_release_o for one cycle, with
+linv_release_buf_o) after the array has read the last L^-1 entry for the
+last group of the span, or for a failed span after its last group has
+passed. The last group of a span is the one at position span_length - 1
+in the span, or the last group of the job.
+
+6.5 Plain Jobs
+--------------
+
+In a job with irc_enable clear the estimate beats pass to h_o unchanged
+through one register stage. There are no H slot writes, no bdone
+messages and no L^-1 reads.
+
+7. Outputs
+==========
+
+Beats leave on h_o in antenna order, one beat per row n < N, with the
+fields listed below.
+
+.. table:: h_o fields
+
+   ============== ===============================================================
+   Field          Value
+   ============== ===============================================================
+   seq            seq of the group's H beats
+   row            n
+   last           1 on row N - 1
+   irc            section 6, zero in a plain job
+   data           ht_n (whitened group) or h_n (failed span)
+   ============== ===============================================================
+
+The H slot of group g is slot g mod 6, with row n of the slot holding row
+n of b or of H. Rows of b are written in the order 15 down to 0, then 31
+down to 16, and so on. The bdone message of a group follows the last
+write of its slot and has the fields below. Messages leave in group
+order, one per group of an IRC job.
+
+.. table:: bdone fields
+
+   ============== ===============================================================
+   Field          Value
+   ============== ===============================================================
+   seq            group sequence number
+   slot           seq mod 6
+   exponent       section 5.2 for a whitened group, 0 otherwise
+   norm_shift     section 5.3 for a whitened group, 0 otherwise
+   ============== ===============================================================
+
+8. Word Lengths
+===============
+
+The sums are held at the widths below, which cannot overflow for the
+input ranges of section 3.
+
+.. table:: Accumulators
+
+   ============== ======= ===================================================
+   Sum            Bits    Bound
+   ============== ======= ===================================================
+   S, P           41      64 terms of two 18 x 16 products
+   C              42      64 terms of two squares of 18 bits, unsigned
+   F              47      2,080 terms of two squares of 18 bits, unsigned
+   D              38      64 terms of two squares of 16 bits, unsigned
+   ============== ======= ===================================================
+
+9. Accuracy
+===========
+
+H~ has one rounding, with an error of at most 1/2 in each part against a
+noise standard deviation of 32 in each part. B has one rounding with an
+error of at most 1/2 in each part. Its scale comes from a bound, which
+for a spread channel lies about log2(sqrt(N)) bits above the largest entry,
+so the largest part of b typically lies near 2^12 at N = 64. The product
+stage loses as many bits of W as norm_shift overstates the growth.
+
+10. Structure and Timing
+========================
+
+10.1 Ports
+----------
+
+The ports of the array are listed below. The L^-1 ports are those of the
+covariance factor unit.
+
+.. table:: Ports
+
+   ================== ====== ================= ==================================
+   Port               Dir    Type              Description
+   ================== ====== ================= ==================================
+   job_ctx_i          in     job_ctx_t         template and antenna count
+   job_clear_i        in     logic             clears every state
+   est_valid_i, ..    in     est_beat_t        H beats from the DMA
+   h_valid_o, ..      out    est_beat_t        beats to the Gram array
+   linv_valid_i       in     2 bits            buffer valid
+   linv_info_i        in     2 x linv_info_t   buffer contents
+   linv_read_*        out                      read of row, chunk and buffer
+   linv_read_data_i   in     row18_t           16 entries, the cycle after the read
+   linv_release_o     out    logic             buffer release pulse
+   hbuf_write_*       out                      H slot write, IRC jobs only
+   bdone_valid_o, ..  out    bdone_t           slot complete message
+   ================== ====== ================= ==================================
+
+10.2 Structure
+--------------
+
+The array has 256 complex multiply-accumulate cells, 16 terms by 16
+layers. Every multiply has its own stage, and every adder-tree level its
+own register. H~ row n is formed in floor(n/16) + 1 issues, one L^-1 read
+of row n and one chunk of 16 columns each, summed over the 16 terms by
+an adder tree and over the chunks by one accumulator per layer. Row n is
+issued as soon as H row n is in the array's copy of H. B is formed 16
+rows at a time. For rows 16c to 16c + 15 the array reads L^-1 row k,
+chunk c, and H~ row k for k = N - 1 down to 16c, and each cell keeps one
+entry of P. Row 16c + j is complete at k = 16c + j, so the rows of a
+chunk leave one per cycle without stalling the next chunk. A group of a
+failed span passes through the same cells with a unit coefficient and a
+shift of zero.
+
+The storage of the array is listed below.
+
+.. table:: Storage
+
+   ================ ============== ============================ ====================================
+   Store            Words x bits   Built from                   Use
+   ================ ============== ============================ ====================================
+   H copy           64 x 512       registers                    16 rows read per issue
+   H~ rows          64 x 512       RAM, 8 macros of 64 x 64     stream to the Gram array, B reads
+   Column norms C   64 x 42        registers                    bound of section 5.2
+   Output FIFO      4 x 535        registers                    h_o
+   ================ ============== ============================ ====================================
+
+10.3 Timing
+-----------
+
+The next group's H beats are taken while B of the current group is formed,
+and its H~ starts after the last B issue. At N = 64 a group takes 160
+issues for H~ and 160 for B, so the array sustains one group in about
+330 cycles. The latencies below follow from the issue schedule at N = 64
+and M = 16, with the H beats arriving one per cycle, the L^-1 ready and
+the array idle.
+
+.. table:: Whitening latency, N = 64, M = 16
+
+   ====================================================== ==========
+   Event                                                  Cycles
+   ====================================================== ==========
+   Last H beat taken to last H~ beat valid                109
+   Last H beat taken to bdone valid                       276
+   ====================================================== ==========
