@@ -186,23 +186,25 @@ its rounding, row i obeys
 
 .. code-block:: none
 
-   ||Q_i||^2 <= 2^(-2 sb) * sigma_max(linv)^2 * ||Q~_i||^2 <= 2^(-2 sb) * F * ||Q~_i||^2
+   ||Q_i|| <= 2^-sb * sigma_max(linv) * ||Q~_i|| <= 2^-sb * sqrt(F) * ||Q~_i||
 
-so the bound on the growth of the row energy, log2 of ||w_i||^2 / ||w~_i||^2
-in the mantissa units of the product stage, is
+With w~_i = Es x_i H~^H the whitened filter row and w_i = w~_i L^-1 the
+applied one, this bounds log2 of ||w_i|| / ||w~_i|| in the mantissa units
+of the product stage, that is half the log2 of the energy ratio, rounded
+up:
 
 .. code-block:: none
 
    bf          = bitlen(F)
-   norm_shift  = max(0, bf - 2 sb)
+   norm_shift  = max(0, ((bf + 1) >> 1) - sb)
 
-In the Filter Former Arithmetic, section 4.5, a whitened group then takes
-v_i + norm_shift in place of v_i, and its layer exponent grows by
-exponent, because W = y b^H * 2^(c_i + exponent) for the applied filter.
-With this, no coefficient saturates more than in a plain group. The bound
-is loose by up to log2 N bits of energy for a white covariance, where
-F = N sigma_max^2. The clamp at zero costs precision only for a very
-strong H~ (bd above about 30), where the true growth is below one.
+The product stage raises the amplitude shift of every layer by
+norm_shift and its layer exponent by exponent + norm_shift (Filter Former
+Arithmetic, section 12.4), so that no coefficient saturates more than in a
+plain group. The bound is loose by up to log2(sqrt(N)) bits for a white
+covariance, where F = N sigma_max^2, and the coefficients of W lose as
+many bits of precision. The clamp at zero acts only for a very strong H~
+(bd above about 30), where the true growth is below one.
 
 6. Groups and Spans
 ===================
