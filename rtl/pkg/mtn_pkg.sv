@@ -90,6 +90,10 @@ package mtn_pkg;
 
   localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
 
+  // Noise level of the whitened channel in the Gram array's squared sample
+  // units, Q24.8 as the template noise (filter former arithmetic, section 12)
+  localparam logic [31:0] WhitenedNoise = 32'h0004_0000;
+
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
