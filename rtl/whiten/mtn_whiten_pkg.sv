@@ -1,0 +1,100 @@
+// =============================================================================
+// mtn_whiten_pkg.sv
+// Whitening array widths, issue tag and helpers
+// =============================================================================
+
+package mtn_whiten_pkg;
+
+  import mtn_pkg::*;
+  import mtn_round_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned Terms = Lanes;
+  localparam int unsigned TermIndexWidth = $clog2(Terms);
+
+  // Products of an 18-bit L^-1 part and a 16-bit sample part
+  localparam int unsigned ProductWidth = MantWidth + SampleWidth;
+  localparam int unsigned CombineWidth = ProductWidth + 1;
+  localparam int unsigned QuarterWidth = CombineWidth + 2;
+  localparam int unsigned ChunkSumWidth = CombineWidth + 4;
+  localparam int unsigned SumWidth = 41;
+
+  // Norms of section 5.1 of the arithmetic, unsigned
+  localparam int unsigned SquareWidth = 2 * MantWidth;
+  localparam int unsigned ColumnWidth = 42;
+  localparam int unsigned FrobeniusWidth = 47;
+  localparam int unsigned SampleSquareWidth = 2 * SampleWidth;
+  localparam int unsigned LayerNormWidth = 38;
+  localparam int unsigned NormLengthWidth = 6;
+
+  // H~ = 2^TildeScale H~_true, and b keeps BHeadroom bits below its bound
+  localparam int signed TildeScale = 5;
+  localparam int signed BHeadroom = 14;
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned BdoneDepth = 2;
+
+  // ===========================================================================
+  // Issue tag
+  // ===========================================================================
+
+  // TILDE forms H~ rows from L^-1 and H, PASS moves an H row of a failed span
+  // through the cells unchanged, BETA forms B from L^-1 and H~
+  typedef enum logic [1:0] {
+    ISSUE_TILDE = 2'd0,
+    ISSUE_PASS  = 2'd1,
+    ISSUE_BETA  = 2'd2
+  } issue_mode_e;
+
+  // row is n for TILDE and PASS, k for BETA. first loads the accumulators
+  // (chunk 0 of a TILDE row, k = N - 1 of a BETA chunk). done marks the
+  // issue that completes row n of H~ or row k of B.
+  typedef struct packed {
+    logic                         valid;
+    issue_mode_e                  mode;
+    logic [AntennaIndexWidth-1:0] row;
+    logic [LinvChunkWidth-1:0]    chunk;
+    logic                         first;
+    logic                         done;
+    logic                         group_first;
+    logic                         group_last;
+  } issue_t;
+
+  typedef struct packed {
+    logic signed [CombineWidth-1:0] q;
+    logic signed [CombineWidth-1:0] i;
+  } cplx_combine_t;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] q;
+    logic signed [SumWidth-1:0] i;
+  } cplx_sum_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Operand shift of rnd(x, s), the rounding itself follows in the next stage
+  function automatic logic signed [WideWidth-1:0] shift_operand(
+      logic signed [SumWidth-1:0] value, logic signed [AmountWidth-1:0] amount);
+    return align(WideWidth'(value), amount);
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] clamp16(logic signed [WideWidth-1:0] value);
+    if (value > WideWidth'((1 << (SampleWidth - 1)) - 1)) begin
+      return SampleWidth'((1 << (SampleWidth - 1)) - 1);
+    end else if (value < -WideWidth'(1 << (SampleWidth - 1))) begin
+      return SampleWidth'(1 << (SampleWidth - 1));
+    end
+    return SampleWidth'(value);
+  endfunction
+
+  // bitlen of an unsigned norm, zero for zero
+  function automatic logic [NormLengthWidth-1:0] norm_length(logic [WideWidth-1:0] value);
+    return NormLengthWidth'(bit_length(value));
+  endfunction
+
+endpackage

@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/pkg/mtn_pkg.sv
+rtl/pkg/mtn_round_pkg.sv
+rtl/common/mtn_fifo.sv
+rtl/common/mtn_ram_1r1w.sv
+-f rtl/whiten/whiten.f
