@@ -55,12 +55,14 @@ module mtn_gram
   // Input and H buffer write
   // ===========================================================================
 
-  logic                  take;
-  logic                  write_bank_q;
-  logic [     Banks-1:0] busy_q;
-  logic                  first_q;
-  logic [HSlotWidth-1:0] slot_q;
-  logic [  SeqWidth-1:0] seq_q        [Banks];
+  logic                         take;
+  logic                         write_bank_q;
+  logic        [     Banks-1:0] busy_q;
+  logic                         first_q;
+  logic        [HSlotWidth-1:0] slot_q;
+  logic        [  SeqWidth-1:0] seq_q        [Banks];
+  irc_status_t                  group_irc_q;
+  irc_status_t                  irc_q        [Banks];
 
   assign est_ready_o = !busy_q[write_bank_q];
   assign take        = est_valid_i && est_ready_o;
@@ -75,19 +77,27 @@ module mtn_gram
       first_q      <= 1'b1;
       slot_q       <= '0;
       seq_q        <= '{default: '0};
+      group_irc_q  <= '0;
+      irc_q        <= '{default: '0};
     end else if (job_clear_i) begin
       write_bank_q <= 1'b0;
       busy_q       <= '0;
       first_q      <= 1'b1;
       slot_q       <= '0;
       seq_q        <= '{default: '0};
+      group_irc_q  <= '0;
+      irc_q        <= '{default: '0};
     end else begin
       if (take) begin
         first_q <= est_i.last;
       end
+      if (take && first_q) begin
+        group_irc_q <= est_i.irc;
+      end
       if (take && est_i.last) begin
         busy_q[write_bank_q] <= 1'b1;
         seq_q[write_bank_q]  <= est_i.seq;
+        irc_q[write_bank_q]  <= group_irc_q;
         write_bank_q         <= !write_bank_q;
         slot_q               <= (slot_q == HSlotWidth'(HSlots - 1)) ? '0 : slot_q + 1'b1;
       end
@@ -299,6 +309,12 @@ module mtn_gram
   logic signed [ExponentWidth-1:0]                exp_exponent;
   logic signed [ExponentWidth-1:0]                exp_g_exponent;
 
+  // A whitened group takes the noise level of the whitened channel. The
+  // bank under search does not change before the search has read it.
+  logic        [   NoiseWidth-1:0]                exp_noise;
+
+  assign exp_noise = irc_q[done_bank_q].irc ? WhitenedNoise : noise;
+
   // The exponent search keeps its full width, with no diagonal past MaxM
   for (genvar d = 0; d < Lanes; d++) begin : g_diag_view
     if (d < MaxM) begin : g_used
@@ -316,7 +332,7 @@ module mtn_gram
       .bank_i      (done_bank_q),
       .diag_i      (diag),
       .es_i        (es),
-      .noise_i     (noise),
+      .noise_i     (exp_noise),
       .valid_o     (exp_valid),
       .bank_o      (exp_bank),
       .shift_a_o   (exp_shift_a),
@@ -453,6 +469,7 @@ module mtn_gram
       meta_q.tag.divergent  <= 1'b0;
       meta_q.tag.fallback   <= 1'b0;
       meta_q.tag.phi        <= '0;
+      meta_q.tag.irc        <= irc_q[drain_bank_q];
       meta_q.g_exponent     <= g_exponent_q[drain_bank_q];
       meta_q.shift_a        <= shift_a_q[drain_bank_q];
       meta_q.shift_g        <= shift_g_q[drain_bank_q];

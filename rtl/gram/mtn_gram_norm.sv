@@ -123,13 +123,17 @@ module mtn_gram_norm
   // Partial sums and noise
   // ===========================================================================
 
-  part_t                      g2_q;
-  scaled_t                    sum2_q;
-  logic signed [HighProd-1:0] high2_q [Parts];
-  row_meta_t                  meta2_q;
-  part_t                      g3_q;
-  scaled_t                    x3_q;
-  row_meta_t                  meta3_q;
+  part_t                        g2_q;
+  scaled_t                      sum2_q;
+  logic signed [  HighProd-1:0] high2_q     [Parts];
+  row_meta_t                    meta2_q;
+  part_t                        g3_q;
+  scaled_t                      x3_q;
+  row_meta_t                    meta3_q;
+  logic        [NoiseWidth-1:0] group_noise;
+
+  // A whitened group takes the noise level of the whitened channel
+  assign group_noise = meta2_q.tag.irc.irc ? WhitenedNoise : noise_i;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
@@ -143,7 +147,7 @@ module mtn_gram_norm
     if (valid_q[2]) begin
       for (int p = 0; p < Parts; p++) begin
         x3_q[p] <= sum2_q[p] + (ScaledWidth'(high2_q[p]) <<< (2 * ChunkWidth)) +
-                   ((p == 2 * int'(meta2_q.row)) ? (ScaledWidth'(noise_i) << NoiseShift) : '0);
+                   ((p == 2 * int'(meta2_q.row)) ? (ScaledWidth'(group_noise) << NoiseShift) : '0);
       end
       g3_q    <= g2_q;
       meta3_q <= meta2_q;
