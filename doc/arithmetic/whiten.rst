@@ -310,7 +310,7 @@ H~ has one rounding, with an error of at most 1/2 in each part against a
 noise standard deviation of 32 in each part. B has one rounding with an
 error of at most 1/2 in each part. Its scale comes from a bound, which
 for a spread channel lies about log2(sqrt(N)) bits above the largest entry,
-so the largest part of b typically lies near 2^12 at N = 64. The product
+so the largest part of b typically lies between 2^11 and 2^14. The product
 stage loses as many bits of W as norm_shift overstates the growth.
 
 10. Structure and Timing
@@ -374,9 +374,9 @@ The storage of the array is listed below.
 
 The next group's H beats are taken while B of the current group is formed,
 and its H~ starts after the last B issue. At N = 64 a group takes 160
-issues for H~ and 160 for B, so the array sustains one group in about
-330 cycles. The latencies below follow from the issue schedule at N = 64
-and M = 16, with the H beats arriving one per cycle, the L^-1 ready and
+issues for H~ and 160 for B, so the array sustains one group in 333
+cycles. The latencies below were measured at N = 64 and M = 16 with the H
+beats arriving one per cycle, the L^-1 ready, the outputs always ready and
 the array idle.
 
 .. table:: Whitening latency, N = 64, M = 16
@@ -384,6 +384,8 @@ the array idle.
    ====================================================== ==========
    Event                                                  Cycles
    ====================================================== ==========
-   Last H beat taken to last H~ beat valid                109
-   Last H beat taken to bdone valid                       276
+   Last H beat taken to last H~ beat valid                111
+   Last H beat taken to bdone valid                       280
+   Group interval with every input ready                  333
+   H beat to h_o in a plain job                           1
    ====================================================== ==========
