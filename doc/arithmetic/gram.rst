@@ -66,7 +66,7 @@ changes nothing in the result.
 
 A group whose first H beat has irc.irc set is a whitened group of an IRC
 job. Its beats hold H~ (Whitening Array Arithmetic), and the array uses
-noise = WhitenedNoise = 2^18 (N0 = 2^10) in place of the template's noise
+noise = WhitenedNoise = 2^22 (N0 = 2^14) in place of the template's noise
 field, here and in section 5. Every other group uses the template's
 noise field, including the groups of a failed covariance span.
 

@@ -90,20 +90,20 @@ the buffer holds there.
 4.2 Scale and Rounding
 ----------------------
 
-The whitened channel leaves at the fixed scale H~_int = 2^5 * H~_true,
-where H~_true = L^-1_true H has noise of unit variance. Since
+The whitened channel leaves at the fixed scale H~_int = 2^7 * H~_true,
+where H~_true = L^-1_true H has complex noise of unit variance. Since
 H~_true = S * 2^e, the entries are
 
 .. code-block:: none
 
-   st     = -(e + 5)
+   st     = -(e + 7)
    ht_nm  = clamp16( rnd(S_nm, st) )
 
-The noise of ht then has variance 2^10 in squared integer units, and the
-rounding adds 1/6, which is not counted. The five bits above unit noise
-leave 2^10 in true units, or a whitened entry of 60 dB above the noise,
-before clamp16 acts. The shift st may be clamped to [-20, 60] in hardware,
-which changes no result, because |S_nm| < 2^40.
+The noise of ht then has variance 2^14 in squared integer units, and the
+rounding adds 1/6, which is not counted. The seven bits above unit noise
+leave a part of 2^8 in true units, or a whitened entry of 48 dB above the
+noise, before clamp16 acts. The shift st may be clamped to [-20, 60] in
+hardware, which changes no result, because |S_nm| < 2^40.
 
 4.3 Whitened Noise Level
 ------------------------
@@ -115,7 +115,7 @@ Q24.8 format of the template's noise field:
 
 .. code-block:: none
 
-   WhitenedNoise = 2^18        (N0 = 2^10 in squared integer units of ht)
+   WhitenedNoise = 2^22        (N0 = 2^14 in squared integer units of ht)
 
 Every unit that takes N0 from the template for a plain group takes
 WhitenedNoise for a whitened group.
@@ -131,10 +131,10 @@ of section 4 the product stage needs
 
 .. code-block:: none
 
-   B_true = 2^5 * L^-H_true * H~_int = 2^10 * R^-1 * H
+   B_true = 2^7 * L^-H_true * H~_int = 2^14 * R^-1 * H
 
-because the inverse that the former forms is that of Es G~ + 2^10 I in the
-integer units of ht. With R = N0 I this is H * 2^10 / N0, and the filter
+because the inverse that the former forms is that of Es G~ + 2^14 I in the
+integer units of ht. With R = N0 I this is H * 2^14 / N0, and the filter
 equals that of the plain group. The array forms the exact products and
 three norms:
 
@@ -170,9 +170,9 @@ B_true ~= b * 2^exponent holds with
 
 .. code-block:: none
 
-   exponent = clamp(sb + e + 5, -128, 127)
+   exponent = clamp(sb + e + 7, -128, 127)
 
-The clamp cannot act for e in [-119, 97], which covers every covariance
+The clamp cannot act for e in [-121, 94], which covers every covariance
 whose exponent e_R fits its signed 8-bit field.
 
 5.3 Norm Shift
@@ -203,8 +203,10 @@ norm_shift and its layer exponent by exponent + norm_shift (Filter Former
 Arithmetic, section 12.4), so that no coefficient saturates more than in a
 plain group. The bound is loose by up to log2(sqrt(N)) bits for a white
 covariance, where F = N sigma_max^2, and the coefficients of W lose as
-many bits of precision. The clamp at zero acts only for a very strong H~
-(bd above about 30), where the true growth is below one.
+many bits of precision. The clamp at zero acts only for a strong H~, where
+the true growth is below one. For a white covariance this needs bd of at
+least 27 + log2(N), that is an average entry at least 36 dB above the
+whitened noise.
 
 6. Groups and Spans
 ===================
@@ -307,11 +309,12 @@ input ranges of section 3.
 ===========
 
 H~ has one rounding, with an error of at most 1/2 in each part against a
-noise standard deviation of 32 in each part. B has one rounding with an
-error of at most 1/2 in each part. Its scale comes from a bound, which
-for a spread channel lies about log2(sqrt(N)) bits above the largest entry,
-so the largest part of b typically lies between 2^11 and 2^14. The product
-stage loses as many bits of W as norm_shift overstates the growth.
+noise standard deviation of 2^7 / sqrt(2), about 90, in each part. B has
+one rounding with an error of at most 1/2 in each part. Its scale comes
+from a bound, which for a spread channel lies about log2(sqrt(N)) bits
+above the largest entry, so the largest part of b typically lies between
+2^11 and 2^14. The product stage loses as many bits of W as norm_shift
+overstates the growth.
 
 10. Structure and Timing
 ========================

@@ -92,7 +92,7 @@ package mtn_pkg;
 
   // Noise level of the whitened channel in the Gram array's squared sample
   // units, Q24.8 as the template noise (filter former arithmetic, section 12)
-  localparam logic [31:0] WhitenedNoise = 32'h0004_0000;
+  localparam logic [31:0] WhitenedNoise = 32'h0040_0000;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;

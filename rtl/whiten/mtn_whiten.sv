@@ -52,6 +52,11 @@ module mtn_whiten
     $error("MaxN must be a multiple of 16 from 16 to MaxAntennas");
   end
 
+  // The noise level of a whitened group follows from the scale of H~
+  if (WhitenedNoise != (32'd1 << (2 * TildeScale + 8))) begin : g_noise_check
+    $error("WhitenedNoise must be 2^(2 TildeScale) in Q24.8");
+  end
+
   logic                         irc;
   logic [    RowCountWidth-1:0] antennas;
   logic [AntennaIndexWidth-1:0] last_row;

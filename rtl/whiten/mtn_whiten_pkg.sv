@@ -31,7 +31,7 @@ package mtn_whiten_pkg;
   localparam int unsigned NormLengthWidth = 6;
 
   // H~ = 2^TildeScale H~_true, and b keeps BHeadroom bits below its bound
-  localparam int signed TildeScale = 5;
+  localparam int signed TildeScale = 7;
   localparam int signed BHeadroom = 14;
 
   localparam int unsigned OutDepth = 4;
