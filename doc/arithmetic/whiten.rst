@@ -39,6 +39,9 @@ integers. Complex values are rounded and clamped part by part.
    rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
    clamp16(x)     x clamped to [-2^15, 2^15 - 1], the range of a sample part
    bitlen(x)      number of bits of x > 0 (bitlen(1) = 1), and 0 for x = 0
+   clog2(x)       smallest c >= 0 with x <= 2^c, that is bitlen(x - 1) for x >= 1,
+                  and 0 for x = 0
+   |x|            absolute value of an integer x
    \|z\|^2        Re(z)^2 + Im(z)^2 of a complex integer z
    conj(z)        complex conjugate
    ============== ==============================================================
@@ -186,27 +189,49 @@ its rounding, row i obeys
 
 .. code-block:: none
 
-   ||Q_i|| <= 2^-sb * sigma_max(linv) * ||Q~_i|| <= 2^-sb * sqrt(F) * ||Q~_i||
+   ||Q_i|| <= 2^-sb * sigma_max(linv) * ||Q~_i||
 
 With w~_i = Es x_i H~^H the whitened filter row and w_i = w~_i L^-1 the
 applied one, this bounds log2 of ||w_i|| / ||w~_i|| in the mantissa units
 of the product stage, that is half the log2 of the energy ratio, rounded
-up:
+up.
+
+The array bounds sigma_max(linv)^2 in two ways and keeps the smaller
+bound. The first is the Frobenius norm F of section 5.1. The second is
+sigma_max(A)^2 <= ||A||_1 ||A||_inf, the largest column sum times the
+largest row sum of the entry magnitudes, with |Re| + |Im| in place of
+each modulus:
 
 .. code-block:: none
 
-   bf          = bitlen(F)
-   norm_shift  = max(0, ((bf + 1) >> 1) - sb)
+   a_nk        = |Re(linv_nk)| + |Im(linv_nk)|       for k <= n
+   U_k         = sum over n >= k of a_nk             (column sum)
+   V_n         = sum over k <= n of a_nk             (row sum)
+   G           = (max over k < N of U_k) * (max over n < N of V_n)
+   bv          = min( clog2(F), clog2(G) )
+   norm_shift  = max(0, ((bv + 1) >> 1) - sb)
+
+Then sigma_max(linv) <= 2^((bv + 1) >> 1). Entries linv_nk with k > n are
+not used. Note that clog2 and the minimum commute, so bv is also
+clog2(min(F, G)).
+
+For a real diagonal linv, as from R = N0 I, G is the square of the
+largest diagonal entry d, and norm_shift = max(0, ceil(log2(d)) - sb) is
+the true growth rounded up to whole bits. A complex diagonal entry costs
+at most log2(sqrt(2)) bits more through |Re| + |Im|. F is kept because it
+is the smaller bound for an L^-1 with many entries of similar size in
+its lower triangle.
 
 The product stage raises the amplitude shift of every layer by
 norm_shift and its layer exponent by exponent + norm_shift (Filter Former
 Arithmetic, section 12.4), so that no coefficient saturates more than in a
-plain group. The bound is loose by up to log2(sqrt(N)) bits for a white
-covariance, where F = N sigma_max^2, and the coefficients of W lose as
-many bits of precision. The clamp at zero acts only for a strong H~, where
-the true growth is below one. For a white covariance this needs bd of at
-least 27 + log2(N), that is an average entry at least 36 dB above the
-whitened noise.
+plain group. The clamp at zero keeps norm_shift in its unsigned field. It
+acts for a strong H~, where the true growth is below one, and the
+coefficients of W then lose as many bits as the growth lies below one.
+For a white covariance the clamp acts once bd reaches 26 to 28,
+depending on the mantissa of L^-1, that is once the strongest layer of H~
+holds about 2^12 / N times the whitened noise per entry (24 dB at N = 16,
+18 dB at N = 64).
 
 6. Groups and Spans
 ===================
@@ -303,6 +328,8 @@ input ranges of section 3.
    C              42      64 terms of two squares of 18 bits, unsigned
    F              47      2,080 terms of two squares of 18 bits, unsigned
    D              38      64 terms of two squares of 16 bits, unsigned
+   U, V           25      64 terms of 19 bits, unsigned
+   G              49      product of two 25-bit sums, at most 2^48
    ============== ======= ===================================================
 
 9. Accuracy
@@ -314,7 +341,9 @@ one rounding with an error of at most 1/2 in each part. Its scale comes
 from a bound, which for a spread channel lies about log2(sqrt(N)) bits
 above the largest entry, so the largest part of b typically lies between
 2^11 and 2^14. The product stage loses as many bits of W as norm_shift
-overstates the growth.
+overstates the growth. Apart from the clamp at zero, the overstatement is
+the rounding up to whole bits plus the slack of the bound of section 5.3,
+which is at most log2(sqrt(N)) bits and none for a real diagonal L^-1.
 
 10. Structure and Timing
 ========================
@@ -359,6 +388,15 @@ chunk leave one per cycle without stalling the next chunk. A group of a
 failed span passes through the same cells with a unit coefficient and a
 shift of zero.
 
+The norms and the bound of section 5.3 are formed again for every group
+from the L^-1 reads of its H~ issues, so nothing is kept across the
+groups of a span. The column sums U are held in registers, and the row
+sum V_n in one accumulator whose largest value is kept as the rows
+complete. The largest U is found by a tree of four-input comparisons, one
+level per stage. G is formed by two multiplies of 25 x 13 and 25 x 12
+bits in one stage, and G - 1 by their sum in the next. The bound is ready
+before the exponent of section 5.2, so it adds no cycle to bdone.
+
 The storage of the array is listed below.
 
 .. table:: Storage
@@ -369,6 +407,7 @@ The storage of the array is listed below.
    H copy           64 x 512       registers                    16 rows read per issue
    H~ rows          64 x 512       RAM, 8 macros of 64 x 64     stream to the Gram array, B reads
    Column norms C   64 x 42        registers                    bound of section 5.2
+   Column sums U    64 x 25        registers                    bound of section 5.3
    Output FIFO      4 x 535        registers                    h_o
    ================ ============== ============================ ====================================
 

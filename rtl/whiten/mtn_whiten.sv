@@ -384,6 +384,14 @@ module mtn_whiten
   end
 
   cplx_combine_t [Terms-1:0][MaxLayers-1:0] combine;
+  linv_mark_t                               linv_mark;
+
+  assign linv_mark = '{
+          chunk: tag_q[0].chunk,
+          row_done: tag_q[0].done,
+          group_first: tag_q[0].group_first,
+          group_last: tag_q[0].group_last
+      };
 
   mtn_whiten_cells u_cells (
       .clk_i        (clk_i),
@@ -442,8 +450,7 @@ module mtn_whiten
       .rst_ni         (rst_ni),
       .clear_i        (job_clear_i),
       .linv_valid_i   (tag_q[0].valid && (tag_q[0].mode == ISSUE_TILDE)),
-      .linv_first_i   (tag_q[0].group_first),
-      .linv_chunk_i   (tag_q[0].chunk),
+      .linv_mark_i    (linv_mark),
       .linv_mask_i    (term_mask),
       .linv_i         (linv_read_data_i),
       .tilde_valid_i  (tree_valid && (tree_tag.mode == ISSUE_TILDE)),

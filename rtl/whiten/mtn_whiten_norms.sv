@@ -12,25 +12,24 @@ module mtn_whiten_norms
 #(
     parameter int unsigned MaxN = MaxAntennas
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             clear_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
     // L^-1 entries of one TILDE issue, in the cycle after the read
-    input  logic                             linv_valid_i,
-    input  logic                             linv_first_i,
-    input  logic        [LinvChunkWidth-1:0] linv_chunk_i,
-    input  logic        [         Terms-1:0] linv_mask_i,
-    input  row18_t                           linv_i,
+    input  logic                            linv_valid_i,
+    input  linv_mark_t                      linv_mark_i,
+    input  logic        [        Terms-1:0] linv_mask_i,
+    input  row18_t                          linv_i,
     // Rounded H~ rows
-    input  logic                             tilde_valid_i,
-    input  logic                             tilde_first_i,
-    input  logic                             tilde_last_i,
-    input  beat16_t                          tilde_i,
-    input  logic signed [ ExponentWidth-1:0] linv_exponent_i,
-    output logic                             ready_o,
-    output logic signed [   AmountWidth-1:0] shift_o,
-    output logic signed [ ExponentWidth-1:0] exponent_o,
-    output logic        [ ExponentWidth-1:0] norm_shift_o
+    input  logic                            tilde_valid_i,
+    input  logic                            tilde_first_i,
+    input  logic                            tilde_last_i,
+    input  beat16_t                         tilde_i,
+    input  logic signed [ExponentWidth-1:0] linv_exponent_i,
+    output logic                            ready_o,
+    output logic signed [  AmountWidth-1:0] shift_o,
+    output logic signed [ExponentWidth-1:0] exponent_o,
+    output logic        [ExponentWidth-1:0] norm_shift_o
 );
 
   localparam int unsigned Chunks = MaxN / Terms;
@@ -43,10 +42,9 @@ module mtn_whiten_norms
   // Squares of the L^-1 entries
   // ===========================================================================
 
-  cplx18_t                          entry_q           [Terms];
+  row18_t                           entry_q;
   logic                             entry_valid_q;
-  logic                             entry_first_q;
-  logic        [LinvChunkWidth-1:0] entry_chunk_q;
+  linv_mark_t                       entry_mark_q;
   logic signed [   SquareWidth-1:0] entry_re_q        [Terms];
   logic signed [   SquareWidth-1:0] entry_im_q        [Terms];
   logic                             square_valid_q;
@@ -78,16 +76,15 @@ module mtn_whiten_norms
       for (int t = 0; t < Terms; t++) begin
         entry_q[t] <= linv_mask_i[t] ? linv_i[t] : '0;
       end
-      entry_first_q <= linv_first_i;
-      entry_chunk_q <= linv_chunk_i;
+      entry_mark_q <= linv_mark_i;
     end
     if (entry_valid_q) begin
       for (int t = 0; t < Terms; t++) begin
         entry_re_q[t] <= entry_q[t].i * entry_q[t].i;
         entry_im_q[t] <= entry_q[t].q * entry_q[t].q;
       end
-      square_first_q <= entry_first_q;
-      square_chunk_q <= entry_chunk_q;
+      square_first_q <= entry_mark_q.group_first;
+      square_chunk_q <= entry_mark_q.chunk;
     end
     if (square_valid_q) begin
       for (int t = 0; t < Terms; t++) begin
@@ -103,14 +100,17 @@ module mtn_whiten_norms
   // Column norms C and Frobenius norm F
   // ===========================================================================
 
-  logic [   ColumnWidth-1:0] column_q        [  Chunks] [Terms];
-  logic [FrobeniusWidth-1:0] quarter_q       [Quarters];
+  logic [   ColumnWidth-1:0] column_q          [  Chunks] [Terms];
+  logic [FrobeniusWidth-1:0] quarter_q         [Quarters];
   logic [FrobeniusWidth-1:0] chunk_sum_q;
   logic [FrobeniusWidth-1:0] frobenius_q;
+  logic [    BoundWidth-1:0] frobenius_less_q;
+  logic                      frobenius_zero_q;
   logic                      quarter_valid_q;
   logic                      quarter_first_q;
   logic                      chunk_valid_q;
   logic                      chunk_first_q;
+  logic                      frobenius_valid_q;
 
   // The first issue of a group clears the columns of every other chunk
   always_ff @(posedge clk_i) begin
@@ -153,20 +153,47 @@ module mtn_whiten_norms
       frobenius_q <= FrobeniusWidth'(select_add(chunk_first_q ? '0 : SelectWidth'(frobenius_q),
                                                 SelectWidth'(chunk_sum_q), 1'b0));
     end
+    if (frobenius_valid_q) begin
+      frobenius_less_q <= BoundWidth'(select_add(SelectWidth'(frobenius_q), '1, 1'b0));
+      frobenius_zero_q <= (frobenius_q == '0);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quarter_valid_q <= 1'b0;
-      chunk_valid_q   <= 1'b0;
+      quarter_valid_q   <= 1'b0;
+      chunk_valid_q     <= 1'b0;
+      frobenius_valid_q <= 1'b0;
     end else if (clear_i) begin
-      quarter_valid_q <= 1'b0;
-      chunk_valid_q   <= 1'b0;
+      quarter_valid_q   <= 1'b0;
+      chunk_valid_q     <= 1'b0;
+      frobenius_valid_q <= 1'b0;
     end else begin
-      quarter_valid_q <= magnitude_valid_q;
-      chunk_valid_q   <= quarter_valid_q;
+      quarter_valid_q   <= magnitude_valid_q;
+      chunk_valid_q     <= quarter_valid_q;
+      frobenius_valid_q <= chunk_valid_q;
     end
   end
+
+  // ===========================================================================
+  // Column and row sums of |Re| + |Im|
+  // ===========================================================================
+
+  logic                       sums_done;
+  logic [NormLengthWidth-1:0] sums_length;
+
+  mtn_whiten_bound #(
+      .MaxN(MaxN)
+  ) u_bound (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .valid_i (entry_valid_q),
+      .mark_i  (entry_mark_q),
+      .entry_i (entry_q),
+      .done_o  (sums_done),
+      .length_o(sums_length)
+  );
 
   // ===========================================================================
   // Column norms D of H~
@@ -234,7 +261,8 @@ module mtn_whiten_norms
   logic        [ LayerNormWidth-1:0] layer_any;
   logic        [NormLengthWidth-1:0] column_length_q;
   logic        [NormLengthWidth-1:0] layer_length_q;
-  logic        [NormLengthWidth-1:0] frobenius_length_q;
+  logic        [NormLengthWidth-1:0] frobenius_length;
+  logic        [NormLengthWidth-1:0] bound_length_q;
   logic                              lengths_valid_q;
   logic signed [         ExpSum-1:0] half_length;
   logic signed [         ExpSum-1:0] shift;
@@ -272,18 +300,21 @@ module mtn_whiten_norms
     end
   end
 
+  assign frobenius_length = frobenius_zero_q ? '0 : norm_length(WideWidth'(frobenius_less_q));
+
+  // clog2 of the smaller of F and G
   always_ff @(posedge clk_i) begin
     if (layers_done_q) begin
-      column_length_q    <= norm_length(WideWidth'(column_any));
-      layer_length_q     <= norm_length(WideWidth'(layer_any));
-      frobenius_length_q <= norm_length(WideWidth'(frobenius_q));
+      column_length_q <= norm_length(WideWidth'(column_any));
+      layer_length_q  <= norm_length(WideWidth'(layer_any));
+      bound_length_q  <= (sums_length < frobenius_length) ? sums_length : frobenius_length;
     end
   end
 
   assign half_length = (ExpSum'(column_length_q) + ExpSum'(layer_length_q) + ExpSum'(1)) >>> 1;
   assign shift       = half_length - ExpSum'(BHeadroom);
   assign exponent    = shift + ExpSum'(linv_exponent_i) + ExpSum'(TildeScale);
-  assign growth      = ((ExpSum'(frobenius_length_q) + ExpSum'(1)) >>> 1) - shift;
+  assign growth      = ((ExpSum'(bound_length_q) + ExpSum'(1)) >>> 1) - shift;
 
   always_ff @(posedge clk_i) begin
     if (lengths_valid_q) begin
@@ -301,6 +332,8 @@ module mtn_whiten_norms
 
   `MTN_ASSERT_KNOWN(norms_ready_known, ready_o)
   `MTN_ASSERT(norms_result_known, ready_o |-> !$isunknown({shift_o, exponent_o, norm_shift_o}))
-  `MTN_ASSERT(norms_frobenius_order, lengths_valid_q |-> !chunk_valid_q && !quarter_valid_q)
+  `MTN_ASSERT(
+      norms_bound_order,
+      layers_done_q |-> sums_done && !frobenius_valid_q && !chunk_valid_q && !quarter_valid_q)
 
 endmodule

@@ -30,6 +30,16 @@ package mtn_whiten_pkg;
   localparam int unsigned LayerNormWidth = 38;
   localparam int unsigned NormLengthWidth = 6;
 
+  // Magnitude sums of section 5.3, unsigned. G - 1 < 2^48 is held whole, and
+  // the row sum enters the product in two parts.
+  localparam int unsigned PartAbsWidth = MantWidth;
+  localparam int unsigned EntryAbsWidth = MantWidth + 1;
+  localparam int unsigned AbsQuarterWidth = EntryAbsWidth + 2;
+  localparam int unsigned AbsChunkWidth = EntryAbsWidth + 4;
+  localparam int unsigned AbsSumWidth = 25;
+  localparam int unsigned SplitWidth = 13;
+  localparam int unsigned BoundWidth = 48;
+
   // H~ = 2^TildeScale H~_true, and b keeps BHeadroom bits below its bound
   localparam int signed TildeScale = 7;
   localparam int signed BHeadroom = 14;
@@ -63,6 +73,15 @@ package mtn_whiten_pkg;
     logic                         group_last;
   } issue_t;
 
+  // Place of an L^-1 read in its group. row_done marks the last chunk of a
+  // row.
+  typedef struct packed {
+    logic [LinvChunkWidth-1:0] chunk;
+    logic                      row_done;
+    logic                      group_first;
+    logic                      group_last;
+  } linv_mark_t;
+
   typedef struct packed {
     logic signed [CombineWidth-1:0] q;
     logic signed [CombineWidth-1:0] i;
@@ -90,6 +109,16 @@ package mtn_whiten_pkg;
       return SampleWidth'(1 << (SampleWidth - 1));
     end
     return SampleWidth'(value);
+  endfunction
+
+  function automatic logic [AbsSumWidth-1:0] largest4(
+      logic [AbsSumWidth-1:0] a, logic [AbsSumWidth-1:0] b, logic [AbsSumWidth-1:0] c,
+      logic [AbsSumWidth-1:0] d);
+    logic [AbsSumWidth-1:0] left;
+    logic [AbsSumWidth-1:0] right;
+    left  = (a >= b) ? a : b;
+    right = (c >= d) ? c : d;
+    return (left >= right) ? left : right;
   endfunction
 
   // bitlen of an unsigned norm, zero for zero
