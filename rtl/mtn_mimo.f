@@ -17,4 +17,5 @@ rtl/common/mtn_layer_shift.sv
 -f rtl/apply/apply.f
 -f rtl/demapper/demapper.f
 -f rtl/normalizer/normalizer.f
+-f rtl/covariance/covariance.f
 rtl/top/mtn_mimo.sv
