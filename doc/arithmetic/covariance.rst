@@ -9,10 +9,10 @@ The covariance factor unit takes the covariance R of one span, factors
 R = L L^H and delivers L^-1 in one of two L^-1 buffers, from which the
 whitening array reads it. L itself never leaves the unit.
 
-The unit has one lane per antenna row, 64 lanes with two complex
-multiply-accumulators each (128 in all). The factorization is left-looking
-and runs one step per column. Step c forms column c of L and row c of
-L^-1 together. Lane i > c forms the column sum of L_ic, lane c forms the
+The unit has one lane per antenna row, MaxN lanes (64 at full size) with
+two complex multiply-accumulators each (128 in all). The factorization is
+left-looking and runs one step per column. Step c forms column c of L and
+row c of L^-1 together. Lane i > c forms the column sum of L_ic, lane c forms the
 pivot, and lane j < c forms the substitution sum of row c of L^-1 in
 column j. All lanes multiply their own stored entry by one broadcast
 entry, L_ck, for k = 0 to c - 1, two terms per cycle. The pivot then goes
@@ -245,7 +245,7 @@ Span s uses buffer s mod 2. A read of row m and chunk q returns, one
 cycle after linv_read_en_i, the 16 entries linv_m,16q to linv_m,16q+15
 as row18_t (entry w in element w, the I part in cplx18_t.i). Entries above
 the diagonal read as zero, and a chunk with 16q > m reads as all zeros.
-Reads of rows m >= N return undefined data.
+A read of a row m >= N or of a buffer that is not valid returns zero.
 
 10.2 Buffer Information
 -----------------------
@@ -327,15 +327,48 @@ latest when it reaches zero.
    ======= =========
    N       F(N)
    ======= =========
-   16      448
-   32      832
-   64      1,664
+   16      368
+   32      704
+   64      1,520
    ======= =========
 
 11.3 Latency
 ------------
 
-The latency from the last covariance beat accepted to linv_ready_o,
-without retry, with an idle unit and a free buffer, is F(N) plus at most
-4 cycles of the beat check, and at most 2,300 cycles at N = 64. A retry
-adds one attempt.
+The latencies below were measured in a testbench from the last covariance
+beat accepted to linv_valid_o, without retry, with an idle unit and a free
+buffer. They do not depend on the covariance. A retry adds one attempt of
+F(N) cycles at most, and a span that fails after attempt 2 publishes its
+failure without a copy-out.
+
+.. table:: Latency from the last covariance beat
+
+   ======= ==========
+   N       Cycles
+   ======= ==========
+   16      367
+   32      703
+   64      1,519
+   ======= ==========
+
+A span that arrives while the unit is still busy with the span before it
+waits for that span's copy-out, and a span whose buffer is still valid
+waits for its release.
+
+12. Storage
+===========
+
+The unit holds the storage listed below at the full size of 64 lanes. The
+register files are 64 x 64 macros behind the RAM wrapper.
+
+.. table:: Storage
+
+   ==================== ========================================= ============
+   Store                Organization                              Bits
+   ==================== ========================================= ============
+   R buffer             4 banks of 512-bit beats, 16 to 64 deep   81,920
+   working store        2 banks of 32 words of 64 entries         147,456
+   L^-1 buffers         2 buffers of 4 chunk banks, 576-bit rows  184,320
+   lane windows         16 covariance words per lane, flops       32,768
+   ==================== ========================================= ============
+
