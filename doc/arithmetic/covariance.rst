@@ -12,12 +12,12 @@ whitening array reads it. L itself never leaves the unit.
 The unit has one lane per antenna row, MaxN lanes (64 at full size) with
 two complex multiply-accumulators each (128 in all). The factorization is
 left-looking and runs one step per column. Step c forms column c of L and
-row c of L^-1 together. Lane i > c forms the column sum of L_ic, lane c forms the
-pivot, and lane j < c forms the substitution sum of row c of L^-1 in
-column j. All lanes multiply their own stored entry by one broadcast
-entry, L_ck, for k = 0 to c - 1, two terms per cycle. The pivot then goes
-through the inverse-square-root unit of the Cholesky array, and every lane
-scales its sum by the same inverse root. No divider is used.
+row c of L^-1 together. Lane i > c forms the column sum of L_ic, lane c
+forms the pivot, and lane j < c forms the substitution sum of row c of
+L^-1 in column j. All lanes multiply their own stored entry by one
+broadcast entry, L_ck, for k = 0 to c - 1, two terms per cycle. The pivot
+then goes through the inverse-square-root unit of the Cholesky array, and
+every lane scales its sum by the same inverse root. No divider is used.
 
 Lane i keeps its own entries in a working store that holds one word per
 index k. Word k holds L_ik in lane i > k and the entry of L^-1 at row k
