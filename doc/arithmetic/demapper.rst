@@ -98,6 +98,9 @@ The inputs of the per-group part are listed in the table below.
    w_exp_i      filter information           signed 7-bit
    w_norm_i     filter information           unsigned 40-bit
    failed       filter information flags     1 bit
+   noise_mant_i filter information           unsigned 18-bit, IRC only (section 10.1)
+   noise_exp_i  filter information           signed 12-bit, IRC only (section 10.1)
+   irc          filter information tag.irc   irc_status_t (section 10)
 
 Only layers i < M are computed. Every constant of a layer i >= M is zero,
 and its erase flag is clear.
@@ -160,7 +163,7 @@ It is evaluated with floating values in the order below.
 Note that nrm(es) and nrm(llr_scale) are exact for these 16-bit integers,
 so NUM is nrm of the truncated mantissa of P_i times es. The 2^39 of T
 holds the fraction bits of K (2^32), es (2^15) and noise (2^-8). SCL is
-4 d_m^2 * llr_scale / 2^8.
+4 d_m^2 * llr_scale / 2^8. A whitened group takes T from section 10.1.
 
 The zero cases are fixed as follows:
 
@@ -293,7 +296,8 @@ table below (little-endian, unused bits zero).
    6-7             phi from the tag (tag.phi), unsigned Q8.8
    8-15            zero
    16-47           SINR of layers 0 .. 15, uint16 each
-   48-63           zero
+   48       3:0    IRC status (section 10.2)
+   49-63           zero
 
 The SINR of a layer is encoded as a 16-bit float with exponent E in bits
 15:11 and fraction f in bits 10:0, value (1 + f/2048) * 2^(E-16) for
@@ -345,3 +349,60 @@ ports always ready.
    RE taken to the LLR stage output                  13
    RE taken to its last byte at the write port       16 (full beats)
    RE taken to its last byte, M = 1 QPSK records     22 (flushed beats)
+
+10. Interference-Rejection Combining
+====================================
+
+10.1 SINR of Whitened Groups
+----------------------------
+
+A group whose tag.irc.irc is 1 is whitened. Its filter information carries
+the noise term n_i ~= noise_mant_i * 2^noise_exp_i of every layer, the
+noise and interference at the output of the layer in squared sample units
+(Filter Former Arithmetic, section 12.3). In integer units its SINR is
+
+.. code-block:: none
+
+   SINR_i = es * P_i / ( es * I_i + noise_mant_i * 2^(noise_exp_i + 47) )
+
+The evaluation of section 5.3 is kept, with T replaced as follows:
+
+.. code-block:: none
+
+   T = (noise_mant_i, noise_exp_i + 47)        zero when noise_mant_i = 0
+
+The 2^47 holds the fraction bits of K squared (2^32) and of es (2^15).
+noise_mant_i is already normalized, so T needs no product. The template
+noise and w_norm_i are not used for such a group, while w_exp_i still sets
+the grid shift of section 5.4. A group with tag.irc.irc = 0, which includes
+every group of a failed span, follows section 5.3 with the template noise.
+
+10.2 Report Byte 48
+-------------------
+
+Byte 48 of the group report holds the IRC status of the group from
+tag.irc, as listed below. Its other bits are zero, and the whole byte is
+zero in a job without IRC, whose tags carry irc_status_t = 0.
+
+.. table:: Report byte 48
+
+   ====== ============== =============================================
+   Bits   Source         Meaning
+   ====== ============== =============================================
+   0      irc            group whitened
+   2:1    cov_retries    restarts of the factorization of the span
+   3      cov_failed     span failed, group detected as plain MMSE
+   ====== ============== =============================================
+
+10.3 Group Events
+-----------------
+
+The flags of a group event are those of the filter information with
+erased set as in section 5.4 and, in addition:
+
+.. code-block:: none
+
+   cov_retried = (tag.irc.cov_retries != 0)
+   cov_failed  = tag.irc.cov_failed
+
+Both are zero for a group of a job without IRC.

@@ -163,6 +163,8 @@ d_0 = 0:
    k_ij  = sat18( -rnd(nm * x_ij, sk_i) )                  (j != i)
 
 nm lies in [2^15, 2^16] unless it is zero, and nu ~= nm * 2^(n_v - 16 + b).
+A whitened group takes the whitened noise level in place of noise
+(section 12.2).
 D_i uses row i of g, which equals column i of G up to the rounding of its
 mantissas. k_ij is K_ij with 16 fraction bits. Gain row i carries k_ij for
 j < M and zero for j >= M. Exactly M rows are emitted.
@@ -207,6 +209,9 @@ are written in blocks of eight (0 to 7, then 8 to 15), and a block is
 written only if it holds a layer below M. Only antennas n < N are written.
 Written coefficients of layers i >= M are zero. For i >= M, w_exp_i = 0
 and w_norm_i = 0.
+
+A whitened group reads b in place of h, and its layer data is first
+folded with the exponent and shift of its bdone message (section 12.4).
 
 6. Group Order
 ==============
@@ -421,3 +426,136 @@ N = 64 and M = 16 are listed below.
 The group interval is set by the triangular stage (loading, substitution
 and X of one group). The product stage is free again after about 150
 cycles.
+
+12. Interference-Rejection Combining
+====================================
+
+12.1 Whitened Groups
+--------------------
+
+A group whose tag.irc.irc is 1 is whitened (Matane-MIMO Interface,
+section 11). Its Gram rows describe the whitened matrix
+A~ = Es G~ + Nw I, which the triangular stage and the Neumann unit invert
+as they invert A for a plain group. The product stage then applies Y to
+the matrix b that the whitening array left in the group's H slot in place
+of H. A group with tag.irc.irc = 0 follows sections 4 to 8 unchanged, in an
+IRC job or not. This includes the groups of a failed covariance span.
+
+The inputs of a whitened group are listed below, in addition to those of
+section 3.
+
+.. table:: Inputs of whitened groups
+
+   ================== ============================================================
+   Input              Use
+   ================== ============================================================
+   irc                tag.irc.irc of the group
+   noise_w            WhitenedNoise of the package, unsigned Q24.8, Nw = noise_w / 2^8
+   b_nm               H slot of the group, complex 16-bit, read in place of h_nm
+   e_b                bdone_t.exponent of the group, signed 8-bit
+   n_b                bdone_t.norm_shift of the group, unsigned 8-bit
+   ================== ============================================================
+
+Nw is the noise level of the whitened channel in the squared sample units
+of the Gram array, and it is the value that the Gram array adds to the
+diagonal of A~ (Whitening Array Arithmetic). The whitening array delivers
+b * 2^e_b = Nw R^-1 H, so that the filter of section 12.4 is the applied
+filter W = Es X B^H in the units of the raw samples. n_b bounds, in bits,
+the growth of the largest magnitude of row i of Q when b takes the place of
+the whitened channel.
+
+12.2 Regularization
+-------------------
+
+For a whitened group the regularization of section 4.4 takes noise_w in
+place of noise, in nu and in V. The loading d_r of a Cholesky retry is
+unchanged.
+
+12.3 Noise Term
+---------------
+
+The noise and interference at the output of layer i of a whitened group is
+
+.. code-block:: none
+
+   n_i = w_i R w_i^H = Nw Es Re sum over j of K_ij conj(X_ij)
+
+with X in the units of A~. With k and y of section 4 the sum is
+R_i * 2^(c_i - 16), where R_i is the row energy of section 4.5. The
+triangular stage forms n_i from R_i with the floating values of the SINR and
+Demapper Arithmetic, section 2:
+
+.. code-block:: none
+
+   (mR, eR)     = nrm(R_i)                          (zero for R_i <= 0)
+   (mP, eP)     = mul( (mR, eR), nrm(noise_w) )
+   noise_mant_i = mP
+   noise_exp_i  = eP + c_i - 24
+
+so that n_i ~= noise_mant_i * 2^noise_exp_i in squared sample units.
+noise_mant_i is unsigned 18-bit and lies in [2^17, 2^18) when it is not
+zero. noise_exp_i is signed 12-bit. A zero product, a failed group, a group
+that is not whitened and every layer i >= M give noise_mant_i = 0 and
+noise_exp_i = 0. Note that for a plain group the same sum equals
+N0 ||w_i||^2, which the demapper takes from w_norm_i instead.
+
+12.4 Product Stage
+------------------
+
+In a job with irc_enable set, the product stage takes group s only after
+the bdone message of group s has arrived. It reads b in place of h and
+forms Q, Wm and w_norm as in section 5. For every layer i < M of a group
+that is not failed, e_b and n_b are folded into the layer data before the
+group's first coefficient:
+
+.. code-block:: none
+
+   w_i''  = clamp(w_exp_i + e_b + n_b, -64, 63)
+   s_i''  = clamp(s_i' + w_i'' - w_exp_i - e_b, -20, 60)
+
+w_exp_i and s_i' are those of section 4.5, or the w_exp and shift of the
+inverse row. Section 5 then uses s_i'' in place of s_i', and the layer
+exponent handed on is w_i'', so that W_true,in ~= Wm_in * 2^(w_i''). Away
+from the clamps the fold adds n_b to the shift and e_b + n_b to the
+exponent. A group that is not whitened has e_b = n_b = 0, which leaves its
+layer data unchanged. The layers of a failed group and the layers i >= M
+keep zero. In a job with irc_enable clear the stage reads no bdone message
+and folds nothing.
+
+The raise by n_b is a raise of the amplitude shift. It keeps the largest
+magnitude of a row of Wm below about 2^14 when the row of Q grows by at
+most 2^n_b from the whitened channel to b, and it costs the row n_b bits of
+precision where the growth is smaller.
+
+12.5 Filter Information
+-----------------------
+
+filter_info_t carries the noise term of every layer, as listed below.
+Both fields are zero for a plain group.
+
+.. table:: Filter information of IRC
+
+   ============== ====== ==================================================
+   Field          Bits   Value
+   ============== ====== ==================================================
+   noise_mant[i]  18     noise_mant_i of section 12.3, unsigned
+   noise_exp[i]   12     noise_exp_i of section 12.3, signed
+   ============== ====== ==================================================
+
+The triangular stage writes both fields with the layer data of section 4.5.
+An inverse row carries them for its own layer (Neumann Unit Arithmetic,
+section 11), and the group slots keep them with w_exp and the shift.
+
+12.6 Ordering and Timing
+------------------------
+
+bdone messages arrive in group order, one per group of an IRC job, once the
+group's H slot is written. The former queues them in six entries, one per H
+slot, and bdone_ready_o is high while an entry is free. The product stage
+takes the message at the head when it claims the bank for the group, and
+the message's seq and slot must match the group and the H slot that the
+stage reads. A job clear empties the queue.
+
+The noise term adds one cycle to the X pipeline of every group, and the
+layer shift is held back a cycle to leave with it. The figures of
+section 11 include this cycle.

@@ -194,6 +194,8 @@ Row i (0 to M - 1) of inv_row_t is filled as listed below.
    flags.failed   1 when d_i <= 16 for every i < M
    flags (other)  divergent and fallback as in the tag, retries 0, erased 0
    row, last      row index i, last = 1 on row M - 1
+   noise_mant     noise term of a whitened group (section 11), zero otherwise
+   noise_exp      noise term of a whitened group (section 11), zero otherwise
    ============== ===============================================================
 
 The row of an erased layer is still emitted. Its y, k and shift are zero
@@ -269,3 +271,32 @@ The requirements and the figures measured by the unit testbench
    Interval between groups, k = 1 or 2, back to back  256        39
    Interval between groups, k = 3, back to back       256        75
    ================================================== ========== ==========
+
+11. Interference-Rejection Combining
+====================================
+
+A group whose tag.irc.irc is 1 is whitened (Filter Former Arithmetic,
+section 12.1). Its A rows already hold the whitened noise level on the
+diagonal, so the series, Y, K and the layer shift follow sections 4 to 7
+unchanged. The unit adds the noise term of each layer, formed from R_i of
+section 7 and c_i of section 5.3 exactly as in the Filter Former
+Arithmetic, section 12.3:
+
+.. code-block:: none
+
+   (mR, eR)     = nrm(R_i)                          (zero for R_i <= 0)
+   (mP, eP)     = mul( (mR, eR), nrm(noise_w) )
+   noise_mant_i = mP
+   noise_exp_i  = eP + c_i - 24
+
+nrm and mul are the floating values of the SINR and Demapper Arithmetic,
+section 2, and noise_w is the whitened noise level of the package
+(unsigned Q24.8). Row i carries noise_mant_i and noise_exp_i. An erased
+layer, every layer of a failed group and every layer of a group that is
+not whitened carry zero in both fields.
+
+The noise term is formed in the stage after the row energy, beside the
+layer shift, and its multiply takes a register stage of its own. Every
+output row waits for that stage, for plain and whitened groups alike, so
+the latency and the group interval grow by one cycle. The figures of
+section 10 include it.
