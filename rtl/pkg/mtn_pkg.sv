@@ -90,6 +90,13 @@ package mtn_pkg;
 
   localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
 
+  // Noise level of the whitened channel in the Gram array's squared sample
+  // units, Q24.8 as the template noise (filter former arithmetic, section 12)
+  localparam logic [31:0] WhitenedNoise = 32'h0100_0000;
+
+  // IRC noise term of a layer, noise_mant * 2^noise_exp
+  localparam int unsigned NoiseExpWidth = 12;
+
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
@@ -424,7 +431,8 @@ package mtn_pkg;
 
   // Inverse result of one layer, handed to the product stage of the former.
   // Row i carries row i of Y = Es X and of K with the layer's exponent and
-  // shift, in the formats of the filter former arithmetic, section 4.
+  // shift, in the formats of the filter former arithmetic, section 4, and the
+  // noise term of a whitened group (section 12).
   typedef struct packed {
     group_tag_t                 tag;
     group_flags_t               flags;
@@ -434,15 +442,19 @@ package mtn_pkg;
     row18_t                     k;
     logic [ShiftWidth-1:0]      w_exp;
     logic [LayerShiftWidth-1:0] shift;
+    logic [MantWidth-1:0]       noise_mant;
+    logic [NoiseExpWidth-1:0]   noise_exp;
   } inv_row_t;
 
   // Product stage result for the per-group SINR
   typedef struct packed {
-    group_tag_t                           tag;
-    group_flags_t                         flags;
-    logic [BankWidth-1:0]                 bank;
-    logic [MaxLayers-1:0][ShiftWidth-1:0] w_exp;
-    logic [MaxLayers-1:0][WnormWidth-1:0] w_norm;
+    group_tag_t                              tag;
+    group_flags_t                            flags;
+    logic [BankWidth-1:0]                    bank;
+    logic [MaxLayers-1:0][ShiftWidth-1:0]    w_exp;
+    logic [MaxLayers-1:0][WnormWidth-1:0]    w_norm;
+    logic [MaxLayers-1:0][MantWidth-1:0]     noise_mant;
+    logic [MaxLayers-1:0][NoiseExpWidth-1:0] noise_exp;
   } filter_info_t;
 
   // ===========================================================================
