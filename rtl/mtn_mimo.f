@@ -6,6 +6,7 @@ rtl/common/mtn_fifo.sv
 rtl/common/mtn_skid.sv
 rtl/common/mtn_ram_1r1w.sv
 rtl/common/mtn_layer_shift.sv
+rtl/common/mtn_noise_term.sv
 -f rtl/registers/registers.f
 -f rtl/scheduler/scheduler.f
 -f rtl/dma/dma.f

@@ -4,4 +4,5 @@ rtl/pkg/mtn_round_pkg.sv
 rtl/common/mtn_fifo.sv
 rtl/common/mtn_ram_1r1w.sv
 rtl/common/mtn_layer_shift.sv
+rtl/common/mtn_noise_term.sv
 -f rtl/former/former.f
