@@ -174,6 +174,8 @@ module mtn_group_slots_formal
     .tri_layer_index_i(tri_layer_index_i),
     .tri_layer_w_exp_i('0),
     .tri_layer_shift_i('0),
+    .tri_layer_noise_mant_i('0),
+    .tri_layer_noise_exp_i('0),
     .tri_commit_i     (tri_commit),
     .tri_commit_tag_i (tri_commit_tag),
     .tri_commit_flags_i(flags_i),

@@ -81,10 +81,12 @@ package mtn_former_pkg;
 
   // Per-group results that travel with Y to the product stage
   typedef struct packed {
-    group_tag_t                            tag;
-    group_flags_t                          flags;
-    logic [MaxLayers-1:0][ShiftWidth-1:0]  w_exp;
-    logic [MaxLayers-1:0][AmountWidth-1:0] shift;
+    group_tag_t                              tag;
+    group_flags_t                            flags;
+    logic [MaxLayers-1:0][ShiftWidth-1:0]    w_exp;
+    logic [MaxLayers-1:0][AmountWidth-1:0]   shift;
+    logic [MaxLayers-1:0][MantWidth-1:0]     noise_mant;
+    logic [MaxLayers-1:0][NoiseExpWidth-1:0] noise_exp;
   } slot_meta_t;
 
   // ===========================================================================

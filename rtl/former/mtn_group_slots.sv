@@ -32,6 +32,8 @@ module mtn_group_slots
     input  logic         [LayerIndexWidth-1:0]           tri_layer_index_i,
     input  logic         [     ShiftWidth-1:0]           tri_layer_w_exp_i,
     input  logic         [    AmountWidth-1:0]           tri_layer_shift_i,
+    input  logic         [      MantWidth-1:0]           tri_layer_noise_mant_i,
+    input  logic         [  NoiseExpWidth-1:0]           tri_layer_noise_exp_i,
     input  logic                                         tri_commit_i,
     input  group_tag_t                                   tri_commit_tag_i,
     input  group_flags_t                                 tri_commit_flags_i,
@@ -196,12 +198,16 @@ module mtn_group_slots
       end
     end else begin
       if (tri_grant_o) begin
-        meta_q[tri_slot].w_exp <= '0;
-        meta_q[tri_slot].shift <= '0;
+        meta_q[tri_slot].w_exp      <= '0;
+        meta_q[tri_slot].shift      <= '0;
+        meta_q[tri_slot].noise_mant <= '0;
+        meta_q[tri_slot].noise_exp  <= '0;
       end
       if (tri_layer_valid_i) begin
-        meta_q[tri_slot_q].w_exp[tri_layer_index_i] <= tri_layer_w_exp_i;
-        meta_q[tri_slot_q].shift[tri_layer_index_i] <= tri_layer_shift_i;
+        meta_q[tri_slot_q].w_exp[tri_layer_index_i]      <= tri_layer_w_exp_i;
+        meta_q[tri_slot_q].shift[tri_layer_index_i]      <= tri_layer_shift_i;
+        meta_q[tri_slot_q].noise_mant[tri_layer_index_i] <= tri_layer_noise_mant_i;
+        meta_q[tri_slot_q].noise_exp[tri_layer_index_i]  <= tri_layer_noise_exp_i;
         if ((tri_layer_index_i == '0) || ($signed(tri_layer_w_exp_i) > w_max_q[tri_slot_q])) begin
           w_max_q[tri_slot_q] <= tri_layer_w_exp_i;
         end
@@ -211,14 +217,18 @@ module mtn_group_slots
         meta_q[tri_slot_q].flags <= tri_commit_flags_i;
       end
       if (inv_first) begin
-        meta_q[inv_slot].w_exp <= '0;
-        meta_q[inv_slot].shift <= '0;
+        meta_q[inv_slot].w_exp      <= '0;
+        meta_q[inv_slot].shift      <= '0;
+        meta_q[inv_slot].noise_mant <= '0;
+        meta_q[inv_slot].noise_exp  <= '0;
       end
       if (inv_accept) begin
-        meta_q[inv_slot].w_exp[inv_i.row] <= inv_i.w_exp;
-        meta_q[inv_slot].shift[inv_i.row] <= inv_i.shift;
-        meta_q[inv_slot].tag              <= inv_i.tag;
-        meta_q[inv_slot].flags            <= inv_i.flags;
+        meta_q[inv_slot].w_exp[inv_i.row]      <= inv_i.w_exp;
+        meta_q[inv_slot].shift[inv_i.row]      <= inv_i.shift;
+        meta_q[inv_slot].noise_mant[inv_i.row] <= inv_i.noise_mant;
+        meta_q[inv_slot].noise_exp[inv_i.row]  <= inv_i.noise_exp;
+        meta_q[inv_slot].tag                   <= inv_i.tag;
+        meta_q[inv_slot].flags                 <= inv_i.flags;
         if (inv_first || ($signed(inv_i.w_exp) > w_max_q[inv_slot])) begin
           w_max_q[inv_slot] <= inv_i.w_exp;
         end

@@ -17,6 +17,11 @@ module mtn_product_stage
     input  logic                                           clear_i,
     input  logic         [  AntennaIndexWidth:0]           antennas_i,
     input  logic         [  LayerCountWidth-1:0]           layers_i,
+    input  logic                                           irc_enable_i,
+    // Slot messages of the whitening array
+    input  logic                                           bdone_valid_i,
+    input  bdone_t                                         bdone_i,
+    output logic                                           bdone_ready_o,
     // Y slots
     input  logic                                           slot_head_i,
     input  logic                                           slot_valid_i,
@@ -73,33 +78,117 @@ module mtn_product_stage
   // ===========================================================================
 
   typedef struct packed {
-    state_e                       state;
-    logic [PassWidth-1:0]         pass;
-    logic [AntennaIndexWidth-1:0] antenna;
-    logic [HSlotWidth-1:0]        hslot;
-    logic [BankWidth-1:0]         bank;
-    slot_meta_t                   meta;
+    state_e                          state;
+    logic [PassWidth-1:0]            pass;
+    logic [AntennaIndexWidth-1:0]    antenna;
+    logic [HSlotWidth-1:0]           hslot;
+    logic [BankWidth-1:0]            bank;
+    logic signed [ExponentWidth-1:0] b_exponent;
+    logic [ExponentWidth-1:0]        b_norm_shift;
+    slot_meta_t                      meta;
   } group_t;
 
   // StIdle with every field zero
   localparam group_t GroupIdle = '0;
 
-  group_t                         group_q;
+  group_t                          group_q;
 
-  logic   [        PassWidth-1:0] last_pass;
-  logic   [AntennaIndexWidth-1:0] last_antenna;
-  logic                           issue;
-  logic                           issue_last;
-  logic                           pass_start;
-  logic                           start;
-  logic                           pipe_busy;
-  logic                           last_write;
+  logic   [         PassWidth-1:0] last_pass;
+  logic   [ AntennaIndexWidth-1:0] last_antenna;
+  logic                            issue;
+  logic                            issue_last;
+  logic                            pass_start;
+  logic                            start;
+  logic                            pipe_busy;
+  logic                            last_write;
+
+  // ===========================================================================
+  // Slot messages
+  // ===========================================================================
+
+  // One entry per H slot, so the whitening array never waits for a message
+  // to be taken
+  logic                            bdone_head_valid;
+  bdone_t                          bdone_head;
+  logic                            bdone_pop;
+  logic   [$clog2(HSlots + 1)-1:0] bdone_count;
+
+  mtn_fifo #(
+      .Width($bits(bdone_t)),
+      .Depth(HSlots)
+  ) u_bdone_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (bdone_valid_i),
+      .in_ready_o (bdone_ready_o),
+      .in_data_i  (bdone_i),
+      .out_valid_o(bdone_head_valid),
+      .out_ready_i(bdone_pop),
+      .out_data_o (bdone_head),
+      .count_o    (bdone_count)
+  );
+
+  assign bdone_pop = start && irc_enable_i;
+
+  // ===========================================================================
+  // Layer data of a whitened group
+  // ===========================================================================
+
+  logic signed [ExponentWidth-1:0] fold_exponent;
+  logic        [ExponentWidth-1:0] fold_norm_shift;
+  slot_meta_t                      folded_meta;
+
+  assign fold_exponent   = start ? bdone_head.exponent : group_q.b_exponent;
+  assign fold_norm_shift = start ? bdone_head.norm_shift : group_q.b_norm_shift;
+
+  logic signed [ExpSumWidth-1:0] layer_exp  [MaxM];
+  logic signed [ExpSumWidth-1:0] raised_exp [MaxM];
+  logic signed [ExpSumWidth-1:0] clamped_exp[MaxM];
+
+  // The exponent of B joins the layer exponent, and the shift rises by the
+  // growth bound of the message, which the exponent follows
+  always_comb begin
+    for (int layer = 0; layer < MaxM; layer++) begin
+      layer_exp[layer] = ExpSumWidth'($signed(slot_meta_i.w_exp[layer]));
+      raised_exp[layer] = layer_exp[layer] + ExpSumWidth'(fold_exponent) +
+          ExpSumWidth'($signed({1'b0, fold_norm_shift}));
+      clamped_exp[layer] = raised_exp[layer];
+      if (raised_exp[layer] < ExpSumWidth'(WExpMin)) begin
+        clamped_exp[layer] = ExpSumWidth'(WExpMin);
+      end else if (raised_exp[layer] > ExpSumWidth'(WExpMax)) begin
+        clamped_exp[layer] = ExpSumWidth'(WExpMax);
+      end
+    end
+  end
+
+  always_comb begin
+    folded_meta = slot_meta_i;
+    if (irc_enable_i && !slot_meta_i.flags.failed) begin
+      for (int layer = 0; layer < MaxM; layer++) begin
+        if (layer < int'(layers_i)) begin
+          folded_meta.w_exp[layer] = ShiftWidth'(clamped_exp[layer]);
+          folded_meta.shift[layer] = clamp_amount(
+            ExpSumWidth'($signed(
+                slot_meta_i.shift[layer])) + clamped_exp[layer] -
+              layer_exp[layer] - ExpSumWidth'(fold_exponent)
+          );
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Group start
+  // ===========================================================================
 
   // A group may start on its first pass alone. Its second pass waits until
-  // the slot holds the whole group.
+  // the slot holds the whole group. A group of an IRC job also waits for
+  // its slot message.
   assign last_pass = PassWidth'(layers_i > LayerCountWidth'(BlockLayers));
   assign last_antenna = AntennaIndexWidth'(antennas_i - 1'b1);
-  assign start = (group_q.state == StIdle) && slot_head_i && free_bank_valid_i;
+  assign start = (group_q.state == StIdle) && slot_head_i && free_bank_valid_i &&
+      (!irc_enable_i || bdone_head_valid);
   assign issue = start || ((group_q.state == StRun) && ((group_q.pass == '0) || slot_valid_i));
   assign issue_last = issue && (group_q.pass == last_pass) && (group_q.antenna == last_antenna);
   assign pass_start = issue && (group_q.antenna == '0);
@@ -117,10 +206,12 @@ module mtn_product_stage
       // Rows of the first pass are written once, so taking the slot again
       // leaves their shifts unchanged.
       if (pass_start) begin
-        group_q.meta <= slot_meta_i;
+        group_q.meta <= folded_meta;
       end
       if (start) begin
-        group_q.bank <= free_bank_i;
+        group_q.bank         <= free_bank_i;
+        group_q.b_exponent   <= irc_enable_i ? bdone_head.exponent : '0;
+        group_q.b_norm_shift <= irc_enable_i ? bdone_head.norm_shift : '0;
       end
 
       if (issue) begin
@@ -439,6 +530,8 @@ module mtn_product_stage
     for (int layer = 0; layer < MaxM; layer++) begin
       info_o.w_norm[layer] = norm_q[layer];
     end
+    info_o.noise_mant = group_q.meta.noise_mant;
+    info_o.noise_exp  = group_q.meta.noise_exp;
   end
 
   // ===========================================================================
@@ -463,9 +556,20 @@ module mtn_product_stage
   `MTN_ASSERT(product_no_block_overlap, block_done |-> !drain_valid_q)
   `MTN_ASSERT(product_antennas, (group_q.state != StIdle) |-> antennas_legal)
   `MTN_ASSERT(product_release_owned, slot_release_o |-> slot_valid_i)
+  `MTN_ASSERT(product_bdone_seq, bdone_pop |-> (bdone_head.seq == slot_meta_i.tag.seq))
+  `MTN_ASSERT(product_bdone_slot, bdone_pop |-> (bdone_head.slot == group_q.hslot))
+  `MTN_ASSERT(product_bdone_plain, !irc_enable_i |-> (bdone_count == '0))
+  `MTN_ASSERT(
+      product_bdone_plain_group,
+      bdone_pop && !slot_meta_i.tag.irc.irc |-> (bdone_head.exponent == '0) && (bdone_head.norm_shift == '0))
+  `MTN_ASSERT(product_irc_in_irc_job, start && slot_meta_i.tag.irc.irc |-> irc_enable_i)
   `MTN_COVER(product_two_passes, issue_last && (group_q.pass != '0))
   `MTN_COVER(product_early_start, start && !slot_valid_i)
   `MTN_COVER(product_second_pass_wait, (group_q.state == StRun) && !issue)
   `MTN_COVER(product_info_stall, info_valid_o && !info_ready_i)
+  `MTN_COVER(
+      product_bdone_wait,
+      (group_q.state == StIdle) && slot_head_i && free_bank_valid_i && irc_enable_i && !bdone_head_valid)
+  `MTN_COVER(product_bdone_queued, bdone_count > 1)
 
 endmodule

@@ -10,7 +10,8 @@ module mtn_tri_stage
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
 #(
-    parameter int unsigned MaxM = MaxLayers
+    parameter int unsigned        MaxM       = MaxLayers,
+    parameter logic        [31:0] NoiseLevel = WhitenedNoise
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -44,6 +45,8 @@ module mtn_tri_stage
     output logic         [ LayerIndexWidth-1:0] layer_index_o,
     output logic         [      ShiftWidth-1:0] layer_w_exp_o,
     output logic         [     AmountWidth-1:0] layer_shift_o,
+    output logic         [       MantWidth-1:0] layer_noise_mant_o,
+    output logic         [   NoiseExpWidth-1:0] layer_noise_exp_o,
     output logic                                commit_o,
     output group_tag_t                          commit_tag_o,
     output group_flags_t                        commit_flags_o
@@ -169,12 +172,17 @@ module mtn_tri_stage
   // Regularization of the group
   // ===========================================================================
 
+  // A whitened group was regularized with the whitened noise level
+  logic [31:0] group_noise;
+
+  assign group_noise = seq_q.load_tag.irc.irc ? NoiseLevel : noise_i;
+
   mtn_noise_scale u_noise_scale (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .start_i    (seq_q.state == StExp),
-      .noise_i    (noise_i),
+      .noise_i    (group_noise),
       .load_step_i(load_step_i),
       .retries_i  (seq_q.load_flags.retries),
       .exponent_i (seq_q.load_tag.exponent),
@@ -445,34 +453,38 @@ module mtn_tri_stage
   // ===========================================================================
 
   mtn_x_rows #(
-      .MaxM(MaxM)
+      .MaxM      (MaxM),
+      .NoiseLevel(NoiseLevel)
   ) u_x_rows (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .layers_i     (layers_i),
-      .es_i         (es_i),
-      .failed_i     (seq_q.x_flags.failed),
-      .c_base_i     (seq_q.x_c_base),
-      .noise_mant_i (seq_q.x_noise_mant),
-      .noise_exp_i  (seq_q.x_noise_exp),
-      .g_pop_o      (g_pop_o),
-      .g_row_i      (g_pop_row_i),
-      .g_exponent_i (g_pop_exponent_i),
-      .in_valid_i   (engine_valid && (engine_tag.phase == PhaseX)),
-      .in_row_i     (engine_tag.row),
-      .in_sum_i     (engine_sum),
-      .row_valid_o  (row_valid_o),
-      .row_index_o  (row_index_o),
-      .y_row_o      (y_row_o),
-      .k_row_o      (k_row_o),
-      .diag_valid_o (diag_valid_o),
-      .diag_index_o (diag_index_o),
-      .diag_o       (diag_o),
-      .layer_valid_o(layer_done),
-      .layer_index_o(layer_index_o),
-      .layer_w_exp_o(layer_w_exp_o),
-      .layer_shift_o(layer_shift_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .layers_i          (layers_i),
+      .es_i              (es_i),
+      .failed_i          (seq_q.x_flags.failed),
+      .irc_i             (seq_q.x_tag.irc.irc),
+      .c_base_i          (seq_q.x_c_base),
+      .noise_mant_i      (seq_q.x_noise_mant),
+      .noise_exp_i       (seq_q.x_noise_exp),
+      .g_pop_o           (g_pop_o),
+      .g_row_i           (g_pop_row_i),
+      .g_exponent_i      (g_pop_exponent_i),
+      .in_valid_i        (engine_valid && (engine_tag.phase == PhaseX)),
+      .in_row_i          (engine_tag.row),
+      .in_sum_i          (engine_sum),
+      .row_valid_o       (row_valid_o),
+      .row_index_o       (row_index_o),
+      .y_row_o           (y_row_o),
+      .k_row_o           (k_row_o),
+      .diag_valid_o      (diag_valid_o),
+      .diag_index_o      (diag_index_o),
+      .diag_o            (diag_o),
+      .layer_valid_o     (layer_done),
+      .layer_index_o     (layer_index_o),
+      .layer_w_exp_o     (layer_w_exp_o),
+      .layer_shift_o     (layer_shift_o),
+      .layer_noise_mant_o(layer_noise_mant_o),
+      .layer_noise_exp_o (layer_noise_exp_o)
   );
 
   assign layer_valid_o = layer_done;

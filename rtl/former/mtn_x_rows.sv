@@ -10,7 +10,8 @@ module mtn_x_rows
   import mtn_former_pkg::*;
   import mtn_round_pkg::*;
 #(
-    parameter int unsigned MaxM = MaxLayers
+    parameter int unsigned        MaxM       = MaxLayers,
+    parameter logic        [31:0] NoiseLevel = WhitenedNoise
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -19,6 +20,7 @@ module mtn_x_rows
     input  logic        [               15:0] es_i,
     // Constants of the group in the pipeline
     input  logic                              failed_i,
+    input  logic                              irc_i,
     input  logic signed [    ExpSumWidth-1:0] c_base_i,
     input  logic        [     NoiseWidth-1:0] noise_mant_i,
     input  logic signed [    ExpSumWidth-1:0] noise_exp_i,
@@ -42,18 +44,20 @@ module mtn_x_rows
     output logic                              layer_valid_o,
     output logic        [LayerIndexWidth-1:0] layer_index_o,
     output logic        [     ShiftWidth-1:0] layer_w_exp_o,
-    output logic        [    AmountWidth-1:0] layer_shift_o
+    output logic        [    AmountWidth-1:0] layer_shift_o,
+    output logic        [      MantWidth-1:0] layer_noise_mant_o,
+    output logic        [  NoiseExpWidth-1:0] layer_noise_exp_o
 );
 
   // Y and the off-diagonal K leave at RowStage, the diagonal of K at
-  // DiagStage and the layer shift at the last stage
+  // DiagStage, the layer shift and the noise term at the last stage
   localparam int unsigned Levels = $clog2(MaxM);
   localparam int unsigned RowWidth = $clog2(MaxM);
   localparam int unsigned CmacStages = 3 + Levels;
   localparam int unsigned GStage = 4;
   localparam int unsigned RowStage = 6;
   localparam int unsigned DiagStage = GStage + CmacStages + 2;
-  localparam int unsigned Stages = DiagStage + 5;
+  localparam int unsigned Stages = DiagStage + 6;
   localparam int unsigned CmacWidth = 2 * MantWidth + 1 + Levels;
   localparam int unsigned KRoundWidth = MantWidth + 2;
   localparam logic signed [KRoundWidth-1:0] KRoundLimit = KRoundWidth'(1 << MantWidth);
@@ -269,6 +273,7 @@ module mtn_x_rows
   logic signed [PairWidth-1:0] diag_energy_q;
   logic signed [RWidth-1:0] energy_q;
   logic [EnergyLengthWidth-1:0] energy_length_q;
+  logic [EnergyLengthWidth-1:0] energy_length_delayed_q;
 
   assign energy_k[0] = k_row_o;
   assign energy_y[0] = y_row_o;
@@ -307,7 +312,24 @@ module mtn_x_rows
         SelectWidth'(off_energy_q[1]), SelectWidth'(diag_energy_q), 1'b0
     ));
     energy_length_q <= bitlen_energy(energy_q);
+    energy_length_delayed_q <= energy_length_q;
   end
+
+  // ===========================================================================
+  // Noise term of a whitened group
+  // ===========================================================================
+
+  mtn_noise_term #(
+      .NoiseLevel(NoiseLevel)
+  ) u_noise_term (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .energy_i(energy_q),
+      .c_i     (tag_q[Stages-3].c_exp),
+      .zero_i  (!irc_i || failed_i),
+      .mant_o  (layer_noise_mant_o),
+      .exp_o   (layer_noise_exp_o)
+  );
 
   // ===========================================================================
   // Layer shift
@@ -319,7 +341,7 @@ module mtn_x_rows
   assign level_scale = tag_q[Stages-1].c_exp;
 
   mtn_layer_shift u_layer_shift (
-      .length_i(energy_length_q),
+      .length_i(energy_length_delayed_q),
       .c_i     (level_scale),
       .zero_i  (failed_i),
       .w_exp_o (level_exp),

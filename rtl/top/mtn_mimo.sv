@@ -106,6 +106,11 @@ module mtn_mimo
   logic          [AntennaIndexWidth-1:0] hbuf_read_row;
   beat16_t                               hbuf_read_data;
   logic                                  hslot_release;
+  logic                                  bdone_valid;
+  bdone_t                                bdone;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  bdone_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Matrix stream
   logic                                  gram_a_valid;
@@ -445,6 +450,11 @@ module mtn_mimo
       .l_ready_i  (chol_ready)
   );
 
+  // The block has no whitening array yet, so no slot message arrives and a
+  // job must not set irc_enable
+  assign bdone_valid = 1'b0;
+  assign bdone       = '0;
+
   mtn_former u_former (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -464,6 +474,9 @@ module mtn_mimo
       .hbuf_read_row_o   (hbuf_read_row),
       .hbuf_read_data_i  (hbuf_read_data),
       .hslot_release_o   (hslot_release),
+      .bdone_valid_i     (bdone_valid),
+      .bdone_i           (bdone),
+      .bdone_ready_o     (bdone_ready),
       .free_bank_valid_i (free_bank_valid),
       .free_bank_i       (free_bank),
       .bank_claim_o      (bank_claim),

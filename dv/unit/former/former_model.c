@@ -42,6 +42,8 @@ static dcplx ddiv(dcplx a, dcplx b) {
 typedef struct {
   int n, m, es, failed, retries;
   unsigned noise;
+  /* whitened group: B exponent and growth bound of its slot message */
+  int irc, b_exp, b_norm;
   /* inputs */
   int h[MAX_N][MAX_M][2];
   int g[MAX_M][MAX_M][2];
@@ -59,14 +61,19 @@ typedef struct {
   int y[MAX_M][MAX_M][2];
   int shift[MAX_M];
   int own_w_exp[MAX_M];
+  /* IRC noise term, noise_mant * 2^noise_exp */
+  int noise_mant[MAX_M];
+  int noise_exp[MAX_M];
   /* exact Gram for the double check */
   int64_t gram[MAX_M][MAX_M][2];
 } group_t;
 
 static group_t groups[GROUPS];
 static int downlink;
+static int irc_job;
 
 void former_set_downlink(int on) { downlink = on; }
+void former_set_irc_job(int on) { irc_job = on; }
 static uint64_t rng_state;
 
 /* =============================================================================
@@ -110,6 +117,29 @@ static int bitlen(int64_t x) {
     x >>= 1;
   }
   return n;
+}
+
+/* Floating value of the demapper arithmetic, m in [2^17, 2^18), zero as m = 0 */
+typedef struct {
+  int64_t m;
+  int e;
+} flt;
+
+static flt nrm(uint64_t x) {
+  flt f = {0, 0};
+  if (x == 0) return f;
+  int p = bitlen((int64_t)x) - 1;
+  f.m = p >= 17 ? (int64_t)(x >> (p - 17)) : (int64_t)(x << (17 - p));
+  f.e = p - 17;
+  return f;
+}
+
+static flt float_mul(flt a, flt b) {
+  flt f = {0, 0};
+  if (a.m == 0 || b.m == 0) return f;
+  f = nrm((uint64_t)(a.m * b.m));
+  f.e += a.e + b.e;
+  return f;
 }
 
 /* =============================================================================
@@ -224,11 +254,31 @@ static void former_bit_true(group_t *grp) {
     if (grp->failed) w = 0;
     grp->w_exp[i] = w;
     shift[i] = (int)clamp64(w - c, -20, 60);
+
+    /* Noise term of a whitened group, from the same row energy */
+    grp->noise_mant[i] = 0;
+    grp->noise_exp[i] = 0;
+    if (grp->irc && !grp->failed && r > 0) {
+      flt p = float_mul(nrm((uint64_t)r), nrm(grp->noise));
+      if (p.m != 0) {
+        grp->noise_mant[i] = (int)p.m;
+        grp->noise_exp[i] = p.e + c - 24;
+      }
+    }
   }
 
   memcpy(grp->y, y, sizeof grp->y);
   memcpy(grp->shift, shift, sizeof grp->shift);
   memcpy(grp->own_w_exp, grp->w_exp, sizeof grp->own_w_exp);
+
+  /* Exponent and growth bound of B folded into the layers of an IRC job */
+  if (irc_job && !grp->failed) {
+    for (int i = 0; i < m_count; i++) {
+      int w2 = (int)clamp64((int64_t)grp->w_exp[i] + grp->b_exp + grp->b_norm, -64, 63);
+      shift[i] = (int)clamp64((int64_t)shift[i] + w2 - grp->w_exp[i] - grp->b_exp, -20, 60);
+      grp->w_exp[i] = w2;
+    }
+  }
 
   /* Downlink layers share the largest exponent */
   if (downlink && m_count > 0) {
@@ -282,10 +332,16 @@ static void cholesky_double(const dcplx *a, dcplx *l, int m) {
 }
 
 /* Builds one group's inputs and expected outputs. kind: 0 normal, 1 failed,
- * 2 retried with loading, 3 one all-zero channel column. */
-int former_make_group(int slot, int seed, int n, int m, int es, int kind, int noise_field) {
+ * 2 retried with loading, 3 one all-zero channel column. A whitened group
+ * (irc = 1) takes noise_field as the whitened noise level, and its H slot
+ * holds b with exponent b_exp. */
+int former_make_group(int slot, int seed, int n, int m, int es, int kind, int noise_field, int irc,
+                      int b_exp, int b_norm) {
   group_t *grp = &groups[slot % GROUPS];
   memset(grp, 0, sizeof *grp);
+  grp->irc = irc;
+  grp->b_exp = b_exp;
+  grp->b_norm = b_norm;
   rng_state = (uint64_t)seed * 0x2545F4914F6CDD1Dull + 1;
   grp->n = n;
   grp->m = m;
@@ -411,6 +467,8 @@ long long former_w_norm(int slot, int i) { return groups[slot % GROUPS].w_norm[i
 int former_y(int slot, int i, int j, int part) { return groups[slot % GROUPS].y[i][j][part]; }
 int former_shift(int slot, int i) { return groups[slot % GROUPS].shift[i]; }
 int former_inv_w_exp(int slot, int i) { return groups[slot % GROUPS].own_w_exp[i]; }
+int former_noise_mant(int slot, int i) { return groups[slot % GROUPS].noise_mant[i]; }
+int former_noise_exp(int slot, int i) { return groups[slot % GROUPS].noise_exp[i]; }
 
 /* =============================================================================
  * Double-precision check
@@ -456,6 +514,7 @@ static int invert(dcplx *a, int m) {
  * -nu A_used^-1 elsewhere, both from the expected mantissas and exponents. */
 static double w_error;
 static double k_error;
+static double noise_error;
 
 void former_double_check(int slot) {
   group_t *grp = &groups[slot % GROUPS];
@@ -464,6 +523,7 @@ void former_double_check(int slot) {
   const double es = grp->es / 32768.0;
   w_error = 0.0;
   k_error = 0.0;
+  noise_error = 0.0;
   if (grp->failed) return;
   const double nu = grp->noise / 256.0 +
                     (grp->retries ? LOAD_STEP * pow(16.0, grp->retries) * ldexp(1.0, grp->e_a) : 0.0);
@@ -490,11 +550,19 @@ void former_double_check(int slot) {
       for (int mm = 0; mm < m; mm++)
         ref = dadd(ref, dscale(dmul(a[i * MAX_M + mm], dc(grp->h[n][mm][0], -grp->h[n][mm][1])), es));
       dcplx got = dc(ldexp(grp->wm[i][n][0], grp->w_exp[i]), ldexp(grp->wm[i][n][1], grp->w_exp[i]));
+      ref = dscale(ref, ldexp(1.0, grp->b_exp));
       ref_norm += dabs2(ref);
       err_norm += dabs2(dsub(got, ref));
     }
     double e = ref_norm > 0 ? sqrt(err_norm / ref_norm) : sqrt(err_norm);
     if (e > w_error) w_error = e;
+    /* n_i = Nw ||Es X_i B^H||^2 with B taken without its exponent */
+    if (grp->irc) {
+      double ref_noise = grp->noise / 256.0 * ldexp(ref_norm, -2 * grp->b_exp);
+      double got_noise = ldexp((double)grp->noise_mant[i], grp->noise_exp[i]);
+      double d = ref_noise > 0 ? fabs(got_noise - ref_noise) / ref_noise : fabs(got_noise);
+      if (d > noise_error) noise_error = d;
+    }
     for (int j = 0; j < m; j++) {
       dcplx ref = dscale(a[i * MAX_M + j], -nu);
       if (i == j) {
@@ -512,6 +580,7 @@ void former_double_check(int slot) {
 
 double former_w_error(void) { return w_error; }
 double former_k_error(void) { return k_error; }
+double former_noise_error(void) { return noise_error; }
 
 #ifdef __cplusplus
 }

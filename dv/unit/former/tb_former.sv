@@ -20,7 +20,10 @@ module tb_former
     input int m,
     input int es,
     input int kind,
-    input int noise
+    input int noise,
+    input int irc,
+    input int b_exp,
+    input int b_norm
   );
   import "DPI-C" function int former_h(
     input int slot,
@@ -85,10 +88,20 @@ module tb_former
     input int slot,
     input int i
   );
+  import "DPI-C" function int former_noise_mant(
+    input int slot,
+    input int i
+  );
+  import "DPI-C" function int former_noise_exp(
+    input int slot,
+    input int i
+  );
   import "DPI-C" function void former_set_downlink(input int on);
+  import "DPI-C" function void former_set_irc_job(input int on);
   import "DPI-C" function void former_double_check(input int slot);
   import "DPI-C" function real former_w_error();
   import "DPI-C" function real former_k_error();
+  import "DPI-C" function real former_noise_error();
 
   localparam int MaxGroups = 8;
   localparam int Timeout = 40000;
@@ -104,6 +117,7 @@ module tb_former
   // Double-precision tolerances, applied where N >= 2M
   localparam real Tolerance = 1.0 / 256.0;
   localparam real ZeroTolerance = 1.0 / 32.0;
+  localparam real NoiseTolerance = 1.0 / 256.0;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -130,6 +144,9 @@ module tb_former
   logic         [AntennaIndexWidth-1:0] hbuf_read_row;
   beat16_t                              hbuf_read_data;
   logic                                 hslot_release;
+  logic                                 bdone_valid;
+  bdone_t                               bdone;
+  logic                                 bdone_ready;
   logic                                 free_bank_valid;
   logic         [        BankWidth-1:0] free_bank;
   logic                                 bank_claim;
@@ -163,6 +180,9 @@ module tb_former
       .hbuf_read_row_o   (hbuf_read_row),
       .hbuf_read_data_i  (hbuf_read_data),
       .hslot_release_o   (hslot_release),
+      .bdone_valid_i     (bdone_valid),
+      .bdone_i           (bdone),
+      .bdone_ready_o     (bdone_ready),
       .free_bank_valid_i (free_bank_valid),
       .free_bank_i       (free_bank),
       .bank_claim_o      (bank_claim),
@@ -200,6 +220,13 @@ module tb_former
   int  released;
   int  claims;
   int  h_written;
+  bit  job_irc;
+  int  group_irc [MaxGroups];
+  int  group_b_exp [MaxGroups];
+  int  group_b_norm [MaxGroups];
+  int  bdone_cycle [MaxGroups];
+  int  bdone_waits;
+  real worst_noise_error;
   int  l_last_cycle [MaxGroups];
   int  claim_cycle  [MaxGroups];
   int  info_cycle   [MaxGroups];
@@ -402,6 +429,26 @@ module tb_former
         end
       end
       for (int i = 0; i < MaxLayers; i++) begin
+        int exp_mant;
+        int exp_exp;
+        exp_mant = (i < job_m) ? former_noise_mant(slot, i) : 0;
+        exp_exp  = (i < job_m) ? former_noise_exp(slot, i) : 0;
+        if (int'(info.noise_mant[i]) != exp_mant || int'($signed(info.noise_exp[i])) != exp_exp) begin
+          $error("noise term of layer %0d of group %0d: %0d * 2^%0d, expected %0d * 2^%0d", i, group,
+                 info.noise_mant[i], $signed(info.noise_exp[i]), exp_mant, exp_exp);
+          errors++;
+        end
+      end
+      if (int'(info.tag.irc.irc) != group_irc[group]) begin
+        $error("group %0d: tag irc %0d, expected %0d", group, info.tag.irc.irc, group_irc[group]);
+        errors++;
+      end
+      if (job_irc && claim_cycle[group] < bdone_cycle[group]) begin
+        $error("group %0d claimed its bank in cycle %0d before its slot message in cycle %0d", group,
+               claim_cycle[group], bdone_cycle[group]);
+        errors++;
+      end
+      for (int i = 0; i < MaxLayers; i++) begin
         for (int n = 0; n < MaxAntennas; n++) begin
           int c;
           bit want;
@@ -450,6 +497,14 @@ module tb_former
             $error("group %0d (kind %0d) N %0d M %0d: W error %g K error %g beyond tolerance",
                    group, job_kind[group], job_n, job_m, former_w_error(), former_k_error());
             errors++;
+          end
+          if (group_irc[group] != 0 && job_kind[group] != KindZero) begin
+            if (former_noise_error() > worst_noise_error) worst_noise_error = former_noise_error();
+            if (former_noise_error() > NoiseTolerance) begin
+              $error("group %0d N %0d M %0d: noise term error %g beyond tolerance", group, job_n,
+                     job_m, former_noise_error());
+              errors++;
+            end
           end
         end else begin
           $display("  info: N %0d M %0d group %0d W error %g K error %g (not checked, N < 2M)",
@@ -531,6 +586,7 @@ module tb_former
         beat.tag.seq        = SeqWidth'(group);
         beat.tag.exponent   = ExponentWidth'(group_exponent[group]);
         beat.tag.last_group = (group == job_groups - 1);
+        beat.tag.irc.irc    = group_irc[group][0];
         beat.flags.mode     = INV_CHOLESKY;
         beat.flags.failed   = (former_failed(slot_of(group)) != 0);
         beat.flags.retries  = 2'(former_retries(slot_of(group)));
@@ -574,6 +630,7 @@ module tb_former
         beat.tag.seq        = SeqWidth'(group);
         beat.tag.exponent   = ExponentWidth'(group_exponent[group]);
         beat.tag.last_group = (group == job_groups - 1);
+        beat.tag.irc.irc    = group_irc[group][0];
         beat.flags.mode     = INV_NEUMANN;
         beat.flags.failed   = (former_failed(slot_of(group)) != 0);
         beat.flags.retries  = 2'(former_retries(slot_of(group)));
@@ -581,6 +638,8 @@ module tb_former
         beat.last           = (row == job_m - 1);
         beat.w_exp          = ShiftWidth'(former_inv_w_exp(slot_of(group), row));
         beat.shift          = LayerShiftWidth'(former_shift(slot_of(group), row));
+        beat.noise_mant     = MantWidth'(former_noise_mant(slot_of(group), row));
+        beat.noise_exp      = NoiseExpWidth'(former_noise_exp(slot_of(group), row));
         for (int j = 0; j < job_m; j++) begin
           beat.y[j].i = MantWidth'(former_y(slot_of(group), row, j, 0));
           beat.y[j].q = MantWidth'(former_y(slot_of(group), row, j, 1));
@@ -613,6 +672,41 @@ module tb_former
     inv_valid <= 1'b0;
   endtask
 
+  // Whitening array: one slot message per group of an IRC job, in group
+  // order, once the group's H slot is written
+  task automatic drive_bdone();
+    if (!job_irc) return;
+    for (int group = 0; group < job_groups; group++) begin
+      bdone_t message;
+      bdone_valid <= 1'b0;
+      while (h_written <= group) @(posedge clk_i);
+      if (backpressure) begin
+        repeat ($urandom_range(0, 80)) @(posedge clk_i);
+      end
+      message            = '0;
+      message.seq        = SeqWidth'(group);
+      message.slot       = HSlotWidth'(group % HSlots);
+      message.exponent   = ExponentWidth'(group_b_exp[group]);
+      message.norm_shift = ExponentWidth'(group_b_norm[group]);
+      bdone_valid <= 1'b1;
+      bdone       <= message;
+      @(posedge clk_i);
+      while (!bdone_ready) @(posedge clk_i);
+      bdone_cycle[group] = cycle;
+    end
+    bdone_valid <= 1'b0;
+  endtask
+
+  // A group whose slot message is still missing while its Y slot and a bank
+  // are ready waits for it
+  always @(posedge clk_i) begin
+    if (rst_ni && job_irc && dut.u_product_stage.group_q.state == 0 &&
+        dut.u_product_stage.slot_head_i && dut.u_product_stage.free_bank_valid_i &&
+        !dut.u_product_stage.bdone_head_valid) begin
+      bdone_waits <= bdone_waits + 1;
+    end
+  end
+
   // ===========================================================================
   // Jobs
   // ===========================================================================
@@ -633,7 +727,8 @@ module tb_former
   endfunction
 
   task automatic prepare_job(int n, int m, int groups, int es, int seed, bit pressure,
-                             int forced_kind, int inv_share = 0, bit downlink = 1'b0);
+                             int forced_kind, int inv_share = 0, bit downlink = 1'b0,
+                             bit irc = 1'b0);
     job_n                     = n;
     job_m                     = m;
     job_groups                = groups;
@@ -646,8 +741,11 @@ module tb_former
     job_ctx.tmpl.inverse_mode = (inv_share == 0) ? INV_CHOLESKY : INV_AUTO;
     job_ctx.tmpl.direction    = downlink ? DIR_DOWNLINK : DIR_UPLINK;
     job_downlink              = downlink;
+    job_irc                   = irc;
+    job_ctx.tmpl.irc_enable   = irc;
     h_written                 = 0;
     former_set_downlink(int'(downlink));
+    former_set_irc_job(int'(irc));
     job_ctx.tmpl.noise     = 32'(noise_field(es));
     job_ctx.tmpl.load_step = 16'(LoadStep);
     job_ctx.group_count    = SeqWidth'(groups);
@@ -662,21 +760,30 @@ module tb_former
       job_source[group] = ($urandom_range(1, 4) <= inv_share) ? SourceInv : SourceTri;
       // A retried group can only come from the Cholesky array
       if (kind == KindRetry) job_source[group] = SourceTri;
-      group_exponent[group] = former_make_group(slot_of(group), seed * 64 + group, n, m, es, kind,
-                                                int'(job_ctx.tmpl.noise));
+      // In an IRC job most groups are whitened. The others stand for the
+      // groups of a failed span, with a zero exponent and growth bound.
+      group_irc[group]    = (irc && $urandom_range(0, 3) != 0) ? 1 : 0;
+      group_b_exp[group]  = group_irc[group] ? $urandom_range(0, 16) - 8 : 0;
+      group_b_norm[group] = group_irc[group] ? $urandom_range(0, 2) : 0;
+      bdone_cycle[group]  = 0;
+      group_exponent[group] = former_make_group(
+          slot_of(group), seed * 64 + group, n, m, es, kind,
+          group_irc[group] ? int'(WhitenedNoise) : int'(job_ctx.tmpl.noise), group_irc[group],
+          group_b_exp[group], group_b_norm[group]);
     end
   endtask
 
   task automatic run_job(int n, int m, int groups, int es, int seed, bit pressure, int forced_kind,
-                         int inv_share = 0, bit downlink = 1'b0);
+                         int inv_share = 0, bit downlink = 1'b0, bit irc = 1'b0);
     int start;
-    prepare_job(n, m, groups, es, seed, pressure, forced_kind, inv_share, downlink);
+    prepare_job(n, m, groups, es, seed, pressure, forced_kind, inv_share, downlink, irc);
     start = cycle;
     fork
       drive_h();
       drive_g();
       drive_l();
       drive_inv();
+      drive_bdone();
     join_none
     while ((infos_seen < groups || gains_seen < groups * m) && cycle - start < Timeout) begin
       @(posedge clk_i);
@@ -702,10 +809,11 @@ module tb_former
     join_none
     repeat (200 + $urandom_range(0, 400)) @(posedge clk_i);
     disable fork;
-    rst_ni    <= 1'b0;
-    g_valid   <= 1'b0;
-    l_valid   <= 1'b0;
-    inv_valid <= 1'b0;
+    rst_ni      <= 1'b0;
+    g_valid     <= 1'b0;
+    l_valid     <= 1'b0;
+    inv_valid   <= 1'b0;
+    bdone_valid <= 1'b0;
     repeat (2) @(posedge clk_i);
     rst_ni <= 1'b1;
     clear_job();
@@ -724,10 +832,11 @@ module tb_former
     disable fork;
     job_clear <= 1'b1;
     @(posedge clk_i);
-    job_clear <= 1'b0;
-    g_valid   <= 1'b0;
-    l_valid   <= 1'b0;
-    inv_valid <= 1'b0;
+    job_clear   <= 1'b0;
+    g_valid     <= 1'b0;
+    l_valid     <= 1'b0;
+    inv_valid   <= 1'b0;
+    bdone_valid <= 1'b0;
     repeat (2) @(posedge clk_i);
   endtask
 
@@ -751,6 +860,11 @@ module tb_former
     g_valid          = 1'b0;
     inv_valid        = 1'b0;
     inv_row          = '0;
+    bdone_valid      = 1'b0;
+    bdone            = '0;
+    job_irc          = 1'b0;
+    bdone_waits      = 0;
+    worst_noise_error = 0.0;
     job_downlink     = 1'b0;
     overtakes        = 0;
     inv_gap          = 0;
@@ -817,6 +931,27 @@ module tb_former
     run_job(32, 8, 4, 32768, seed + 7, 1'b1, KindFailed);
     run_job(64, MaxM, 4, 32768, seed + 8, 1'b1, KindRetry);
     run_job(64, 4, 4, 32768, seed + 9, 1'b1, KindZero);
+
+    // IRC jobs, whitened groups among plain ones, from both sources
+    run_job(64, MaxM, 6, 32768, seed + 20, 1'b0, KindNormal, 0, 1'b0, 1'b1);
+    $display("IRC group interval N 64 M %0d: %0d cycles between bank claims", MaxM,
+             (claim_cycle[5] - claim_cycle[1]) / 4);
+    run_job(64, MaxM, 8, 32768, seed + 21, 1'b1, -1, 2, 1'b0, 1'b1);
+    for (int n = 16; n <= 64; n *= 2) begin
+      for (int m = 1; m <= MaxM; m += 3) begin
+        run_job(n, m, 6, 16384 + $urandom_range(0, 32768), seed * 3000 + n + m, 1'b1, -1, 2, 1'b0,
+                1'b1);
+      end
+    end
+    run_job(32, 8, 4, 32768, seed + 22, 1'b1, KindFailed, 2, 1'b0, 1'b1);
+    run_job(64, MaxM, 4, 32768, seed + 23, 1'b1, KindRetry, 0, 1'b0, 1'b1);
+    run_job(64, 4, 4, 32768, seed + 24, 1'b1, KindZero, 2, 1'b0, 1'b1);
+    $display("IRC: worst noise term error %g (limit %g), %0d cycles of groups waiting for a slot message",
+             worst_noise_error, NoiseTolerance, bdone_waits);
+    if (bdone_waits == 0) begin
+      $error("no group waited for its slot message, so the wait was not exercised");
+      errors++;
+    end
 
     // Clear under traffic, then a clean job
     abort_job(seed + 10);
