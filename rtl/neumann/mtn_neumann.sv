@@ -10,7 +10,8 @@ module mtn_neumann
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
 #(
-    parameter int unsigned MaxM = MaxLayers
+    parameter int unsigned        MaxM       = MaxLayers,
+    parameter logic        [31:0] NoiseLevel = WhitenedNoise
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -351,26 +352,32 @@ module mtn_neumann
   cplx18_t     [           MaxM-1:0] gain_k;
   logic signed [     ShiftWidth-1:0] gain_w_exp;
   logic signed [    AmountWidth-1:0] gain_shift;
+  logic        [      MantWidth-1:0] gain_noise_mant;
+  logic        [  NoiseExpWidth-1:0] gain_noise_exp;
 
   mtn_neumann_gain #(
-      .MaxM(MaxM)
+      .MaxM      (MaxM),
+      .NoiseLevel(NoiseLevel)
   ) u_gain (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (job_clear_i),
-      .y_i        (y_row_data),
-      .y_row_i    (y_row),
-      .p_valid_i  (array_valid && (array_tag.pass == PassGain)),
-      .p_row_i    (array_tag.row),
-      .p_i        (array_p),
-      .amount_i   (gain_amount),
-      .c_i        (gain_c),
-      .out_valid_o(gain_valid),
-      .out_row_o  (gain_row),
-      .out_y_o    (gain_y),
-      .out_k_o    (gain_k),
-      .out_w_exp_o(gain_w_exp),
-      .out_shift_o(gain_shift)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (job_clear_i),
+      .y_i             (y_row_data),
+      .y_row_i         (y_row),
+      .p_valid_i       (array_valid && (array_tag.pass == PassGain)),
+      .p_row_i         (array_tag.row),
+      .p_i             (array_p),
+      .amount_i        (gain_amount),
+      .c_i             (gain_c),
+      .irc_i           (grp_tag_q.irc.irc),
+      .out_valid_o     (gain_valid),
+      .out_row_o       (gain_row),
+      .out_y_o         (gain_y),
+      .out_k_o         (gain_k),
+      .out_w_exp_o     (gain_w_exp),
+      .out_shift_o     (gain_shift),
+      .out_noise_mant_o(gain_noise_mant),
+      .out_noise_exp_o (gain_noise_exp)
   );
 
   // ===========================================================================
@@ -406,6 +413,8 @@ module mtn_neumann
       push_row.k[MaxM-1:0] = gain_k;
       push_row.w_exp       = gain_w_exp;
       push_row.shift       = gain_shift;
+      push_row.noise_mant  = gain_noise_mant;
+      push_row.noise_exp   = gain_noise_exp;
     end
   end
 

@@ -10,7 +10,8 @@ module mtn_neumann_gain
   import mtn_neumann_pkg::*;
   import mtn_round_pkg::*;
 #(
-    parameter int unsigned MaxM = MaxLayers
+    parameter int unsigned        MaxM       = MaxLayers,
+    parameter logic        [31:0] NoiseLevel = WhitenedNoise
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,13 +25,16 @@ module mtn_neumann_gain
     input cplx_acc_t   [           MaxM-1:0] p_i,
     input logic signed [    AmountWidth-1:0] amount_i,
     input logic signed [    ExpSumWidth-1:0] c_i,
+    input logic                              irc_i,
 
     output logic                              out_valid_o,
     output logic        [LayerIndexWidth-1:0] out_row_o,
     output cplx18_t     [           MaxM-1:0] out_y_o,
     output cplx18_t     [           MaxM-1:0] out_k_o,
     output logic signed [     ShiftWidth-1:0] out_w_exp_o,
-    output logic signed [    AmountWidth-1:0] out_shift_o
+    output logic signed [    AmountWidth-1:0] out_shift_o,
+    output logic        [      MantWidth-1:0] out_noise_mant_o,
+    output logic        [  NoiseExpWidth-1:0] out_noise_exp_o
 );
 
   // Latency of mtn_neumann_array at the same size
@@ -39,7 +43,7 @@ module mtn_neumann_gain
   localparam int unsigned EnergyTreeLevels = ($clog2(EnergyAddends) + 1) / 2;
   localparam int unsigned KStages = 2;
   localparam int unsigned YDelay = ArrayStages + KStages;
-  localparam int unsigned RStages = EnergyTreeLevels + 2;
+  localparam int unsigned RStages = EnergyTreeLevels + 3;
 
   // ===========================================================================
   // K
@@ -95,15 +99,17 @@ module mtn_neumann_gain
   // ===========================================================================
 
   logic        [          RStages-1:0] r_valid_q;
-  logic signed [      ExpSumWidth-1:0] r_c_q       [           RStages];
-  logic        [  LayerIndexWidth-1:0] r_row_q     [           RStages];
-  cplx18_t     [             MaxM-1:0] r_y_q       [           RStages];
-  cplx18_t     [             MaxM-1:0] r_k_q       [           RStages];
-  logic signed [           RWidth-1:0] r_tree_q    [EnergyTreeLevels+1] [EnergyAddends];
+  logic signed [      ExpSumWidth-1:0] r_c_q         [           RStages];
+  logic        [  LayerIndexWidth-1:0] r_row_q       [           RStages];
+  cplx18_t     [             MaxM-1:0] r_y_q         [           RStages];
+  cplx18_t     [             MaxM-1:0] r_k_q         [           RStages];
+  logic signed [           RWidth-1:0] r_tree_q      [EnergyTreeLevels+1] [EnergyAddends];
   logic        [EnergyLengthWidth-1:0] r_length;
   logic signed [      ExpSumWidth-1:0] level_c;
   logic signed [       ShiftWidth-1:0] level_exp;
   logic signed [      AmountWidth-1:0] level_shift;
+  logic signed [       ShiftWidth-1:0] level_exp_q;
+  logic signed [      AmountWidth-1:0] level_shift_q;
   logic signed [       ShiftWidth-1:0] out_w_exp_q;
   logic signed [      AmountWidth-1:0] out_shift_q;
 
@@ -148,13 +154,15 @@ module mtn_neumann_gain
       end
     end
 
-    out_w_exp_q <= level_exp;
-    out_shift_q <= level_shift;
+    level_exp_q   <= level_exp;
+    level_shift_q <= level_shift;
+    out_w_exp_q   <= level_exp_q;
+    out_shift_q   <= level_shift_q;
   end
 
   assign r_length = bitlen_energy(r_tree_q[EnergyTreeLevels][0]);
 
-  assign level_c  = r_c_q[RStages-2];
+  assign level_c  = r_c_q[EnergyTreeLevels];
 
   mtn_layer_shift u_layer_shift (
       .length_i(r_length),
@@ -162,6 +170,23 @@ module mtn_neumann_gain
       .zero_i  (1'b0),
       .w_exp_o (level_exp),
       .shift_o (level_shift)
+  );
+
+  // ===========================================================================
+  // Noise term of a whitened group
+  // ===========================================================================
+
+  // The layer data waits a cycle for the product of the noise term
+  mtn_noise_term #(
+      .NoiseLevel(NoiseLevel)
+  ) u_noise_term (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .energy_i(r_tree_q[EnergyTreeLevels][0]),
+      .c_i     (level_c),
+      .zero_i  (!irc_i),
+      .mant_o  (out_noise_mant_o),
+      .exp_o   (out_noise_exp_o)
   );
 
   assign out_valid_o = r_valid_q[RStages-1];

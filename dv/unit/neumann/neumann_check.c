@@ -59,6 +59,35 @@ static int bitlen64(int64_t x)
 
 static int64_t mag(int64_t v) { return (v >= 0) ? v : -v - 1; }
 
+/* Floating values of the demapper arithmetic, section 2 */
+typedef struct {
+  int64_t m;
+  int e;
+} flt_t;
+
+static flt_t nrm(uint64_t x)
+{
+  flt_t f = {0, 0};
+  if (x == 0) {
+    return f;
+  }
+  int p = msb64((int64_t)x);
+  f.m = (p >= 17) ? (int64_t)(x >> (p - 17)) : (int64_t)(x << (17 - p));
+  f.e = p - 17;
+  return f;
+}
+
+static flt_t flt_mul(flt_t a, flt_t b)
+{
+  flt_t f = {0, 0};
+  if (a.m == 0 || b.m == 0) {
+    return f;
+  }
+  f = nrm((uint64_t)(a.m * b.m));
+  f.e += a.e + b.e;
+  return f;
+}
+
 /* Reciprocal of the demapper arithmetic, section 3 */
 static int64_t recip(int64_t xm)
 {
@@ -127,6 +156,11 @@ typedef struct {
   int c[DIM];
   int w_exp[DIM];
   int shift[DIM];
+  /* whitened group, its noise level and its noise term */
+  int irc;
+  uint32_t noise_w;
+  int noise_mant[DIM];
+  int noise_exp[DIM];
 } nm_case_t;
 
 static nm_case_t cases[MAX_CASES];
@@ -141,6 +175,17 @@ static int job_level;
 static int job_es;
 static int job_noise;
 static int job_antenna_code;
+
+/* Cases added while set are whitened, with this noise level in place of the
+ * template's */
+static int irc_cases;
+static int irc_noise;
+
+void nm_set_irc(int on, int noise_w)
+{
+  irc_cases = on;
+  irc_noise = noise_w;
+}
 
 void nm_clear_cases(void) { case_count = 0; }
 
@@ -172,6 +217,7 @@ static void gram(nm_case_t *cs, int h_re[MAX_ANT][DIM], int h_im[MAX_ANT][DIM])
   int64_t gr[DIM][DIM], gi[DIM][DIM];
   int64_t dg = 0;
   int64_t dx;
+  int64_t noise = cs->irc ? (int64_t)cs->noise_w : (int64_t)job_noise;
   for (int i = 0; i < DIM; i++) {
     for (int j = 0; j < DIM; j++) {
       int64_t sr = 0, si = 0;
@@ -188,7 +234,7 @@ static void gram(nm_case_t *cs, int h_re[MAX_ANT][DIM], int h_im[MAX_ANT][DIM])
       dg = gr[i][i];
     }
   }
-  dx = (int64_t)job_es * dg + (int64_t)job_noise * 128;
+  dx = (int64_t)job_es * dg + noise * 128;
   int sa = (dx > 0) ? msb64(dx) - 16 : 0;
   int sg = (dg > 0) ? msb64(dg) - 16 : 0;
   cs->ea = sa - 15;
@@ -196,7 +242,7 @@ static void gram(nm_case_t *cs, int h_re[MAX_ANT][DIM], int h_im[MAX_ANT][DIM])
   for (int i = 0; i < DIM; i++) {
     for (int j = 0; j < DIM; j++) {
       int in = (i < cs->m) && (j < cs->m);
-      int64_t xr = (int64_t)job_es * gr[i][j] + ((i == j) ? (int64_t)job_noise * 128 : 0);
+      int64_t xr = (int64_t)job_es * gr[i][j] + ((i == j) ? noise * 128 : 0);
       int64_t xi = (int64_t)job_es * gi[i][j];
       cs->a_re[i][j] = (in && dx > 0) ? (int)sat18g(rnd(xr, sa)) : 0;
       cs->a_im[i][j] = (in && dx > 0) ? (int)sat18g(rnd(xi, sa)) : 0;
@@ -365,6 +411,15 @@ static void neumann(nm_case_t *cs)
     int w = (int)clamp64(s + cs->c[i], -64, 63);
     cs->w_exp[i] = w;
     cs->shift[i] = (int)clamp64(w - cs->c[i], -20, 60);
+    cs->noise_mant[i] = 0;
+    cs->noise_exp[i] = 0;
+    if (cs->irc && energy > 0) {
+      flt_t n = flt_mul(nrm((uint64_t)energy), nrm(cs->noise_w));
+      if (n.m != 0) {
+        cs->noise_mant[i] = (int)n.m;
+        cs->noise_exp[i] = n.e + cs->c[i] - 24;
+      }
+    }
   }
   /* Only the row of an erased layer is cleared. Its column of Y is already
    * zero, and its column of K stays as computed from G. */
@@ -378,6 +433,8 @@ static void neumann(nm_case_t *cs)
       memset(cs->k_im[i], 0, sizeof(cs->k_im[i]));
       cs->w_exp[i] = -64;
       cs->shift[i] = 0;
+      cs->noise_mant[i] = 0;
+      cs->noise_exp[i] = 0;
     }
   }
   if (cs->failed) {
@@ -387,6 +444,8 @@ static void neumann(nm_case_t *cs)
     memset(cs->k_im, 0, sizeof(cs->k_im));
     memset(cs->w_exp, 0, sizeof(cs->w_exp));
     memset(cs->shift, 0, sizeof(cs->shift));
+    memset(cs->noise_mant, 0, sizeof(cs->noise_mant));
+    memset(cs->noise_exp, 0, sizeof(cs->noise_exp));
   }
 }
 
@@ -411,6 +470,8 @@ int nm_add_random(int n, int m, int kind, int arg)
   memset(h_im, 0, sizeof(h_im));
   cs->m = m;
   cs->n = n;
+  cs->irc = irc_cases;
+  cs->noise_w = (uint32_t)irc_noise;
   double scale = 256.0 + nm_rand(3000);
   double base_re[MAX_ANT], base_im[MAX_ANT];
   for (int a = 0; a < n; a++) {
@@ -478,6 +539,9 @@ int nm_y(int c, int r, int k, int imag) { return imag ? cases[c].y_im[r][k] : ca
 int nm_k(int c, int r, int k, int imag) { return imag ? cases[c].k_im[r][k] : cases[c].k_re[r][k]; }
 int nm_w_exp(int c, int r) { return cases[c].w_exp[r]; }
 int nm_shift(int c, int r) { return cases[c].shift[r]; }
+int nm_irc(int c) { return cases[c].irc; }
+int nm_noise_mant(int c, int r) { return cases[c].noise_mant[r]; }
+int nm_noise_exp(int c, int r) { return cases[c].noise_exp[r]; }
 
 /* =============================================================================
  * Double-precision checks
@@ -591,6 +655,51 @@ double nm_k_error(int c)
       if (err > worst) {
         worst = err;
       }
+    }
+  }
+  return worst;
+}
+
+/* Largest relative error of the noise term of a whitened group against
+ * Nw Re sum_j K_ij conj(Es X_ij) of the series in double. A layer whose gain
+ * is below 1/64 is left out, because the rounding of K to 2^-16 alone moves
+ * its sum by more than the limit. */
+double nm_noise_error(int c)
+{
+  nm_case_t *cs = &cases[c];
+  double xr[DIM][DIM], xi[DIM][DIM];
+  double worst = 0.0;
+  if (!cs->irc) {
+    return 0.0;
+  }
+  series_double(cs, xr, xi);
+  for (int i = 0; i < cs->m; i++) {
+    double ref = 0.0;
+    double gain = 0.0;
+    if (erased_layer(cs, i)) {
+      continue;
+    }
+    for (int j = 0; j < cs->m; j++) {
+      double kr = 0.0, ki = 0.0;
+      for (int n = 0; n < cs->m; n++) {
+        double gr = ldexp((double)cs->g_re[n][j], cs->eg);
+        double gi = ldexp((double)cs->g_im[n][j], cs->eg);
+        kr += xr[i][n] * gr - xi[i][n] * gi;
+        ki += xr[i][n] * gi + xi[i][n] * gr;
+      }
+      ref += kr * xr[i][j] + ki * xi[i][j];
+      if (j == i) {
+        gain = kr;
+      }
+    }
+    if (gain < 1.0 / 64.0) {
+      continue;
+    }
+    ref *= cs->noise_w / 256.0;
+    double got = ldexp((double)cs->noise_mant[i], cs->noise_exp[i]);
+    double err = (ref > 0.0) ? fabs(got - ref) / ref : fabs(got);
+    if (err > worst) {
+      worst = err;
     }
   }
   return worst;

@@ -21,10 +21,25 @@ module tb_neumann
   // Double-precision limits for groups that are not divergent
   localparam real YLimit = 1.0 / 256.0;
   localparam real KLimit = 1.0 / 256.0;
+  localparam real NoiseLimit = 1.0 / 256.0;
 
   import "DPI-C" function void nm_seed(input int seed);
   import "DPI-C" function int nm_rand(input int bound);
   import "DPI-C" function void nm_clear_cases();
+  import "DPI-C" function void nm_set_irc(
+    input int on,
+    input int noise_w
+  );
+  import "DPI-C" function int nm_irc(input int c);
+  import "DPI-C" function int nm_noise_mant(
+    input int c,
+    input int r
+  );
+  import "DPI-C" function int nm_noise_exp(
+    input int c,
+    input int r
+  );
+  import "DPI-C" function real nm_noise_error(input int c);
   import "DPI-C" function void nm_set_job(
     input int mode,
     input int terms,
@@ -199,6 +214,7 @@ module tb_neumann
   longint job_start;
   int     errors;
   int     rows_checked;
+  int     noise_rows;
   int     groups_neumann;
   int     groups_cholesky;
   int     groups_failed;
@@ -213,6 +229,7 @@ module tb_neumann
   int     groups_all_tiny;
   int     groups_leak;
   real    worst_y;
+  real    worst_noise;
   real    worst_k;
   real    worst_phi;
   longint cycle;
@@ -266,6 +283,7 @@ module tb_neumann
     row.tag.last_group = (c == case_count - 1);
     row.tag.job_id     = job_ctx.job_id;
     row.tag.exponent   = ExponentWidth'(nm_ea(c));
+    row.tag.irc.irc    = (nm_irc(c) != 0);
     row.g_exponent     = ExponentWidth'(nm_eg(c));
     row.row            = LayerIndexWidth'(r);
     row.last           = (r == case_m - 1);
@@ -480,6 +498,24 @@ module tb_neumann
             )
             ));
     end
+    if (inv_row.tag.irc.irc != (nm_irc(c) != 0) || int'(inv_row.noise_mant) != nm_noise_mant(
+            c, r
+        ) || int'($signed(inv_row.noise_exp)) != nm_noise_exp(c, r)) begin
+      error($sformatf(
+            "inv: case %0d row %0d: irc %0b noise %0d * 2^%0d, expected %0d %0d * 2^%0d",
+            c,
+            r,
+            inv_row.tag.irc.irc,
+            inv_row.noise_mant,
+            $signed(inv_row.noise_exp),
+            nm_irc(c),
+            nm_noise_mant(c, r),
+            nm_noise_exp(c, r)
+            ));
+    end
+    if (nm_noise_mant(c, r) != 0) begin
+      noise_rows++;
+    end
     for (int k = 0; k < Dim; k++) begin
       if (int'(inv_row.y[k].i) != nm_y(
               c, r, k, 0
@@ -608,6 +644,16 @@ module tb_neumann
       end
       if (y_error > YLimit || k_error > KLimit) begin
         error($sformatf("case %0d: Y error %g, K error %g", c, y_error, k_error));
+      end
+      if (nm_irc(c) != 0) begin
+        real noise_error;
+        noise_error = nm_noise_error(c);
+        if (noise_error > worst_noise) begin
+          worst_noise = noise_error;
+        end
+        if (noise_error > NoiseLimit) begin
+          error($sformatf("case %0d: noise term error %g", c, noise_error));
+        end
       end
     end
   endtask
@@ -808,6 +854,8 @@ module tb_neumann
     nm_clear_cases();
     errors            = 0;
     rows_checked      = 0;
+    noise_rows        = 0;
+    worst_noise       = 0.0;
     groups_neumann    = 0;
     groups_cholesky   = 0;
     groups_failed     = 0;
@@ -1006,6 +1054,34 @@ module tb_neumann
       set_job(32, clamp_layers(4 + hold));
       repeat (3) add_case(0, 0);
       run_job("after-abort");
+    end
+
+    // Whitened groups among plain ones: every mode, erased layers, back-pressure
+    ready_percent = 70;
+    gap_percent   = 20;
+    tau           = 0;
+    level         = 256;
+    for (int step = 0; step < 8; step++) begin
+      int n;
+      int m;
+      n        = 16 << nm_rand(3);
+      m        = 1 + nm_rand(clamp_layers(n));
+      mode     = (step % 4 == 3) ? int'(INV_AUTO) : ((step % 4 == 0) ? int'(INV_MATCHED) :
+                 int'(INV_NEUMANN));
+      terms    = 2 + step % 2;
+      fallback = nm_rand(2);
+      set_job(n, m);
+      for (int t = 0; t < 6; t++) begin
+        nm_set_irc((t % 3 != 2) ? 1 : 0, int'(WhitenedNoise));
+        add_case((t == 4) ? 1 : ((t == 5) ? 6 : 0), nm_rand(m));
+      end
+      nm_set_irc(0, 0);
+      run_job("irc");
+    end
+    $display("IRC: %0d rows with a noise term, worst noise term error %g (limit %g)", noise_rows,
+             worst_noise, NoiseLimit);
+    if (noise_rows == 0) begin
+      error("no row carried a noise term");
     end
 
     // N = 16 and M = MaxM in auto mode with the largest tau a
