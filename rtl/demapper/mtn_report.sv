@@ -30,6 +30,7 @@ module mtn_report
   localparam int unsigned Depth = 2;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned SinrByte = 16;
+  localparam int unsigned IrcByte = 48;
 
   wr_beat_t                   beat;
   logic     [BeatBytes*8-1:0] data;
@@ -51,6 +52,9 @@ module mtn_report
     for (int i = 0; i < MaxLayers; i++) begin
       data[(SinrByte+2*i)*8+:SinrCode] = sinr_i[i];
     end
+    data[IrcByte*8]      = tag_i.irc.irc;
+    data[IrcByte*8+1+:2] = tag_i.irc.cov_retries;
+    data[IrcByte*8+3]    = tag_i.irc.cov_failed;
   end
 
   assign beat.addr  = report_base_i + AxiAddrWidth'({tag_i.seq, 6'b0});

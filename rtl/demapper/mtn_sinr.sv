@@ -232,6 +232,9 @@ module mtn_sinr
         .noise_i      (noise_norm_q),
         .w_norm_i     (info_q.w_norm[i]),
         .w_exp_i      (info_q.w_exp[i]),
+        .irc_i        (info_q.tag.irc.irc),
+        .irc_mant_i   (info_q.noise_mant[i]),
+        .irc_exp_i    (info_q.noise_exp[i]),
         .scale_mant_o (lane_scale_mant[i]),
         .scale_shift_o(lane_scale_shift[i]),
         .llr_mant_o   (lane_llr_mant[i]),
@@ -297,8 +300,10 @@ module mtn_sinr
   assign commit_o            = commit_q;
   assign group_event_valid_o = commit_valid_q;
   always_comb begin
-    group_event_flags_o        = info_q.flags;
-    group_event_flags_o.erased = |erase_mask;
+    group_event_flags_o             = info_q.flags;
+    group_event_flags_o.erased      = |erase_mask;
+    group_event_flags_o.cov_retried = (info_q.tag.irc.cov_retries != '0);
+    group_event_flags_o.cov_failed  = info_q.tag.irc.cov_failed;
   end
   assign last_commit_o = last_commit_q;
 

@@ -24,6 +24,11 @@ module mtn_sinr_lane
     input logic        [WnormWidth-1:0] w_norm_i,
     input logic signed [ShiftWidth-1:0] w_exp_i,
 
+    // Noise term of a whitened group, in place of noise and w_norm
+    input logic                            irc_i,
+    input logic        [    MantWidth-1:0] irc_mant_i,
+    input logic signed [NoiseExpWidth-1:0] irc_exp_i,
+
     output logic        [   MantWidth-1:0] scale_mant_o,
     output logic signed [  ShiftWidth-1:0] scale_shift_o,
     output logic        [LlrMantWidth-1:0] llr_mant_o,
@@ -93,10 +98,18 @@ module mtn_sinr_lane
 
   assign noise_prod_norm = nrm(NrmWidth'(noise_prod_q));
 
+  // The noise term of a whitened group is already normalized. Its 2^47
+  // holds the fraction bits of K squared and of es.
   always_ff @(posedge clk_i) begin
-    noise_term_q.zero <= noise_zero_q;
-    noise_term_q.exp  <= noise_prod_norm.exp + noise_exp_q;
-    noise_term_q.mant <= noise_prod_norm.mant;
+    if (irc_i) begin
+      noise_term_q.zero <= (irc_mant_i == '0);
+      noise_term_q.exp  <= FloatExp'(irc_exp_i) + FloatExp'(signed'(47));
+      noise_term_q.mant <= irc_mant_i;
+    end else begin
+      noise_term_q.zero <= noise_zero_q;
+      noise_term_q.exp  <= noise_prod_norm.exp + noise_exp_q;
+      noise_term_q.mant <= noise_prod_norm.mant;
+    end
   end
 
   // ===========================================================================

@@ -178,7 +178,8 @@ static const int sq_exp[4] = {0, 1, 2, 3};
 
 void dm_group(const int *k_re, const int *k_im, int m, int es, int noise,
               int llr_scale, int mu_min, const int *mod, const int *w_exp,
-              const long long *w_norm, int failed,
+              const long long *w_norm, int failed, int irc, const int *noise_mant,
+              const int *noise_exp,
               int *scale_mant, int *scale_shift, int *llr_mant, int *llr_shift,
               int *erase, int *sinr_code)
 {
@@ -217,6 +218,12 @@ void dm_group(const int *k_re, const int *k_im, int m, int es, int noise,
     flt_t a = mul(num, scl);
     flt_t t = mul(nrm((uint64_t)(uint32_t)noise), nrm((uint64_t)w_norm[i]));
     t.exp += 2 * (int64_t)w_exp[i] + 39;
+    /* A whitened group brings its noise term, normalized, section 10.1 */
+    if (irc) {
+      t.zero = (noise_mant[i] == 0);
+      t.mant = t.zero ? 0 : (uint64_t)noise_mant[i];
+      t.exp = t.zero ? 0 : (int64_t)noise_exp[i] + 47;
+    }
     flt_t den = add(ei, t);
 
     int sinr_zero = num.zero;

@@ -33,6 +33,9 @@ module tb_demapper;
     input  int     w_exp      [ 16],
     input  longint w_norm     [ 16],
     input  int     failed,
+    input  int     irc,
+    input  int     noise_mant [ 16],
+    input  int     noise_exp  [ 16],
     output int     scale_mant [ 16],
     output int     scale_shift[ 16],
     output int     llr_mant   [ 16],
@@ -99,6 +102,7 @@ module tb_demapper;
     bit          no_stall_check;
     bit          tiny_noise;
     bit          early_rows;
+    bit          irc;
   } job_cfg_t;
 
   typedef struct {
@@ -107,6 +111,9 @@ module tb_demapper;
     int                w_exp[16];
     longint            w_norm[16];
     bit                failed;
+    irc_status_t       irc;
+    int                noise_mant[16];
+    int                noise_exp[16];
     group_flags_t      flags;
     logic signed [7:0] exponent;
     int                scale_mant[16];
@@ -321,13 +328,19 @@ module tb_demapper;
     info.tag.seq        <= SeqWidth'(g);
     info.tag.last_group <= (g == group_count - 1);
     info.tag.exponent   <= groups[g].exponent;
+    info.tag.irc        <= groups[g].irc;
     info.flags          <= groups[g].flags;
-    // The demapper derives the erased flag itself, so it is sent inverted
-    info.flags.erased   <= !groups[g].flags.erased;
+    // The demapper derives the erased and covariance flags itself, so they
+    // are sent inverted
+    info.flags.erased      <= !groups[g].flags.erased;
+    info.flags.cov_retried <= !groups[g].flags.cov_retried;
+    info.flags.cov_failed  <= !groups[g].flags.cov_failed;
     info.bank           <= BankWidth'(bank);
     for (int i = 0; i < Layers; i++) begin
-      info.w_exp[i]  <= ShiftWidth'(groups[g].w_exp[i]);
-      info.w_norm[i] <= WnormWidth'(groups[g].w_norm[i]);
+      info.w_exp[i]      <= ShiftWidth'(groups[g].w_exp[i]);
+      info.w_norm[i]     <= WnormWidth'(groups[g].w_norm[i]);
+      info.noise_mant[i] <= MantWidth'(groups[g].noise_mant[i]);
+      info.noise_exp[i]  <= NoiseExpWidth'(groups[g].noise_exp[i]);
     end
     @(negedge clk);
     while (!info_ready) @(negedge clk);
@@ -707,6 +720,9 @@ module tb_demapper;
       data[32+i]         = (i < cfg.layers) && (groups[g].erase[i] != 0);
       data[128+16*i+:16] = 16'(groups[g].sinr_code[i]);
     end
+    data[384]     = groups[g].irc.irc;
+    data[386:385] = groups[g].irc.cov_retries;
+    data[387]     = groups[g].irc.cov_failed;
     return data;
   endfunction
 
@@ -746,9 +762,38 @@ module tb_demapper;
       if (cfg.k_kind == 2 && g == 0 && cfg.layers > 2) begin
         groups[g].w_norm[2] = 0;
       end
+
+      // In an IRC job most groups are whitened and bring a noise term near
+      // the plain one. The others belong to a failed span.
+      groups[g].irc = '0;
+      if (cfg.irc) begin
+        groups[g].irc.irc         = (dm_rand(4) != 0);
+        groups[g].irc.cov_retries = 2'(dm_rand(3));
+        groups[g].irc.cov_failed  = !groups[g].irc.irc;
+      end
+      groups[g].flags.cov_retried = (groups[g].irc.cov_retries != '0);
+      groups[g].flags.cov_failed  = groups[g].irc.cov_failed;
+      for (int i = 0; i < Layers; i++) begin
+        groups[g].noise_mant[i] = 0;
+        groups[g].noise_exp[i]  = 0;
+        if (groups[g].irc.irc && !groups[g].failed && dm_rand(8) != 0) begin
+          real value;
+          int  exponent;
+          value = (real'(cfg.noise) / 256.0) * real'(groups[g].w_norm[i] + 1) *
+              (2.0 ** (2 * groups[g].w_exp[i] + dm_rand(9) - 4));
+          exponent = $floor($ln(value) / $ln(2.0)) - 17;
+          groups[g].noise_exp[i] = exponent;
+          groups[g].noise_mant[i] = int'($floor(value / (2.0 ** exponent)));
+          if (groups[g].noise_mant[i] < (1 << 17) || groups[g].noise_mant[i] >= (1 << 18)) begin
+            groups[g].noise_mant[i] = (1 << 17) + dm_rand(1 << 17);
+          end
+        end
+      end
+
       dm_group(groups[g].k_re, groups[g].k_im, cfg.layers, cfg.es, cfg.noise, cfg.llr_scale,
                cfg.mu_min, cfg.modulation, groups[g].w_exp, groups[g].w_norm,
-               int'(groups[g].failed), groups[g].scale_mant, groups[g].scale_shift,
+               int'(groups[g].failed), int'(groups[g].irc.irc), groups[g].noise_mant,
+               groups[g].noise_exp, groups[g].scale_mant, groups[g].scale_shift,
                groups[g].llr_mant, groups[g].llr_shift, groups[g].erase, groups[g].sinr_code);
       for (int i = 0; i < cfg.layers; i++) begin
         if (groups[g].erase[i] != 0) begin
@@ -941,6 +986,7 @@ module tb_demapper;
     c.no_stall_check = 1'b0;
     c.tiny_noise     = 1'b0;
     c.early_rows     = 1'b0;
+    c.irc            = 1'b0;
     return c;
   endfunction
 
@@ -1084,6 +1130,35 @@ module tb_demapper;
       c.rep_ready_pct = 40 + dm_rand(61);
       c.llr_scale     = 64 + dm_rand(4096);
       c.early_rows    = 1'(dm_rand(2));
+      run_job(c);
+    end
+
+    // IRC jobs: whitened groups with their own noise term among groups of
+    // failed spans, with zero, low-mu and failed layers
+    c               = base_cfg("irc", 9, -1);
+    c.irc           = 1'b1;
+    c.group_size    = 3;
+    c.subcarriers   = 15;
+    c.re_gap        = 1;
+    c.early_rows    = 1'b1;
+    run_job(c);
+
+    c              = base_cfg("irc_erase", 6, -1);
+    c.irc          = 1'b1;
+    c.group_size   = 2;
+    c.subcarriers  = 10;
+    c.k_kind       = 1;
+    c.failed_group = 2;
+    run_job(c);
+
+    for (int n = 0; n < 3; n++) begin
+      c               = base_cfg($sformatf("irc_random%0d", n), 1 + dm_rand(16), -1);
+      c.irc           = 1'b1;
+      c.group_size    = 2 + dm_rand(11);
+      c.symbols       = 1 + dm_rand(3);
+      c.subcarriers   = 6 + dm_rand(30);
+      c.llr_ready_pct = 40 + dm_rand(61);
+      c.rep_ready_pct = 40 + dm_rand(61);
       run_job(c);
     end
 
