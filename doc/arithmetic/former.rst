@@ -417,10 +417,11 @@ N = 64 and M = 16 are listed below.
    =================================================== ========
    Interval                                            Cycles
    =================================================== ========
-   Last Cholesky row accepted to bank claim            216
+   Last Cholesky row accepted to bank claim            217
    Row 7 of an uplink inverse group to bank claim      1
    Bank claim to filter information valid              143
    Interval between groups with inputs always ready    206
+   Interval between whitened groups, same conditions   206
    =================================================== ========
 
 The group interval is set by the triangular stage (loading, substitution

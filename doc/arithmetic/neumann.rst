@@ -264,9 +264,9 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         56
+   First A row at the monitor to last output row,     70         57
    N = 64, k = 2, fixed route, one group per 64
-   First A row at the monitor to output row 7,        none       48
+   First A row at the monitor to output row 7,        none       49
    same conditions
    Interval between groups, k = 1 or 2, back to back  256        39
    Interval between groups, k = 3, back to back       256        75
@@ -297,6 +297,6 @@ not whitened carry zero in both fields.
 
 The noise term is formed in the stage after the row energy, beside the
 layer shift, and its multiply takes a register stage of its own. Every
-output row waits for that stage, for plain and whitened groups alike, so
-the latency and the group interval grow by one cycle. The figures of
-section 10 include it.
+output row waits for that stage, for plain and whitened groups alike,
+which adds one cycle of latency and leaves the group interval unchanged.
+The figures of section 10 include it.
