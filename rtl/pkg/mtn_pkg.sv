@@ -76,6 +76,8 @@ package mtn_pkg;
   localparam int unsigned WnormWidth = 40;
   localparam int unsigned RinvWidth = 18;
   localparam int unsigned ShiftWidth = 7;
+  // Exponent of the IRC noise term of a layer
+  localparam int unsigned NoiseExpWidth = 12;
 
   // L, K and the normalized A are fixed point with this many fraction bits
   localparam int unsigned MatFrac = 16;
@@ -92,10 +94,7 @@ package mtn_pkg;
 
   // Noise level of the whitened channel in the Gram array's squared sample
   // units, Q24.8 as the template noise (filter former arithmetic, section 12)
-  localparam logic [31:0] WhitenedNoise = 32'h0100_0000;
-
-  // IRC noise term of a layer, noise_mant * 2^noise_exp
-  localparam int unsigned NoiseExpWidth = 12;
+  localparam logic [31:0] WhitenedNoise = 32'h0004_0000;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
