@@ -551,11 +551,11 @@ section 11), and the group slots keep them with w_exp and the shift.
 ------------------------
 
 bdone messages arrive in group order, one per group of an IRC job, once the
-group's H slot is written. The former queues them in six entries, one per H
-slot, and bdone_ready_o is high while an entry is free. The product stage
-takes the message at the head when it claims the bank for the group, and
-the message's seq and slot must match the group and the H slot that the
-stage reads. A job clear empties the queue.
+group's H slot is written. The former queues them in eight entries, at
+least one per H slot, and bdone_ready_o is high while an entry is free.
+The product stage takes the message at the head when it claims the bank
+for the group, and the message's seq and slot must match the group and the
+H slot that the stage reads. A job clear empties the queue.
 
 The noise term adds one cycle to the X pipeline of every group, and the
 layer shift is held back a cycle to leave with it. The figures of

@@ -91,31 +91,34 @@ module mtn_product_stage
   // StIdle with every field zero
   localparam group_t GroupIdle = '0;
 
-  group_t                          group_q;
+  group_t                         group_q;
 
-  logic   [         PassWidth-1:0] last_pass;
-  logic   [ AntennaIndexWidth-1:0] last_antenna;
-  logic                            issue;
-  logic                            issue_last;
-  logic                            pass_start;
-  logic                            start;
-  logic                            pipe_busy;
-  logic                            last_write;
+  logic   [        PassWidth-1:0] last_pass;
+  logic   [AntennaIndexWidth-1:0] last_antenna;
+  logic                           issue;
+  logic                           issue_last;
+  logic                           pass_start;
+  logic                           start;
+  logic                           pipe_busy;
+  logic                           last_write;
 
   // ===========================================================================
   // Slot messages
   // ===========================================================================
 
-  // One entry per H slot, so the whitening array never waits for a message
-  // to be taken
-  logic                            bdone_head_valid;
-  bdone_t                          bdone_head;
-  logic                            bdone_pop;
-  logic   [$clog2(HSlots + 1)-1:0] bdone_count;
+  // At least one entry per H slot, so the whitening array never waits for a
+  // message to be taken. A power of two keeps the read pointer inside the
+  // queue.
+  localparam int unsigned BdoneDepth = 1 << $clog2(HSlots);
+
+  logic                                bdone_head_valid;
+  bdone_t                              bdone_head;
+  logic                                bdone_pop;
+  logic   [$clog2(BdoneDepth + 1)-1:0] bdone_count;
 
   mtn_fifo #(
       .Width($bits(bdone_t)),
-      .Depth(HSlots)
+      .Depth(BdoneDepth)
   ) u_bdone_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
