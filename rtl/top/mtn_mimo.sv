@@ -106,16 +106,39 @@ module mtn_mimo
   logic          [AntennaIndexWidth-1:0] hbuf_read_row;
   beat16_t                               hbuf_read_data;
   logic                                  hslot_release;
-  logic                                  bdone_valid;
-  bdone_t                                bdone;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  bdone_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Covariance stream, without a covariance unit yet
+  // Covariance factor and whitening
   logic                                  cov_valid;
   cov_beat_t                             cov;
-  logic                                  unused_cov;
+  logic                                  cov_ready;
+  logic          [           SeqWidth:0] cov_taken;
+  logic          [           SeqWidth:0] linv_ready;
+  logic          [CovRemainingWidth-1:0] factor_remaining;
+  logic          [      LinvBuffers-1:0] linv_valid;
+  linv_info_t    [      LinvBuffers-1:0] linv_info;
+  logic                                  linv_release;
+  logic          [  LinvBufferWidth-1:0] linv_release_buf;
+  logic                                  linv_read_en;
+  logic          [  LinvBufferWidth-1:0] linv_read_buf;
+  logic          [AntennaIndexWidth-1:0] linv_read_row;
+  logic          [   LinvChunkWidth-1:0] linv_read_chunk;
+  row18_t                                linv_read_data;
+  logic                                  cov_retry;
+  logic                                  white_valid;
+  est_beat_t                             white;
+  logic                                  white_ready;
+  logic                                  gram_hbuf_write_en;
+  logic          [       HSlotWidth-1:0] gram_hbuf_write_slot;
+  logic          [AntennaIndexWidth-1:0] gram_hbuf_write_row;
+  beat16_t                               gram_hbuf_write_data;
+  logic                                  white_hbuf_write_en;
+  logic          [       HSlotWidth-1:0] white_hbuf_write_slot;
+  logic          [AntennaIndexWidth-1:0] white_hbuf_write_row;
+  beat16_t                               white_hbuf_write_data;
+  logic                                  bdone_valid;
+  bdone_t                                bdone;
+  logic                                  bdone_ready;
+  logic                                  irc_job;
 
   // Matrix stream
   logic                                  gram_a_valid;
@@ -160,7 +183,7 @@ module mtn_mimo
   coef_write_t                           coef_write;
   logic                                  commit_valid;
   commit_t                               commit;
-  group_const_t                          bank_const          [FilterBanks];
+  group_const_t                          bank_const            [FilterBanks];
   logic                                  bank_release_valid;
   logic          [        BankWidth-1:0] bank_release;
   pace_t                                 pace;
@@ -291,7 +314,7 @@ module mtn_mimo
       .output_done_i      (output_done),
       .group_event_valid_i(group_event_valid),
       .group_event_flags_i(group_event_flags),
-      .cov_retry_i        (1'b0),
+      .cov_retry_i        (cov_retry),
       .completion_valid_o (completion_valid),
       .completion_o       (completion),
       .status_o           (sched_status),
@@ -344,10 +367,10 @@ module mtn_mimo
       .hslot_release_i   (hslot_release),
       .cov_valid_o       (cov_valid),
       .cov_o             (cov),
-      .cov_ready_i       (1'b1),
-      .cov_taken_i       ('0),
-      .linv_ready_i      ('0),
-      .factor_remaining_i('1),
+      .cov_ready_i       (cov_ready),
+      .cov_taken_i       (cov_taken),
+      .linv_ready_i      (linv_ready),
+      .factor_remaining_i(factor_remaining),
       .smp_valid_o       (smp_valid),
       .smp_data_o        (smp_data),
       .smp_ready_i       (smp_ready),
@@ -365,10 +388,71 @@ module mtn_mimo
       .write_error_o     (write_error)
   );
 
-  // The covariance unit is not placed yet. Its counts are held at zero and
-  // the factor count at all ones, which leaves plain jobs as they were. An
-  // IRC job would stop before its first estimate.
-  assign unused_cov = ^{cov_valid, cov};
+  // ===========================================================================
+  // Covariance factor and whitening
+  // ===========================================================================
+
+  mtn_covariance u_covariance (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_ctx_i         (job_ctx),
+      .job_start_i       (job_start),
+      .job_clear_i       (job_clear),
+      .cov_valid_i       (cov_valid),
+      .cov_i             (cov),
+      .cov_ready_o       (cov_ready),
+      .cov_taken_o       (cov_taken),
+      .linv_ready_o      (linv_ready),
+      .factor_remaining_o(factor_remaining),
+      .linv_valid_o      (linv_valid),
+      .linv_info_o       (linv_info),
+      .linv_release_i    (linv_release),
+      .linv_release_buf_i(linv_release_buf),
+      .linv_read_en_i    (linv_read_en),
+      .linv_read_buf_i   (linv_read_buf),
+      .linv_read_row_i   (linv_read_row),
+      .linv_read_chunk_i (linv_read_chunk),
+      .linv_read_data_o  (linv_read_data),
+      .cov_retry_o       (cov_retry)
+  );
+
+  mtn_whiten u_whiten (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_ctx_i         (job_ctx),
+      .job_clear_i       (job_clear),
+      .est_valid_i       (est_valid),
+      .est_i             (est),
+      .est_ready_o       (est_ready),
+      .h_valid_o         (white_valid),
+      .h_o               (white),
+      .h_ready_i         (white_ready),
+      .linv_valid_i      (linv_valid),
+      .linv_info_i       (linv_info),
+      .linv_release_o    (linv_release),
+      .linv_release_buf_o(linv_release_buf),
+      .linv_read_en_o    (linv_read_en),
+      .linv_read_buf_o   (linv_read_buf),
+      .linv_read_row_o   (linv_read_row),
+      .linv_read_chunk_o (linv_read_chunk),
+      .linv_read_data_i  (linv_read_data),
+      .hbuf_write_en_o   (white_hbuf_write_en),
+      .hbuf_write_slot_o (white_hbuf_write_slot),
+      .hbuf_write_row_o  (white_hbuf_write_row),
+      .hbuf_write_data_o (white_hbuf_write_data),
+      .bdone_valid_o     (bdone_valid),
+      .bdone_o           (bdone),
+      .bdone_ready_i     (bdone_ready)
+  );
+
+  // The whitening array writes every H slot of an IRC job, B for whitened
+  // groups and H for the groups of a failed span, so the Gram array's own
+  // writes are dropped there
+  assign irc_job         = job_ctx.tmpl.irc_enable;
+  assign hbuf_write_en   = irc_job ? white_hbuf_write_en : gram_hbuf_write_en;
+  assign hbuf_write_slot = irc_job ? white_hbuf_write_slot : gram_hbuf_write_slot;
+  assign hbuf_write_row  = irc_job ? white_hbuf_write_row : gram_hbuf_write_row;
+  assign hbuf_write_data = irc_job ? white_hbuf_write_data : gram_hbuf_write_data;
 
   // ===========================================================================
   // Matrix stream
@@ -379,13 +463,13 @@ module mtn_mimo
       .rst_ni           (rst_ni),
       .job_ctx_i        (job_ctx),
       .job_clear_i      (job_clear),
-      .est_valid_i      (est_valid),
-      .est_i            (est),
-      .est_ready_o      (est_ready),
-      .hbuf_write_en_o  (hbuf_write_en),
-      .hbuf_write_slot_o(hbuf_write_slot),
-      .hbuf_write_row_o (hbuf_write_row),
-      .hbuf_write_data_o(hbuf_write_data),
+      .est_valid_i      (white_valid),
+      .est_i            (white),
+      .est_ready_o      (white_ready),
+      .hbuf_write_en_o  (gram_hbuf_write_en),
+      .hbuf_write_slot_o(gram_hbuf_write_slot),
+      .hbuf_write_row_o (gram_hbuf_write_row),
+      .hbuf_write_data_o(gram_hbuf_write_data),
       .a_valid_o        (gram_a_valid),
       .a_o              (gram_a),
       .a_ready_i        (gram_a_ready),
@@ -466,11 +550,6 @@ module mtn_mimo
       .l_o        (chol),
       .l_ready_i  (chol_ready)
   );
-
-  // The block has no whitening array yet, so no slot message arrives and a
-  // job must not set irc_enable
-  assign bdone_valid = 1'b0;
-  assign bdone       = '0;
 
   mtn_former u_former (
       .clk_i             (clk_i),

@@ -119,7 +119,7 @@ static int bitlen(int64_t x) {
   return n;
 }
 
-/* Floating value of the demapper arithmetic, m in [2^17, 2^18), zero as m = 0 */
+/* Floating value of the SINR and Demapper Arithmetic, m in [2^17, 2^18), zero as m = 0 */
 typedef struct {
   int64_t m;
   int e;
