@@ -351,6 +351,7 @@ SBY                ?= sby
 MERGE_TASKS        ?= induct cover
 ABORT_TASKS        ?= prove_start prove_record prove_fetch
 ABORT_SLOW         ?= cover
+COV_LINV_TASKS     ?= prove cover reach_both_held reach_failed reach_reused
 COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
 # Whole-slot tests run longest, so their coverage runs start first
@@ -367,6 +368,8 @@ formal:
 	  formal/registers_completion.sby prove cover
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) \
 	  formal/write_engine.sby prove_bursts bmc cover
+	$(SBY) -f --prefix $(BUILD)/formal/cov_linv -j $(JOBS) formal/cov_linv.sby $(COV_LINV_TASKS)
+	$(SBY) -f --prefix $(BUILD)/formal/whiten_linv -j $(JOBS) formal/whiten_linv.sby prove cover
 	FAULT_JOBS=$(JOBS) formal/faults.sh $(BUILD)/formal/faults
 	$(SBY) -f --prefix $(BUILD)/formal/group_merge -j $(JOBS) formal/group_merge.sby $(MERGE_TASKS)
 	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_TASKS)

@@ -34,6 +34,15 @@ write_engine|wstrb_zero_in_abort|rtl/dma/mtn_write_engine.sv|      if (abort_i) 
 write_engine|written_once|rtl/dma/mtn_write_engine.sv|assign w_last = (w_count_q + 1'b1) == wq_beats;|assign w_last = w_count_q == wq_beats;
 write_engine|idle_after_writes|rtl/dma/mtn_write_engine.sv|!w_fifo_valid && !wvalid_q && (b_pending_q == '0) && !aw_load;|!aw_load;
 write_engine|wlast_on_length|rtl/dma/mtn_write_engine.sv|aw_len_q   <= AxiLenWidth'(load_beats - 1'b1);|aw_len_q   <= AxiLenWidth'(load_beats);
+cov_linv|linv_write_free|rtl/covariance/mtn_covariance.sv|assign publish  = (state_q == SeqPublish);|assign publish  = (state_q == SeqCopy);
+cov_linv|linv_write_in_span_buffer|rtl/covariance/mtn_covariance.sv|.write_buf_i  (rbuf_span_q[0]),|.write_buf_i  (rbuf_span[0]),
+cov_linv|linv_held_kept|rtl/covariance/mtn_cov_linv.sv|if (set_i && (set_buf_i == LinvBufferWidth'(b))) begin|if ((set_i != valid_q[b]) && (set_buf_i == LinvBufferWidth'(b))) begin
+cov_linv|linv_released_freed|rtl/covariance/mtn_cov_linv.sv|end else if (release_i && (release_buf_i == LinvBufferWidth'(b))) begin|end else if (release_i && (release_buf_i != LinvBufferWidth'(b))) begin
+cov_linv|linv_published_in_order|rtl/covariance/mtn_covariance.sv|publish_info.span     = rbuf_span_q;|publish_info.span     = rbuf_span;
+cov_linv|linv_clear_empties|rtl/covariance/mtn_covariance.sv|end else if (job_clear_i) begin\n      taken_q     <= '0;|end else if (job_clear_i) begin\n      taken_q     <= taken_q;
+whiten_linv|linv_read_in_span|rtl/whiten/mtn_whiten.sv|assign linv_read_en_o    = issue_q.valid && (issue_q.mode != ISSUE_PASS);|assign linv_read_en_o    = issue_q.valid;
+whiten_linv|linv_release_in_order|rtl/whiten/mtn_whiten.sv|linv_release_buf_o <= release_buffer_q;|linv_release_buf_o <= ~release_buffer_q;
+whiten_linv|linv_release_after_last|rtl/whiten/mtn_whiten.sv|span_end &&\n                         (issue_d.mode != ISSUE_TILDE);|span_end;
 TABLE
 )
 
@@ -67,11 +76,16 @@ PY
   sed -e "s/^prep -top $top$/&\nchformal -assert -remove c:* c:$property %d/" \
       -e "${depth:+s/^bmc: depth .*/bmc: depth $depth/}" "formal/$proof.sby" > "$copy/faults.sby"
 
+  # The btor engine names no property, which is the only one kept
   (cd "$copy" && sby -f -d run faults.sby bmc > sby.log 2>&1)
   if grep -q "failed assertion $top.$property " "$copy/sby.log" &&
      grep -q "DONE (FAIL" "$copy/sby.log"; then
     step=$(grep -o "failed assertion $top.$property .* step [0-9]*" "$copy/sby.log" |
            grep -o '[0-9]*$' | head -1)
+    echo "PASS fault $property: fails at step $step" > "$copy/result"
+  elif grep -q "btor btormc) returned FAIL" "$copy/sby.log" &&
+       grep -q "DONE (FAIL" "$copy/sby.log"; then
+    step=$(grep -o "reachable at bound k = [0-9]*" "$copy/sby.log" | grep -o '[0-9]*$' | head -1)
     echo "PASS fault $property: fails at step $step" > "$copy/result"
   else
     echo "FAIL fault $property: the property held on the faulty copy" > "$copy/result"
@@ -80,6 +94,9 @@ PY
 
 properties=()
 while IFS='|' read -r proof property file original planted; do
+  if [ -n "${FAULT_ONLY:-}" ] && [[ " $FAULT_ONLY " != *" $proof "* ]]; then
+    continue
+  fi
   while (($(jobs -rp | wc -l) >= parallel)); do
     wait -n
   done
