@@ -1,4 +1,5 @@
 -f rtl/mtn_mimo.f
+-f formal/linv_bind.f
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/mtn_tb_pkg.sv

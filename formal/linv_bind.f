@@ -1,0 +1,3 @@
+formal/mtn_linv_owner_check.sv
+formal/mtn_linv_user_check.sv
+formal/mtn_linv_bind.sv
