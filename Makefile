@@ -219,7 +219,7 @@ test-model:
 	$(BUILD)/model/model_test > $(BUILD)/model/model_test.log 2>&1 \
 	  || { tail -30 $(BUILD)/model/model_test.log; echo "FAIL model self-test"; exit 1; }
 	echo "PASS model self-test"
-	$(PYTHON) dv/model/test_double.py
+	BUILD=$(BUILD) $(PYTHON) dv/model/test_double.py
 	$(MAKE) --no-print-directory test-accuracy
 
 test-accuracy:

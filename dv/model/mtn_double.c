@@ -224,37 +224,15 @@ static void route(const mtn_job_t *job, mtn_group_double_t *group)
  * Group
  * ------------------------------------------------------------------------- */
 
-int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
-                     mtn_group_double_t *group)
+/* Route, inverse, W = Es X basis^H, K = Es X G and the SINR, from g and a.
+ * A whitened group counts w R w^H = Es Re sum_j K_ij conj(X_ij) as its
+ * noise, in the units where the whitened noise is one. */
+static int finish_group(const mtn_job_t *job, mtn_cd_t basis[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                        double n0, int whitened, mtn_group_double_t *group)
 {
-  mtn_cd_t hd[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
   double es = job->es / 32768.0;
-  double n0 = job->noise / 256.0;
   int M = job->M, N = job->N;
   int i, j, k, n, ok;
-
-  memset(group, 0, sizeof(*group));
-  group->M = M;
-  group->N = N;
-  for (n = 0; n < N; n++)
-    for (i = 0; i < M; i++) {
-      hd[n][i].re = h[n][i].re;
-      hd[n][i].im = h[n][i].im;
-    }
-
-  /* Gram and regularized matrix */
-  for (i = 0; i < M; i++)
-    for (j = 0; j < M; j++) {
-      mtn_cd_t sum = { 0.0, 0.0 };
-      for (n = 0; n < N; n++) {
-        mtn_cd_t p = complex_conj_mul(hd[n][i], hd[n][j]);
-        sum.re += p.re;
-        sum.im += p.im;
-      }
-      group->g[i][j] = sum;
-      group->a[i][j].re = es * sum.re + (i == j ? n0 : 0.0);
-      group->a[i][j].im = es * sum.im;
-    }
 
   route(job, group);
   if (group->mode == MTN_INV_CHOLESKY)
@@ -269,7 +247,7 @@ int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][M
     for (n = 0; n < N; n++) {
       mtn_cd_t sum = { 0.0, 0.0 };
       for (k = 0; k < M; k++) {
-        mtn_cd_t p = complex_mul_conj(group->inverse[i][k], hd[n][k]);
+        mtn_cd_t p = complex_mul_conj(group->inverse[i][k], basis[n][k]);
         sum.re += p.re;
         sum.im += p.im;
       }
@@ -294,22 +272,178 @@ int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][M
     for (j = 0; j < M; j++)
       if (j != i)
         interference += complex_abs2(group->k[i][j]);
-    for (n = 0; n < N; n++)
-      noise += complex_abs2(group->w[i][n]);
+    if (whitened) {
+      for (j = 0; j < M; j++)
+        noise += group->k[i][j].re * group->inverse[i][j].re +
+                 group->k[i][j].im * group->inverse[i][j].im;
+      noise *= es;
+    } else {
+      for (n = 0; n < N; n++)
+        noise += complex_abs2(group->w[i][n]);
+      noise *= n0;
+    }
     signal = es * complex_abs2(group->k[i][i]);
-    group->sinr[i] = signal > 0.0 ? signal / (es * interference + n0 * noise) : 0.0;
+    group->sinr[i] = signal > 0.0 ? signal / (es * interference + noise) : 0.0;
   }
 
+  group->whitened = whitened;
   group->ok = 1;
   return 1;
+}
+
+int mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                     mtn_group_double_t *group)
+{
+  static mtn_cd_t hd[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  double es = job->es / 32768.0;
+  double n0 = job->noise / 256.0;
+  int M = job->M, N = job->N;
+  int i, j, n;
+
+  memset(group, 0, sizeof(*group));
+  group->M = M;
+  group->N = N;
+  for (n = 0; n < N; n++)
+    for (i = 0; i < M; i++) {
+      hd[n][i].re = h[n][i].re;
+      hd[n][i].im = h[n][i].im;
+    }
+
+  /* Gram and regularized matrix */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (n = 0; n < N; n++) {
+        mtn_cd_t p = complex_conj_mul(hd[n][i], hd[n][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->g[i][j] = sum;
+      group->a[i][j].re = es * sum.re + (i == j ? n0 : 0.0);
+      group->a[i][j].im = es * sum.im;
+    }
+  return finish_group(job, hd, n0, 0, group);
+}
+
+/* ---------------------------------------------------------------------------
+ * Whitened group
+ * ------------------------------------------------------------------------- */
+
+/* R = L L^H in place of a lower triangle, 0 when R is not positive definite */
+static int covariance_factor(int N, const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                             mtn_cd_t l[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  int i, j, k;
+
+  memset(l, 0, sizeof(mtn_cd_t) * MTN_MAX_ANTENNAS * MTN_MAX_ANTENNAS);
+  for (j = 0; j < N; j++) {
+    double pivot = r[j][j].re;
+    for (k = 0; k < j; k++)
+      pivot -= complex_abs2(l[j][k]);
+    if (!(pivot > 0.0))
+      return 0;
+    l[j][j].re = sqrt(pivot);
+    for (i = j + 1; i < N; i++) {
+      mtn_cd_t sum = r[i][j];
+      for (k = 0; k < j; k++) {
+        mtn_cd_t p = complex_mul_conj(l[i][k], l[j][k]);
+        sum.re -= p.re;
+        sum.im -= p.im;
+      }
+      l[i][j].re = sum.re / l[j][j].re;
+      l[i][j].im = sum.im / l[j][j].re;
+    }
+  }
+  return 1;
+}
+
+int mtn_double_irc_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                         const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                         mtn_group_double_t *group)
+{
+  static mtn_cd_t l[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  static mtn_cd_t white[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  static mtn_cd_t basis[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  double es = job->es / 32768.0;
+  int M = job->M, N = job->N;
+  int i, j, k, m, n;
+
+  /* A covariance without a factor leaves the group to plain MMSE */
+  if (!covariance_factor(N, r, l))
+    return mtn_double_solve(job, h, group);
+
+  memset(group, 0, sizeof(*group));
+  group->M = M;
+  group->N = N;
+
+  /* H~ = L^-1 H, forward */
+  for (m = 0; m < M; m++)
+    for (n = 0; n < N; n++) {
+      mtn_cd_t sum;
+      sum.re = h[n][m].re;
+      sum.im = h[n][m].im;
+      for (k = 0; k < n; k++) {
+        mtn_cd_t p = complex_mul(l[n][k], white[k][m]);
+        sum.re -= p.re;
+        sum.im -= p.im;
+      }
+      white[n][m].re = sum.re / l[n][n].re;
+      white[n][m].im = sum.im / l[n][n].re;
+    }
+
+  /* B = L^-H H~, backward */
+  for (m = 0; m < M; m++)
+    for (n = N - 1; n >= 0; n--) {
+      mtn_cd_t sum = white[n][m];
+      for (k = n + 1; k < N; k++) {
+        mtn_cd_t p = complex_conj_mul(l[k][n], basis[k][m]);
+        sum.re -= p.re;
+        sum.im -= p.im;
+      }
+      basis[n][m].re = sum.re / l[n][n].re;
+      basis[n][m].im = sum.im / l[n][n].re;
+    }
+
+  /* Whitened Gram and A~ = Es G~ + I */
+  for (i = 0; i < M; i++)
+    for (j = 0; j < M; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (n = 0; n < N; n++) {
+        mtn_cd_t p = complex_conj_mul(white[n][i], white[n][j]);
+        sum.re += p.re;
+        sum.im += p.im;
+      }
+      group->g[i][j] = sum;
+      group->a[i][j].re = es * sum.re + (i == j ? 1.0 : 0.0);
+      group->a[i][j].im = es * sum.im;
+    }
+  return finish_group(job, basis, 1.0, 1, group);
+}
+
+void mtn_double_span_cov(const mtn_job_t *job, int span,
+                         mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  static mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  int exponent = mtn_job_read_cov(job, span, words);
+  int n, k;
+
+  for (n = 0; n < MTN_MAX_ANTENNAS; n++)
+    for (k = 0; k < MTN_MAX_ANTENNAS; k++) {
+      r[n][k].re = ldexp((double)words[n][k].re, exponent);
+      r[n][k].im = ldexp((double)words[n][k].im, exponent);
+    }
 }
 
 int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group)
 {
   static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
 
   mtn_job_read_h(job, group_index, h);
-  return mtn_double_solve(job, h, group);
+  if (!job->irc_enable)
+    return mtn_double_solve(job, h, group);
+  mtn_double_span_cov(job, group_index / job->span_length, r);
+  return mtn_double_irc_solve(job, h, r, group);
 }
 
 /* ---------------------------------------------------------------------------

@@ -93,6 +93,33 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
     job->status = MTN_STATUS_OK;
 }
 
+void mtn_job_decode_irc(uint32_t template_word8, const uint32_t descriptor_words[16],
+                        mtn_job_t *job)
+{
+  job->irc_enable      = (int)(template_word8 & 1u);
+  job->span_length     = (int)((template_word8 >> 8) & 31u);
+  job->cov_load_step   = template_word8 >> 16;
+  job->covariance_base = descriptor_words[9];
+  job->span_stride     = descriptor_words[10];
+  job->spans           = 0;
+
+  /* Word 8's other fields mean nothing without irc_enable */
+  if (!job->irc_enable) {
+    job->span_length = 0;
+    job->cov_load_step = 0;
+    job->covariance_base = 0;
+    job->span_stride = 0;
+    return;
+  }
+
+  /* Extra checks of an IRC job */
+  if (job->direction != MTN_DIRECTION_UPLINK || job->span_length < 1 || job->span_length > 16 ||
+      !aligned(job->covariance_base) || !aligned(job->span_stride))
+    job->status = MTN_STATUS_DESC_ERROR;
+  if (job->geometry_ok && job->span_length >= 1)
+    job->spans = (job->G + job->span_length - 1) / job->span_length;
+}
+
 /* ---------------------------------------------------------------------------
  * Geometry
  * ------------------------------------------------------------------------- */
@@ -160,4 +187,51 @@ uint32_t mtn_job_record_addr(const mtn_job_t *job, int symbol, int subcarrier)
 {
   return job->output_base + (uint32_t)symbol * job->output_stride +
          (uint32_t)subcarrier * (uint32_t)job->R;
+}
+
+/* ---------------------------------------------------------------------------
+ * Covariance spans
+ * ------------------------------------------------------------------------- */
+
+int mtn_job_span_first(const mtn_job_t *job, int span)
+{
+  return span * job->span_length;
+}
+
+int mtn_job_span_groups(const mtn_job_t *job, int span)
+{
+  int remaining = job->G - span * job->span_length;
+
+  return remaining < job->span_length ? remaining : job->span_length;
+}
+
+/* Row n takes ceil((n + 1) / 16) beats, each row from a fresh beat */
+uint32_t mtn_job_cov_row_addr(const mtn_job_t *job, int span, int row)
+{
+  uint32_t beats = 0;
+  int n;
+
+  for (n = 0; n < row; n++)
+    beats += (uint32_t)(n / 16 + 1);
+  return job->covariance_base + (uint32_t)span * job->span_stride + 64u * beats;
+}
+
+int mtn_job_read_cov(const mtn_job_t *job, int span,
+                     mtn_c32_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  uint32_t row0 = mtn_job_cov_row_addr(job, span, 0);
+  int n, k;
+
+  memset(r, 0, sizeof(mtn_c32_t) * MTN_MAX_ANTENNAS * MTN_MAX_ANTENNAS);
+  for (n = 0; n < job->N; n++) {
+    uint32_t base = mtn_job_cov_row_addr(job, span, n);
+    for (k = 0; k <= n; k++) {
+      uint32_t word = mtn_mem_read_word(base + 4u * (uint32_t)k);
+      r[n][k].re = low_half(word);
+      r[n][k].im = k == n ? 0 : high_half(word);
+      r[k][n].re = r[n][k].re;
+      r[k][n].im = -r[n][k].im;
+    }
+  }
+  return (int)(int8_t)(mtn_mem_read_word(row0 + 60u) & 0xFFu);
 }

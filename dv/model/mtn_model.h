@@ -30,11 +30,21 @@ void mtn_mem_clear_write_counts(void);
 /* ---------------------------------------------------------------------------
  * Scenarios
  *
- * template_words are words 0..7 of a template as written over APB.
+ * template_words are words 0..8 of a template as written over APB.
  * descriptor_words are the 16 descriptor words. A scenario draws channels,
  * symbols and noise from its seed and writes the descriptor, the channel
- * estimates and the samples into the image. It returns a handle >= 0, or a
+ * estimates and the samples into the image, and for a job with irc_enable
+ * set the covariance of every span. It returns a handle >= 0, or a
  * negative value when the parameters are refused.
+ *
+ * mtn_scenario_set_irc sets the interferers and the covariance of the next
+ * build only, which then returns to no interferer and an estimated
+ * covariance. The interferers enter the samples of an uplink build whether
+ * or not irc_enable is set. Their channels are drawn per span_length groups
+ * (template word 8, bits 12:8, read even with irc_enable clear), so two
+ * builds whose templates differ in irc_enable alone get the same samples.
+ * A build of the same seed and template words 0 to 7 without interferers
+ * gets the samples of the plain build.
  * ------------------------------------------------------------------------- */
 
 enum mtn_channel_kind {
@@ -49,11 +59,16 @@ enum mtn_channel_kind {
 };
 
 int mtn_scenario_build(uint32_t seed,
-                       const uint32_t template_words[8],
+                       const uint32_t template_words[9],
                        const uint32_t descriptor_words[16],
                        uint32_t descriptor_addr,
                        int channel_kind,
                        int snr_centi_db);
+
+/* cov_kind: 0 estimated from the DMRS residuals, 1 N0 I (template noise),
+ * 2 true covariance, 3 estimated with odd spans that need one retry,
+ * 4 estimated with odd spans that fail (mtn_cov_kind) */
+void mtn_scenario_set_irc(int interferers, int inr_centi_db, int cov_kind);
 
 /* ---------------------------------------------------------------------------
  * Checks

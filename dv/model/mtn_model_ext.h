@@ -24,6 +24,27 @@ extern "C" {
 #define MTN_FLAG_ERASED     0x4
 #define MTN_FLAG_DIVERGENCE 0x8
 #define MTN_FLAG_FALLBACK   0x10
+#define MTN_FLAG_COV_RETRY  0x40
+#define MTN_FLAG_COV_FAILED 0x80
+
+/* ---------------------------------------------------------------------------
+ * Interference and covariance of IRC scenarios
+ * ------------------------------------------------------------------------- */
+
+#define MTN_MAX_INTERFERERS 4
+
+enum mtn_cov_kind {
+  MTN_COV_ESTIMATED = 0, /* sample covariance of the DMRS residuals, loaded */
+  MTN_COV_NOISE     = 1, /* N0 I from the template's noise field           */
+  MTN_COV_TRUE      = 2, /* interference plus noise as drawn               */
+  MTN_COV_RETRY_ODD = 3, /* as ESTIMATED, odd spans need one retry         */
+  MTN_COV_FAIL_ODD  = 4  /* as ESTIMATED, odd spans fail                   */
+};
+
+/* Options of an IRC scenario, a bit mask */
+#define MTN_IRC_PER_GROUP   0x1 /* interferer channels drawn per group        */
+#define MTN_IRC_GAUSSIAN    0x2 /* interferer symbols Gaussian, not QPSK      */
+#define MTN_IRC_SHORT_WORDS 0x4 /* covariance words 1 to 7 bits below full    */
 
 /* ---------------------------------------------------------------------------
  * Memory bytes
@@ -45,6 +66,10 @@ int      mtn_mem_write_count(uint32_t addr);
 uint32_t mtn_noise_field_for_snr(int snr_centi_db);
 
 void mtn_scenario_release(int handle);
+
+/* Per-interferer INRs and MTN_IRC_* options of the next build, after
+ * mtn_scenario_set_irc, which sets every INR to its one value */
+void mtn_scenario_set_irc_detail(const int inr_centi_db[4], int options);
 
 /* Bytes written by a job that ended early against the model: every written
  * byte of its records and reports must be written once with its value. The
@@ -115,6 +140,24 @@ int mtn_scenario_double_sign_errors(int handle);
 
 /* LLR signs where the bit-true and double paths disagree */
 int mtn_scenario_sign_mismatches(int handle);
+
+/* ---------------------------------------------------------------------------
+ * IRC figures
+ * ------------------------------------------------------------------------- */
+
+/* Covariance of a span as the job reads it from the image, or the true
+ * interference-plus-noise covariance of a group, N x N, row major,
+ * interleaved as above, in squared sample units. Returns N. */
+int mtn_scenario_span_covariance(int handle, int span, double *covariance);
+int mtn_scenario_true_covariance(int handle, int group, double *covariance);
+
+/* SINR of the applied filter of a group against the true covariance, from
+ * the double (0) or bit-true (1) path. plain = 1 detects the same samples
+ * as a plain job. Returns M, -2 for a failed group, -1 otherwise. */
+int mtn_scenario_true_sinr(int handle, int group, int bit_true, int plain, double *sinr);
+
+/* Mean of that SINR over every layer and group in dB times 100 */
+int mtn_scenario_true_sinr_centi_db(int handle, int bit_true, int plain);
 
 #ifdef __cplusplus
 }

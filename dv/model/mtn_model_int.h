@@ -73,6 +73,13 @@ typedef struct {
   uint32_t output_stride;
   uint32_t report_base;
 
+  /* interference-rejection combining */
+  int      irc_enable;
+  int      span_length;
+  uint32_t cov_load_step;
+  uint32_t covariance_base;
+  uint32_t span_stride;
+
   /* geometry */
   int N;
   int M;
@@ -81,6 +88,7 @@ typedef struct {
   int T;
   int G;
   int R;
+  int spans;
   int bits[MTN_MAX_LAYERS];
   int geometry_ok;
   int status;
@@ -88,12 +96,34 @@ typedef struct {
 
 void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_words[16],
                     mtn_job_t *job);
+void mtn_job_decode_irc(uint32_t template_word8, const uint32_t descriptor_words[16],
+                        mtn_job_t *job);
 int  mtn_job_group_size(const mtn_job_t *job, int group);
 void mtn_job_read_h(const mtn_job_t *job, int group, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS]);
 void mtn_job_read_y(const mtn_job_t *job, int symbol, int subcarrier, mtn_c32_t y[MTN_MAX_ANTENNAS]);
 void mtn_job_read_symbols(const mtn_job_t *job, int symbol, int subcarrier,
                           mtn_c32_t s[MTN_MAX_LAYERS]);
 uint32_t mtn_job_record_addr(const mtn_job_t *job, int symbol, int subcarrier);
+int  mtn_job_span_first(const mtn_job_t *job, int span);
+int  mtn_job_span_groups(const mtn_job_t *job, int span);
+uint32_t mtn_job_cov_row_addr(const mtn_job_t *job, int span, int row);
+int  mtn_job_read_cov(const mtn_job_t *job, int span,
+                      mtn_c32_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS]);
+
+/* ---------------------------------------------------------------------------
+ * Random streams
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  uint64_t state[4];
+  int      has_spare;
+  double   spare;
+} mtn_rng_t;
+
+void     mtn_rng_seed(mtn_rng_t *rng, uint32_t seed, uint64_t stream);
+uint64_t mtn_rng_next(mtn_rng_t *rng);
+double   mtn_rng_uniform(mtn_rng_t *rng);
+double   mtn_rng_gaussian(mtn_rng_t *rng);
 
 /* ---------------------------------------------------------------------------
  * Scenario
@@ -103,12 +133,21 @@ typedef struct {
   uint32_t  seed;
   int       kind;
   int       snr_centi_db;
-  uint32_t  template_words[8];
+  uint32_t  template_words[9];
   uint32_t  descriptor_addr;
   uint8_t  *labels;            /* [t][k][m] transmitted label, b0 in the MSB */
   int       label_symbols;
   int       label_subcarriers;
   int       label_layers;
+
+  /* interference */
+  int       interferers;
+  int       inr_centi_db[MTN_MAX_INTERFERERS];
+  int       cov_kind;
+  int       irc_options;
+  int       block_length;      /* groups that share interferer channels */
+  double    noise_power;       /* N0 of the samples, squared sample units */
+  mtn_cd_t *interference;      /* [group][interferer][antenna] channels */
 } mtn_scenario_t;
 
 mtn_scenario_t *mtn_scenario_get(int handle);
@@ -116,6 +155,23 @@ int  mtn_scenario_job(int handle, mtn_job_t *job);
 int  mtn_scenario_has_labels(const mtn_scenario_t *scenario, const mtn_job_t *job);
 int  mtn_scenario_label(const mtn_scenario_t *scenario, const mtn_job_t *job,
                         int symbol, int subcarrier, int layer);
+
+/* ---------------------------------------------------------------------------
+ * Estimator
+ * ------------------------------------------------------------------------- */
+
+typedef struct mtn_estimator mtn_estimator_t;
+
+mtn_estimator_t *mtn_estimator_start(mtn_scenario_t *scenario, const mtn_job_t *job);
+void mtn_estimator_group(mtn_estimator_t *estimator, const mtn_job_t *job, int group,
+                         mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS]);
+void mtn_estimator_re(mtn_estimator_t *estimator, const mtn_job_t *job, int group,
+                      double re[MTN_MAX_ANTENNAS], double im[MTN_MAX_ANTENNAS]);
+void mtn_estimator_finish(mtn_estimator_t *estimator);
+const mtn_cd_t *mtn_scenario_interferer(const mtn_scenario_t *scenario, const mtn_job_t *job,
+                                        int group, int interferer);
+void mtn_scenario_true_cov(const mtn_scenario_t *scenario, const mtn_job_t *job, int group,
+                           mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS]);
 
 /* ---------------------------------------------------------------------------
  * Bit-true path
@@ -221,12 +277,22 @@ typedef struct {
   mtn_cd_t k[MTN_MAX_LAYERS][MTN_MAX_LAYERS];
   mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
   double   sinr[MTN_MAX_LAYERS];
+  int      whitened;
 } mtn_group_double_t;
 
 int  mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *group);
 int  mtn_double_solve(const mtn_job_t *job, const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
                       mtn_group_double_t *group);
+int  mtn_double_irc_solve(const mtn_job_t *job,
+                          const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                          const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                          mtn_group_double_t *group);
+void mtn_double_span_cov(const mtn_job_t *job, int span,
+                         mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS]);
 double mtn_bound_constant(int N, int M);
+void mtn_filter_sinr(const mtn_job_t *job, const mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS],
+                     const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                     const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], double *sinr);
 void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
                      const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs);
 

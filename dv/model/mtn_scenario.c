@@ -36,12 +36,6 @@
  * Random streams (xoshiro256**, polar Box-Muller)
  * ------------------------------------------------------------------------- */
 
-typedef struct {
-  uint64_t state[4];
-  int      has_spare;
-  double   spare;
-} rng_t;
-
 static uint64_t splitmix64(uint64_t *x)
 {
   uint64_t z = (*x += 0x9E3779B97F4A7C15ULL);
@@ -56,7 +50,7 @@ static uint64_t rotl(uint64_t x, int k)
   return (x << k) | (x >> (64 - k));
 }
 
-static void rng_seed(rng_t *rng, uint32_t seed, uint64_t stream)
+void mtn_rng_seed(mtn_rng_t *rng, uint32_t seed, uint64_t stream)
 {
   uint64_t x = ((uint64_t)seed << 32) ^ stream;
   int word;
@@ -66,7 +60,7 @@ static void rng_seed(rng_t *rng, uint32_t seed, uint64_t stream)
   rng->has_spare = 0;
 }
 
-static uint64_t rng_next(rng_t *rng)
+uint64_t mtn_rng_next(mtn_rng_t *rng)
 {
   uint64_t *s = rng->state;
   uint64_t result = rotl(s[1] * 5, 7) * 9;
@@ -81,12 +75,12 @@ static uint64_t rng_next(rng_t *rng)
   return result;
 }
 
-static double rng_uniform(rng_t *rng)
+double mtn_rng_uniform(mtn_rng_t *rng)
 {
-  return (double)(rng_next(rng) >> 11) * (1.0 / 9007199254740992.0);
+  return (double)(mtn_rng_next(rng) >> 11) * (1.0 / 9007199254740992.0);
 }
 
-static double rng_gaussian(rng_t *rng)
+double mtn_rng_gaussian(mtn_rng_t *rng)
 {
   double u, v, radius;
 
@@ -95,8 +89,8 @@ static double rng_gaussian(rng_t *rng)
     return rng->spare;
   }
   do {
-    u = 2.0 * rng_uniform(rng) - 1.0;
-    v = 2.0 * rng_uniform(rng) - 1.0;
+    u = 2.0 * mtn_rng_uniform(rng) - 1.0;
+    v = 2.0 * mtn_rng_uniform(rng) - 1.0;
     radius = u * u + v * v;
   } while (radius >= 1.0 || radius == 0.0);
   radius = sqrt(-2.0 * log(radius) / radius);
@@ -118,14 +112,20 @@ mtn_scenario_t *mtn_scenario_get(int handle)
   return scenarios[handle];
 }
 
+static void release_data(mtn_scenario_t *scenario)
+{
+  free(scenario->labels);
+  free(scenario->interference);
+  free(scenario);
+}
+
 void mtn_scenario_release(int handle)
 {
   mtn_scenario_t *scenario = mtn_scenario_get(handle);
 
   if (!scenario)
     return;
-  free(scenario->labels);
-  free(scenario);
+  release_data(scenario);
   scenarios[handle] = NULL;
 }
 
@@ -140,6 +140,7 @@ int mtn_scenario_job(int handle, mtn_job_t *job)
   for (word = 0; word < 16; word++)
     descriptor[word] = mtn_mem_read_word(scenario->descriptor_addr + 4u * (uint32_t)word);
   mtn_job_decode(scenario->template_words, descriptor, job);
+  mtn_job_decode_irc(scenario->template_words[8], descriptor, job);
 
   /* No fetch from a misaligned descriptor address */
   if (scenario->descriptor_addr & 63u)
@@ -219,23 +220,63 @@ static int weak_column(int channel_kind, int group, int M)
   return 1 + (group / 2) % (M - 1);
 }
 
-int mtn_scenario_build(uint32_t seed,
-                       const uint32_t template_words[8],
-                       const uint32_t descriptor_words[16],
-                       uint32_t descriptor_addr,
-                       int channel_kind,
-                       int snr_centi_db)
+/* Interferers and covariance of the next build */
+typedef struct {
+  int set;
+  int interferers;
+  int inr_centi_db[MTN_MAX_INTERFERERS];
+  int cov_kind;
+  int options;
+} irc_setting_t;
+
+static irc_setting_t pending;
+
+void mtn_scenario_set_irc(int interferers, int inr_centi_db, int cov_kind)
+{
+  int i;
+
+  memset(&pending, 0, sizeof(pending));
+  pending.set = 1;
+  pending.interferers = interferers;
+  pending.cov_kind = cov_kind;
+  for (i = 0; i < MTN_MAX_INTERFERERS; i++)
+    pending.inr_centi_db[i] = inr_centi_db;
+}
+
+void mtn_scenario_set_irc_detail(const int inr_centi_db[4], int options)
+{
+  int i;
+
+  pending.set = 1;
+  for (i = 0; i < MTN_MAX_INTERFERERS; i++)
+    pending.inr_centi_db[i] = inr_centi_db[i];
+  pending.options = options;
+}
+
+static int scenario_build(uint32_t seed,
+                          const uint32_t template_words[9],
+                          const uint32_t descriptor_words[16],
+                          uint32_t descriptor_addr,
+                          int channel_kind,
+                          int snr_centi_db,
+                          const irc_setting_t *irc)
 {
   static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
   mtn_scenario_t *scenario;
+  mtn_estimator_t *estimator = NULL;
   mtn_job_t job;
-  rng_t channel_rng, symbol_rng, noise_rng;
+  mtn_rng_t channel_rng, symbol_rng, noise_rng;
   double sigma, noise_sigma;
+  double jam_re[MTN_MAX_ANTENNAS], jam_im[MTN_MAX_ANTENNAS];
   int handle, word, group, n, m, t, k;
 
   if (channel_kind < MTN_CHANNEL_RAYLEIGH || channel_kind > MTN_CHANNEL_WEAK_ONE)
     return -1;
   mtn_job_decode(template_words, descriptor_words, &job);
+  mtn_job_decode_irc(template_words[8], descriptor_words, &job);
+  if (irc->interferers < 0 || irc->interferers > MTN_MAX_INTERFERERS ||
+      irc->cov_kind < MTN_COV_ESTIMATED || irc->cov_kind > MTN_COV_FAIL_ODD)
+    return -1;
   if (channel_kind != MTN_CHANNEL_RAYLEIGH && channel_kind != MTN_CHANNEL_SATURATE &&
       channel_kind != MTN_CHANNEL_UNEQUAL && job.geometry_ok && job.M < 2)
     return -1;
@@ -254,6 +295,14 @@ int mtn_scenario_build(uint32_t seed,
   scenario->snr_centi_db = snr_centi_db;
   scenario->descriptor_addr = descriptor_addr;
   memcpy(scenario->template_words, template_words, sizeof(scenario->template_words));
+  scenario->interferers = irc->interferers;
+  memcpy(scenario->inr_centi_db, irc->inr_centi_db, sizeof(scenario->inr_centi_db));
+  scenario->cov_kind = irc->cov_kind;
+  scenario->irc_options = irc->options;
+  scenario->block_length = (int)(template_words[8] >> 8 & 31u);
+  if ((irc->options & MTN_IRC_PER_GROUP) || scenario->block_length < 1 ||
+      scenario->block_length > 16)
+    scenario->block_length = 1;
 
   for (word = 0; word < 16; word++)
     mtn_mem_poke_word(descriptor_addr + 4u * (uint32_t)word, descriptor_words[word]);
@@ -281,16 +330,26 @@ int mtn_scenario_build(uint32_t seed,
     noise_sigma = sqrt(2.0 * CHANNEL_SIGMA * CHANNEL_SIGMA /
                        pow(10.0, snr_centi_db / 1000.0) / 2.0);
 
-  rng_seed(&channel_rng, seed, STREAM_CHANNEL);
-  rng_seed(&symbol_rng, seed, STREAM_SYMBOL);
-  rng_seed(&noise_rng, seed, STREAM_NOISE);
+  mtn_rng_seed(&channel_rng, seed, STREAM_CHANNEL);
+  mtn_rng_seed(&symbol_rng, seed, STREAM_SYMBOL);
+  mtn_rng_seed(&noise_rng, seed, STREAM_NOISE);
+
+  /* Interferers and covariance of an uplink scenario */
+  if ((irc->set || job.irc_enable) && job.direction == MTN_DIRECTION_UPLINK) {
+    scenario->noise_power = 2.0 * noise_sigma * noise_sigma;
+    estimator = mtn_estimator_start(scenario, &job);
+    if (!estimator) {
+      release_data(scenario);
+      return -1;
+    }
+  }
 
   /* Transmitted labels */
   for (t = 0; t < job.T; t++)
     for (k = 0; k < job.K; k++)
       for (m = 0; m < job.M; m++)
         scenario->labels[((size_t)t * (size_t)job.K + (size_t)k) * MTN_MAX_LAYERS + (size_t)m] =
-          (uint8_t)(rng_next(&symbol_rng) >> 56 & ((1u << job.bits[m]) - 1u));
+          (uint8_t)(mtn_rng_next(&symbol_rng) >> 56 & ((1u << job.bits[m]) - 1u));
 
   for (group = 0; group < job.G; group++) {
     uint32_t est = job.estimate_base + (uint32_t)group * job.group_stride;
@@ -303,8 +362,8 @@ int mtn_scenario_build(uint32_t seed,
     for (n = 0; n < job.N; n++)
       for (m = 0; m < MTN_MAX_LAYERS; m++) {
         double scale = channel_kind == MTN_CHANNEL_UNEQUAL ? sigma * pow(2.0, -0.5 * m) : sigma;
-        h[n][m].re = to_sample(scale * rng_gaussian(&channel_rng));
-        h[n][m].im = to_sample(scale * rng_gaussian(&channel_rng));
+        h[n][m].re = to_sample(scale * mtn_rng_gaussian(&channel_rng));
+        h[n][m].im = to_sample(scale * mtn_rng_gaussian(&channel_rng));
       }
     for (n = 0; n < job.N; n++) {
       if (channel_kind == MTN_CHANNEL_COLLINEAR)
@@ -322,6 +381,8 @@ int mtn_scenario_build(uint32_t seed,
         mtn_mem_poke_word(est + 64u * (uint32_t)n + 4u * (uint32_t)m,
                           pack_sample(h[n][m].re, h[n][m].im));
     }
+    if (estimator)
+      mtn_estimator_group(estimator, &job, group, h);
 
     /* Layer symbols, Q2.14, with filler in the ignored layers */
     if (job.direction == MTN_DIRECTION_DOWNLINK) {
@@ -329,7 +390,7 @@ int mtn_scenario_build(uint32_t seed,
         for (k = first; k < first + size; k++) {
           uint32_t base = job.sample_base + (uint32_t)t * job.sample_stride + 64u * (uint32_t)k;
           for (m = 0; m < MTN_MAX_LAYERS; m++) {
-            uint32_t word = (uint32_t)rng_next(&symbol_rng);
+            uint32_t word = (uint32_t)mtn_rng_next(&symbol_rng);
             if (m < job.M) {
               int label = mtn_scenario_label(scenario, &job, t, k, m);
               int order = (job.bits[m] - 2) / 2;
@@ -355,21 +416,42 @@ int mtn_scenario_build(uint32_t seed,
           x_re[m] = mtn_constellation[order][label][0];
           x_im[m] = mtn_constellation[order][label][1];
         }
+        if (estimator)
+          mtn_estimator_re(estimator, &job, group, jam_re, jam_im);
         for (n = 0; n < job.N; n++) {
           double y_re = 0.0, y_im = 0.0;
           for (m = 0; m < job.M; m++) {
             y_re += h[n][m].re * x_re[m] - h[n][m].im * x_im[m];
             y_im += h[n][m].re * x_im[m] + h[n][m].im * x_re[m];
           }
+          if (estimator) {
+            y_re += jam_re[n];
+            y_im += jam_im[n];
+          }
           if (noise_sigma > 0.0) {
-            y_re += noise_sigma * rng_gaussian(&noise_rng);
-            y_im += noise_sigma * rng_gaussian(&noise_rng);
+            y_re += noise_sigma * mtn_rng_gaussian(&noise_rng);
+            y_im += noise_sigma * mtn_rng_gaussian(&noise_rng);
           }
           mtn_mem_poke_word(base + 4u * (uint32_t)n, pack_sample(to_sample(y_re), to_sample(y_im)));
         }
       }
   }
 
+  mtn_estimator_finish(estimator);
   scenarios[handle] = scenario;
   return handle;
+}
+
+int mtn_scenario_build(uint32_t seed,
+                       const uint32_t template_words[9],
+                       const uint32_t descriptor_words[16],
+                       uint32_t descriptor_addr,
+                       int channel_kind,
+                       int snr_centi_db)
+{
+  irc_setting_t irc = pending;
+
+  memset(&pending, 0, sizeof(pending));
+  return scenario_build(seed, template_words, descriptor_words, descriptor_addr, channel_kind,
+                        snr_centi_db, &irc);
 }

@@ -5,6 +5,7 @@
 # =============================================================================
 
 import ctypes
+import os
 import pathlib
 import subprocess
 import sys
@@ -13,14 +14,17 @@ import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MODEL = ROOT / "dv" / "model"
-BUILD = ROOT / "build" / "model"
+BUILD = ROOT / os.environ.get("BUILD", "build") / "model"
 
 DESCRIPTOR_ADDR = 0x1000
 ESTIMATE_BASE = 0x800000
+COVARIANCE_BASE = 0x2000000
+SPAN_STRIDE = 0x4000
 TOLERANCE = 1e-9
 
 MATCHED, NEUMANN, CHOLESKY, AUTO = range(4)
 COLLINEAR = 1
+COV_ESTIMATED, COV_NOISE, COV_TRUE = range(3)
 
 # -----------------------------------------------------------------------------
 # Model library
@@ -47,6 +51,10 @@ def build_library():
     model.mtn_scenario_double_route.argtypes = [ctypes.c_int, ctypes.c_int, doubles, integers,
                                                 integers, integers]
     model.mtn_scenario_double_precoder.argtypes = [ctypes.c_int, ctypes.c_int, doubles, doubles]
+    model.mtn_scenario_span_covariance.argtypes = [ctypes.c_int, ctypes.c_int, doubles]
+    model.mtn_scenario_true_covariance.argtypes = [ctypes.c_int, ctypes.c_int, doubles]
+    model.mtn_scenario_true_sinr.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int,
+                                             ctypes.c_int, doubles]
     model.mtn_mem_read_word.argtypes = [ctypes.c_uint32]
     model.mtn_mem_read_word.restype = ctypes.c_uint32
     model.mtn_noise_field_for_snr.restype = ctypes.c_uint32
@@ -59,9 +67,9 @@ def build_library():
 
 
 def make_words(antenna_code, layers, subcarriers, es, noise, mode=CHOLESKY, terms=2,
-               fallback=0, level=0, tau=0, direction=0, target=0):
+               fallback=0, level=0, tau=0, direction=0, target=0, span_length=0):
     antennas = 16 << antenna_code
-    template = (ctypes.c_uint32 * 8)()
+    template = (ctypes.c_uint32 * 9)()
     template[0] = (direction | antenna_code << 1 | layers << 3 | 4 << 8 | mode << 12
                    | terms << 15 | fallback << 17)
     template[1] = 0xFFFFFFFF
@@ -70,6 +78,8 @@ def make_words(antenna_code, layers, subcarriers, es, noise, mode=CHOLESKY, term
     template[5] = level | tau << 16
     template[6] = 256
     template[7] = target
+    if span_length:
+        template[8] = 1 | span_length << 8
     descriptor = (ctypes.c_uint32 * 16)()
     descriptor[0] = subcarriers << 16
     descriptor[1] = 1
@@ -79,6 +89,8 @@ def make_words(antenna_code, layers, subcarriers, es, noise, mode=CHOLESKY, term
     descriptor[5] = 64 * antennas
     descriptor[6] = 0x1000000
     descriptor[7] = (subcarriers * 8 * layers + 63) // 64 * 64
+    descriptor[9] = COVARIANCE_BASE
+    descriptor[10] = SPAN_STRIDE
     return template, descriptor
 
 
@@ -272,6 +284,127 @@ def check_downlink_case(model, seed, antenna_code, layers, alpha, target, mode, 
     return ok
 
 
+def signed16(value):
+    return (value & 0xFFFF) - ((value & 0x8000) << 1)
+
+
+def read_covariance(model, span, antennas):
+    """The covariance of a span from its beats, in squared sample units"""
+    r = np.zeros((antennas, antennas), dtype=complex)
+    address = COVARIANCE_BASE + span * SPAN_STRIDE
+    exponent = model.mtn_mem_read_word(address + 60) & 0xFF
+    exponent -= (exponent & 0x80) << 1
+    for n in range(antennas):
+        for k in range(n + 1):
+            word = model.mtn_mem_read_word(address + 4 * k)
+            r[n, k] = complex(signed16(word), 0 if k == n else signed16(word >> 16))
+            r[k, n] = np.conj(r[n, k])
+        address += 64 * (n // 16 + 1)
+    return r * 2.0**exponent, exponent
+
+
+def check_irc_case(model, seed, antenna_code, layers, snr_centi_db, interferers, inr_centi_db,
+                   cov_kind, span_length, mode=CHOLESKY, terms=2):
+    antennas = 16 << antenna_code
+    es = 32768
+    noise = model.mtn_noise_field_for_snr(snr_centi_db)
+    template, descriptor = make_words(antenna_code, layers, 48, es, noise, mode, terms,
+                                      span_length=span_length)
+    model.mtn_mem_reset()
+    model.mtn_scenario_set_irc(interferers, inr_centi_db, cov_kind)
+    handle = model.mtn_scenario_build(seed, template, descriptor, DESCRIPTOR_ADDR, 0, snr_centi_db)
+    if handle < 0:
+        print(f"FAIL: IRC scenario N={antennas} M={layers} refused")
+        return False
+    ok = True
+    worst = 0.0
+    spans = (12 + span_length - 1) // span_length
+    for span in range(spans):
+        r, exponent = read_covariance(model, span, antennas)
+        read_back = (ctypes.c_double * (2 * antennas * antennas))()
+        model.mtn_scenario_span_covariance(handle, span, read_back)
+        if np.max(np.abs(as_matrix(read_back, antennas, antennas) - r)) != 0:
+            print(f"FAIL: covariance of span {span} read back differently")
+            ok = False
+        first = span * span_length
+        truth = np.zeros((antennas, antennas), dtype=complex)
+        groups = range(first, min(first + span_length, 12))
+        for group in groups:
+            buffer = (ctypes.c_double * (2 * antennas * antennas))()
+            model.mtn_scenario_true_covariance(handle, group, buffer)
+            truth += as_matrix(buffer, antennas, antennas) / len(groups)
+        quantum = 2.0**exponent
+        if cov_kind == COV_TRUE:
+            expected = truth
+        elif cov_kind == COV_NOISE:
+            expected = noise / 2**8 * np.eye(antennas)
+        else:
+            expected = None
+        if expected is not None:
+            error = np.abs(r - expected)
+            error[np.eye(antennas, dtype=bool)] = np.abs(np.real(r - expected))[
+                np.eye(antennas, dtype=bool)]
+            if np.max(error) > 0.75 * quantum:
+                print(f"FAIL: covariance of span {span} off by {np.max(error) / quantum:.2f} LSB")
+                ok = False
+        elif np.linalg.norm(r - truth) > 0.9 * np.linalg.norm(truth):
+            print(f"FAIL: estimated covariance of span {span} far from the truth")
+            ok = False
+        for group in groups:
+            h = channel(model, group, antennas, layers)
+            factor = np.linalg.cholesky(r)
+            white = np.linalg.solve(factor, h)
+            g = white.conj().T @ white
+            a = es / 2**15 * g + np.eye(layers)
+            phi, used, used_terms, _ = expected_route(a, antennas, layers, mode, terms, 0, 0, 0)
+            x = np.linalg.inv(a) if used == CHOLESKY else series_inverse(a, used_terms)
+            w = es / 2**15 * x @ h.conj().T @ np.linalg.inv(r)
+            k = es / 2**15 * x @ g
+            signal = es / 2**15 * np.abs(np.diag(k)) ** 2
+            interference = es / 2**15 * (np.sum(np.abs(k) ** 2, axis=1) - np.abs(np.diag(k)) ** 2)
+            output_noise = np.real(np.einsum("in,nk,ik->i", w, r, w.conj()))
+            sinr = signal / (interference + output_noise)
+            size = 2 * layers * layers
+            inverse = (ctypes.c_double * size)()
+            gain = (ctypes.c_double * size)()
+            filter_w = (ctypes.c_double * (2 * layers * antennas))()
+            sinr_c = (ctypes.c_double * layers)()
+            if model.mtn_scenario_double_filter(handle, group, inverse, gain, filter_w,
+                                                sinr_c) != layers:
+                print(f"FAIL: double IRC filter of group {group} not available")
+                ok = False
+                continue
+            w_c = as_matrix(filter_w, layers, antennas)
+
+            # SINR of the applied filter against the true covariance
+            buffer = (ctypes.c_double * (2 * antennas * antennas))()
+            model.mtn_scenario_true_covariance(handle, group, buffer)
+            true_r = as_matrix(buffer, antennas, antennas)
+            u = w_c @ h
+            true_noise = np.real(np.einsum("in,nk,ik->i", w_c, true_r, w_c.conj()))
+            true_sinr = np.abs(np.diag(u)) ** 2 / (
+                np.sum(np.abs(u) ** 2, axis=1) - np.abs(np.diag(u)) ** 2 + true_noise)
+            true_c = (ctypes.c_double * layers)()
+            model.mtn_scenario_true_sinr(handle, group, 0, 0, true_c)
+            errors = [
+                relative(as_matrix(inverse, layers, layers), x),
+                relative(as_matrix(gain, layers, layers), k),
+                relative(w_c, w),
+                relative(np.array(sinr_c[:]), sinr),
+                relative(np.array(true_c[:]), true_sinr),
+            ]
+            worst = max(worst, max(errors))
+            ok = ok and max(errors) < TOLERANCE
+    model.mtn_scenario_release(handle)
+    kinds = {COV_ESTIMATED: "estimated", COV_NOISE: "N0 I", COV_TRUE: "true"}
+    names = {MATCHED: "MF", NEUMANN: "Neumann", CHOLESKY: "Cholesky"}
+    print(f"{'PASS' if ok else 'FAIL'}: IRC {names[mode]} N={antennas} M={layers} "
+          f"SNR={snr_centi_db / 100:.1f} dB, {interferers} interferers at "
+          f"{inr_centi_db / 100:.1f} dB, {kinds[cov_kind]} covariance, spans of {span_length}, "
+          f"worst relative error {worst:.2e}")
+    return ok
+
+
 def main():
     model = build_library()
     cases = [
@@ -301,6 +434,14 @@ def main():
         (24, 2, 4, 10000, 64 * 4096**2, NEUMANN, 3),
     ]
     results += [check_downlink_case(model, *case) for case in downlink_cases]
+    irc_cases = [
+        (31, 2, 4, 1000, 2, 2000, COV_ESTIMATED, 4),
+        (32, 1, 8, 2000, 1, 1000, COV_TRUE, 3),
+        (33, 0, 4, 3000, 4, 2000, COV_TRUE, 12, NEUMANN, 3),
+        (34, 2, 16, 2000, 0, 0, COV_NOISE, 5),
+        (35, 1, 2, 1500, 2, 1500, COV_ESTIMATED, 1, MATCHED, 1),
+    ]
+    results += [check_irc_case(model, *case) for case in irc_cases]
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if all(results) else 1

@@ -544,7 +544,7 @@ static void test_corners(void)
   spec = default_spec();
   mtn_mem_reset();
   {
-    uint32_t template_words[8], descriptor_words[16];
+    uint32_t template_words[9], descriptor_words[16];
     make_job(&spec, template_words, descriptor_words);
     handle = mtn_scenario_build(9, template_words, descriptor_words, DESCRIPTOR_ADDR + 32u,
                                 MTN_CHANNEL_RAYLEIGH, 2000);

@@ -17,6 +17,8 @@
 #define ESTIMATE_BASE   0x20000000u
 #define OUTPUT_BASE     0x30000000u
 #define REPORT_BASE     0x38000000u
+#define COVARIANCE_BASE 0x40000000u
+#define SPAN_STRIDE     0x00004000u
 
 static int passed;
 static int failed;
@@ -54,9 +56,12 @@ typedef struct {
   int      direction;
   uint32_t power_target;
   uint32_t sample_base;
+  int      irc_enable;
+  int      span_length;
+  uint32_t cov_load_step;
 } job_spec_t;
 
-static void make_job(const job_spec_t *spec, uint32_t template_words[8],
+static void make_job(const job_spec_t *spec, uint32_t template_words[9],
                      uint32_t descriptor_words[16])
 {
   int antennas = 16 << spec->antenna_code;
@@ -69,7 +74,7 @@ static void make_job(const job_spec_t *spec, uint32_t template_words[8],
     record = 4 * antennas;
   output_stride = ((uint32_t)(spec->subcarriers * record) + 63u) & ~63u;
 
-  memset(template_words, 0, 8 * sizeof(uint32_t));
+  memset(template_words, 0, 9 * sizeof(uint32_t));
   template_words[0] = (uint32_t)spec->direction | (uint32_t)spec->antenna_code << 1 |
                       (uint32_t)spec->layers << 3 | (uint32_t)spec->group_size << 8 |
                       (uint32_t)spec->inverse_mode << 12 | (uint32_t)spec->neumann_terms << 15 |
@@ -81,6 +86,8 @@ static void make_job(const job_spec_t *spec, uint32_t template_words[8],
   template_words[5] = spec->neumann_level | spec->neumann_tau << 16;
   template_words[6] = spec->llr_scale;
   template_words[7] = spec->power_target;
+  template_words[8] = (uint32_t)spec->irc_enable | (uint32_t)spec->span_length << 8 |
+                      spec->cov_load_step << 16;
 
   memset(descriptor_words, 0, 16 * sizeof(uint32_t));
   descriptor_words[0] = (uint32_t)spec->subcarriers << 16;
@@ -92,6 +99,8 @@ static void make_job(const job_spec_t *spec, uint32_t template_words[8],
   descriptor_words[6] = OUTPUT_BASE;
   descriptor_words[7] = output_stride;
   descriptor_words[8] = REPORT_BASE;
+  descriptor_words[9] = COVARIANCE_BASE;
+  descriptor_words[10] = SPAN_STRIDE;
 }
 
 static job_spec_t default_spec(void)
@@ -118,7 +127,7 @@ static job_spec_t default_spec(void)
 
 static int build(const job_spec_t *spec, uint32_t seed, int kind, int snr_centi_db)
 {
-  uint32_t template_words[8], descriptor_words[16];
+  uint32_t template_words[9], descriptor_words[16];
 
   make_job(spec, template_words, descriptor_words);
   return mtn_scenario_build(seed, template_words, descriptor_words, DESCRIPTOR_ADDR, kind,

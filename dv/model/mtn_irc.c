@@ -1,0 +1,166 @@
+/* =============================================================================
+ * mtn_irc.c
+ * Covariances and true SINR of IRC scenarios
+ * ============================================================================= */
+
+#include <math.h>
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+
+/* ---------------------------------------------------------------------------
+ * Filter against a covariance
+ * ------------------------------------------------------------------------- */
+
+void mtn_filter_sinr(const mtn_job_t *job, const mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS],
+                     const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                     const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], double *sinr)
+{
+  double es = job->es / 32768.0;
+  int i, j, n, k;
+
+  for (i = 0; i < job->M; i++) {
+    double signal = 0.0, interference = 0.0, noise = 0.0;
+
+    for (j = 0; j < job->M; j++) {
+      double re = 0.0, im = 0.0;
+      for (n = 0; n < job->N; n++) {
+        re += w[i][n].re * h[n][j].re - w[i][n].im * h[n][j].im;
+        im += w[i][n].re * h[n][j].im + w[i][n].im * h[n][j].re;
+      }
+      if (j == i)
+        signal = es * (re * re + im * im);
+      else
+        interference += es * (re * re + im * im);
+    }
+
+    /* w R w^H */
+    for (n = 0; n < job->N; n++) {
+      double re = 0.0, im = 0.0;
+      for (k = 0; k < job->N; k++) {
+        re += r[n][k].re * w[i][k].re + r[n][k].im * w[i][k].im;
+        im += r[n][k].im * w[i][k].re - r[n][k].re * w[i][k].im;
+      }
+      noise += w[i][n].re * re - w[i][n].im * im;
+    }
+    sinr[i] = signal > 0.0 ? signal / (interference + noise) : 0.0;
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Applied filters of a group
+ * ------------------------------------------------------------------------- */
+
+/* Bit-true coefficients carry one exponent per layer */
+static int applied_filter(const mtn_job_t *job, int group_index, int bit_true,
+                          mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS])
+{
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  int i, n;
+
+  memset(w, 0, sizeof(mtn_cd_t) * MTN_MAX_LAYERS * MTN_MAX_ANTENNAS);
+  if (!bit_true) {
+    if (!mtn_double_group(job, group_index, &ideal))
+      return 0;
+    memcpy(w, ideal.w, sizeof(ideal.w));
+    return 1;
+  }
+  mtn_fixed_group(job, group_index, &fixed);
+  if (fixed.failed)
+    return 0;
+  for (i = 0; i < job->M; i++)
+    for (n = 0; n < job->N; n++) {
+      w[i][n].re = ldexp((double)fixed.w[i][n].re, fixed.w_exp[i]);
+      w[i][n].im = ldexp((double)fixed.w[i][n].im, fixed.w_exp[i]);
+    }
+  return 1;
+}
+
+static int scenario_job(int handle, int plain, mtn_job_t *job)
+{
+  if (mtn_scenario_job(handle, job) < 0 || !job->geometry_ok ||
+      job->direction != MTN_DIRECTION_UPLINK)
+    return 0;
+  if (plain)
+    job->irc_enable = 0;
+  return 1;
+}
+
+/* ---------------------------------------------------------------------------
+ * Exports
+ * ------------------------------------------------------------------------- */
+
+int mtn_scenario_true_sinr(int handle, int group, int bit_true, int plain, double *sinr)
+{
+  static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
+  static mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS];
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  mtn_job_t job;
+
+  if (!scenario_job(handle, plain, &job) || group < 0 || group >= job.G)
+    return -1;
+  if (!applied_filter(&job, group, bit_true, w))
+    return -2;
+  mtn_job_read_h(&job, group, h);
+  mtn_scenario_true_cov(mtn_scenario_get(handle), &job, group, r);
+  mtn_filter_sinr(&job, w, h, r, sinr);
+  return job.M;
+}
+
+int mtn_scenario_true_sinr_centi_db(int handle, int bit_true, int plain)
+{
+  double sinr[MTN_MAX_LAYERS], total = 0.0;
+  mtn_job_t job;
+  int g, i, count = 0;
+
+  if (!scenario_job(handle, plain, &job))
+    return MTN_SINR_NONE;
+  for (g = 0; g < job.G; g++) {
+    if (mtn_scenario_true_sinr(handle, g, bit_true, plain, sinr) != job.M)
+      continue;
+    for (i = 0; i < job.M; i++)
+      total += sinr[i];
+    count += job.M;
+  }
+  if (!count || !(total > 0.0))
+    return MTN_SINR_NONE;
+  return (int)floor(1000.0 * log10(total / count) + 0.5);
+}
+
+static void interleave_square(mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], int N, double *out)
+{
+  int n, k;
+
+  for (n = 0; n < N; n++)
+    for (k = 0; k < N; k++) {
+      out[2 * (n * N + k)] = r[n][k].re;
+      out[2 * (n * N + k) + 1] = r[n][k].im;
+    }
+}
+
+int mtn_scenario_true_covariance(int handle, int group, double *covariance)
+{
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  mtn_job_t job;
+
+  if (!scenario_job(handle, 0, &job) || group < 0 || group >= job.G)
+    return -1;
+  mtn_scenario_true_cov(mtn_scenario_get(handle), &job, group, r);
+  interleave_square(r, job.N, covariance);
+  return job.N;
+}
+
+int mtn_scenario_span_covariance(int handle, int span, double *covariance)
+{
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  mtn_job_t job;
+
+  if (!scenario_job(handle, 0, &job) || !job.irc_enable || job.status != MTN_STATUS_OK ||
+      span < 0 || span >= job.spans)
+    return -1;
+  mtn_double_span_cov(&job, span, r);
+  interleave_square(r, job.N, covariance);
+  return job.N;
+}
