@@ -311,6 +311,9 @@ typedef struct {
   int retries;
   int failures;
   int flags;
+  int cov_restarts;
+  int cov_fallbacks;
+  int span;
 } summary_t;
 
 static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *group, void *context)
@@ -318,7 +321,6 @@ static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *gro
   summary_t *summary = (summary_t *)context;
   int i;
 
-  (void)g;
   summary->retries += group->retries;
   if (group->retries)
     summary->flags |= MTN_FLAG_RETRY;
@@ -336,11 +338,23 @@ static void sum_report(const mtn_job_t *job, int g, const mtn_group_fixed_t *gro
     summary->flags |= MTN_FLAG_DIVERGENCE;
   if (group->fallback)
     summary->flags |= MTN_FLAG_FALLBACK;
+
+  /* Restarts count once per span, at its first group */
+  if (group->cov_retries)
+    summary->flags |= MTN_FLAG_COV_RETRY;
+  if (group->cov_failed) {
+    summary->flags |= MTN_FLAG_COV_FAILED;
+    summary->cov_fallbacks++;
+  }
+  if (job->irc_enable && g / job->span_length != summary->span) {
+    summary->span = g / job->span_length;
+    summary->cov_restarts += group->cov_retries;
+  }
 }
 
 int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures, int *flags)
 {
-  summary_t summary = { 0, 0, 0 };
+  summary_t summary = { 0, 0, 0, 0, 0, -1 };
   mtn_job_t job;
 
   if (mtn_scenario_job(handle, &job) < 0)
@@ -349,6 +363,19 @@ int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures, i
   *retries = summary.retries;
   *failures = summary.failures;
   *flags = summary.flags;
+  return 0;
+}
+
+int mtn_scenario_irc_summary(int handle, int *cov_restarts, int *cov_fallbacks)
+{
+  summary_t summary = { 0, 0, 0, 0, 0, -1 };
+  mtn_job_t job;
+
+  if (mtn_scenario_job(handle, &job) < 0)
+    return -1;
+  walk_job(&job, NULL, sum_report, &summary);
+  *cov_restarts = summary.cov_restarts;
+  *cov_fallbacks = summary.cov_fallbacks;
   return 0;
 }
 

@@ -21,6 +21,7 @@
 
 #define STREAM_INTERFERER   0x494E5446ULL
 #define STREAM_JAMMING      0x4A414D53ULL
+#define STREAM_DMRS_JAMMING 0x444D4A4DULL
 #define STREAM_PILOT        0x50494C54ULL
 #define STREAM_DMRS_NOISE   0x444D4E53ULL
 #define STREAM_FILLER       0x46494C4CULL
@@ -33,6 +34,7 @@ struct mtn_estimator {
   mtn_scenario_t *scenario;
   mtn_rng_t       channel_rng;
   mtn_rng_t       symbol_rng;
+  mtn_rng_t       pilot_symbol_rng;
   mtn_rng_t       pilot_rng;
   mtn_rng_t       noise_rng;
   mtn_rng_t       filler_rng;
@@ -62,18 +64,19 @@ static mtn_cd_t *channels_of(const mtn_scenario_t *scenario, int group)
   return scenario->interference + (size_t)group * MTN_MAX_INTERFERERS * MTN_MAX_ANTENNAS;
 }
 
-static void draw_symbol(struct mtn_estimator *estimator, double *re, double *im)
+static void draw_symbol(const struct mtn_estimator *estimator, mtn_rng_t *rng, double *re,
+                        double *im)
 {
+  uint64_t bits;
+
   if (estimator->scenario->irc_options & MTN_IRC_GAUSSIAN) {
-    *re = sqrt(0.5) * mtn_rng_gaussian(&estimator->symbol_rng);
-    *im = sqrt(0.5) * mtn_rng_gaussian(&estimator->symbol_rng);
+    *re = sqrt(0.5) * mtn_rng_gaussian(rng);
+    *im = sqrt(0.5) * mtn_rng_gaussian(rng);
     return;
   }
-  {
-    uint64_t bits = mtn_rng_next(&estimator->symbol_rng) >> 62;
-    *re = (bits & 1u) ? -sqrt(0.5) : sqrt(0.5);
-    *im = (bits & 2u) ? -sqrt(0.5) : sqrt(0.5);
-  }
+  bits = mtn_rng_next(rng) >> 62;
+  *re = (bits & 1u) ? -sqrt(0.5) : sqrt(0.5);
+  *im = (bits & 2u) ? -sqrt(0.5) : sqrt(0.5);
 }
 
 /* ---------------------------------------------------------------------------
@@ -102,6 +105,7 @@ mtn_estimator_t *mtn_estimator_start(mtn_scenario_t *scenario, const mtn_job_t *
   estimator->write = job->irc_enable && job->status == MTN_STATUS_OK;
   mtn_rng_seed(&estimator->channel_rng, scenario->seed, STREAM_INTERFERER);
   mtn_rng_seed(&estimator->symbol_rng, scenario->seed, STREAM_JAMMING);
+  mtn_rng_seed(&estimator->pilot_symbol_rng, scenario->seed, STREAM_DMRS_JAMMING);
   mtn_rng_seed(&estimator->pilot_rng, scenario->seed, STREAM_PILOT);
   mtn_rng_seed(&estimator->noise_rng, scenario->seed, STREAM_DMRS_NOISE);
   mtn_rng_seed(&estimator->filler_rng, scenario->seed, STREAM_FILLER);
@@ -117,17 +121,14 @@ void mtn_estimator_finish(mtn_estimator_t *estimator)
  * Covariance of one span
  * ------------------------------------------------------------------------- */
 
-static void span_covariance(struct mtn_estimator *estimator, const mtn_job_t *job, int span,
+static void span_covariance(struct mtn_estimator *estimator, const mtn_job_t *job,
                             mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
 {
   const mtn_scenario_t *scenario = estimator->scenario;
   double n0 = job->noise / 256.0;
   double weight = job->N;
-  int kind = scenario->cov_kind;
   int n, k;
 
-  if (kind == MTN_COV_RETRY_ODD || kind == MTN_COV_FAIL_ODD)
-    kind = MTN_COV_ESTIMATED;
   for (n = 0; n < job->N; n++)
     for (k = 0; k < job->N; k++) {
       mtn_cd_t value = { 0.0, 0.0 };
@@ -135,43 +136,31 @@ static void span_covariance(struct mtn_estimator *estimator, const mtn_job_t *jo
 
       /* Loaded toward N0 I with the weight of N samples, so that a span
        * with fewer samples than antennas still gives a regular matrix */
-      switch (kind) {
-      case MTN_COV_ESTIMATED:
-        value.re = (estimator->sum[n][k].re + weight * n0 * diagonal) /
-                   (estimator->samples + weight);
-        value.im = estimator->sum[n][k].im / (estimator->samples + weight);
+      switch (scenario->cov_kind) {
+      case MTN_COV_NOISE:
+        value.re = n0 * diagonal;
         break;
       case MTN_COV_TRUE:
         value.re = estimator->truth[n][k].re / estimator->groups;
         value.im = estimator->truth[n][k].im / estimator->groups;
         break;
-      case MTN_COV_NOISE:
-        value.re = n0 * diagonal;
-        break;
       default:
+        value.re = (estimator->sum[n][k].re + weight * n0 * diagonal) /
+                   (estimator->samples + weight);
+        value.im = estimator->sum[n][k].im / (estimator->samples + weight);
         break;
       }
       r[n][k] = value;
     }
-  if (span % 2 == 0)
-    return;
-
-  /* A dead last antenna leaves a zero pivot that one loading cures */
-  if (scenario->cov_kind == MTN_COV_RETRY_ODD)
-    for (n = 0; n < job->N; n++) {
-      r[n][job->N - 1].re = r[n][job->N - 1].im = 0.0;
-      r[job->N - 1][n] = r[n][job->N - 1];
-    }
-  if (scenario->cov_kind == MTN_COV_FAIL_ODD)
-    memset(r, 0, sizeof(mtn_cd_t) * MTN_MAX_ANTENNAS * MTN_MAX_ANTENNAS);
 }
 
-static void write_covariance(struct mtn_estimator *estimator, const mtn_job_t *job, int span,
-                             mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+static int quantize(struct mtn_estimator *estimator, const mtn_job_t *job,
+                    mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                    mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
 {
   double largest = 0.0, scale;
   int exponent = 0;
-  int n, k, beat, word;
+  int n, k;
 
   for (n = 0; n < job->N; n++)
     for (k = 0; k <= n; k++) {
@@ -185,10 +174,55 @@ static void write_covariance(struct mtn_estimator *estimator, const mtn_job_t *j
     while (floor(ldexp(largest, -exponent) + 0.5) > WORD_LIMIT)
       exponent++;
     if (estimator->scenario->irc_options & MTN_IRC_SHORT_WORDS)
-      exponent += 1 + (int)(mtn_rng_next(&estimator->filler_rng) % 7u);
+      exponent += 1 + (int)(mtn_rng_next(&estimator->filler_rng) % 4u);
     exponent = exponent < -128 ? -128 : exponent > 127 ? 127 : exponent;
   }
   scale = ldexp(1.0, -exponent);
+  for (n = 0; n < job->N; n++)
+    for (k = 0; k <= n; k++) {
+      words[n][k].re = (int32_t)to_sample(scale * r[n][k].re);
+      words[n][k].im = k == n ? 0 : (int32_t)to_sample(scale * r[n][k].im);
+      words[k][n].re = words[n][k].re;
+      words[k][n].im = -words[n][k].im;
+    }
+  return exponent;
+}
+
+static int64_t floor_divide(int64_t numerator, int64_t denominator)
+{
+  int64_t quotient = numerator / denominator;
+
+  return quotient * denominator > numerator ? quotient - 1 : quotient;
+}
+
+/* The last antenna gets a row and column of zeros and a diagonal word w
+ * whose pivot (w 2^(16 - p) + d_r) 2^g_r stays at or below the underflow
+ * limit of 2^20 for every attempt before the one that must succeed. */
+static void aim_attempt(const mtn_job_t *job, int e_r, int last_failing,
+                        mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  int64_t word = 32767;
+  int last = job->N - 1;
+  int p, shifts[3], attempt, n;
+
+  for (n = 0; n < job->N; n++) {
+    words[last][n].re = words[last][n].im = 0;
+    words[n][last] = words[last][n];
+  }
+  mtn_cov_scale(job, words, e_r, &p, shifts);
+  for (attempt = 0; attempt <= last_failing; attempt++) {
+    int64_t room = shifts[attempt] > 20 ? 0 : (int64_t)1 << (20 - shifts[attempt]);
+    int64_t highest = floor_divide(room - mtn_cov_load(job, attempt), (int64_t)1 << (16 - p));
+    if (highest < word)
+      word = highest;
+  }
+  words[last][last].re = (int32_t)mtn_clamp(word, -32768, 32767);
+}
+
+static void write_covariance(struct mtn_estimator *estimator, const mtn_job_t *job, int span,
+                             mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], int exponent)
+{
+  int n, k, beat, word;
 
   /* Ignored words and halves carry filler */
   for (n = 0; n < job->N; n++) {
@@ -199,14 +233,32 @@ static void write_covariance(struct mtn_estimator *estimator, const mtn_job_t *j
         uint32_t value = filler;
         k = 16 * beat + word;
         if (k < n)
-          value = pack((int32_t)to_sample(scale * r[n][k].re), (int32_t)to_sample(scale * r[n][k].im));
+          value = pack(words[n][k].re, words[n][k].im);
         else if (k == n)
-          value = pack((int32_t)to_sample(scale * r[n][k].re), (int32_t)(filler >> 16));
+          value = pack(words[n][k].re, (int32_t)(filler >> 16));
         else if (n == 0 && word == 15)
           value = (filler & 0xFFFFFF00u) | (uint32_t)(uint8_t)(int8_t)exponent;
         mtn_mem_poke_word(base + 64u * (uint32_t)beat + 4u * (uint32_t)word, value);
       }
   }
+}
+
+static void finish_span(struct mtn_estimator *estimator, const mtn_job_t *job, int span)
+{
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  static mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  int kind = estimator->scenario->cov_kind;
+  int exponent;
+
+  span_covariance(estimator, job, r);
+  exponent = quantize(estimator, job, r, words);
+  if (span % 2 && kind == MTN_COV_RETRY_ODD)
+    aim_attempt(job, exponent, 0, words);
+  if (span % 2 && kind == MTN_COV_RETRY2_ODD)
+    aim_attempt(job, exponent, 1, words);
+  if (span % 2 && kind == MTN_COV_FAIL_ODD)
+    aim_attempt(job, exponent, 2, words);
+  write_covariance(estimator, job, span, words, exponent);
 }
 
 /* ---------------------------------------------------------------------------
@@ -259,7 +311,7 @@ void mtn_estimator_group(mtn_estimator_t *estimator, const mtn_job_t *job, int g
         x_im[m] = (bits & 2u) ? -sqrt(0.5) : sqrt(0.5);
       }
       for (i = 0; i < scenario->interferers; i++)
-        draw_symbol(estimator, &s_re[i], &s_im[i]);
+        draw_symbol(estimator, &estimator->pilot_symbol_rng, &s_re[i], &s_im[i]);
       for (n = 0; n < N; n++) {
         double known_re = 0.0, known_im = 0.0, v_re, v_im;
         for (m = 0; m < job->M; m++) {
@@ -299,11 +351,8 @@ void mtn_estimator_group(mtn_estimator_t *estimator, const mtn_job_t *job, int g
   estimator->groups++;
 
   /* Span complete */
-  if (group % job->span_length == job->span_length - 1 || group == job->G - 1) {
-    int span = group / job->span_length;
-    span_covariance(estimator, job, span, covariance);
-    write_covariance(estimator, job, span, covariance);
-  }
+  if (group % job->span_length == job->span_length - 1 || group == job->G - 1)
+    finish_span(estimator, job, group / job->span_length);
 }
 
 /* ---------------------------------------------------------------------------
@@ -320,7 +369,7 @@ void mtn_estimator_re(mtn_estimator_t *estimator, const mtn_job_t *job, int grou
     re[n] = im[n] = 0.0;
   for (i = 0; i < estimator->scenario->interferers; i++) {
     double s_re, s_im;
-    draw_symbol(estimator, &s_re, &s_im);
+    draw_symbol(estimator, &estimator->symbol_rng, &s_re, &s_im);
     for (n = 0; n < job->N; n++) {
       mtn_cd_t g = channels[i * MTN_MAX_ANTENNAS + n];
       re[n] += g.re * s_re - g.im * s_im;

@@ -358,7 +358,11 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
     w = (int)mtn_clamp(mtn_asr(v + 1, 1) - 14 + c[i], -64, 63);
     shifts[i] = w - c[i];
     group->w_exp[i] = w;
+    if (group->whitened)
+      mtn_fixed_noise_term(energy, c[i], &group->noise_mant[i], &group->noise_exp[i]);
   }
+  if (group->whitened)
+    mtn_fixed_fold(job, group, shifts);
 
   /* Downlink layers share the largest exponent */
   if (job->direction == MTN_DIRECTION_DOWNLINK) {
@@ -531,8 +535,13 @@ void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixe
     scl = floating_mul(d4, nrm(job->llr_scale));
     scl.exp -= 8;
     a = floating_mul(num, scl);
-    t = floating_mul(nrm(job->noise), nrm((uint64_t)group->w_norm[i]));
-    t.exp += 2 * group->w_exp[i] + 39;
+    if (group->whitened) {
+      t = nrm(group->noise_mant[i]);
+      t.exp = group->noise_exp[i] + 47;
+    } else {
+      t = floating_mul(nrm(job->noise), nrm((uint64_t)group->w_norm[i]));
+      t.exp += 2 * group->w_exp[i] + 39;
+    }
     d = floating_add(ei, t);
 
     if (num.zero) {
@@ -590,6 +599,40 @@ void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixe
   for (i = 0; i < M; i++) {
     group->report[16 + 2 * i] = (uint8_t)(group->sinr_word[i] & 0xFF);
     group->report[17 + 2 * i] = (uint8_t)(group->sinr_word[i] >> 8);
+  }
+  group->report[48] = (uint8_t)(group->whitened | group->cov_retries << 1 |
+                                group->cov_failed << 3);
+}
+
+/* ===========================================================================
+ * Whitened groups
+ * ========================================================================= */
+
+void mtn_fixed_noise_term(int64_t energy, int c, uint32_t *mant, int *exponent)
+{
+  floating_t product;
+
+  *mant = 0;
+  *exponent = 0;
+  if (energy <= 0)
+    return;
+  product = floating_mul(nrm((uint64_t)energy), nrm(MTN_WHITENED_NOISE));
+  if (product.zero)
+    return;
+  *mant = (uint32_t)product.mant;
+  *exponent = product.exp + c - 24;
+}
+
+void mtn_fixed_fold(const mtn_job_t *job, mtn_group_fixed_t *group, int shifts[MTN_MAX_LAYERS])
+{
+  int i;
+
+  if (group->failed)
+    return;
+  for (i = 0; i < job->M; i++) {
+    int folded = (int)mtn_clamp(group->w_exp[i] + group->b_exponent + group->norm_shift, -64, 63);
+    shifts[i] = (int)mtn_clamp(shifts[i] + folded - group->w_exp[i] - group->b_exponent, -20, 60);
+    group->w_exp[i] = folded;
   }
 }
 

@@ -164,3 +164,45 @@ int mtn_scenario_span_covariance(int handle, int span, double *covariance)
   interleave_square(r, job.N, covariance);
   return job.N;
 }
+
+/* ---------------------------------------------------------------------------
+ * Factor schedule
+ * ------------------------------------------------------------------------- */
+
+/* Step c of an attempt broadcasts its terms two per cycle, ceil(c / 2)
+ * cycles and one for c = 0, and the rows of L^-1 are copied out one per
+ * cycle, so these counts bound the time of a span from below. */
+int mtn_scenario_span_ready_cycles(int handle, int span)
+{
+  const mtn_cov_factor_t *factor;
+  mtn_job_t job;
+  int attempt, step, cycles = 0;
+
+  if (!scenario_job(handle, 0, &job) || !job.irc_enable || job.status != MTN_STATUS_OK ||
+      span < 0 || span >= job.spans)
+    return -1;
+  factor = mtn_fixed_covariance(&job, span);
+  for (attempt = 0; attempt <= factor->retries; attempt++) {
+    int last = factor->steps[attempt] < job.N ? factor->steps[attempt] : job.N - 1;
+    for (step = 0; step <= last; step++)
+      cycles += step ? (step + 1) / 2 : 1;
+  }
+  if (!factor->failed)
+    cycles += job.N;
+  return cycles;
+}
+
+int mtn_scenario_span_factor(int handle, int span, int *retries, int *failed, int *exponent)
+{
+  const mtn_cov_factor_t *factor;
+  mtn_job_t job;
+
+  if (!scenario_job(handle, 0, &job) || !job.irc_enable || job.status != MTN_STATUS_OK ||
+      span < 0 || span >= job.spans)
+    return -1;
+  factor = mtn_fixed_covariance(&job, span);
+  *retries = factor->retries;
+  *failed = factor->failed;
+  *exponent = factor->exponent;
+  return 0;
+}

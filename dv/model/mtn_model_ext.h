@@ -33,18 +33,23 @@ extern "C" {
 
 #define MTN_MAX_INTERFERERS 4
 
+/* The odd spans of kinds 3 to 5 have the last antenna's row and column
+ * cleared and a diagonal word that underflows until the loading of the
+ * attempt named. With full-scale words one or two retries need
+ * cov_load_step >= 1, and a failure needs cov_load_step <= 500. */
 enum mtn_cov_kind {
-  MTN_COV_ESTIMATED = 0, /* sample covariance of the DMRS residuals, loaded */
-  MTN_COV_NOISE     = 1, /* N0 I from the template's noise field           */
-  MTN_COV_TRUE      = 2, /* interference plus noise as drawn               */
-  MTN_COV_RETRY_ODD = 3, /* as ESTIMATED, odd spans need one retry         */
-  MTN_COV_FAIL_ODD  = 4  /* as ESTIMATED, odd spans fail                   */
+  MTN_COV_ESTIMATED  = 0, /* sample covariance of the DMRS residuals, loaded */
+  MTN_COV_NOISE      = 1, /* N0 I from the template's noise field           */
+  MTN_COV_TRUE       = 2, /* interference plus noise as drawn               */
+  MTN_COV_RETRY_ODD  = 3, /* as ESTIMATED, odd spans need one retry         */
+  MTN_COV_FAIL_ODD   = 4, /* as ESTIMATED, odd spans fail                   */
+  MTN_COV_RETRY2_ODD = 5  /* as ESTIMATED, odd spans need two retries       */
 };
 
 /* Options of an IRC scenario, a bit mask */
 #define MTN_IRC_PER_GROUP   0x1 /* interferer channels drawn per group        */
 #define MTN_IRC_GAUSSIAN    0x2 /* interferer symbols Gaussian, not QPSK      */
-#define MTN_IRC_SHORT_WORDS 0x4 /* covariance words 1 to 7 bits below full    */
+#define MTN_IRC_SHORT_WORDS 0x4 /* covariance words 1 to 4 bits below full    */
 
 /* ---------------------------------------------------------------------------
  * Memory bytes
@@ -82,6 +87,11 @@ int mtn_scenario_expected_status(int handle);
 /* Completion record fields the model predicts for an OK job */
 int mtn_scenario_summary(int handle, int *groups, int *retries, int *failures,
                          int *flags);
+
+/* Counter increments of an OK IRC job: COV_RETRY_COUNT (every restart of a
+ * span's factorization, two for a failed span) and COV_FALLBACK_COUNT
+ * (groups of failed spans). Flags 6 and 7 come with mtn_scenario_summary. */
+int mtn_scenario_irc_summary(int handle, int *cov_restarts, int *cov_fallbacks);
 
 /* Expected report of one group as 16 little-endian words, whether or not
  * the job writes reports. Returns 0, or -1 for a bad handle or group. */
@@ -158,6 +168,17 @@ int mtn_scenario_true_sinr(int handle, int group, int bit_true, int plain, doubl
 
 /* Mean of that SINR over every layer and group in dB times 100 */
 int mtn_scenario_true_sinr_centi_db(int handle, int bit_true, int plain);
+
+/* Factor of a span by the Covariance Factor Arithmetic: retries (2 for a
+ * failed span), failed, and the exponent of L^-1. Returns 0, or -1 for a
+ * job without IRC or a bad span. */
+int mtn_scenario_span_factor(int handle, int span, int *retries, int *failed, int *exponent);
+
+/* Fewest cycles from the last covariance beat of a span to its L^-1 ready
+ * (or its failure known), every attempt counted: the term cycles of each
+ * step up to the one that ended the attempt, and one cycle per row copied
+ * into the buffer. -1 for a job without IRC or a bad span. */
+int mtn_scenario_span_ready_cycles(int handle, int span);
 
 #ifdef __cplusplus
 }

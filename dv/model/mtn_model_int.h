@@ -228,7 +228,43 @@ typedef struct {
   int       sinr_exp[MTN_MAX_LAYERS];
   uint16_t  sinr_word[MTN_MAX_LAYERS];
   uint8_t   report[MTN_REPORT_BYTES];
+
+  /* IRC status, slot message and noise term */
+  int       whitened;
+  int       cov_retries;
+  int       cov_failed;
+  int       b_exponent;
+  int       norm_shift;
+  uint32_t  noise_mant[MTN_MAX_LAYERS];
+  int       noise_exp[MTN_MAX_LAYERS];
 } mtn_group_fixed_t;
+
+/* ---------------------------------------------------------------------------
+ * IRC bit-true path
+ * ------------------------------------------------------------------------- */
+
+/* Noise level of the whitened channel, template noise format */
+#define MTN_WHITENED_NOISE (1u << 18)
+
+typedef struct {
+  int       failed;
+  int       retries;
+  int       exponent;
+  int       steps[3];          /* step at which each attempt ended, N on success */
+  mtn_c32_t linv[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+} mtn_cov_factor_t;
+
+const mtn_cov_factor_t *mtn_fixed_covariance(const mtn_job_t *job, int span);
+int64_t mtn_cov_load(const mtn_job_t *job, int attempt);
+void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                   int e_r, int *p, int shifts[3]);
+void mtn_fixed_whiten(const mtn_job_t *job, const mtn_cov_factor_t *factor,
+                      mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                      mtn_c32_t white[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
+                      mtn_c32_t basis[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS], int *exponent,
+                      int *norm_shift);
+void mtn_fixed_noise_term(int64_t energy, int c, uint32_t *mant, int *exponent);
+void mtn_fixed_fold(const mtn_job_t *job, mtn_group_fixed_t *group, int shifts[MTN_MAX_LAYERS]);
 
 void mtn_fixed_gram(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
                     mtn_group_fixed_t *group);

@@ -221,8 +221,12 @@ void mtn_fixed_neumann(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_M
     w = clamp_int(s + c[i], -64, 63);
     group->w_exp[i] = w;
     group->layer_shift[i] = clamp_int(w - c[i], -20, 60);
+    if (group->whitened)
+      mtn_fixed_noise_term(energy, c[i], &group->noise_mant[i], &group->noise_exp[i]);
   }
 
+  if (group->whitened)
+    mtn_fixed_fold(job, group, group->layer_shift);
   common_exponent(job, group);
   product_stage(job, h, group);
 }

@@ -1,0 +1,249 @@
+/* =============================================================================
+ * mtn_covariance.c
+ * Bit-true covariance factor and L^-1 of a span
+ * ============================================================================= */
+
+#include <string.h>
+
+#include "mtn_model.h"
+#include "mtn_model_int.h"
+#include "mtn_lut.h"
+
+#define LIMIT17         ((int64_t)1 << 17)
+#define UNDERFLOW_LIMIT ((int64_t)1 << 20)
+
+/* ---------------------------------------------------------------------------
+ * Helpers
+ * ------------------------------------------------------------------------- */
+
+static int64_t sat18(int64_t value)
+{
+  return mtn_clamp(value, -LIMIT17, LIMIT17 - 1);
+}
+
+static int64_t absolute(int64_t value)
+{
+  return value < 0 ? -value : value;
+}
+
+/* Inverse root of the Cholesky array: 1 / sqrt(S 2^-32) ~= rr 2^(8 - k - 17) */
+static int64_t inverse_root(int64_t pivot, int *shift)
+{
+  int k = (mtn_msb((uint64_t)pivot) - 16) / 2;
+  int64_t y = pivot >> (2 * k);
+  int64_t r0 = mtn_rsqrt_seed[(y >> 9) - 128];
+  int64_t t1 = mtn_rnd(r0 * r0, 17);
+  int64_t t2 = mtn_rnd(y * t1, 16);
+  int64_t e = mtn_clamp(LIMIT17 - t2, -LIMIT17, LIMIT17 - 1);
+
+  *shift = k;
+  return mtn_clamp(r0 + mtn_rnd(r0 * e, 18), 0, 2 * LIMIT17 - 1);
+}
+
+/* ---------------------------------------------------------------------------
+ * Normalization and attempt scale
+ * ------------------------------------------------------------------------- */
+
+typedef struct {
+  int       N;
+  int       p;
+  int       o;
+  int       e_r;
+  int64_t   largest;
+  mtn_c64_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+} normalized_t;
+
+static void normalize(const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], int N,
+                      int e_r, normalized_t *cov)
+{
+  int64_t top = 0;
+  int n, k;
+
+  for (n = 0; n < N; n++)
+    if (n == 0 || words[n][n].re > top)
+      top = words[n][n].re;
+  cov->N = N;
+  cov->e_r = e_r;
+  cov->p = top > 0 ? mtn_msb((uint64_t)top) : 0;
+  cov->o = (e_r + cov->p) & 1;
+  cov->largest = 0;
+  for (n = 0; n < N; n++) {
+    for (k = 0; k <= n; k++) {
+      cov->r[n][k].re = sat18((int64_t)words[n][k].re * ((int64_t)1 << (16 - cov->p)));
+      cov->r[n][k].im = k == n ? 0 : sat18((int64_t)words[n][k].im * ((int64_t)1 << (16 - cov->p)));
+      cov->r[k][n].re = cov->r[n][k].re;
+      cov->r[k][n].im = -cov->r[n][k].im;
+    }
+    if (n == 0 || cov->r[n][n].re > cov->largest)
+      cov->largest = cov->r[n][n].re;
+  }
+}
+
+static int attempt_shift(const normalized_t *cov, int64_t load)
+{
+  int64_t loaded = (cov->largest + load) * ((int64_t)1 << cov->o);
+
+  if (loaded < ((int64_t)1 << 18))
+    return 0;
+  return (mtn_msb((uint64_t)loaded) - 16) / 2;
+}
+
+int64_t mtn_cov_load(const mtn_job_t *job, int attempt)
+{
+  return attempt ? (int64_t)job->cov_load_step << (4 * attempt) : 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * One attempt
+ * ------------------------------------------------------------------------- */
+
+static mtn_c64_t l[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+static mtn_c64_t x[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+static int       column_shift[MTN_MAX_ANTENNAS];
+
+/* Returns N for success, else the step whose pivot underflowed */
+static int factor_attempt(const normalized_t *cov, int64_t load, int t)
+{
+  int g = 16 + cov->o - 2 * t;
+  int N = cov->N;
+  int c, i, j, k;
+
+  memset(l, 0, sizeof(l));
+  memset(x, 0, sizeof(x));
+  for (c = 0; c < N; c++) {
+    int64_t pivot = (cov->r[c][c].re + load) * ((int64_t)1 << g);
+    int64_t rr;
+    int kc;
+
+    for (k = 0; k < c; k++)
+      pivot -= l[c][k].re * l[c][k].re + l[c][k].im * l[c][k].im;
+    if (pivot <= UNDERFLOW_LIMIT)
+      return c;
+    rr = inverse_root(pivot, &kc);
+    column_shift[c] = kc;
+
+    /* Column c of L */
+    for (i = c + 1; i < N; i++) {
+      int64_t c_re = cov->r[i][c].re * ((int64_t)1 << g);
+      int64_t c_im = cov->r[i][c].im * ((int64_t)1 << g);
+      int64_t m_re, m_im;
+
+      for (k = 0; k < c; k++) {
+        c_re -= l[i][k].re * l[c][k].re + l[i][k].im * l[c][k].im;
+        c_im -= l[i][k].im * l[c][k].re - l[i][k].re * l[c][k].im;
+      }
+      m_re = sat18(mtn_rnd(c_re, 9 + kc));
+      m_im = sat18(mtn_rnd(c_im, 9 + kc));
+      l[i][c].re = sat18(mtn_rnd(m_re * rr, 16));
+      l[i][c].im = sat18(mtn_rnd(m_im * rr, 16));
+    }
+
+    /* Row c of L^-1 */
+    x[c][c].re = mtn_rnd(rr, 7);
+    x[c][c].im = 0;
+    for (j = 0; j < c; j++) {
+      int64_t t_re = 0, t_im = 0, n_re, n_im;
+
+      for (k = j; k < c; k++) {
+        t_re -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
+        t_im -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
+      }
+      n_re = sat18(mtn_rnd(t_re, 9 + kc));
+      n_im = sat18(mtn_rnd(t_im, 9 + kc));
+      x[c][j].re = sat18(mtn_rnd(n_re * rr, 16));
+      x[c][j].im = sat18(mtn_rnd(n_im * rr, 16));
+    }
+  }
+  return N;
+}
+
+/* ---------------------------------------------------------------------------
+ * Span
+ * ------------------------------------------------------------------------- */
+
+static void factor_span(const mtn_job_t *job, const normalized_t *cov, mtn_cov_factor_t *factor)
+{
+  int N = cov->N;
+  int attempt, j, m;
+
+  memset(factor, 0, sizeof(*factor));
+  for (attempt = 0; attempt < 3; attempt++) {
+    int64_t load = mtn_cov_load(job, attempt);
+    int t = attempt_shift(cov, load);
+    int step = factor_attempt(cov, load, t);
+    int v, top = 0;
+
+    factor->steps[attempt] = step;
+    factor->retries = attempt;
+    if (step < N)
+      continue;
+
+    /* One exponent for the whole of L^-1 */
+    for (j = 0; j < N; j++) {
+      int64_t largest = 0;
+      for (m = j; m < N; m++) {
+        int64_t part = absolute(x[m][j].re) > absolute(x[m][j].im) ? absolute(x[m][j].re)
+                                                                     : absolute(x[m][j].im);
+        if (part > largest)
+          largest = part;
+      }
+      if (j == 0 || mtn_msb((uint64_t)largest) - column_shift[j] > top)
+        top = mtn_msb((uint64_t)largest) - column_shift[j];
+    }
+    for (j = 0; j < N; j++) {
+      int shift = top - 16 + column_shift[j];
+      for (m = j; m < N; m++) {
+        factor->linv[m][j].re = (int32_t)mtn_rnd(x[m][j].re, shift);
+        factor->linv[m][j].im = (int32_t)mtn_rnd(x[m][j].im, shift);
+      }
+    }
+    v = (cov->e_r + cov->p - cov->o) / 2 + t;
+    factor->exponent = top - 18 - v;
+    return;
+  }
+  memset(factor->linv, 0, sizeof(factor->linv));
+  factor->failed = 1;
+  factor->retries = 2;
+  factor->exponent = 0;
+}
+
+/* A job reads every span's covariance for each of its groups, so the last
+ * factor is kept and reused while the words and the load step are those
+ * it was formed from. */
+const mtn_cov_factor_t *mtn_fixed_covariance(const mtn_job_t *job, int span)
+{
+  static mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  static mtn_c32_t kept_words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  static normalized_t cov;
+  static mtn_cov_factor_t factor;
+  static int kept_n = -1, kept_e_r;
+  static uint32_t kept_load;
+  int e_r = mtn_job_read_cov(job, span, words);
+
+  if (kept_n == job->N && kept_e_r == e_r && kept_load == job->cov_load_step &&
+      !memcmp(words, kept_words, sizeof(words)))
+    return &factor;
+  normalize(words, job->N, e_r, &cov);
+  factor_span(job, &cov, &factor);
+  memcpy(kept_words, words, sizeof(words));
+  kept_n = job->N;
+  kept_e_r = e_r;
+  kept_load = job->cov_load_step;
+  return &factor;
+}
+
+/* ---------------------------------------------------------------------------
+ * Scale of a span, for scenarios that aim at a retry
+ * ------------------------------------------------------------------------- */
+
+void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
+                   int e_r, int *p, int shifts[3])
+{
+  static normalized_t cov;
+  int attempt;
+
+  normalize(words, job->N, e_r, &cov);
+  *p = cov.p;
+  for (attempt = 0; attempt < 3; attempt++)
+    shifts[attempt] = 16 + cov.o - 2 * attempt_shift(&cov, mtn_cov_load(job, attempt));
+}
