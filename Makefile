@@ -228,6 +228,12 @@ test-accuracy:
 	$(BUILD)/model/accuracy_test > $(BUILD)/model/accuracy_test.log 2>&1 \
 	  || { grep -E 'FAIL' $(BUILD)/model/accuracy_test.log | head -8; echo "FAIL model accuracy"; exit 1; }
 	echo "PASS model accuracy"
+	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/irc_test dv/model/test/mtn_irc_test.c $(MODEL_C) -lm
+	$(BUILD)/model/irc_test > $(BUILD)/model/irc_test.log 2>&1 \
+	  || { grep -E 'FAIL' $(BUILD)/model/irc_test.log | head -8; grep '^MEASURE' $(BUILD)/model/irc_test.log; \
+	       echo "FAIL model IRC"; exit 1; }
+	grep '^MEASURE' $(BUILD)/model/irc_test.log
+	echo "PASS model IRC"
 
 # =============================================================================
 # Top-level tests
