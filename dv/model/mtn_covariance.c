@@ -3,6 +3,7 @@
  * Bit-true covariance factor and L^-1 of a span
  * ============================================================================= */
 
+#include <math.h>
 #include <string.h>
 
 #include "mtn_model.h"
@@ -246,4 +247,18 @@ void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS]
   *p = cov.p;
   for (attempt = 0; attempt < 3; attempt++)
     shifts[attempt] = 16 + cov.o - 2 * attempt_shift(&cov, mtn_cov_load(job, attempt));
+}
+
+/* Loading of the attempt that succeeded, in squared sample units */
+double mtn_cov_loading(const mtn_job_t *job, int span)
+{
+  static mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  const mtn_cov_factor_t *factor = mtn_fixed_covariance(job, span);
+  int e_r = mtn_job_read_cov(job, span, words);
+  int p, shifts[3];
+
+  if (factor->failed || !factor->retries)
+    return 0.0;
+  mtn_cov_scale(job, words, e_r, &p, shifts);
+  return ldexp((double)mtn_cov_load(job, factor->retries), e_r + p - 16);
 }

@@ -439,10 +439,22 @@ int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *
   static mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS];
   static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
 
+  int span, n;
+  double load;
+
   mtn_job_read_h(job, group_index, h);
   if (!job->irc_enable)
     return mtn_double_solve(job, h, group);
-  mtn_double_span_cov(job, group_index / job->span_length, r);
+
+  /* The span's retries and failure are the block's, so a retried span is
+   * whitened with its loading and a failed one detected as plain */
+  span = group_index / job->span_length;
+  if (mtn_fixed_covariance(job, span)->failed)
+    return mtn_double_solve(job, h, group);
+  mtn_double_span_cov(job, span, r);
+  load = mtn_cov_loading(job, span);
+  for (n = 0; n < job->N; n++)
+    r[n][n].re += load;
   return mtn_double_irc_solve(job, h, r, group);
 }
 

@@ -209,18 +209,6 @@ static double whitening_error(const mtn_job_t *job, int span, double load)
   return worst;
 }
 
-/* Loading of the attempt that succeeded, in squared sample units */
-static double span_load(const mtn_job_t *job, int span)
-{
-  static mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
-  const mtn_cov_factor_t *factor = mtn_fixed_covariance(job, span);
-  int e_r = mtn_job_read_cov(job, span, words);
-  int p, shifts[3];
-
-  mtn_cov_scale(job, words, e_r, &p, shifts);
-  return ldexp((double)mtn_cov_load(job, factor->retries), e_r + p - 16);
-}
-
 static void test_covariance(void)
 {
   static const int spans_of[3] = { 16, 48, 160 };
@@ -370,7 +358,7 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
            name);
   }
   if (!failed) {
-    double error = whitening_error(&job, 1, span_load(&job, 1));
+    double error = whitening_error(&job, 1, mtn_cov_loading(&job, 1));
     snprintf(name, sizeof(name), "%s: L^-1 of the loaded covariance within %.2e of I", what,
              error);
     expect(error < 1.0 / 16.0, name);
