@@ -209,29 +209,48 @@ each modulus:
    V_n         = sum over k <= n of a_nk             (row sum)
    G           = (max over k < N of U_k) * (max over n < N of V_n)
    bv          = min( clog2(F), clog2(G) )
-   norm_shift  = max(0, ((bv + 1) >> 1) - sb)
+   norm_shift  = ((bv + 1) >> 1) - sb
 
 Then sigma_max(linv) <= 2^((bv + 1) >> 1). Entries linv_nk with k > n are
 not used. Note that clog2 and the minimum commute, so bv is also
 clog2(min(F, G)).
 
 For a real diagonal linv, as from R = N0 I, G is the square of the
-largest diagonal entry d, and norm_shift = max(0, ceil(log2(d)) - sb) is
-the true growth rounded up to whole bits. A complex diagonal entry costs
+largest diagonal entry d, and norm_shift = ceil(log2(d)) - sb is the true
+growth rounded up to whole bits. A complex diagonal entry costs
 at most log2(sqrt(2)) bits more through |Re| + |Im|. F is kept because it
 is the smaller bound for an L^-1 with many entries of similar size in
 its lower triangle.
 
-The product stage raises the amplitude shift of every layer by
-norm_shift and its layer exponent by exponent + norm_shift (Filter Former
+The product stage adds norm_shift to the amplitude shift of every layer
+and exponent + norm_shift to its layer exponent (Filter Former
 Arithmetic, section 12.4), so that no coefficient saturates more than in a
-plain group. The clamp at zero keeps norm_shift in its unsigned field. It
-acts for a strong H~, where the true growth is below one, and the
-coefficients of W then lose as many bits as the growth lies below one.
-For a white covariance the clamp acts once bd reaches 26 to 28,
-depending on the mantissa of L^-1, that is once the strongest layer of H~
-holds about 2^12 / N times the whitened noise per entry (24 dB at N = 16,
-18 dB at N = 64).
+plain group. norm_shift is signed. It is negative for a strong H~, where
+the filter shrinks from the whitened row to the applied one, and the
+coefficients of W then keep the bits that a plain group keeps. For a
+white covariance with d in (2^16, 2^17), norm_shift equals
+31 - ((bc + bd + 1) >> 1) and becomes negative once bc + bd reaches 63.
+Since bc is 33 or 34, this needs the strongest layer of H~ to hold
+2^14 / N or 2^15 / N times the whitened noise per entry (30 or 33 dB at
+N = 16).
+
+Because max C_n <= sigma_max(linv)^2 <= min(F, G) <= N * max C_n, bv lies
+in [bc - 1, bc + log2(N)] for a non-zero linv, and D_m <= N * 2^31 gives
+bd <= 32 + log2(N). norm_shift therefore lies in the ranges below for
+every input of section 3, and fits its signed 8-bit field.
+
+.. table:: Range of norm_shift
+
+   ======= ============
+   N       norm_shift
+   ======= ============
+   16      -5 to 16
+   32      -5 to 17
+   64      -6 to 17
+   ======= ============
+
+The lower end needs a layer of H~ that is saturated in every entry, and
+the upper end an H~ with no D_m above 1.
 
 6. Groups and Spans
 ===================
@@ -310,7 +329,7 @@ order, one per group of an IRC job.
    seq            group sequence number
    slot           seq mod 6
    exponent       section 5.2 for a whitened group, 0 otherwise
-   norm_shift     section 5.3 for a whitened group, 0 otherwise
+   norm_shift     section 5.3 for a whitened group (signed), 0 otherwise
    ============== ===============================================================
 
 8. Word Lengths
@@ -341,9 +360,16 @@ one rounding with an error of at most 1/2 in each part. Its scale comes
 from a bound, which for a spread channel lies about log2(sqrt(N)) bits
 above the largest entry, so the largest part of b typically lies between
 2^11 and 2^14. The product stage loses as many bits of W as norm_shift
-overstates the growth. Apart from the clamp at zero, the overstatement is
-the rounding up to whole bits plus the slack of the bound of section 5.3,
-which is at most log2(sqrt(N)) bits and none for a real diagonal L^-1.
+overstates the growth. The overstatement is the rounding up to whole
+bits plus the slack of the bound of section 5.3, which is at most
+log2(sqrt(N)) bits and none for a real diagonal L^-1.
+
+The bound of section 5.3 holds for b before its rounding. Where the growth
+is exactly a power of two, as for R = N0 I with N0 a power of four and a
+negative norm_shift, the rounding of b can take a row of W slightly above
+2^norm_shift times the whitened row, by a few hundredths of a bit for a
+poorly conditioned H~, and a coefficient of that row can then saturate
+in the product stage.
 
 10. Structure and Timing
 ========================

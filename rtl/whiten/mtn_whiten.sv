@@ -157,7 +157,7 @@ module mtn_whiten
   logic                                  norms_ready;
   logic signed   [      AmountWidth-1:0] norms_shift;
   logic signed   [    ExponentWidth-1:0] norms_exponent;
-  logic          [    ExponentWidth-1:0] norms_growth;
+  logic signed   [    ExponentWidth-1:0] norms_growth;
   logic          [    RowCountWidth-1:0] reader_ptr_q;
 
   assign buffer = LinvBufferWidth'(span_q);

@@ -29,7 +29,7 @@ module mtn_whiten_norms
     output logic                            ready_o,
     output logic signed [  AmountWidth-1:0] shift_o,
     output logic signed [ExponentWidth-1:0] exponent_o,
-    output logic        [ExponentWidth-1:0] norm_shift_o
+    output logic signed [ExponentWidth-1:0] norm_shift_o
 );
 
   localparam int unsigned Chunks = MaxN / Terms;
@@ -326,12 +326,15 @@ module mtn_whiten_norms
       end else begin
         exponent_o <= ExponentWidth'(exponent);
       end
-      norm_shift_o <= (growth < 0) ? '0 : ExponentWidth'(growth);
+      norm_shift_o <= ExponentWidth'(growth);
     end
   end
 
   `MTN_ASSERT_KNOWN(norms_ready_known, ready_o)
   `MTN_ASSERT(norms_result_known, ready_o |-> !$isunknown({shift_o, exponent_o, norm_shift_o}))
+  `MTN_ASSERT(
+      norms_growth_range,
+      lengths_valid_q |-> growth >= ExpSum'(NormShiftMin) && growth <= ExpSum'(NormShiftMax))
   `MTN_ASSERT(
       norms_bound_order,
       layers_done_q |-> sums_done && !frobenius_valid_q && !chunk_valid_q && !quarter_valid_q)

@@ -44,6 +44,10 @@ package mtn_whiten_pkg;
   localparam int signed TildeScale = 7;
   localparam int signed BHeadroom = 14;
 
+  // Range of the norm shift over every input of the arithmetic
+  localparam int signed NormShiftMin = -6;
+  localparam int signed NormShiftMax = 17;
+
   localparam int unsigned OutDepth = 4;
   localparam int unsigned BdoneDepth = 2;
 
