@@ -353,13 +353,14 @@ package mtn_pkg;
 
   // The H slot of one group of an IRC job is written, from the whitening
   // array. B = b * 2^exponent for a whitened group. norm_shift bounds the
-  // growth of the layer energy from the whitened filter to the applied one
-  // (Whitening Array Arithmetic). An unwhitened group has both zero.
+  // growth of the filter amplitude from the whitened filter to the applied
+  // one in bits, and is negative when the filter shrinks (Whitening Array
+  // Arithmetic). An unwhitened group has both zero.
   typedef struct packed {
     logic [SeqWidth-1:0]             seq;
     logic [HSlotWidth-1:0]           slot;
     logic signed [ExponentWidth-1:0] exponent;
-    logic [ExponentWidth-1:0]        norm_shift;
+    logic signed [ExponentWidth-1:0] norm_shift;
   } bdone_t;
 
   // Write beat handed to the write engine, already aligned to memory
