@@ -447,15 +447,15 @@ section 3.
 
 .. table:: Inputs of whitened groups
 
-   ================== ============================================================
+   ================== =======================================================================
    Input              Use
-   ================== ============================================================
+   ================== =======================================================================
    irc                tag.irc.irc of the group
-   noise_w            WhitenedNoise of the package, unsigned Q24.8, Nw = noise_w / 2^8
+   noise_w            WhitenedNoise of the package (2^22), unsigned Q24.8, Nw = noise_w / 2^8
    b_nm               H slot of the group, complex 16-bit, read in place of h_nm
    e_b                bdone_t.exponent of the group, signed 8-bit
-   n_b                bdone_t.norm_shift of the group, unsigned 8-bit
-   ================== ============================================================
+   n_b                bdone_t.norm_shift of the group, signed 8-bit
+   ================== =======================================================================
 
 Nw is the noise level of the whitened channel in the squared sample units
 of the Gram array, and it is the value that the Gram array adds to the
@@ -463,7 +463,7 @@ diagonal of A~ (Whitening Array Arithmetic). The whitening array delivers
 b * 2^e_b = Nw R^-1 H, so that the filter of section 12.4 is the applied
 filter W = Es X B^H in the units of the raw samples. n_b bounds, in bits,
 the growth of the largest magnitude of row i of Q when b takes the place of
-the whitened channel.
+the whitened channel. It is negative when that magnitude shrinks.
 
 12.2 Regularization
 -------------------
@@ -523,10 +523,11 @@ layer data unchanged. The layers of a failed group and the layers i >= M
 keep zero. In a job with irc_enable clear the stage reads no bdone message
 and folds nothing.
 
-The raise by n_b is a raise of the amplitude shift. It keeps the largest
-magnitude of a row of Wm below about 2^14 when the row of Q grows by at
-most 2^n_b from the whitened channel to b, and it costs the row n_b bits of
-precision where the growth is smaller.
+n_b moves the amplitude shift. It keeps the largest magnitude of a row of
+Wm below about 2^14 when the row of Q changes by at most a factor of 2^n_b
+from the whitened channel to b, and it costs the row one bit of precision
+for every bit by which the change is smaller. A negative n_b lowers the
+shift, so a row whose Q shrinks keeps its bits.
 
 12.5 Filter Information
 -----------------------

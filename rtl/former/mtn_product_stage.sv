@@ -84,7 +84,7 @@ module mtn_product_stage
     logic [HSlotWidth-1:0]           hslot;
     logic [BankWidth-1:0]            bank;
     logic signed [ExponentWidth-1:0] b_exponent;
-    logic [ExponentWidth-1:0]        b_norm_shift;
+    logic signed [ExponentWidth-1:0] b_norm_shift;
     slot_meta_t                      meta;
   } group_t;
 
@@ -139,7 +139,7 @@ module mtn_product_stage
   // ===========================================================================
 
   logic signed [ExponentWidth-1:0] fold_exponent;
-  logic        [ExponentWidth-1:0] fold_norm_shift;
+  logic signed [ExponentWidth-1:0] fold_norm_shift;
   slot_meta_t                      folded_meta;
 
   assign fold_exponent   = start ? bdone_head.exponent : group_q.b_exponent;
@@ -149,13 +149,13 @@ module mtn_product_stage
   logic signed [ExpSumWidth-1:0] raised_exp [MaxM];
   logic signed [ExpSumWidth-1:0] clamped_exp[MaxM];
 
-  // The exponent of B joins the layer exponent, and the shift rises by the
-  // growth bound of the message, which the exponent follows
+  // The exponent of B joins the layer exponent, and the shift moves by the
+  // signed growth bound of the message, which the exponent follows
   always_comb begin
     for (int layer = 0; layer < MaxM; layer++) begin
       layer_exp[layer] = ExpSumWidth'($signed(slot_meta_i.w_exp[layer]));
       raised_exp[layer] = layer_exp[layer] + ExpSumWidth'(fold_exponent) +
-          ExpSumWidth'($signed({1'b0, fold_norm_shift}));
+          ExpSumWidth'(fold_norm_shift);
       clamped_exp[layer] = raised_exp[layer];
       if (raised_exp[layer] < ExpSumWidth'(WExpMin)) begin
         clamped_exp[layer] = ExpSumWidth'(WExpMin);
@@ -574,5 +574,7 @@ module mtn_product_stage
       product_bdone_wait,
       (group_q.state == StIdle) && slot_head_i && free_bank_valid_i && irc_enable_i && !bdone_head_valid)
   `MTN_COVER(product_bdone_queued, bdone_count > 1)
+  `MTN_COVER(product_bdone_shrink,
+             bdone_pop && slot_meta_i.tag.irc.irc && (bdone_head.norm_shift < 0))
 
 endmodule

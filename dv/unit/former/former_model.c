@@ -44,8 +44,9 @@ typedef struct {
   unsigned noise;
   /* whitened group: B exponent and growth bound of its slot message */
   int irc, b_exp, b_norm;
-  /* inputs */
+  /* inputs: the channel of the Gram rows and the H slot's contents */
   int h[MAX_N][MAX_M][2];
+  int b[MAX_N][MAX_M][2];
   int g[MAX_M][MAX_M][2];
   int g_exp;
   int e_a;
@@ -299,7 +300,7 @@ static void former_bit_true(group_t *grp) {
       int64_t q_re = 0, q_im = 0;
       for (int mm = 0; mm < m_count; mm++) {
         int64_t yr = y[i][mm][0], yi = y[i][mm][1];
-        int64_t hr = grp->h[n][mm][0], hi = grp->h[n][mm][1];
+        int64_t hr = grp->b[n][mm][0], hi = grp->b[n][mm][1];
         q_re += yr * hr + yi * hi;
         q_im += yi * hr - yr * hi;
       }
@@ -334,7 +335,7 @@ static void cholesky_double(const dcplx *a, dcplx *l, int m) {
 /* Builds one group's inputs and expected outputs. kind: 0 normal, 1 failed,
  * 2 retried with loading, 3 one all-zero channel column. A whitened group
  * (irc = 1) takes noise_field as the whitened noise level, and its H slot
- * holds b with exponent b_exp. */
+ * holds b with exponent b_exp and growth bound b_norm. */
 int former_make_group(int slot, int seed, int n, int m, int es, int kind, int noise_field, int irc,
                       int b_exp, int b_norm) {
   group_t *grp = &groups[slot % GROUPS];
@@ -349,8 +350,15 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind, int no
   grp->failed = (kind == 1);
   grp->noise = (unsigned)noise_field;
 
+  /* b of a whitened group is the channel scaled by 2^growth, where growth
+   * falls short of the bound b_norm by up to two bits. The channel is kept
+   * small enough for b to fit in 16 bits. */
+  int growth = irc ? b_norm - (int)(next_random() % 3) : 0;
+  int amplitude_steps = growth > 0 ? 5 - growth : 5;
+  if (amplitude_steps < 1) amplitude_steps = 1;
+
   /* Channel, with unused layers filled to check that they are ignored */
-  double amplitude = ldexp(1.0, 8 + (int)(next_random() % 5));
+  double amplitude = ldexp(1.0, 8 + (int)(next_random() % amplitude_steps));
   int zero_layer = (kind == 3) ? (int)(next_random() % m) : -1;
   for (int nn = 0; nn < n; nn++)
     for (int mm = 0; mm < MAX_M; mm++)
@@ -365,6 +373,14 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind, int no
         }
         grp->h[nn][mm][part] = v;
       }
+
+  /* H slot */
+  for (int nn = 0; nn < MAX_N; nn++)
+    for (int mm = 0; mm < MAX_M; mm++)
+      for (int part = 0; part < 2; part++)
+        grp->b[nn][mm][part] =
+            (mm < m) ? (int)clamp64(rnd(grp->h[nn][mm][part], -growth), -32768, 32767)
+                     : grp->h[nn][mm][part];
 
   /* Exact Gram and its normalized form */
   int64_t max_diag = 0;
@@ -452,7 +468,7 @@ int former_make_group(int slot, int seed, int n, int m, int es, int kind, int no
  * Accessors
  * ============================================================================= */
 
-int former_h(int slot, int n, int m, int part) { return groups[slot % GROUPS].h[n][m][part]; }
+int former_h(int slot, int n, int m, int part) { return groups[slot % GROUPS].b[n][m][part]; }
 int former_g(int slot, int i, int j, int part) { return groups[slot % GROUPS].g[i][j][part]; }
 int former_g_exp(int slot) { return groups[slot % GROUPS].g_exp; }
 int former_l(int slot, int i, int j, int part) { return groups[slot % GROUPS].l[i][j][part]; }
@@ -509,7 +525,7 @@ static int invert(dcplx *a, int m) {
   return 1;
 }
 
-/* Largest row error of W relative to the row norm of Es A_used^-1 H^H, and
+/* Largest row error of W relative to the row norm of Es A_used^-1 B^H, and
  * largest entry error of K against Es A_used^-1 G on the diagonal and
  * -nu A_used^-1 elsewhere, both from the expected mantissas and exponents. */
 static double w_error;
@@ -544,11 +560,16 @@ void former_double_check(int slot) {
     return;
   }
   for (int i = 0; i < m; i++) {
-    double ref_norm = 0.0, err_norm = 0.0;
+    double ref_norm = 0.0, err_norm = 0.0, whitened_norm = 0.0;
     for (int n = 0; n < grp->n; n++) {
       dcplx ref = dc(0.0, 0.0);
-      for (int mm = 0; mm < m; mm++)
-        ref = dadd(ref, dscale(dmul(a[i * MAX_M + mm], dc(grp->h[n][mm][0], -grp->h[n][mm][1])), es));
+      dcplx whitened = dc(0.0, 0.0);
+      for (int mm = 0; mm < m; mm++) {
+        ref = dadd(ref, dscale(dmul(a[i * MAX_M + mm], dc(grp->b[n][mm][0], -grp->b[n][mm][1])), es));
+        whitened = dadd(whitened,
+                        dscale(dmul(a[i * MAX_M + mm], dc(grp->h[n][mm][0], -grp->h[n][mm][1])), es));
+      }
+      whitened_norm += dabs2(whitened);
       dcplx got = dc(ldexp(grp->wm[i][n][0], grp->w_exp[i]), ldexp(grp->wm[i][n][1], grp->w_exp[i]));
       ref = dscale(ref, ldexp(1.0, grp->b_exp));
       ref_norm += dabs2(ref);
@@ -556,9 +577,9 @@ void former_double_check(int slot) {
     }
     double e = ref_norm > 0 ? sqrt(err_norm / ref_norm) : sqrt(err_norm);
     if (e > w_error) w_error = e;
-    /* n_i = Nw ||Es X_i B^H||^2 with B taken without its exponent */
+    /* n_i = Nw ||Es X_i H~^H||^2 over the channel of the Gram rows */
     if (grp->irc) {
-      double ref_noise = grp->noise / 256.0 * ldexp(ref_norm, -2 * grp->b_exp);
+      double ref_noise = grp->noise / 256.0 * whitened_norm;
       double got_noise = ldexp((double)grp->noise_mant[i], grp->noise_exp[i]);
       double d = ref_noise > 0 ? fabs(got_noise - ref_noise) / ref_noise : fabs(got_noise);
       if (d > noise_error) noise_error = d;

@@ -226,6 +226,7 @@ module tb_former
   int  group_b_norm [MaxGroups];
   int  bdone_cycle [MaxGroups];
   int  bdone_waits;
+  int  shrink_checked;
   real worst_noise_error;
   int  l_last_cycle [MaxGroups];
   int  claim_cycle  [MaxGroups];
@@ -494,11 +495,13 @@ module tb_former
             if (former_k_error() > worst_k_error) worst_k_error = former_k_error();
           end
           if (former_w_error() > limit || former_k_error() > limit) begin
-            $error("group %0d (kind %0d) N %0d M %0d: W error %g K error %g beyond tolerance",
-                   group, job_kind[group], job_n, job_m, former_w_error(), former_k_error());
+            $error("group %0d (kind %0d, n_b %0d) N %0d M %0d: W error %g K error %g beyond tolerance",
+                   group, job_kind[group], group_b_norm[group], job_n, job_m, former_w_error(),
+                   former_k_error());
             errors++;
           end
           if (group_irc[group] != 0 && job_kind[group] != KindZero) begin
+            if (group_b_norm[group] < 0) shrink_checked++;
             if (former_noise_error() > worst_noise_error) worst_noise_error = former_noise_error();
             if (former_noise_error() > NoiseTolerance) begin
               $error("group %0d N %0d M %0d: noise term error %g beyond tolerance", group, job_n,
@@ -764,7 +767,7 @@ module tb_former
       // groups of a failed span, with a zero exponent and growth bound.
       group_irc[group]    = (irc && $urandom_range(0, 3) != 0) ? 1 : 0;
       group_b_exp[group]  = group_irc[group] ? $urandom_range(0, 16) - 8 : 0;
-      group_b_norm[group] = group_irc[group] ? $urandom_range(0, 2) : 0;
+      group_b_norm[group] = group_irc[group] ? $urandom_range(0, 10) - 6 : 0;
       bdone_cycle[group]  = 0;
       group_exponent[group] = former_make_group(
           slot_of(group), seed * 64 + group, n, m, es, kind,
@@ -864,6 +867,7 @@ module tb_former
     bdone            = '0;
     job_irc          = 1'b0;
     bdone_waits      = 0;
+    shrink_checked   = 0;
     worst_noise_error = 0.0;
     job_downlink     = 1'b0;
     overtakes        = 0;
@@ -950,6 +954,12 @@ module tb_former
              worst_noise_error, NoiseTolerance, bdone_waits);
     if (bdone_waits == 0) begin
       $error("no group waited for its slot message, so the wait was not exercised");
+      errors++;
+    end
+    $display("IRC: %0d whitened groups with a negative growth bound checked in double precision",
+             shrink_checked);
+    if (shrink_checked == 0) begin
+      $error("no whitened group with a negative growth bound was checked");
       errors++;
     end
 
