@@ -290,10 +290,10 @@ Arithmetic, section 12.3:
    noise_exp_i  = eP + c_i - 24
 
 nrm and mul are the floating values of the SINR and Demapper Arithmetic,
-section 2, and noise_w is the whitened noise level of the package
-(unsigned Q24.8). Row i carries noise_mant_i and noise_exp_i. An erased
-layer, every layer of a failed group and every layer of a group that is
-not whitened carry zero in both fields.
+section 2, and noise_w is WhitenedNoise of the package (Filter Former
+Arithmetic, section 12.1). Row i carries noise_mant_i and noise_exp_i. An
+erased layer, every layer of a failed group and every layer of a group
+that is not whitened carry zero in both fields.
 
 The noise term is formed in the stage after the row energy, beside the
 layer shift, and its multiply takes a register stage of its own. Every
