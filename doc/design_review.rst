@@ -161,7 +161,7 @@ case.
    * - 22
      - A power check on the sample power of a group's REs fails for an exact beta, because the sample power scatters by about 0.12 dB over 84 REs.
      - medium
-     - The power of a group is that of its applied precoder (interface specification, section 7.2), recovered from the written samples by least squares.
+     - The power of a group is that of its applied precoder (Matane-MIMO Interface, section 7.2), recovered from the written samples by least squares.
      - use_case_4
    * - 23
      - At alpha = 0, N = 64, M = 8 the series inverses leak about 20 dB below the signal, so the 35 dB leakage figure cannot hold in Neumann mode.
@@ -176,7 +176,7 @@ case.
    * - 25
      - No filter-ready bound was stated for auto jobs, jobs with fallback, or groups behind a retry.
      - low
-     - The interface specification, section 7.3, gives 250 cycles only for Neumann k = 2 without fallback and 1,000 cycles otherwise, with retried groups and those behind them exempt.
+     - The Matane-MIMO Interface, section 7.3, gives 250 cycles only for Neumann k = 2 without fallback and 1,000 cycles otherwise, with retried groups and those behind them exempt.
      - use_case_1, use_case_2, neumann_fallback_slot
    * - 26
      - The abort time bound assumed only a first-beat latency, so a memory that delays later beats of a burst broke it.
@@ -228,7 +228,7 @@ model and the tests were written, and are listed first.
      - Only the row of an erased layer is zero. Its column of K is formed as any other (Neumann Unit Arithmetic, section 6).
      - Neumann unit test (weak column case), model self-test, erased_gain_column
    * - 32
-     - Section 7.4 left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
+     - The Matane-MIMO Interface, section 7.4, left out the turnover of the three filter banks. At M = 10 and S = 2 a bank is held for about 495 cycles, so the interval is about 165 cycles where the section gave 160, which the run matched.s2.m10 (169.0 cycles) had shown.
      - medium
      - The bank turnover is a term of the interval (Matane-MIMO Interface, section 7.4). Its claim-to-commit time at M <= 8 is an estimate that no run measures.
      - make test-throughput
@@ -238,7 +238,7 @@ model and the tests were written, and are listed first.
      - The term is T S max(N/16, B), with B write beats per record.
      - none at N = 16 (throughput runs are at N = 64)
    * - 34
-     - Section 7.4 stated the 230,000-cycle slot bound at S = 6 and above only, while at M = 16 it holds from S = 4, and the application sets the rate from S = 5.
+     - The Matane-MIMO Interface, section 7.4, stated the 230,000-cycle slot bound at S = 6 and above only, while at M = 16 it holds from S = 4, and the application sets the rate from S = 5.
      - low
      - The statement was corrected.
      - make test-throughput (S = 4 and 6)
@@ -248,7 +248,7 @@ model and the tests were written, and are listed first.
      - None in the design, which ends such a job DEADLINE_MISS as the Matane-MIMO Interface, section 10.3, requires. The scheduler document now states the compare at the record cycle.
      - deadline_exact (deadline one cycle before the record)
    * - 36
-     - The Demapper Arithmetic listed report bytes 6 and 7 as zero, while the interface carries phi there in every mode.
+     - The SINR and Demapper Arithmetic listed report bytes 6 and 7 as zero, while the interface carries phi there in every mode.
      - low
      - The demapper document now gives phi, as the model and the design write it.
      - every top-level test (report bytes compared with the model)
@@ -355,3 +355,49 @@ the logic of the block at its release sizes.
      - low
      - Open. A one-entry output register would keep the RAM contract with one read per row. The power cost and any share in the congestion of the full-size layout were not measured (Matane-MIMO Synthesis Results, section 7.4).
      - none
+
+7. Review of Interference-Rejection Combining
+=============================================
+
+The plan of interference-rejection combining (Matane-MIMO Interface,
+section 11) was reviewed once before design work, by a reviewer with the
+requirements and the whole plan, who hunted faults in ordinary operation,
+at limits and errors, and against the budgets. The whitening algebra
+(B = R^-1 H, W = Es X B^H, K = Es X G~), the ownership of the L^-1
+buffers under abort and bus error, and the feeding of the whitening array
+were worked through without a fault. The findings are below.
+
+.. list-table:: Review of interference-rejection combining
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - The SINR logic ran unchanged with a noise level of one on the norm of the applied filter, whose input noise is R and not I. With R = N0 I and N0 = 0.01 the noise term was 100 times too large, so the SINR read about 17 dB instead of 37 dB and every LLR scale was 100 times low. With interferers the error was arbitrary.
+     - high
+     - For IRC groups the noise term is w_i R w_i^H = Es Re sum_j K_ij conj(X_ij), formed by the unit that forms K.
+     - irc_identity, and the IRC accuracy sweep of make test-accuracy
+   * - 51
+     - The factor unit had no storage of its own. A retry restarts from R + delta I, but a factorization in place in the L^-1 buffer had overwritten R. The next covariance could land only when the span before it freed its buffer, so fetch (360 cycles) and factor (2,600) exceeded the span of 2,688 cycles and the lag grew by about 370 cycles a group. A one-port buffer gives at most 16 words a cycle, so 87,000 products took over 5,400 cycles.
+     - high
+     - A kept R buffer, a working store that gives one word per product per cycle, at least 128 complex MACs, a factor target of 2,300 cycles, and the span rule stated as fetch plus factor within the span time.
+     - unit-cov (retries bit exact, L^-1 latency), irc_retry, irc_slot (job cycles with spans of 8 groups)
+   * - 52
+     - The estimate walker did not wait for a span's L^-1. At job start it issued groups 0 to 3 under the Cholesky lead before span 0's covariance arrived, so group 1's filter committed about 4,000 cycles after its last estimate beat against 1,200. A retry later in the slot did the same to the groups behind it.
+     - medium
+     - Span 0's covariance is requested before any estimate, covariance bursts go first until the next needed covariance is issued, and the estimate walker issues a group only when its span's L^-1 is ready or due within FACTOR_LEAD.
+     - irc_slot (filter ready of every group), irc_retry_gating, unit-dma
+   * - 53
+     - The rejection target read the SINR from group reports. A plain report counts N0 alone, so it shows about 28 dB where the true SINR is about 5 dB, and a correct IRC design (about 27 dB) failed the 10 dB margin.
+     - medium
+     - The reference model computes the SINR of both jobs from the applied bit-true filters and the true interference-plus-noise covariance.
+     - the IRC rejection test of make test-accuracy
+   * - 54
+     - The plan said that spans add about a tenth to the traffic of read master 1. A span's 160 beats against the 512 of its eight groups add 31%, from 19% to 25% of the port.
+     - low
+     - The figure is corrected.
+     - irc_slot (job cycles)

@@ -145,7 +145,7 @@ place of the row exponent of the Filter Former Arithmetic, section 4.3.
 
 k_ij is K_ij = Es (X_true G)_ij with 16 fraction bits. Row i carries k_ij
 for j < M and zero for j >= M. The clamp of the amount changes no result
-(Filter Former Arithmetic, section 7).
+(Filter Former Arithmetic, section 9).
 
 Row i of K is zero when layer i is erased. For an erased layer j and a
 kept layer i, k_ij is formed by the same sum and rounding as every other
@@ -194,13 +194,15 @@ Row i (0 to M - 1) of inv_row_t is filled as listed below.
    flags.failed   1 when d_i <= 16 for every i < M
    flags (other)  divergent and fallback as in the tag, retries 0, erased 0
    row, last      row index i, last = 1 on row M - 1
+   noise_mant     noise term of a whitened group (section 11), zero otherwise
+   noise_exp      noise term of a whitened group (section 11), zero otherwise
    ============== ===============================================================
 
 The row of an erased layer is still emitted. Its y, k and shift are zero
 and its w_exp is -64. Its column of k in the other rows follows section 6.
 Its k_ii = 0 makes the demapper erase the layer
-(Demapper Arithmetic, section 5.4), which sets its bit in the report's
-erased-layer mask, while flags.erased of the row stays 0. In a downlink
+(SINR and Demapper Arithmetic, section 5.4), which sets its bit in the
+report's erased-layer mask, while flags.erased of the row stays 0. In a downlink
 group the layer gets a zero precoder column, and the power of the other
 layers sets beta. Its layer norm is then zero, so the normalizer sets its
 bit of the mask (Precoder Normalizer Arithmetic, section 7).
@@ -262,10 +264,39 @@ The requirements and the figures measured by the unit testbench
    ================================================== ========== ==========
    Figure                                             Required   Measured
    ================================================== ========== ==========
-   First A row at the monitor to last output row,     70         56
+   First A row at the monitor to last output row,     70         57
    N = 64, k = 2, fixed route, one group per 64
-   First A row at the monitor to output row 7,        none       48
+   First A row at the monitor to output row 7,        none       49
    same conditions
    Interval between groups, k = 1 or 2, back to back  256        39
    Interval between groups, k = 3, back to back       256        75
    ================================================== ========== ==========
+
+11. Interference-Rejection Combining
+====================================
+
+A group whose tag.irc.irc is 1 is whitened (Filter Former Arithmetic,
+section 12.1). Its A rows already hold the whitened noise level on the
+diagonal, so the series, Y, K and the layer shift follow sections 4 to 7
+unchanged. The unit adds the noise term of each layer, formed from R_i of
+section 7 and c_i of section 5.3 exactly as in the Filter Former
+Arithmetic, section 12.3:
+
+.. code-block:: none
+
+   (mR, eR)     = nrm(R_i)                          (zero for R_i <= 0)
+   (mP, eP)     = mul( (mR, eR), nrm(noise_w) )
+   noise_mant_i = mP
+   noise_exp_i  = eP + c_i - 24
+
+nrm and mul are the floating values of the SINR and Demapper Arithmetic,
+section 2, and noise_w is WhitenedNoise of the package (Filter Former
+Arithmetic, section 12.1). Row i carries noise_mant_i and noise_exp_i. An
+erased layer, every layer of a failed group and every layer of a group
+that is not whitened carry zero in both fields.
+
+The noise term is formed in the stage after the row energy, beside the
+layer shift, and its multiply takes a register stage of its own. Every
+output row waits for that stage, for plain and whitened groups alike,
+which adds one cycle of latency and leaves the group interval unchanged.
+The figures of section 10 include it.

@@ -76,11 +76,13 @@ package mtn_pkg;
   localparam int unsigned WnormWidth = 40;
   localparam int unsigned RinvWidth = 18;
   localparam int unsigned ShiftWidth = 7;
+  // Exponent of the IRC noise term of a layer
+  localparam int unsigned NoiseExpWidth = 12;
 
   // L, K and the normalized A are fixed point with this many fraction bits
   localparam int unsigned MatFrac = 16;
 
-  // Layer shift of the inverse result (filter former arithmetic, section 4.5),
+  // Layer shift of the inverse result (Filter Former Arithmetic, section 4.5),
   // used by the former and the Neumann unit alike
   localparam int signed SHeadroom = 14;
   localparam int signed WExpMin = -64;
@@ -89,6 +91,10 @@ package mtn_pkg;
   localparam int signed AmountMax = 60;
 
   localparam logic signed [MantWidth-1:0] Sat18Max = MantWidth'((1 << (MantWidth - 1)) - 1);
+
+  // Noise level of the whitened channel in the Gram array's squared sample
+  // units, Q24.8 as the template noise (Filter Former Arithmetic, section 12)
+  localparam logic [31:0] WhitenedNoise = 32'h0040_0000;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
@@ -347,13 +353,14 @@ package mtn_pkg;
 
   // The H slot of one group of an IRC job is written, from the whitening
   // array. B = b * 2^exponent for a whitened group. norm_shift bounds the
-  // growth of the layer energy from the whitened filter to the applied one
-  // (Whitening Array Arithmetic). An unwhitened group has both zero.
+  // growth of the filter amplitude from the whitened filter to the applied
+  // one in bits, and is negative when the filter shrinks (Whitening Array
+  // Arithmetic). An unwhitened group has both zero.
   typedef struct packed {
     logic [SeqWidth-1:0]             seq;
     logic [HSlotWidth-1:0]           slot;
     logic signed [ExponentWidth-1:0] exponent;
-    logic [ExponentWidth-1:0]        norm_shift;
+    logic signed [ExponentWidth-1:0] norm_shift;
   } bdone_t;
 
   // Write beat handed to the write engine, already aligned to memory
@@ -424,7 +431,8 @@ package mtn_pkg;
 
   // Inverse result of one layer, handed to the product stage of the former.
   // Row i carries row i of Y = Es X and of K with the layer's exponent and
-  // shift, in the formats of the filter former arithmetic, section 4.
+  // shift, in the formats of the Filter Former Arithmetic, section 4, and
+  // the noise term of a whitened group (section 12).
   typedef struct packed {
     group_tag_t                 tag;
     group_flags_t               flags;
@@ -434,15 +442,19 @@ package mtn_pkg;
     row18_t                     k;
     logic [ShiftWidth-1:0]      w_exp;
     logic [LayerShiftWidth-1:0] shift;
+    logic [MantWidth-1:0]       noise_mant;
+    logic [NoiseExpWidth-1:0]   noise_exp;
   } inv_row_t;
 
   // Product stage result for the per-group SINR
   typedef struct packed {
-    group_tag_t                           tag;
-    group_flags_t                         flags;
-    logic [BankWidth-1:0]                 bank;
-    logic [MaxLayers-1:0][ShiftWidth-1:0] w_exp;
-    logic [MaxLayers-1:0][WnormWidth-1:0] w_norm;
+    group_tag_t                              tag;
+    group_flags_t                            flags;
+    logic [BankWidth-1:0]                    bank;
+    logic [MaxLayers-1:0][ShiftWidth-1:0]    w_exp;
+    logic [MaxLayers-1:0][WnormWidth-1:0]    w_norm;
+    logic [MaxLayers-1:0][MantWidth-1:0]     noise_mant;
+    logic [MaxLayers-1:0][NoiseExpWidth-1:0] noise_exp;
   } filter_info_t;
 
   // ===========================================================================
