@@ -244,7 +244,7 @@ typedef struct {
  * ------------------------------------------------------------------------- */
 
 /* Noise level of the whitened channel, template noise format */
-#define MTN_WHITENED_NOISE (1u << 18)
+#define MTN_WHITENED_NOISE (1u << 22)
 
 typedef struct {
   int       failed;
