@@ -140,7 +140,7 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t)
     }
 
     /* Row c of L^-1 */
-    x[c][c].re = mtn_rnd(rr, 7);
+    x[c][c].re = mtn_rnd(rr, 6);
     x[c][c].im = 0;
     for (j = 0; j < c; j++) {
       int64_t t_re = 0, t_im = 0, n_re, n_im;
@@ -199,7 +199,7 @@ static void factor_span(const mtn_job_t *job, const normalized_t *cov, mtn_cov_f
       }
     }
     v = (cov->e_r + cov->p - cov->o) / 2 + t;
-    factor->exponent = top - 18 - v;
+    factor->exponent = top - 19 - v;
     return;
   }
   memset(factor->linv, 0, sizeof(factor->linv));
