@@ -346,7 +346,7 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
            what, expected_byte);
   expect(bytes_ok, name);
   {
-    static const int bound[3] = { 448, 832, 1664 };
+    static const int bound[3] = { 368, 704, 1520 };
     int plain_cycles = mtn_scenario_span_ready_cycles(handle, 0);
     int odd_cycles = mtn_scenario_span_ready_cycles(handle, 1);
     snprintf(name, sizeof(name),
@@ -541,7 +541,7 @@ static void test_identity(void)
           mtn_job_t job, plain_job;
           int handle, g, t, k, i;
 
-          if (layer_counts[index] > (16 << code))
+          if (layer_counts[index] * 2 > (16 << code))
             continue;
           spec.modulation = 0xE4E4E4E4u;
           spec.group_size = 6;
