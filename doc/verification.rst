@@ -748,6 +748,86 @@ test-accuracy also runs alone. Their parts are listed below.
                          within 0.1 dB and user gains within 0.1 dB
    ===================== =============================================================
 
+7.1 Interference-Rejection Combining
+------------------------------------
+
+The IRC tests build their jobs with the model's scenario builder. It adds
+up to four interferers to the samples, at INR of 20, 15, 10 and 5 dB, each
+on a Rayleigh channel of its own, and writes the covariance of every span
+in the layout of the Matane-MIMO Interface, section 11.3. The covariance
+is estimated from the DMRS residuals of the span with diagonal loading, or
+is the true interference-plus-noise covariance, or N0 I from the
+template's noise field. On the odd spans it can instead be built to need
+one retry, to need two retries or to fail every attempt. The bit-true path
+runs the covariance factor, the whitening array and the former chain as
+their arithmetic documents give them. The double path whitens with the
+same span covariance and the loading of the attempt that succeeded. The
+parts of the IRC tests are listed below.
+
+.. table:: IRC tests of the reference model
+
+   ===================== =============================================================
+   Part                  Checks
+   ===================== =============================================================
+   double path           five IRC jobs (N 16 to 64, M 2 to 16, zero to four
+   (test_double.py)      interferers, estimated, true and N0 I covariances, three
+                         routes). The covariance read back from memory matches the
+                         true one or N0 I within 0.75 LSB, and X, K, W and the SINR
+                         against the true covariance match NumPy within 10^-9
+   fields and samples    a downlink IRC job, span_length 0 or 17 and an unaligned
+   (mtn_irc_test.c)      covariance_base or span_stride are refused. With
+                         irc_enable clear, word 8 and descriptor words 9 and 10
+                         change no output byte, and irc_enable alone changes no
+                         sample or estimate. A build without interferers has the
+                         plain build's samples
+   covariance            span rows at the addresses of the layout. At N 16, 32 and
+                         64, L^-1 R L^-H lies within 1/16 of I without retry.
+                         Ignored covariance bits change no output, and a used bit
+                         does
+   job                   every group whitened, report byte 48 reads 1, no flag 6
+                         or 7, and a changed byte 48 is found by the image check
+   retries and failure   one retry, two retries and failure on the odd spans give
+                         byte 48 of 0x03, 0x05 and 0x0C, flags 6 and 7 and the
+                         restart and fallback counts. A retried span's L^-1 whitens
+                         its loaded covariance within 1/16 of I, its ready time
+                         lies between that of a span without retry and F(N) per
+                         attempt, and the groups of a failed span equal the plain
+                         job's bit for bit
+   ===================== =============================================================
+
+The figures below are printed as MEASURE lines. A case outside its bound
+prints its own FAIL line, and the test fails.
+
+.. table:: IRC figures of the reference model
+
+   ================================= ============================================ ==========
+   Name                              Measured over                                Bound
+   ================================= ============================================ ==========
+   irc_sinr_worst_db                 mean layer SINR, bit-true against the double at most
+                                     IRC path, five routes, N of 16, 32 and 64,   0.2 dB
+                                     M of 2 to 16 with N/M >= 2, one, two or
+                                     four interferers, SNR 0, 15 and 30 dB,
+                                     estimated covariance (series routes over the
+                                     groups with phi below 1)
+   irc_rejection_margin_db           mean SINR of the applied bit-true filters    at least
+                                     against the true covariance, IRC less plain  10 dB
+                                     MMSE, N 64, M 4, two interferers at 20 dB,
+                                     SNR 10 dB, 48 groups
+   irc_identity_llr_excess           largest abs(LLR_irc - LLR_plain) less        at most 0
+                                     2 + abs(LLR_plain) / 32, R = N0 I, five
+                                     routes, every N with M of 1 to 16 and
+                                     N/M >= 2, SNR 10 and 30 dB
+   irc_identity_sinr_db              reported SINR where the plain SINR is above  at most
+                                     0 dB, same jobs                              0.1 dB
+   irc_identity_mode_mask_mismatches groups whose mode or erased-layer mask       0
+                                     differs, same jobs
+   ================================= ============================================ ==========
+
+The bounds are the targets of the Matane-MIMO Interface, sections 11.1 and
+11.7. The rejection figure cannot be read from the block's reports, so it
+is taken from the model's applied filters, which the bit-exact LLR
+comparison ties to the block.
+
 8. Running
 ==========
 
