@@ -22,32 +22,34 @@ module mtn_cov_lane
     input  logic      [NormShiftWidth-1:0] norm_shift_i,
     input  logic      [InitShiftWidth-1:0] init_shift_i,
     input  logic      [     LoadWidth-1:0] load_i,
-    // Term pipeline, of which stages 1, 4 and 5 need the step
+    // Term pipeline, of which stages 1, 4, 5 and 6 need the step
     /* verilator lint_off UNUSEDSIGNAL */
     input  issue_t                         st1_i,
     input  issue_t                         st4_i,
     input  issue_t                         st5_i,
+    input  issue_t                         st6_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           st2_valid_i,
     input  logic                           st3_valid_i,
-    input  logic                           st6_valid_i,
-    input  logic                           st6_first_i,
-    input  logic                           st6_last_i,
-    input  cplx18_t                        even_i,
-    input  cplx18_t                        odd_i,
+    input  logic                           st7_valid_i,
+    input  logic                           st7_first_i,
+    input  logic                           st7_last_i,
+    input  cplx24_t                        even_i,
+    input  cplx24_t                        odd_i,
     input  cplx18_t                        bcast0_i,
     input  cplx18_t                        bcast1_i,
-    output cplx_acc_t                      hold_o,
+    output cplx_sum_t                      hold_o,
     // Scaling
     input  logic      [     StepWidth-1:0] scale_step_i,
     input  logic                           shift_en_i,
     input  logic                           m_en_i,
     input  logic                           prod_en_i,
+    input  logic                           combine_en_i,
     input  logic                           out_en_i,
     input  logic                           write_i,
     input  logic      [RootShiftWidth-1:0] root_shift_i,
     input  logic      [     RinvWidth-1:0] rsqrt_i,
-    output cplx18_t                        out_o,
+    output cplx24_t                        out_o,
     // Normalization and copy-out
     input  logic                           norm_clear_i,
     output logic      [    ValueWidth-1:0] value_o,
@@ -61,21 +63,45 @@ module mtn_cov_lane
 
   localparam int unsigned ProductsPerMac = 4;
   localparam int unsigned Macs = 2;
-  localparam int unsigned ScaledWidth = ProductWidth + 1;
+  localparam int unsigned ScaledHighWidth = MantWidth + RinvWidth + 1;
+  localparam int unsigned ScaledLowWidth = LowWidth + RinvWidth;
+  localparam int unsigned ScaledWidth = WideWidth + RinvWidth;
   localparam int unsigned RawWidth = SampleWidth + 16;
   localparam int unsigned LoadedWidth = LoadWidth + 1;
-  localparam int unsigned MagWidth = MantWidth;
-  localparam int unsigned PassWidth = MantWidth + 7;
+  localparam int unsigned MagWidth = WideWidth;
+  localparam int PassShift = 2;
+  localparam int unsigned PassWidth = WideWidth + PassShift + 1;
   localparam int unsigned ShiftWideWidth = 8;
   localparam logic signed [MantWidth-1:0] MantMax = MantWidth'(131071);
   localparam logic signed [MantWidth-1:0] MantMin = -MantWidth'(131072);
+  localparam logic signed [SumWidth-1:0] NarrowMax = SumWidth'(131071);
+  localparam logic signed [SumWidth-1:0] NarrowMin = -SumWidth'(131072);
+  localparam logic signed [SumWidth-1:0] WideMax = SumWidth'(8388607);
+  localparam logic signed [SumWidth-1:0] WideMin = -SumWidth'(8388608);
+  localparam logic signed [PassWidth-1:0] LinvMax = PassWidth'(131071);
   localparam logic [StepWidth-1:0] Lane = StepWidth'(Index);
 
-  function automatic logic signed [MantWidth-1:0] sat_wide(logic signed [AccWidth-1:0] value);
-    if (value > AccWidth'(MantMax)) begin
-      return MantMax;
-    end else if (value < AccWidth'(MantMin)) begin
-      return MantMin;
+  // sat18 for entries of L, sat24 for entries of L^-1
+  function automatic logic signed [WideWidth-1:0] limit(logic signed [SumWidth-1:0] value,
+                                                        logic narrow);
+    logic signed [SumWidth-1:0] high;
+    logic signed [SumWidth-1:0] low;
+    high = narrow ? NarrowMax : WideMax;
+    low  = narrow ? NarrowMin : WideMin;
+    if (value > high) begin
+      return WideWidth'(high);
+    end else if (value < low) begin
+      return WideWidth'(low);
+    end
+    return WideWidth'(value);
+  endfunction
+
+  // Output parts stop at 2^17 - 1 on both sides
+  function automatic logic signed [MantWidth-1:0] limit_linv(logic signed [PassWidth-1:0] value);
+    if (value > LinvMax) begin
+      return MantWidth'(LinvMax);
+    end else if (value < -LinvMax) begin
+      return MantWidth'(-LinvMax);
     end
     return MantWidth'(value);
   endfunction
@@ -89,9 +115,9 @@ module mtn_cov_lane
     return MantWidth'(value);
   endfunction
 
-  function automatic logic [MagWidth-1:0] magnitude(logic signed [MantWidth-1:0] value);
-    logic signed [MantWidth:0] wide;
-    wide = (MantWidth + 1)'(value);
+  function automatic logic [MagWidth-1:0] magnitude(logic signed [WideWidth-1:0] value);
+    logic signed [WideWidth:0] wide;
+    wide = (WideWidth + 1)'(value);
     return MagWidth'((wide < 0) ? -wide : wide);
   endfunction
 
@@ -112,13 +138,14 @@ module mtn_cov_lane
   // ===========================================================================
 
   // A lane left of the step holds L^-1 from word Index on, and L before it
-  logic    [StepWidth-1:0] term0;
-  logic    [StepWidth-1:0] term1;
-  logic                    own0;
-  logic                    own1;
-  cplx18_t                 own_q   [Macs];
-  cplx18_t                 opnd_a_q[Macs];
-  cplx18_t                 opnd_b_q[Macs];
+  logic      [StepWidth-1:0] term0;
+  logic      [StepWidth-1:0] term1;
+  logic                      own0;
+  logic                      own1;
+  cplx24_t                   own_q   [Macs];
+  cplx18_t                   high_q  [Macs];
+  cplx_low_t                 low_q   [Macs];
+  cplx18_t                   opnd_b_q[Macs];
 
   assign term0 = {st1_i.term[StepWidth-2:0], 1'b0};
   assign term1 = {st1_i.term[StepWidth-2:0], 1'b1};
@@ -131,8 +158,12 @@ module mtn_cov_lane
       own_q[1] <= own1 ? odd_i : '0;
     end
     if (st2_valid_i) begin
-      opnd_a_q[0] <= own_q[0];
-      opnd_a_q[1] <= own_q[1];
+      for (int m = 0; m < Macs; m++) begin
+        high_q[m].i <= MantWidth'(own_q[m].i >>> LowWidth);
+        high_q[m].q <= MantWidth'(own_q[m].q >>> LowWidth);
+        low_q[m].i  <= own_q[m].i[LowWidth-1:0];
+        low_q[m].q  <= own_q[m].q[LowWidth-1:0];
+      end
       opnd_b_q[0] <= bcast0_i;
       opnd_b_q[1] <= bcast1_i;
     end
@@ -142,10 +173,14 @@ module mtn_cov_lane
   // Products and term sum
   // ===========================================================================
 
-  logic signed [ProductWidth-1:0] prod_q     [Macs] [ProductsPerMac];
-  cplx_term_t                     pair_q     [Macs];
-  cplx_term_t                     term_sum_q;
-  logic                           conjugate;
+  logic signed [HighProductWidth-1:0] high_prod_q [Macs] [ProductsPerMac];
+  logic signed [ LowProductWidth-1:0] low_prod_q  [Macs] [ProductsPerMac];
+  high_pair_t                         high_pair_q [Macs];
+  low_pair_t                          low_pair_q  [Macs];
+  high_term_t                         high_term_q;
+  low_term_t                          low_term_q;
+  cplx_term_t                         term_sum_q;
+  logic                               conjugate;
 
   // Rows of L take own * conj(L_ck), columns of L^-1 take L_ck * own
   assign conjugate = (Lane >= st4_i.step);
@@ -153,24 +188,38 @@ module mtn_cov_lane
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < Macs; m++) begin
       if (st3_valid_i) begin
-        prod_q[m][0] <= opnd_a_q[m].i * opnd_b_q[m].i;
-        prod_q[m][1] <= opnd_a_q[m].q * opnd_b_q[m].q;
-        prod_q[m][2] <= opnd_a_q[m].q * opnd_b_q[m].i;
-        prod_q[m][3] <= opnd_a_q[m].i * opnd_b_q[m].q;
+        high_prod_q[m][0] <= high_q[m].i * opnd_b_q[m].i;
+        high_prod_q[m][1] <= high_q[m].q * opnd_b_q[m].q;
+        high_prod_q[m][2] <= high_q[m].q * opnd_b_q[m].i;
+        high_prod_q[m][3] <= high_q[m].i * opnd_b_q[m].q;
+        low_prod_q[m][0]  <= $signed({1'b0, low_q[m].i}) * opnd_b_q[m].i;
+        low_prod_q[m][1]  <= $signed({1'b0, low_q[m].q}) * opnd_b_q[m].q;
+        low_prod_q[m][2]  <= $signed({1'b0, low_q[m].q}) * opnd_b_q[m].i;
+        low_prod_q[m][3]  <= $signed({1'b0, low_q[m].i}) * opnd_b_q[m].q;
       end
       if (st4_i.valid) begin
         if (conjugate) begin
-          pair_q[m].i <= TermWidth'(prod_q[m][0]) + TermWidth'(prod_q[m][1]);
-          pair_q[m].q <= TermWidth'(prod_q[m][2]) - TermWidth'(prod_q[m][3]);
+          high_pair_q[m].i <= HighPairWidth'(high_prod_q[m][0]) + HighPairWidth'(high_prod_q[m][1]);
+          high_pair_q[m].q <= HighPairWidth'(high_prod_q[m][2]) - HighPairWidth'(high_prod_q[m][3]);
+          low_pair_q[m].i <= LowPairWidth'(low_prod_q[m][0]) + LowPairWidth'(low_prod_q[m][1]);
+          low_pair_q[m].q <= LowPairWidth'(low_prod_q[m][2]) - LowPairWidth'(low_prod_q[m][3]);
         end else begin
-          pair_q[m].i <= TermWidth'(prod_q[m][0]) - TermWidth'(prod_q[m][1]);
-          pair_q[m].q <= TermWidth'(prod_q[m][2]) + TermWidth'(prod_q[m][3]);
+          high_pair_q[m].i <= HighPairWidth'(high_prod_q[m][0]) - HighPairWidth'(high_prod_q[m][1]);
+          high_pair_q[m].q <= HighPairWidth'(high_prod_q[m][2]) + HighPairWidth'(high_prod_q[m][3]);
+          low_pair_q[m].i <= LowPairWidth'(low_prod_q[m][0]) - LowPairWidth'(low_prod_q[m][1]);
+          low_pair_q[m].q <= LowPairWidth'(low_prod_q[m][2]) + LowPairWidth'(low_prod_q[m][3]);
         end
       end
     end
     if (st5_i.valid) begin
-      term_sum_q.i <= pair_q[0].i + pair_q[1].i;
-      term_sum_q.q <= pair_q[0].q + pair_q[1].q;
+      high_term_q.i <= HighTermWidth'(high_pair_q[0].i) + HighTermWidth'(high_pair_q[1].i);
+      high_term_q.q <= HighTermWidth'(high_pair_q[0].q) + HighTermWidth'(high_pair_q[1].q);
+      low_term_q.i  <= LowTermWidth'(low_pair_q[0].i) + LowTermWidth'(low_pair_q[1].i);
+      low_term_q.q  <= LowTermWidth'(low_pair_q[0].q) + LowTermWidth'(low_pair_q[1].q);
+    end
+    if (st6_i.valid) begin
+      term_sum_q.i <= (TermWidth'(high_term_q.i) <<< LowWidth) + TermWidth'(low_term_q.i);
+      term_sum_q.q <= (TermWidth'(high_term_q.q) <<< LowWidth) + TermWidth'(low_term_q.q);
     end
   end
 
@@ -178,37 +227,37 @@ module mtn_cov_lane
   // Initial sums
   // ===========================================================================
 
-  // The first pair of a step reads the window at stage 4 and forms the
-  // initial sum at stage 5, both in step with the pipeline
+  // The first pair of a step reads the window at stage 5 and forms the
+  // initial sum at stage 6, both in step with the pipeline
   cplx16_t                       word;
   logic signed [   RawWidth-1:0] raw_i;
   logic signed [   RawWidth-1:0] raw_q;
   cplx18_t                       r_q;
-  logic                          diag4;
   logic                          diag5;
+  logic                          diag6;
   logic signed [LoadedWidth-1:0] loaded;
-  cplx_acc_t                     init_q;
+  cplx_sum_t                     init_q;
 
-  assign word  = window_q[st4_i.step[WindowWidth-1:0]];
-  assign diag4 = (Lane == st4_i.step);
+  assign word  = window_q[st5_i.step[WindowWidth-1:0]];
   assign diag5 = (Lane == st5_i.step);
+  assign diag6 = (Lane == st6_i.step);
   assign raw_i = RawWidth'(word.i) <<< norm_shift_i;
   assign raw_q = RawWidth'(word.q) <<< norm_shift_i;
 
   always_ff @(posedge clk_i) begin
-    if (st4_i.valid && st4_i.first) begin
+    if (st5_i.valid && st5_i.first) begin
       r_q.i <= sat_raw(raw_i);
-      r_q.q <= diag4 ? '0 : sat_raw(raw_q);
+      r_q.q <= diag5 ? '0 : sat_raw(raw_q);
     end
   end
 
-  assign loaded = LoadedWidth'(r_q.i) + (diag5 ? LoadedWidth'({1'b0, load_i}) : '0);
+  assign loaded = LoadedWidth'(r_q.i) + (diag6 ? LoadedWidth'({1'b0, load_i}) : '0);
 
   always_ff @(posedge clk_i) begin
-    if (st5_i.valid && st5_i.first) begin
-      if (active_i && (Lane >= st5_i.step)) begin
-        init_q.i <= AccWidth'(loaded) <<< init_shift_i;
-        init_q.q <= AccWidth'(r_q.q) <<< init_shift_i;
+    if (st6_i.valid && st6_i.first) begin
+      if (active_i && (Lane >= st6_i.step)) begin
+        init_q.i <= SumWidth'(loaded) <<< init_shift_i;
+        init_q.q <= SumWidth'(r_q.q) <<< init_shift_i;
       end else begin
         init_q <= '0;
       end
@@ -219,18 +268,18 @@ module mtn_cov_lane
   // Column sums
   // ===========================================================================
 
-  cplx_acc_t acc_q;
-  cplx_acc_t hold_q;
-  cplx_acc_t base;
-  cplx_acc_t sum;
+  cplx_sum_t acc_q;
+  cplx_sum_t hold_q;
+  cplx_sum_t base;
+  cplx_sum_t sum;
 
-  assign base  = st6_first_i ? init_q : acc_q;
-  assign sum.i = base.i - AccWidth'(term_sum_q.i);
-  assign sum.q = base.q - AccWidth'(term_sum_q.q);
+  assign base  = st7_first_i ? init_q : acc_q;
+  assign sum.i = base.i - SumWidth'(term_sum_q.i);
+  assign sum.q = base.q - SumWidth'(term_sum_q.q);
 
   always_ff @(posedge clk_i) begin
-    if (st6_valid_i) begin
-      if (st6_last_i) begin
+    if (st7_valid_i) begin
+      if (st7_last_i) begin
         hold_q <= sum;
       end else begin
         acc_q <= sum;
@@ -244,26 +293,36 @@ module mtn_cov_lane
   // Scaling
   // ===========================================================================
 
-  // m = sat18(rnd(sum, 9 + k)), then sat18(rnd(m * rr, 16))
-  cplx_acc_t                        shifted_q;
-  cplx18_t                          m_q;
-  logic signed [   ScaledWidth-1:0] scaled_i_q;
-  logic signed [   ScaledWidth-1:0] scaled_q_q;
-  cplx18_t                          out_q;
-  logic        [RootShiftWidth-1:0] column_shift_q;
-  logic        [      MagWidth-1:0] mag_q;
-  logic signed [   ScaledWidth-1:0] rounded_i;
-  logic signed [   ScaledWidth-1:0] rounded_q;
-  logic        [     RinvWidth-1:0] diag_entry;
-  logic                             scale_diag;
-  logic                             scale_left;
+  // m = sat(rnd(sum, 9 + k)), then sat(rnd(m * rr, 16)), at 18 bits for L
+  // and 24 bits for L^-1. The product m * rr is formed from m's high 18 bits
+  // and its low 6 bits and added in the combine stage.
+  cplx_sum_t                         shifted_q;
+  cplx24_t                           m_q;
+  logic signed [ScaledHighWidth-1:0] scaled_high_i_q;
+  logic signed [ScaledHighWidth-1:0] scaled_high_q_q;
+  logic signed [ ScaledLowWidth-1:0] scaled_low_i_q;
+  logic signed [ ScaledLowWidth-1:0] scaled_low_q_q;
+  logic signed [    ScaledWidth-1:0] scaled_i_q;
+  logic signed [    ScaledWidth-1:0] scaled_q_q;
+  cplx24_t                           out_q;
+  logic        [ RootShiftWidth-1:0] column_shift_q;
+  logic        [       MagWidth-1:0] mag_q;
+  logic signed [    ScaledWidth-1:0] rounded_i;
+  logic signed [    ScaledWidth-1:0] rounded_q;
+  logic signed [        RinvWidth:0] rsqrt_signed;
+  logic        [      RinvWidth-1:0] diag_entry;
+  logic                              scale_diag;
+  logic                              scale_left;
+  logic                              scale_narrow;
 
   assign scale_diag = (Lane == scale_step_i);
   assign scale_left = (Lane <= scale_step_i);
+  assign scale_narrow = (Lane >= scale_step_i);
+  assign rsqrt_signed = $signed({1'b0, rsqrt_i});
   assign rounded_i = (scaled_i_q + ScaledWidth'(1 << 15)) >>> 16;
   assign rounded_q = (scaled_q_q + ScaledWidth'(1 << 15)) >>> 16;
-  assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_i) + (RinvWidth + 1)'(1 << (ColumnHeadroom - 1)))
-                                 >> ColumnHeadroom);
+  assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_i) + (RinvWidth + 1)'(1 << (DiagShift - 1)))
+                                 >> DiagShift);
 
   always_ff @(posedge clk_i) begin
     if (shift_en_i) begin
@@ -271,22 +330,28 @@ module mtn_cov_lane
       shifted_q.q <= hold_q.q >>> ({1'b0, root_shift_i} + 5'd8);
     end
     if (m_en_i) begin
-      m_q.i <= sat_wide((shifted_q.i + AccWidth'(1)) >>> 1);
-      m_q.q <= sat_wide((shifted_q.q + AccWidth'(1)) >>> 1);
+      m_q.i <= limit((shifted_q.i + SumWidth'(1)) >>> 1, scale_narrow);
+      m_q.q <= limit((shifted_q.q + SumWidth'(1)) >>> 1, scale_narrow);
     end
     if (prod_en_i) begin
-      scaled_i_q <= m_q.i * $signed({1'b0, rsqrt_i});
-      scaled_q_q <= m_q.q * $signed({1'b0, rsqrt_i});
+      scaled_high_i_q <= MantWidth'(m_q.i >>> LowWidth) * rsqrt_signed;
+      scaled_high_q_q <= MantWidth'(m_q.q >>> LowWidth) * rsqrt_signed;
+      scaled_low_i_q  <= $signed({1'b0, m_q.i[LowWidth-1:0]}) * rsqrt_signed;
+      scaled_low_q_q  <= $signed({1'b0, m_q.q[LowWidth-1:0]}) * rsqrt_signed;
+    end
+    if (combine_en_i) begin
+      scaled_i_q <= (ScaledWidth'(scaled_high_i_q) <<< LowWidth) + ScaledWidth'(scaled_low_i_q);
+      scaled_q_q <= (ScaledWidth'(scaled_high_q_q) <<< LowWidth) + ScaledWidth'(scaled_low_q_q);
     end
     if (out_en_i) begin
       if (!active_i) begin
         out_q <= '0;
       end else if (scale_diag) begin
-        out_q.i <= MantWidth'(diag_entry);
+        out_q.i <= WideWidth'(diag_entry);
         out_q.q <= '0;
       end else begin
-        out_q.i <= sat_wide(AccWidth'(rounded_i));
-        out_q.q <= sat_wide(AccWidth'(rounded_q));
+        out_q.i <= limit(SumWidth'(rounded_i), scale_narrow);
+        out_q.q <= limit(SumWidth'(rounded_q), scale_narrow);
       end
     end
   end
@@ -317,7 +382,7 @@ module mtn_cov_lane
 
   logic        [     MsbWidth-1:0] mag_msb;
   logic signed [OutShiftWidth-1:0] out_shift_q;
-  cplx18_t                         pass_word;
+  cplx24_t                         pass_word;
   logic signed [    PassWidth-1:0] pass_i_wide;
   logic signed [    PassWidth-1:0] pass_q_wide;
   logic        [  OutShiftWidth:0] pass_shift;
@@ -342,19 +407,19 @@ module mtn_cov_lane
     end
   end
 
-  // rnd(x, s) for s in [-6, 7] as one rounding shift of x * 2^7
+  // rnd(x, s) for s in [-1, 13] as one rounding shift of x * 2^2
   assign pass_word = pass_odd_i ? odd_i : even_i;
-  assign pass_shift = (OutShiftWidth + 1)'(out_shift_q + OutShiftWidth'(7));
-  assign pass_i_wide = ((PassWidth'(pass_word.i) <<< 7) +
+  assign pass_shift = (OutShiftWidth + 1)'(out_shift_q + OutShiftWidth'(PassShift));
+  assign pass_i_wide = ((PassWidth'(pass_word.i) <<< PassShift) +
                         (PassWidth'(1) <<< (pass_shift - 1'b1))) >>> pass_shift;
-  assign pass_q_wide = ((PassWidth'(pass_word.q) <<< 7) +
+  assign pass_q_wide = ((PassWidth'(pass_word.q) <<< PassShift) +
                         (PassWidth'(1) <<< (pass_shift - 1'b1))) >>> pass_shift;
 
   always_ff @(posedge clk_i) begin
     if (pass_i) begin
       if (active_i && (Lane <= pass_row_i)) begin
-        linv_q.i <= MantWidth'(pass_i_wide);
-        linv_q.q <= MantWidth'(pass_q_wide);
+        linv_q.i <= limit_linv(pass_i_wide);
+        linv_q.q <= limit_linv(pass_q_wide);
       end else begin
         linv_q <= '0;
       end
@@ -369,12 +434,14 @@ module mtn_cov_lane
 
   `MTN_ASSERT(
       lane_column_range,
-      shift_load_i |-> (!active_i || ((mag_msb >= MsbWidth'(10)) && (column_shift_q >= RootShiftWidth'(2)))))
+      shift_load_i |-> (!active_i || ((mag_msb >= MsbWidth'(15)) && (column_shift_q >= RootShiftWidth'(2)))))
   `MTN_ASSERT(
       lane_out_shift_range,
-      pass_i |-> (!active_i || ((out_shift_q >= -OutShiftWidth'(6)) && (out_shift_q <= OutShiftWidth'(7)))))
+      pass_i |-> (!active_i || ((out_shift_q >= -OutShiftWidth'(1)) && (out_shift_q <= OutShiftWidth'(13)))))
   `MTN_ASSERT(
       lane_linv_fits,
-      pass_i |-> (!active_i || (Lane > pass_row_i) || ((pass_i_wide < PassWidth'(131072)) && (pass_i_wide > -PassWidth'(131072)) && (pass_q_wide < PassWidth'(131072)) && (pass_q_wide > -PassWidth'(131072)))))
+      pass_i |-> (!active_i || (Lane > pass_row_i) || ((pass_i_wide <= PassWidth'(131072)) && (pass_i_wide >= -PassWidth'(131072)) && (pass_q_wide <= PassWidth'(131072)) && (pass_q_wide >= -PassWidth'(131072)))))
+  `MTN_ASSERT(lane_diag_entry,
+              (out_en_i && active_i && scale_diag) |-> (diag_entry[RinvWidth-1:15] != '0))
 
 endmodule

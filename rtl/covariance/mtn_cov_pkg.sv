@@ -15,19 +15,33 @@ package mtn_cov_pkg;
   localparam int unsigned LoadWidth = 26;
   localparam int unsigned NormShiftWidth = 5;
   localparam int unsigned InitShiftWidth = 5;
-  localparam int unsigned TermWidth = 2 * MantWidth + 2;
-  localparam int unsigned ColumnHeadroom = 6;
-  localparam int unsigned ValueWidth = 4;
+  localparam int unsigned ValueWidth = 5;
   localparam int unsigned OutShiftWidth = 5;
   localparam int unsigned ExpWideWidth = 10;
 
-  // Issue to column sum, the root units and the scaling, in cycles
-  localparam int unsigned SumStages = 7;
+  // Working word of L^-1, whose diagonal is the inverse root shifted by one
+  localparam int unsigned WideWidth = 24;
+  localparam int unsigned LowWidth = WideWidth - MantWidth;
+  localparam int unsigned DiagShift = 1;
+
+  // Products of a 24-bit own entry are formed from a signed high and an
+  // unsigned low partial product
+  localparam int unsigned HighProductWidth = 2 * MantWidth;
+  localparam int unsigned LowProductWidth = MantWidth + LowWidth;
+  localparam int unsigned HighPairWidth = HighProductWidth + 1;
+  localparam int unsigned LowPairWidth = LowProductWidth + 1;
+  localparam int unsigned HighTermWidth = HighPairWidth + 1;
+  localparam int unsigned LowTermWidth = LowPairWidth + 1;
+  localparam int unsigned TermWidth = HighProductWidth + LowWidth + 2;
+  localparam int unsigned SumWidth = 48;
+
+  // Issue to column sum, in cycles
+  localparam int unsigned SumStages = 8;
 
   // Attempt bound F(N) of factor_remaining_o
-  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd368;
-  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd704;
-  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1520;
+  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd400;
+  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd768;
+  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1604;
 
   // One issued pair of terms, k = 2 * pair and 2 * pair + 1 of step
   typedef struct packed {
@@ -41,8 +55,43 @@ package mtn_cov_pkg;
   } issue_t;
 
   typedef struct packed {
+    logic signed [WideWidth-1:0] q;
+    logic signed [WideWidth-1:0] i;
+  } cplx24_t;
+
+  typedef struct packed {
+    logic [LowWidth-1:0] q;
+    logic [LowWidth-1:0] i;
+  } cplx_low_t;
+
+  typedef struct packed {
+    logic signed [HighPairWidth-1:0] q;
+    logic signed [HighPairWidth-1:0] i;
+  } high_pair_t;
+
+  typedef struct packed {
+    logic signed [LowPairWidth-1:0] q;
+    logic signed [LowPairWidth-1:0] i;
+  } low_pair_t;
+
+  typedef struct packed {
+    logic signed [HighTermWidth-1:0] q;
+    logic signed [HighTermWidth-1:0] i;
+  } high_term_t;
+
+  typedef struct packed {
+    logic signed [LowTermWidth-1:0] q;
+    logic signed [LowTermWidth-1:0] i;
+  } low_term_t;
+
+  typedef struct packed {
     logic signed [TermWidth-1:0] q;
     logic signed [TermWidth-1:0] i;
   } cplx_term_t;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] q;
+    logic signed [SumWidth-1:0] i;
+  } cplx_sum_t;
 
 endpackage

@@ -20,13 +20,13 @@ module mtn_cov_store
     input  logic    [AddrWidth-1:0] read_addr_i,
     input  logic                    write_i,
     input  logic    [StepWidth-1:0] write_word_i,
-    input  cplx18_t [     MaxN-1:0] write_data_i,
+    input  cplx24_t [     MaxN-1:0] write_data_i,
     input  logic                    bcast_i,
     input  logic    [StepWidth-1:0] bcast_step_i,
     input  logic                    bcast_term0_i,
     input  logic                    bcast_term1_i,
-    output cplx18_t [     MaxN-1:0] even_o,
-    output cplx18_t [     MaxN-1:0] odd_o,
+    output cplx24_t [     MaxN-1:0] even_o,
+    output cplx24_t [     MaxN-1:0] odd_o,
     output cplx18_t                 bcast0_o,
     output cplx18_t                 bcast1_o
 );
@@ -41,7 +41,7 @@ module mtn_cov_store
   assign write_addr = AddrWidth'(write_word_i >> 1);
 
   mtn_ram_1r1w #(
-      .Width($bits(cplx18_t) * MaxN),
+      .Width($bits(cplx24_t) * MaxN),
       .Depth(Depth)
   ) u_even (
       .clk_i       (clk_i),
@@ -55,7 +55,7 @@ module mtn_cov_store
   );
 
   mtn_ram_1r1w #(
-      .Width($bits(cplx18_t) * MaxN),
+      .Width($bits(cplx24_t) * MaxN),
       .Depth(Depth)
   ) u_odd (
       .clk_i       (clk_i),
@@ -68,14 +68,22 @@ module mtn_cov_store
       .read_data_o (odd_o)
   );
 
-  // The broadcast entry L_ck is lane c's own entry of the same word
+  // The broadcast entry L_ck is lane c's own entry of the same word, an
+  // entry of L that fits 18 bits
+  cplx24_t bcast0_word;
+  cplx24_t bcast1_word;
   cplx18_t bcast0_q;
   cplx18_t bcast1_q;
 
+  assign bcast0_word = even_o[LaneWidth'(bcast_step_i)];
+  assign bcast1_word = odd_o[LaneWidth'(bcast_step_i)];
+
   always_ff @(posedge clk_i) begin
     if (bcast_i) begin
-      bcast0_q <= bcast_term0_i ? even_o[LaneWidth'(bcast_step_i)] : '0;
-      bcast1_q <= bcast_term1_i ? odd_o[LaneWidth'(bcast_step_i)] : '0;
+      bcast0_q.i <= bcast_term0_i ? MantWidth'(bcast0_word.i) : '0;
+      bcast0_q.q <= bcast_term0_i ? MantWidth'(bcast0_word.q) : '0;
+      bcast1_q.i <= bcast_term1_i ? MantWidth'(bcast1_word.i) : '0;
+      bcast1_q.q <= bcast_term1_i ? MantWidth'(bcast1_word.q) : '0;
     end
   end
 
@@ -89,5 +97,11 @@ module mtn_cov_store
   `MTN_ASSERT(store_step_fits, bcast_i |-> (32'(bcast_step_i) < MaxN))
   `MTN_ASSERT(store_write_fits, write_i |-> (32'(write_word_i) < MaxN))
   `MTN_ASSERT_KNOWN(store_write_known, write_i)
+  `MTN_ASSERT(
+      store_bcast0_narrow,
+      (bcast_i && bcast_term0_i) |-> ((bcast0_word.i == WideWidth'(MantWidth'(bcast0_word.i))) && (bcast0_word.q == WideWidth'(MantWidth'(bcast0_word.q)))))
+  `MTN_ASSERT(
+      store_bcast1_narrow,
+      (bcast_i && bcast_term1_i) |-> ((bcast1_word.i == WideWidth'(MantWidth'(bcast1_word.i))) && (bcast1_word.q == WideWidth'(MantWidth'(bcast1_word.q)))))
 
 endmodule

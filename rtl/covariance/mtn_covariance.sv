@@ -186,9 +186,9 @@ module mtn_covariance
   end
 
   // The next 16 covariance columns load once the last step of the current 16
-  // has read its window, at stage 4 of its first pair
-  assign refill = st_q[4].valid && st_q[4].first && (st_q[4].step[WindowWidth-1:0] == '1) &&
-                  (st_q[4].step != last_step);
+  // has read its window, at stage 5 of its first pair
+  assign refill = st_q[5].valid && st_q[5].first && (st_q[5].step[WindowWidth-1:0] == '1) &&
+                  (st_q[5].step != last_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +299,7 @@ module mtn_covariance
   end
 
   assign fill_start  = ((state_q == SeqPrep) && (phase_q == 2'd3) && !fill_busy) || refill;
-  assign fill_chunk  = refill ? LinvChunkWidth'((st_q[4].step + 1'b1) >> WindowWidth) : '0;
+  assign fill_chunk  = refill ? LinvChunkWidth'((st_q[5].step + 1'b1) >> WindowWidth) : '0;
   assign cov_retry_o = retry;
 
   // ===========================================================================
@@ -355,9 +355,9 @@ module mtn_covariance
   logic                    copy_pass_q;
   logic                    copy_odd_q;
   logic    [StepWidth-1:0] copy_pass_row_q;
-  cplx18_t [     MaxN-1:0] store_even;
-  cplx18_t [     MaxN-1:0] store_odd;
-  cplx18_t [     MaxN-1:0] write_word;
+  cplx24_t [     MaxN-1:0] store_even;
+  cplx24_t [     MaxN-1:0] store_odd;
+  cplx24_t [     MaxN-1:0] write_word;
   cplx18_t                 bcast0;
   cplx18_t                 bcast1;
 
@@ -388,13 +388,14 @@ module mtn_covariance
   // Lanes
   // ===========================================================================
 
-  cplx_acc_t                      hold        [MaxN];
-  logic      [    ValueWidth-1:0] value       [MaxN];
+  cplx_sum_t                      hold         [MaxN];
+  logic      [    ValueWidth-1:0] value        [MaxN];
   logic      [          MaxN-1:0] lane_active;
   logic      [RootShiftWidth-1:0] root_shift;
   logic      [     RinvWidth-1:0] root_rsqrt;
   logic      [    RootStages-1:0] root_live_q;
   logic                           root_valid;
+  logic                           combine_en_q;
   logic                           out_en_q;
   logic                           norm_clear;
   logic                           shift_load;
@@ -421,11 +422,12 @@ module mtn_covariance
         .st1_i       (st_q[1]),
         .st4_i       (st_q[4]),
         .st5_i       (st_q[5]),
+        .st6_i       (st_q[6]),
         .st2_valid_i (st_q[2].valid),
         .st3_valid_i (st_q[3].valid),
-        .st6_valid_i (st_q[6].valid),
-        .st6_first_i (st_q[6].first),
-        .st6_last_i  (st_q[6].last),
+        .st7_valid_i (st_q[7].valid),
+        .st7_first_i (st_q[7].first),
+        .st7_last_i  (st_q[7].last),
 
         .even_i      (store_even[lane]),
         .odd_i       (store_odd[lane]),
@@ -436,6 +438,7 @@ module mtn_covariance
         .shift_en_i  (root_live_q[1]),
         .m_en_i      (root_live_q[2]),
         .prod_en_i   (root_valid),
+        .combine_en_i(combine_en_q),
         .out_en_i    (out_en_q),
         .write_i     (write_q),
         .root_shift_i(root_shift),
@@ -460,24 +463,32 @@ module mtn_covariance
     if (!rst_ni) begin
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
+      combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
     end else if (job_clear_i) begin
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
+      combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
     end else begin
       pivot_valid_q <= st_q[SumStages].valid && st_q[SumStages].last && !(pivot_check && underflow);
       root_live_q <= {root_live_q[RootStages-2:0], root_start};
-      out_en_q <= root_valid;
+      combine_en_q <= root_valid;
+      out_en_q <= combine_en_q;
       write_q <= out_en_q;
     end
   end
 
+  // A pivot sum always fits the root unit's 44 bits
+  logic signed [SumWidth-1:0] pivot_sum;
+
+  assign pivot_sum = hold[LaneWidth'(st_q[SumStages].step)].i;
+
   always_ff @(posedge clk_i) begin
     if (st_q[SumStages].valid && st_q[SumStages].last) begin
-      pivot_q      <= hold[LaneWidth'(st_q[SumStages].step)].i;
+      pivot_q      <= AccWidth'(pivot_sum);
       pivot_step_q <= st_q[SumStages].step;
     end
     if (root_start) begin
@@ -565,7 +576,7 @@ module mtn_covariance
   logic signed [ExpWideWidth-1:0] exponent;
 
   assign publish  = (state_q == SeqPublish);
-  assign exponent = ExpWideWidth'(span_max_q) - ExpWideWidth'(19) - v;
+  assign exponent = ExpWideWidth'(span_max_q) - ExpWideWidth'(24) - v;
 
   always_comb begin
     publish_info          = '0;
@@ -664,7 +675,11 @@ module mtn_covariance
                               (linv_ready_o) + 1'b1))
   `MTN_ASSERT(cov_pivot_positive, root_start |-> (pivot_q > PivotLimit))
   `MTN_ASSERT(cov_root_match, root_live_q[RootStages-1] == root_valid)
-  `MTN_ASSERT(cov_root_apart, root_start |-> (root_live_q == '0) && !out_en_q && !write_q)
+  `MTN_ASSERT(cov_root_apart,
+              root_start |-> (root_live_q == '0) && !combine_en_q && !out_en_q && !write_q)
+  `MTN_ASSERT(
+      cov_pivot_fits,
+      (st_q[SumStages].valid && st_q[SumStages].last) |-> (pivot_sum == SumWidth'(AccWidth'(pivot_sum))))
   `MTN_ASSERT(cov_words_in_order, write_q |-> (CountWidth'(scale_step_q) == words_q))
   `MTN_ASSERT(
       cov_depend_written,
@@ -677,7 +692,7 @@ module mtn_covariance
               ((state_q != SeqIdle) && (state_q != SeqPublish)) |-> (remaining_q != '0))
   `MTN_ASSERT(
       cov_exponent_range,
-      (publish && !failed_q) |-> ((exponent >= -ExpWideWidth'(91)) && (exponent <= ExpWideWidth'(60))))
+      (publish && !failed_q) |-> ((exponent >= -ExpWideWidth'(91)) && (exponent <= ExpWideWidth'(61))))
   `MTN_ASSERT(cov_lanes_fit, active_q |-> (count <= CountWidth'(MaxN)))
   `MTN_ASSERT(cov_retry_counted, retry |-> (attempt_q < AttemptWidth'(MaxAttempt)))
   `MTN_COVER(cov_retried, retry)
