@@ -23,11 +23,18 @@ Lane i keeps its own entries in a working store that holds one word per
 index k. Word k holds L_ik in lane i > k and the entry of L^-1 at row k
 and column i in lane i <= k, so step c reads words 0 to c - 1 and writes
 word c. The working store is split into an even and an odd bank so that
-each lane reads two words per cycle. The kept covariance stays in the R
-buffer until the factorization succeeds or fails for good, and every
-attempt reads it again. A final pass reads the rows of L^-1 out of the
-working store, brings them to one exponent and writes them to the span's
-L^-1 buffer.
+each lane reads two words per cycle. Entries of L are 18 bits wide and
+entries of L^-1 24 bits, so a word holds 24-bit parts. A lane forms the
+product of its own 24-bit entry and the 18-bit broadcast entry from two
+partial products, a signed 18 x 18 bit one of the upper 18 bits and an
+unsigned 6 x 18 bit one of the lower 6 bits, and adds them in a stage of
+their own. The scaling by the inverse root splits its products in the
+same way.
+
+The kept covariance stays in the R buffer until the factorization
+succeeds or fails for good, and every attempt reads it again. A final pass
+reads the rows of L^-1 out of the working store, brings them to one
+exponent and writes them to the span's L^-1 buffer.
 
 Every sum below is an exact integer sum, so the order of accumulation is
 free. Rounding and saturation happen only where this document names them.
@@ -49,6 +56,8 @@ part.
    x >> s         arithmetic shift right (floor of x / 2^s)
    rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
    sat18(x)       x clamped to [-2^17, 2^17 - 1]
+   sat24(x)       x clamped to [-2^23, 2^23 - 1]
+   sym18(x)       x clamped to [-2^17 + 1, 2^17 - 1]
    msb(x)         position of the highest set bit of x > 0 (msb(1) = 0)
    mag(z)         max(abs(Re z), abs(Im z)) of a complex integer z
    conj(z)        complex conjugate
@@ -152,8 +161,9 @@ g = 16 + o - 2 t_r.
    T_cj   = - sum_{k=j}^{c-1} l_ck x_kj                             (j < c)
 
 S_c and C_ic carry 32 fraction bits of a_hat. The exponent g is at least
-8, so the loading and the scaling are exact. Every product is 18 x 18
-bits and every sum fits in 44 signed bits.
+8, so the loading and the scaling are exact. The products of S_c and C_ic
+are 18 x 18 bits and these sums fit in 44 signed bits. The products of
+T_cj are 18 x 24 bits and T_cj fits in 48 signed bits.
 
 6. Pivot Underflow
 ==================
@@ -189,10 +199,10 @@ Step c ends with the entries below, each computed part by part.
    m_ic  = sat18( rnd(C_ic, 9 + k_c) )          (i > c)
    l_ic  = sat18( rnd(m_ic * rr_c, 16) )
 
-   x_cc  = rnd(rr_c, 6)                         (imaginary part 0)
+   x_cc  = rnd(rr_c, 1)                         (imaginary part 0)
 
-   n_cj  = sat18( rnd(T_cj, 9 + k_c) )          (j < c)
-   x_cj  = sat18( rnd(n_cj * rr_c, 16) )
+   n_cj  = sat24( rnd(T_cj, 9 + k_c) )          (j < c)
+   x_cj  = sat24( rnd(n_cj * rr_c, 16) )
 
 The entries of L carry 16 fraction bits, L_hat_ic ~= l_ic / 2^16. The
 entries of L^-1 carry one exponent per column, set by the root of the
@@ -200,13 +210,32 @@ column's diagonal:
 
 .. code-block:: none
 
-   L^-1_hat_cj ~= x_cj * 2^(-3 - k_j)           (j <= c)
+   L^-1_hat_cj ~= x_cj * 2^(-8 - k_j)           (j <= c)
 
-The diagonal x_cc lies in [2^10, 2^11], which leaves 6 bits of headroom
-for the growth of a column of L^-1 below its diagonal. That growth is about
-twice the square root of the interference-to-noise ratio, so the headroom
-covers interferers up to about 30 dB above the noise. A column that grows
-by more saturates in x and is not flagged.
+The inverse root rr_c lies in [2^16, 2^17], so the diagonal x_cc lies in
+[2^15, 2^16] and every column of L^-1 keeps 16 significant bits at its
+diagonal. The 24-bit word leaves 7 bits of headroom for the growth of a
+column below its diagonal. That growth is about twice the square root of
+the interference-to-noise ratio, so the headroom covers interferers up to
+about 36 dB above the noise. A column that grows by more saturates in x
+and is not flagged.
+
+The word lengths of the factorization are listed below.
+
+.. table:: Word lengths
+
+   ============ ================= =============================================
+   Value        Bits              Scale
+   ============ ================= =============================================
+   r_nk         18 signed         r_hat = r / 2^16
+   S_c, C_ic    44 signed         a_hat with 32 fraction bits
+   T_cj         48 signed         L^-1_hat_cj * L_hat_cc * 2^(24 + k_j)
+   rr_c         18 unsigned       section 7
+   m_ic, l_ic   18 signed         L_hat_ic = l_ic / 2^16
+   n_cj, x_cj   24 signed         L^-1_hat_cj = x_cj * 2^(-8 - k_j)
+   x_cc         17 unsigned       as x_cj, in [2^15, 2^16]
+   linv_mj      18 signed         L^-1_true = linv * 2^exponent (section 9)
+   ============ ================= =============================================
 
 9. Normalization of L^-1
 ========================
@@ -224,16 +253,17 @@ the output entries and the span exponent are
 
 .. code-block:: none
 
-   linv_mj  = rnd(x_mj, s_j)        (each part, j <= m)
-   linv_mj  = 0                     (j > m)
-   exponent = P - 19 - v
+   linv_mj  = sym18( rnd(x_mj, s_j) )     (each part, j <= m)
+   linv_mj  = 0                           (j > m)
+   exponent = P - 24 - v
 
 so that L^-1_true ~= linv * 2^exponent in units of 1/sample, and
 L^-1_true L_true ~= I for the loaded covariance
-R_true + delta_c 16^r 2^(e_R + p) I. The shift s_j lies in [-6, 7], and a
-negative s_j is an exact left shift. Every linv part lies in
-[-2^17 + 1, 2^17 - 1] without saturation, and the largest magnitude of
-the span lies in [2^16, 2^17 - 1]. The exponent lies in [-91, 60].
+R_true + delta_c 16^r 2^(e_R + p) I. The shift s_j lies in [-1, 13], and a
+negative s_j is an exact left shift. The rounding can carry a part of the
+column that sets P to 2^17 or -2^17, which sym18 clamps, so every linv part
+lies in [-2^17 + 1, 2^17 - 1] and the largest magnitude of the span lies
+in [2^16, 2^17 - 1]. The exponent lies in [-91, 61].
 
 10. Output
 ==========
@@ -327,9 +357,9 @@ latest when it reaches zero.
    ======= =========
    N       F(N)
    ======= =========
-   16      368
-   32      704
-   64      1,520
+   16      400
+   32      768
+   64      1,604
    ======= =========
 
 11.3 Latency
@@ -346,9 +376,9 @@ failure without a copy-out.
    ======= ==========
    N       Cycles
    ======= ==========
-   16      367
-   32      703
-   64      1,519
+   16      399
+   32      767
+   64      1,603
    ======= ==========
 
 A span that arrives while the unit is still busy with the span before it
@@ -367,7 +397,7 @@ register files are 64 x 64 macros behind the RAM wrapper.
    Store                Organization                              Bits
    ==================== ========================================= ============
    R buffer             4 banks of 512-bit beats, 16 to 64 deep   81,920
-   working store        2 banks of 32 words of 64 entries         147,456
+   working store        2 banks of 32 words of 64 48-bit entries  196,608
    L^-1 buffers         2 buffers of 4 chunk banks, 576-bit rows  184,320
    lane windows         16 covariance words per lane, flops       32,768
    ==================== ========================================= ============
