@@ -63,7 +63,7 @@ lint-slang:
 # (rtl/neumann/neumann_lint.f for mtn_neumann), so that the packages of the
 # other units are not linted with it.
 UNIT_SIZES ?= mtn_neumann:MaxM=8 mtn_neumann:MaxM=4 mtn_former:MaxM=8 mtn_gram:MaxM=8 \
-              mtn_gram:MaxM=4 mtn_apply:MaxN=16,MaxM=4
+              mtn_gram:MaxM=4 mtn_apply:MaxN=16,MaxM=4 mtn_covariance:MaxN=16
 
 # Runs $(1) once per entry of UNIT_SIZES with top, list and params set
 define unit_size_loop
