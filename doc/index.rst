@@ -16,6 +16,7 @@ Matane-MIMO
    arithmetic/apply
    arithmetic/demapper
    arithmetic/normalizer
+   arithmetic/covariance
 
 .. toctree::
    :maxdepth: 1
