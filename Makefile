@@ -121,14 +121,22 @@ ram_macros_F   := dv/unit/ram/tb.f
 ram_macros_TOP := tb_ram
 ram_flops_F    := dv/unit/ram/flops_tb.f
 ram_flops_TOP  := tb_ram
+cov_F          := dv/unit/covariance/tb.f
+cov_TOP        := tb_covariance
+cov_C          := dv/unit/covariance/cov_check.c
+whiten_F       := dv/unit/whiten/tb.f
+whiten_TOP     := tb_whiten
+whiten_C       := dv/unit/whiten/whiten_check.c
 
-UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops
+UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops cov whiten
 UNIT_SEEDS ?= 1 2
 
 # The units with a MaxM of their own also run at the reduced sizes of the
 # layout and of UNIT_SIZES, as unit-NAME_mSIZE (unit-neumann_m8), with the
 # testbench's MaxM set to match and one seed. The filter application also has
-# a MaxN and runs at its layout size as unit-apply_n16m4.
+# a MaxN and runs at its layout size as unit-apply_n16m4, and the covariance
+# factor unit and the whitening array run at MaxN = 16 as unit-cov_n16 and
+# unit-whiten_n16.
 REDUCED_UNITS ?= neumann:8 neumann:4 former:8 gram:8 gram:4
 REDUCED_SEEDS ?= 1
 
@@ -146,8 +154,10 @@ reduced_layers = $(call reduced_unit,$(1),m$(2),MaxM=$(2))
 $(foreach size,$(REDUCED_UNITS), \
   $(eval $(call reduced_layers,$(firstword $(subst :, ,$(size))),$(lastword $(subst :, ,$(size))))))
 $(eval $(call reduced_unit,apply,n16m4,MaxN=16 MaxM=4))
+$(eval $(call reduced_unit,cov,n16,MaxN=16))
+$(eval $(call reduced_unit,whiten,n16,MaxN=16))
 
-REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4
+REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4 cov_n16 whiten_n16
 
 # The testbench prints its parameters, so that a build that dropped them fails
 # $(1) parameters as name=value, $(2) log
