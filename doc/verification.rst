@@ -534,8 +534,9 @@ Each unit testbench drives one unit, or two units that work together, at
 their ports and checks them against a reference of its own. make test-units
 builds each one in Verilator and runs seeds 1 and 2, and make
 test-units-sim runs seed 1 of each in the simulator. The testbenches of
-the DMA, the Gram array, the filter former and the Neumann unit build their
-RAMs from the register-file model under MTN_RAM_MACROS. The Neumann unit,
+the DMA, the Gram array, the filter former, the Neumann unit, the
+covariance factor unit and the whitening array build their RAMs from the
+register-file model under MTN_RAM_MACROS. The Neumann unit,
 the former and the Gram array also run at the reduced layer counts of the
 layout and the lint, as unit-neumann_m8, unit-neumann_m4, unit-former_m8,
 unit-gram_m8 and unit-gram_m4, with seed 1 in Verilator and in the
@@ -545,6 +546,8 @@ given below at M = 16 runs at M = MaxM against the same reference and
 limits. The filter application runs in the same way at the 16 antennas and
 4 layers of its layout, as unit-apply_n16m4, with N also kept at or below
 MaxN and a downlink RE checked as N/MaxM blocks of MaxM antennas each. The
+covariance factor unit and the whitening array also run at MaxN = 16 as
+unit-cov_n16 and unit-whiten_n16, where every job has N = 16. The
 testbenches are listed below.
 
 .. table:: Unit testbenches
@@ -577,6 +580,11 @@ testbenches are listed below.
                       registers
    unit-ram_collision RAM wrapper on register a read and a write of one word in one cycle,  section 6.2
                       files                   which the wrapper's assertion must stop
+   unit-cov           covariance factor unit  C reference of every L^-1 word and buffer     section 6.3
+                                              field, span counters, remaining count,
+                                              latency, clears
+   unit-whiten        whitening array         C reference of every H~ beat, slot write and  section 6.4
+                                              slot message, buffer reads and releases
    ================== ======================= ============================================= ===========================
 
 The DMA testbench also aborts eight jobs while ARREADY or AWREADY is held
@@ -683,6 +691,171 @@ unit-ram_collision and unit-sim-ram_collision run the same testbench with
 ``+collision``, which makes the first RAM read and write one word in one
 cycle. The run passes only when it ends on the failure of
 ram_no_collision.
+
+6.3 Covariance Factor Unit
+--------------------------
+
+The testbench (dv/unit/covariance) sends covariance beats to the unit as
+the DMA does, span s only once cov_taken_o has reached s, and reads and
+releases the L^-1 buffers as the whitening array does. Its reference
+(cov_check.c) is written from the Covariance Factor Arithmetic. Each
+covariance is drawn in double precision, either as noise with interferers
+or from a chosen eigenvalue spectrum, and stored as the words of the
+Matane-MIMO Interface, section 11.3. The words that the unit must ignore
+(above the diagonal, the imaginary part of the diagonal and the bits of
+word 15 of row 0 above e_R) are random. The reference factors the stored
+words. A covariance that must retry once, retry twice or fail is found by
+scanning its smallest eigenvalue, from 64 down to 2^-26 of the others and
+of either sign, through the reference.
+
+Every word of every span is read once through the read port and compared
+bit for bit, including the zeros above the diagonal and the all-zero
+buffer of a failed span. Random reads of both held buffers, of chunks past
+N and of buffers whose other buffer is being written are mixed in, so that
+a buffer rewritten before its release is found. The other checks are
+listed below.
+
+.. table:: Covariance factor unit checks
+
+   ================== ==========================================================
+   Port or figure     Check
+   ================== ==========================================================
+   linv_info_o        span, exponent, retries and failed of the reference when
+                      the buffer becomes valid, unchanged until the release
+   linv_valid_o       span s only in buffer s mod 2 and only after span s - 2
+                      was released, cleared within a cycle of the release
+   linv_ready_o       never decreases, counts a span in the cycle its buffer
+                      becomes valid
+   cov_taken_o        never decreases, at least linv_ready_o, counts a span
+                      only after its last beat
+   cov_retry_o        as many pulses for the span in the R buffer as the
+                      reference has retries, two for a failed span
+   factor_remaining_o all ones until the span has all its beats and a free
+                      buffer, then F(N) counted down by one per cycle to zero,
+                      reloaded with F(N) at each attempt. The span must be
+                      ready by the cycle that any reading gives
+   latency            last beat, or the release that frees the buffer, to
+                      linv_ready_o at most 2,300 cycles at N = 64 without
+                      retry, and at most F(N) per attempt plus 4 from the
+                      cycle in which the unit was also idle
+   job_clear_i        no buffer valid, both counters zero and the remaining
+                      count all ones after the clear
+   reference          every L^-1 within 1/32 + kappa/1024 of whitening its
+                      loaded covariance in double precision (kappa the product
+                      of the largest diagonals of the matrix and its inverse),
+                      and every range that the arithmetic states
+   ================== ==========================================================
+
+The sequences are listed below. Each job draws its span_length, which the
+unit does not use.
+
+.. table:: Covariance factor unit sequences
+
+   ============ ================================================================
+   Sequence     Stimulus
+   ============ ================================================================
+   latency      one span at N = MaxN on an idle unit, read at full rate and
+                released at once
+   stream       eight spans back to back through both buffers
+   random       six spans at every N with 30% gaps on the beats, reads in 40%
+                of the cycles, fetches up to 200 cycles late and releases up
+                to 3,000 cycles late in random order
+   illcond      five spans of two to eight strong, partly aligned interferers
+                at every N
+   retry        spans that retry once, retry twice and fail among spans that
+                do not, at every N
+   large-load   load steps of 4,096 to 65,535, which scale the loaded matrix
+                down, with a zero covariance
+   no-load      load step 0, where every underflow fails the span
+   edge         diagonal, zero and full-scale covariances with e_R over its
+                whole range, words of -2^15 included
+   clear        clears in the beat stream, in the factorization, during a
+                retry and with both buffers held, each followed by a clean job
+   plain        a job with irc_enable clear, after which the unit must stay
+                idle for 3,000 cycles
+   mixed        four random jobs
+   ============ ================================================================
+
+The run prints the latency of the first span and the worst latency at
+N = 64 as MEASURE lines, and fails if no span retried or failed, no buffer
+was released before the one of the previous span, or no remaining count
+was seen.
+
+6.4 Whitening Array
+-------------------
+
+The testbench (dv/unit/whiten) sends H beats to the array as the DMA does
+and stands in for the L^-1 buffer ports of the covariance factor unit. Span
+s appears in buffer s mod 2 after a random delay once span s - 2 has been
+released, and its buffer is cleared by the release and by job_clear_i. Read
+data follows the read by one cycle and is random in every other cycle and
+for a failed span. Its reference (whiten_check.c) is written from the
+Whitening Array Arithmetic and takes the L^-1 words as given. They are the
+double-precision L^-1 of a drawn covariance in the format of the
+Covariance Factor Arithmetic, arbitrary words of the 18-bit range with any
+exponent the factor unit can give, or the identity. The words above the
+diagonal are random, because the array must not use them. Channels are
+drawn at an SNR of -5 to 35 dB against the span's noise, at full scale,
+near zero and as zero, with random words in the layers at or above M.
+
+The checks are listed below.
+
+.. table:: Whitening array checks
+
+   ================ ============================================================
+   Port             Check
+   ================ ============================================================
+   h_o              every beat bit for bit (seq, row, last, irc and data), rows
+                    in antenna order and groups in sequence order, held while
+                    h_ready_i is low
+   hbuf_write_*     every write bit for bit against b or H in the slot of the
+                    oldest unfinished group, rows of b in the order 15 down to
+                    0, then 31 down to 16, and so on, no write in a plain job
+   bdone_o          one message per group in group order, with seq, slot,
+                    exponent and norm_shift of the reference, only after every
+                    row of the slot is written, held while bdone_ready_i is
+                    low, none in a plain job
+   linv_read_*      no read of a buffer that is not valid, no read in a plain
+                    job, rows below N
+   linv_release_o   one release per span, only of a valid buffer and only
+                    after every beat of the span's groups has been taken
+   job_clear_i      no output valid after the clear
+   reference        H~ within 1/2 of 2^5 L^-1 H and b 2^exponent within half
+                    its LSB of 2^5 L^-H H~, both in double precision, and B
+                    within that rounding plus the propagated rounding of H~
+                    of 2^10 R^-1 H where no entry of H~ was clamped
+   ================ ============================================================
+
+The sequences are listed below.
+
+.. table:: Whitening array sequences
+
+   ============ ================================================================
+   Sequence     Stimulus
+   ============ ================================================================
+   plain        20 groups at every N without IRC, with gaps and back-pressure
+   latency      one group at N = MaxN and M = 16, L^-1 valid before the first
+                beat, no back-pressure
+   stream       12 such groups back to back
+   random       two jobs at every N with random M, span length and span kinds,
+                gaps on the beats, back-pressure on both outputs and L^-1 up
+                to 400 cycles late
+   failed       every second span failed, at every N
+   span-1       one group per span, every fifth span failed
+   span-16      37 groups in spans of 16 with a short last span
+   full-scale   arbitrary L^-1 words and full-scale channels at every N
+   unit-factor  the identity with an exponent that gives H~ = H
+   weak         channels of a few LSB
+   late-factor  L^-1 up to 3,000 cycles after the first beats of its span
+   clear        clears in the H~ stream, with the message port stalled and
+                with a failed span, each followed by a clean job
+   ============ ================================================================
+
+The run prints the latencies from the last H beat to the last H~ beat and
+to the message, at N = 64 and M = 16 for one group and for back-to-back
+groups, as MEASURE lines beside the figures of the Whitening Array
+Arithmetic, section 10.3. It fails if no group arrived before its L^-1 or
+no buffer was released.
 
 7. Reference Model Tests
 ========================

@@ -527,10 +527,16 @@ int wh_span_failed(int sp)
   return spans[sp].failed;
 }
 
+/* Words above the diagonal are not zero here, because the array must not
+ * use them */
 int wh_linv(int sp, int row, int col, int imag)
 {
-  if (row >= spans[sp].n || col > row) {
+  if (row >= spans[sp].n) {
     return 0;
+  }
+  if (col > row) {
+    uint32_t hash = (uint32_t)(sp * 7919 + row * 131 + col * 2 + imag) * 2654435761u;
+    return (int)(hash >> 14) - 131072;
   }
   return imag ? spans[sp].linv_im[row][col] : spans[sp].linv_re[row][col];
 }
