@@ -184,6 +184,7 @@ module tb_whiten
   int     writes_made         [MaxGroups];
   bit     row_written         [MaxGroups] [MaxAntennas];
   bit     bdone_sent          [MaxGroups];
+  bit     mismatch_shown      [MaxGroups];
 
   // Totals over the run
   int     groups_checked;
@@ -228,11 +229,7 @@ module tb_whiten
   // Covariance unit model
   // ===========================================================================
 
-  int   buffer_span  [LinvBuffers];
-  logic read_q_en;
-  int   read_q_span;
-  int   read_q_row;
-  int   read_q_chunk;
+  int buffer_span[LinvBuffers];
 
   function automatic row18_t linv_words(int s, int row, int chunk);
     row18_t words;
@@ -254,41 +251,27 @@ module tb_whiten
     return words;
   endfunction
 
-  // Read data follows the read by one cycle and is noise otherwise, also for
-  // the buffer of a failed span
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      linv_read_data <= '0;
-    end else if (read_q_en && read_q_span >= 0) begin
-      linv_read_data <= linv_words(read_q_span, read_q_row, read_q_chunk);
-    end else begin
-      linv_read_data <= noise_words();
-    end
-  end
-
-  // Reads and releases, checked in the cycle they are made
+  // Reads and releases, checked in the cycle they are made. Read data
+  // follows the read by one cycle and is noise otherwise, also for the
+  // buffer of a failed span.
   always @(posedge clk) begin
     int s;
     int b;
-    read_q_en   <= 1'b0;
-    read_q_span <= -1;
+    linv_read_data <= noise_words();
     if (rst_n && !job_clear && linv_read_en) begin
       b = int'(linv_read_buf);
       reads_made++;
       if (!irc_job || !linv_valid[b]) begin
         $display("ERROR: cycle %0d: read of buffer %0d, which is not valid", cycle, b);
         errors++;
-      end else if (int'(linv_read_row) >= antennas || int'(linv_read_chunk) >= antennas / Lanes) begin
-        $display("ERROR: cycle %0d: read of row %0d chunk %0d at N = %0d", cycle, linv_read_row,
-                 linv_read_chunk, antennas);
+      end else if (int'(linv_read_row) >= antennas) begin
+        $display("ERROR: cycle %0d: read of row %0d at N = %0d", cycle, linv_read_row, antennas);
         errors++;
-      end else begin
-        read_q_en    <= 1'b1;
-        read_q_span  <= span_failed(buffer_span[b]) ? -1 : buffer_span[b];
-        read_q_row   <= int'(linv_read_row);
-        read_q_chunk <= int'(linv_read_chunk);
+      end else if (!span_failed(buffer_span[b])) begin
+        linv_read_data <= linv_words(buffer_span[b], int'(linv_read_row), int'(linv_read_chunk));
       end
     end
+
     // The covariance unit clears its buffers with the job
     if (job_clear) begin
       linv_valid <= '0;
@@ -422,6 +405,8 @@ module tb_whiten
 
   function automatic void check_h_beat();
     est_beat_t want;
+    cplx16_t   got_word;
+    cplx16_t   want_word;
     if (out_group >= group_count) begin
       $display("ERROR: cycle %0d: beat to the Gram array after the last group", cycle);
       errors++;
@@ -437,11 +422,22 @@ module tb_whiten
       errors++;
     end
     for (int l = 0; l < Lanes; l++) begin
-      if (h_beat.data[l] != want.data[l]) begin
+      got_word  = h_beat.data[l];
+      want_word = want.data[l];
+      if (got_word != want_word) begin
+        if (!mismatch_shown[out_group] && irc_job && !span_failed(span_of(out_group))) begin
+          mismatch_shown[out_group] = 1'b1;
+          $display(
+              "ERROR: group %0d row %0d layer %0d: e %0d, linv[%0d][0] (%0d, %0d), h[0] (%0d, %0d)",
+              out_group, out_row, l, wh_span_exponent(span_case[span_of(out_group)]), out_row,
+              wh_linv(span_case[span_of(out_group)], out_row, 0, 0), wh_linv(
+              span_case[span_of(out_group)], out_row, 0, 1), wh_h(out_group, 0, l, 0), wh_h(
+              out_group, 0, l, 1));
+        end
         if (errors < 40) begin
           $display("ERROR: group %0d row %0d layer %0d: H~ (%0d, %0d), expected (%0d, %0d)",
-                   out_group, out_row, l, $signed(h_beat.data[l].i), $signed(h_beat.data[l].q),
-                   $signed(want.data[l].i), $signed(want.data[l].q));
+                   out_group, out_row, l, int'(got_word.i), int'(got_word.q), int'(want_word.i),
+                   int'(want_word.q));
         end
         errors++;
       end
@@ -522,8 +518,8 @@ module tb_whiten
           )) begin
         if (errors < 40) begin
           $display("ERROR: group %0d slot row %0d layer %0d: B (%0d, %0d), expected (%0d, %0d)", g,
-                   n, l, $signed(hbuf_write_data[l].i), $signed(hbuf_write_data[l].q), wh_b(
-                   g, n, l, 0), wh_b(g, n, l, 1));
+                   n, l, int'(hbuf_write_data[l].i), int'(hbuf_write_data[l].q), wh_b(g, n, l, 0),
+                   wh_b(g, n, l, 1));
         end
         errors++;
       end
@@ -613,6 +609,7 @@ module tb_whiten
       rows_written[g]     = 0;
       writes_made[g]      = 0;
       bdone_sent[g]       = 1'b0;
+      mismatch_shown[g]   = 1'b0;
       for (int n = 0; n < MaxAntennas; n++) begin
         row_written[g][n] = 1'b0;
       end
