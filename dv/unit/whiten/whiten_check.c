@@ -23,6 +23,9 @@
 #define GROUP_WEAK   2
 #define GROUP_ZERO   3
 
+/* H~ leaves at 2^SCALE_BITS times the whitened channel of unit noise */
+#define SCALE_BITS 7
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -307,7 +310,7 @@ static void whiten(group_t *g, const span_t *sp)
   static cint_t p[MAXN][LANES];
   int n = g->n;
   int m = g->m;
-  int st = -(sp->exponent + 5);
+  int st = -(sp->exponent + SCALE_BITS);
 
   /* H~ */
   for (int r = 0; r < n; r++) {
@@ -375,7 +378,7 @@ static void whiten(group_t *g, const span_t *sp)
       g->b_im[r][l] = (int)bi;
     }
   }
-  g->exponent = (int)clamp64(sb + sp->exponent + 5, -128, 127);
+  g->exponent = (int)clamp64(sb + sp->exponent + SCALE_BITS, -128, 127);
   int shift = ((bitlen(f) + 1) >> 1) - sb;
   g->norm_shift = (shift > 0) ? shift : 0;
   g->faults += (g->norm_shift > 255);
@@ -385,8 +388,8 @@ static void whiten(group_t *g, const span_t *sp)
  * Double-precision check
  * ============================================================================= */
 
-/* Worst of three ratios to their rounding bounds: H~ against 2^5 L^-1 H, B
- * against 2^5 L^-H H~, and B against 2^10 R^-1 H where no entry of H~ was
+/* Worst of three ratios to their rounding bounds: H~ against 2^7 L^-1 H, B
+ * against 2^7 L^-H H~, and B against 2^14 R^-1 H where no entry of H~ was
  * clamped */
 static double check_double(const group_t *g, const span_t *sp)
 {
@@ -395,6 +398,7 @@ static double check_double(const group_t *g, const span_t *sp)
   int n = g->n;
   int m = g->m;
   double unit = ldexp(1.0, sp->exponent);
+  double scale = ldexp(1.0, SCALE_BITS);
   double worst = 0.0;
   int clamped = 0;
 
@@ -406,8 +410,8 @@ static double check_double(const group_t *g, const span_t *sp)
         sr += sp->linv_re[r][k] * unit * g->h_re[k][l] - sp->linv_im[r][k] * unit * g->h_im[k][l];
         si += sp->linv_re[r][k] * unit * g->h_im[k][l] + sp->linv_im[r][k] * unit * g->h_re[k][l];
       }
-      xr[r][l] = 32.0 * sr;
-      xi[r][l] = 32.0 * si;
+      xr[r][l] = scale * sr;
+      xi[r][l] = scale * si;
       if (fabs(xr[r][l]) > 32767.0 || fabs(xi[r][l]) > 32767.0) {
         clamped = 1;
         continue;
@@ -421,7 +425,7 @@ static double check_double(const group_t *g, const span_t *sp)
   for (int r = 0; r < n; r++) {
     double slack = 0.0;
     for (int k = r; k < n; k++) {
-      slack += hypot(sp->linv_re[k][r], sp->linv_im[k][r]) * unit * 32.0 * 0.7072;
+      slack += hypot(sp->linv_re[k][r], sp->linv_im[k][r]) * unit * scale * 0.7072;
     }
     for (int l = 0; l < m; l++) {
       double pr = 0.0;
@@ -429,8 +433,8 @@ static double check_double(const group_t *g, const span_t *sp)
       double qr = 0.0;
       double qi = 0.0;
       for (int k = r; k < n; k++) {
-        double ar = sp->linv_re[k][r] * unit * 32.0;
-        double ai = sp->linv_im[k][r] * unit * 32.0;
+        double ar = sp->linv_re[k][r] * unit * scale;
+        double ai = sp->linv_im[k][r] * unit * scale;
         pr += ar * g->ht_re[k][l] + ai * g->ht_im[k][l];
         pi += ar * g->ht_im[k][l] - ai * g->ht_re[k][l];
         qr += ar * xr[k][l] + ai * xi[k][l];
