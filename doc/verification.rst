@@ -820,10 +820,10 @@ The checks are listed below.
    linv_release_o   one release per span, only of a valid buffer and only
                     after every beat of the span's groups has been taken
    job_clear_i      no output valid after the clear
-   reference        H~ within 1/2 of 2^5 L^-1 H and b 2^exponent within half
-                    its LSB of 2^5 L^-H H~, both in double precision, and B
-                    within that rounding plus the propagated rounding of H~
-                    of 2^10 R^-1 H where no entry of H~ was clamped
+   reference        in double precision at the fixed scale of H~, H~ within
+                    1/2 of L^-1 H and b 2^exponent within half its LSB of
+                    L^-H H~, and B within that rounding plus the propagated
+                    rounding of H~ of R^-1 H where no entry of H~ was clamped
    ================ ============================================================
 
 The sequences are listed below.
