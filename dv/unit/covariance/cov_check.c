@@ -70,6 +70,10 @@ typedef struct {
   int linv_re[MAXN * MAXN];
   int linv_im[MAXN * MAXN];
   int linv_exponent;
+  /* L^-1 as read from the unit */
+  int seen_re[MAXN * MAXN];
+  int seen_im[MAXN * MAXN];
+  int seen_exponent;
   int retries;
   int failed;
   /* Loading of the finished attempt, 2^-16 of r_hat, and e_R + p */
@@ -443,7 +447,8 @@ static void factor(cov_case_t *cs)
 
 /* Largest entry of linv (r_hat + loading) linv^H - I, with the scale of the
  * span exponent, and the condition estimate of the loaded matrix */
-static double whiteness(const cov_case_t *cs, double *kappa)
+static double whiteness(const cov_case_t *cs, const int *linv_re, const int *linv_im,
+                        int exponent, double *kappa)
 {
   static int64_t wr[MAXN][MAXN];
   static int64_t wi[MAXN][MAXN];
@@ -472,12 +477,12 @@ static double whiteness(const cov_case_t *cs, double *kappa)
   }
 
   /* Scale of linv against the normalized matrix, split to stay in range */
-  double scale = ldexp(1.0, cs->linv_exponent + (cs->scale - (cs->scale & 1)) / 2);
+  double scale = ldexp(1.0, exponent + (cs->scale - (cs->scale & 1)) / 2);
   double odd = (cs->scale & 1) ? sqrt(2.0) : 1.0;
   for (int i = 0; i < n; i++) {
     for (int j = 0; j < n; j++) {
-      lr[i][j] = cs->linv_re[i * MAXN + j] * scale * odd;
-      li[i][j] = cs->linv_im[i * MAXN + j] * scale * odd;
+      lr[i][j] = linv_re[i * MAXN + j] * scale * odd;
+      li[i][j] = linv_im[i * MAXN + j] * scale * odd;
     }
   }
 
@@ -671,11 +676,11 @@ static void fill_zero(cov_case_t *cs)
 static int add_retry(cov_case_t *cs, int want)
 {
   static cov_case_t trial;
-  double found[80];
+  double found[96];
   for (int draw = 0; draw < 4; draw++) {
     uint64_t start = rng_state;
     int count = 0;
-    for (int e = -6; e <= 26; e++) {
+    for (int e = -12; e <= 26; e++) {
       for (int sign = -1; sign <= 1; sign += 2) {
         trial.n = cs->n;
         trial.kind = cs->kind;
@@ -752,7 +757,9 @@ int cov_add(int n, int kind, int load_step)
 
   saved_faults[case_total] = range_faults;
   saved_kappa[case_total] = 0.0;
-  saved_error[case_total] = cs->failed ? 0.0 : whiteness(cs, &saved_kappa[case_total]);
+  saved_error[case_total] =
+      cs->failed ? 0.0
+                 : whiteness(cs, cs->linv_re, cs->linv_im, cs->linv_exponent, &saved_kappa[case_total]);
   return case_total++;
 }
 
@@ -803,6 +810,37 @@ double cov_error(int c)
 double cov_kappa(int c)
 {
   return saved_kappa[c];
+}
+
+/* Words read from the unit, lower triangle only */
+void cov_seen(int c, int row, int col, int re, int im)
+{
+  if (row < cases[c].n && col <= row) {
+    cases[c].seen_re[row * MAXN + col] = re;
+    cases[c].seen_im[row * MAXN + col] = im;
+  }
+}
+
+/* Words of a row that the unit returned differently */
+int cov_row_mismatches(int c, int row)
+{
+  int count = 0;
+  for (int col = 0; col <= row && col < cases[c].n; col++) {
+    count += cases[c].seen_re[row * MAXN + col] != cases[c].linv_re[row * MAXN + col] ||
+             cases[c].seen_im[row * MAXN + col] != cases[c].linv_im[row * MAXN + col];
+  }
+  return count;
+}
+
+void cov_seen_exponent(int c, int exponent)
+{
+  cases[c].seen_exponent = exponent;
+}
+
+double cov_seen_error(int c)
+{
+  double kappa;
+  return whiteness(&cases[c], cases[c].seen_re, cases[c].seen_im, cases[c].seen_exponent, &kappa);
 }
 
 /* Loose enough for the 18-bit words of L^-1 at any condition, tight enough

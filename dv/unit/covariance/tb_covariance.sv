@@ -63,6 +63,22 @@ module tb_covariance
   import "DPI-C" function int cov_faults(input int c);
   import "DPI-C" function real cov_error(input int c);
   import "DPI-C" function real cov_error_limit(input int c);
+  import "DPI-C" function void cov_seen(
+    input int c,
+    input int row,
+    input int col,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void cov_seen_exponent(
+    input int c,
+    input int exponent
+  );
+  import "DPI-C" function real cov_seen_error(input int c);
+  import "DPI-C" function int cov_row_mismatches(
+    input int c,
+    input int row
+  );
 
   // ===========================================================================
   // Device under test
@@ -162,6 +178,7 @@ module tb_covariance
   longint     worst_latency;
   longint     worst_bound_slack;
   real        worst_error;
+  real        worst_seen_error;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -177,7 +194,7 @@ module tb_covariance
 
   // Attempt bound of the remaining count
   function automatic int attempt_bound(int n);
-    return (n == 16) ? 448 : ((n == 32) ? 832 : 1664);
+    return (n == 16) ? 368 : ((n == 32) ? 704 : 1520);
   endfunction
 
   function automatic antennas_e antenna_code(int n);
@@ -251,6 +268,18 @@ module tb_covariance
 
   int read_span;
   int spans_released;
+  int zero_reads;
+  int zero_mismatches;
+
+  // Buffer b is free, and the next span it takes has not all its beats
+  function automatic bit buffer_idle(int b);
+    int next;
+    if (holder[b] >= 0 && (!released[holder[b]] || release_cycle[holder[b]] + 2 > cycle)) begin
+      return 1'b0;
+    end
+    next = (holder[b] >= 0) ? holder[b] + 2 : b;
+    return next >= span_total || beats_taken[next] < beats_per_span(antennas);
+  endfunction
 
   // Every word of a span is read once in order, with random reads of both
   // held buffers in between, also of a failed span, which reads as zero. A
@@ -288,6 +317,32 @@ module tb_covariance
         released[target]      = 1'b1;
         release_cycle[target] = cycle;
         spans_released++;
+      end
+
+      // Read of a row past N or of a buffer that is not valid and cannot
+      // become valid for the next few hundred cycles, which returns zero
+      if (cov_rand(16) == 0 && cov_rand(100) < read_percent) begin
+        s = cov_rand(LinvBuffers);
+        if (antennas < 64 && holder[s] >= 0 && holder[s] != target && !released[holder[s]]) begin
+          linv_read_en    <= 1'b1;
+          linv_read_buf   <= LinvBufferWidth'(s);
+          linv_read_row   <= AntennaIndexWidth'(antennas + cov_rand(64 - antennas));
+          linv_read_chunk <= LinvChunkWidth'(cov_rand(MaxN / Lanes));
+          read_span       <= -1;
+          zero_reads++;
+          @(posedge clk);
+          continue;
+        end
+        if (buffer_idle(s)) begin
+          linv_read_en    <= 1'b1;
+          linv_read_buf   <= LinvBufferWidth'(s);
+          linv_read_row   <= AntennaIndexWidth'(cov_rand(antennas));
+          linv_read_chunk <= LinvChunkWidth'(cov_rand(MaxN / Lanes));
+          read_span       <= -1;
+          zero_reads++;
+          @(posedge clk);
+          continue;
+        end
       end
 
       // Read of a held span
@@ -347,20 +402,27 @@ module tb_covariance
     end
   end
 
+  // A span below zero stands for a read that must return zero
   function automatic void check_read(int s, int row, int chunk);
     int want_re;
     int want_im;
     int col;
     for (int k = 0; k < Lanes; k++) begin
       col     = Lanes * chunk + k;
-      want_re = cov_linv(s, row, col, 0);
-      want_im = cov_linv(s, row, col, 1);
+      want_re = (s < 0) ? 0 : cov_linv(s, row, col, 0);
+      want_im = (s < 0) ? 0 : cov_linv(s, row, col, 1);
+      if (s >= 0) begin
+        cov_seen(s, row, col, int'(linv_read_data[k].i), int'(linv_read_data[k].q));
+      end
       if (int'(linv_read_data[k].i) != want_re || int'(linv_read_data[k].q) != want_im) begin
+        if (s < 0) begin
+          zero_mismatches++;
+        end
         if (errors < 40) begin
           $display(
               "ERROR: span %0d (kind %0d) L^-1 row %0d col %0d: (%0d, %0d), expected (%0d, %0d)",
-              s, span_kind[s], row, col, int'(linv_read_data[k].i), int'(linv_read_data[k].q),
-              want_re, want_im);
+              s, (s < 0) ? -1 : span_kind[s], row, col, int'(linv_read_data[k].i),
+              int'(linv_read_data[k].q), want_re, want_im);
         end
         errors++;
       end
@@ -456,8 +518,9 @@ module tb_covariance
         errors++;
       end else begin
         retry_pulses[taken_now]++;
-        bound_deadline[taken_now]   = Never;
-        bound_skip_until[taken_now] = cycle + 1;
+        bound_deadline[taken_now]    = Never;
+        bound_skip_until[taken_now]  = cycle + 1;
+        first_bound_cycle[taken_now] = -1;
       end
     end
 
@@ -512,6 +575,7 @@ module tb_covariance
           errors++;
         end else begin
           check_info(s, linv_info[b]);
+          cov_seen_exponent(s, int'(linv_info[b].exponent));
           if (ready_now <= s) begin
             $display("ERROR: cycle %0d: buffer %0d valid for span %0d, linv_ready %0d", cycle, b,
                      s, ready_now);
@@ -601,6 +665,29 @@ module tb_covariance
     cov_clear();
   endtask
 
+  // Rows of a span with words that differ from the reference, in runs
+  function automatic void report_rows(string name, int s);
+    string rows;
+    int    total;
+    int    first;
+    rows  = "";
+    total = 0;
+    first = -1;
+    for (int row = 0; row <= antennas; row++) begin
+      if (row < antennas && cov_row_mismatches(s, row) != 0) begin
+        total += cov_row_mismatches(s, row);
+        first = (first < 0) ? row : first;
+      end else if (first >= 0) begin
+        rows  = {rows, $sformatf(" %0d-%0d", first, row - 1)};
+        first = -1;
+      end
+    end
+    if (total != 0) begin
+      $display("job %s span %0d (kind %0d): %0d words differ, rows%s", name, s, span_kind[s],
+               total, rows);
+    end
+  endfunction
+
   task automatic check_spans(string name);
     real error;
     for (int s = 0; s < span_total; s++) begin
@@ -623,6 +710,16 @@ module tb_covariance
       if (error > cov_error_limit(s)) begin
         $display("ERROR: job %s span %0d: reference L^-1 off double precision by %g", name, s,
                  error);
+        errors++;
+      end
+      report_rows(name, s);
+      error = cov_seen_error(s);
+      if (error > worst_seen_error) begin
+        worst_seen_error = error;
+      end
+      if (error > cov_error_limit(s)) begin
+        $display("ERROR: job %s span %0d: L^-1 read from the unit off double precision by %g",
+                 name, s, error);
         errors++;
       end
     end
@@ -693,8 +790,11 @@ module tb_covariance
         end
       end
     join
+
+    // The data of the last reads is compared two edges after they are made
+    repeat (3) @(posedge clk);
     for (int s = 0; s < span_total; s++) begin
-      if (!swept[s] && cov_failed(s) == 0) begin
+      if (!swept[s]) begin
         $display("ERROR: job %s span %0d never fully read", name, s);
         errors++;
       end
@@ -708,7 +808,8 @@ module tb_covariance
   endtask
 
   // Clear once the job has reached a chosen point
-  task automatic abort_job(string name, int ready_spans, int taken_spans, int beats, int hold);
+  task automatic abort_job(string name, int ready_spans, int taken_spans, int beats, int pulses,
+                           int hold);
     bit reached;
     start_job();
     fork
@@ -719,7 +820,8 @@ module tb_covariance
     for (int t = 0; t < JobTimeout && !reached; t++) begin
       @(posedge clk);
       reached = int'(linv_ready) >= ready_spans && int'(cov_taken) >= taken_spans &&
-          beats_taken[int'(cov_taken) < span_total ? int'(cov_taken) : 0] >= beats;
+          beats_taken[int'(cov_taken) < span_total ? int'(cov_taken) : 0] >= beats &&
+          retry_pulses[int'(cov_taken) < span_total ? int'(cov_taken) : 0] >= pulses;
     end
     repeat (hold) @(posedge clk);
     disable fork;
@@ -790,6 +892,9 @@ module tb_covariance
     worst_latency     = 0;
     worst_bound_slack = Never;
     worst_error       = 0.0;
+    worst_seen_error  = 0.0;
+    zero_reads        = 0;
+    zero_mismatches   = 0;
     job_active        = 1'b0;
     job_ctx           = '0;
     job_start         = 1'b0;
@@ -856,14 +961,15 @@ module tb_covariance
       run_job("retry");
     end
 
-    // Load steps that scale the loaded matrix down
+    // Load steps that scale the loaded matrix down. No covariance of
+    // positive largest diagonal fails under such a load.
     antennas  = random_size();
     load_step = (cov_rand(2) == 0) ? 65535 : 4096 + cov_rand(8192);
     set_pace(10, 60, 200, 0);
     add_span(antennas, KindRetry1);
     add_span(antennas, KindRetry2);
     add_span(antennas, KindWell);
-    add_span(antennas, KindFail);
+    add_span(antennas, KindDiagonal);
     add_span(antennas, KindZero);
     run_job("large-load");
 
@@ -900,10 +1006,10 @@ module tb_covariance
       add_span(antennas, KindWell);
       add_span(antennas, KindWell);
       case (point)
-        0: abort_job("clear-stream", 0, 0, 3 + cov_rand(8), 0);
-        1: abort_job("clear-factor", 0, 0, beats_per_span(antennas), 3 + cov_rand(40));
-        2: abort_job("clear-retry", 1, 1, beats_per_span(antennas), 20 + cov_rand(antennas * 8));
-        default: abort_job("clear-held", 2, 2, 0, cov_rand(20));
+        0: abort_job("clear-stream", 0, 0, 3 + cov_rand(8), 0, 0);
+        1: abort_job("clear-factor", 0, 0, beats_per_span(antennas), 0, 3 + cov_rand(40));
+        2: abort_job("clear-retry", 1, 1, beats_per_span(antennas), 1, cov_rand(antennas * 8));
+        default: abort_job("clear-held", 2, 2, 0, 0, cov_rand(20));
       endcase
       set_pace(10, 60, 100, 0);
       add_span(antennas, KindWell);
@@ -928,15 +1034,20 @@ module tb_covariance
 
     $display("checked %0d spans, %0d L^-1 words, %0d retried, %0d failed, %0d bounds",
              spans_checked, words_checked, retried_spans, failed_spans, bounds_checked);
-    $display("releases out of order %0d, worst reference error %g, tightest bound slack %0d",
-             reversed_releases, worst_error, worst_bound_slack);
+    $display(
+        "releases out of order %0d, %0d reads of zeros (%0d words not zero), tightest bound slack %0d",
+        reversed_releases, zero_reads, zero_mismatches, worst_bound_slack);
+    $display("worst whitening error of the reference %g, of the L^-1 read from the unit %g",
+             worst_error, worst_seen_error);
     if (MaxN == 64) begin
       $display(
           "MEASURE covariance N=64 worst last beat to L^-1 ready %0d cycles over %0d spans, limit %0d",
           worst_latency, latency_spans, LatencyLimit);
     end
-    if (retried_spans == 0 || failed_spans == 0 || reversed_releases == 0 || bounds_checked == 0) begin
-      $display("ERROR: retry, failure, reversed release or remaining count not exercised");
+    if (retried_spans == 0 || failed_spans == 0 || reversed_releases == 0 || bounds_checked == 0 ||
+        zero_reads == 0) begin
+      $display(
+          "ERROR: retry, failure, reversed release, remaining count or zero read not exercised");
       errors++;
     end
     if (errors != 0) begin
