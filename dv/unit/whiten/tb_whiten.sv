@@ -19,8 +19,8 @@ module tb_whiten
 
   // Latencies of the arithmetic document at N = 64 and M = 16, printed
   // beside the measured ones
-  localparam int DocLastBeatLatency = 109;
-  localparam int DocBdoneLatency = 276;
+  localparam int DocLastBeatLatency = 111;
+  localparam int DocBdoneLatency = 280;
 
   // Span kinds of the generator
   localparam int SpanWell = 0;
@@ -196,6 +196,7 @@ module tb_whiten
   int     reads_made;
   int     early_beats;
   int     order_errors;
+  int     negative_shifts;
   real    worst_error;
 
   always @(posedge clk) begin
@@ -550,14 +551,17 @@ module tb_whiten
         )) begin
       $display(
           "ERROR: group %0d: message seq %0d slot %0d exponent %0d norm_shift %0d, expected %0d %0d %0d %0d",
-          g, bdone.seq, bdone.slot, int'(bdone.exponent), bdone.norm_shift, g, g % HSlots,
-          wh_b_exponent(g), wh_norm_shift(g));
+          g, int'(bdone.seq), int'(bdone.slot), int'(bdone.exponent), int'(bdone.norm_shift), g,
+          g % HSlots, wh_b_exponent(g), wh_norm_shift(g));
       errors++;
     end
     if (rows_written[g] < antennas) begin
       $display("ERROR: group %0d: message with %0d of %0d slot rows written", g, rows_written[g],
                antennas);
       errors++;
+    end
+    if (wh_norm_shift(g) < 0) begin
+      negative_shifts++;
     end
     bdone_sent[g]  = 1'b1;
     bdone_cycle[g] = cycle;
@@ -830,6 +834,7 @@ module tb_whiten
     reads_made       = 0;
     early_beats      = 0;
     order_errors     = 0;
+    negative_shifts  = 0;
     lead_cycles      = 0;
     worst_error      = 0.0;
     job_active       = 1'b0;
@@ -932,9 +937,10 @@ module tb_whiten
              groups_checked, beats_checked, writes_checked, rewrites, bdones_checked);
     $display("%0d releases, %0d buffer reads, %0d groups begun before their L^-1",
              releases_checked, reads_made, early_beats);
-    $display("worst reference error %g", worst_error);
-    if (early_beats == 0 || releases_checked == 0) begin
-      $display("ERROR: no group arrived before its L^-1, or no release");
+    $display("worst reference error %g, %0d messages with a negative norm_shift", worst_error,
+             negative_shifts);
+    if (early_beats == 0 || releases_checked == 0 || negative_shifts == 0) begin
+      $display("ERROR: no group arrived before its L^-1, no release or no negative norm_shift");
       errors++;
     end
     if (errors != 0) begin

@@ -77,6 +77,16 @@ static int bitlen(uint64_t x)
   return b;
 }
 
+static int clog2(uint64_t x)
+{
+  return (x == 0) ? 0 : bitlen(x - 1);
+}
+
+static int64_t abs64(int64_t x)
+{
+  return (x < 0) ? -x : x;
+}
+
 /* =============================================================================
  * Stores
  * ============================================================================= */
@@ -379,9 +389,30 @@ static void whiten(group_t *g, const span_t *sp)
     }
   }
   g->exponent = (int)clamp64(sb + sp->exponent + SCALE_BITS, -128, 127);
-  int shift = ((bitlen(f) + 1) >> 1) - sb;
-  g->norm_shift = (shift > 0) ? shift : 0;
-  g->faults += (g->norm_shift > 255);
+
+  /* Bound of sigma_max(linv)^2, the smaller of F and the largest column sum
+   * times the largest row sum of |Re| + |Im| */
+  uint64_t umax = 0;
+  uint64_t vmax = 0;
+  for (int k = 0; k < n; k++) {
+    uint64_t column = 0;
+    uint64_t row = 0;
+    for (int r = k; r < n; r++) {
+      column += (uint64_t)(abs64(sp->linv_re[r][k]) + abs64(sp->linv_im[r][k]));
+    }
+    for (int c = 0; c <= k; c++) {
+      row += (uint64_t)(abs64(sp->linv_re[k][c]) + abs64(sp->linv_im[k][c]));
+    }
+    umax = (column > umax) ? column : umax;
+    vmax = (row > vmax) ? row : vmax;
+  }
+  int bound_f = clog2(f);
+  int bound_g = clog2(umax * vmax);
+  int bv = (bound_f < bound_g) ? bound_f : bound_g;
+  g->norm_shift = ((bv + 1) >> 1) - sb;
+  int low = (n == 64) ? -6 : -5;
+  int high = (n == 16) ? 16 : 17;
+  g->faults += (g->norm_shift < low || g->norm_shift > high);
 }
 
 /* =============================================================================
