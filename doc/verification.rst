@@ -712,8 +712,9 @@ Every word of every span is read once through the read port and compared
 bit for bit, including the zeros above the diagonal and the all-zero
 buffer of a failed span. Random reads of both held buffers, of chunks past
 N and of buffers whose other buffer is being written are mixed in, so that
-a buffer rewritten before its release is found. The other checks are
-listed below.
+a buffer rewritten before its release is found. Reads of rows past N and
+of a buffer that is not valid, and cannot become valid within a few
+hundred cycles, must return zero. The other checks are listed below.
 
 .. table:: Covariance factor unit checks
 
@@ -740,10 +741,12 @@ listed below.
                       cycle in which the unit was also idle
    job_clear_i        no buffer valid, both counters zero and the remaining
                       count all ones after the clear
-   reference          every L^-1 within 1/32 + kappa/1024 of whitening its
-                      loaded covariance in double precision (kappa the product
-                      of the largest diagonals of the matrix and its inverse),
-                      and every range that the arithmetic states
+   reference          every L^-1 of the reference, and every L^-1 read from the
+                      unit with the exponent it gives, within 1/32 +
+                      kappa/1024 of whitening its loaded covariance in double
+                      precision (kappa the product of the largest diagonals
+                      of the matrix and its inverse), and every range that
+                      the arithmetic states
    ================== ==========================================================
 
 The sequences are listed below. Each job draws its span_length, which the
@@ -778,8 +781,8 @@ unit does not use.
 
 The run prints the latency of the first span and the worst latency at
 N = 64 as MEASURE lines, and fails if no span retried or failed, no buffer
-was released before the one of the previous span, or no remaining count
-was seen.
+was released before the one of the previous span, no remaining count was
+seen or no read of zeros was made.
 
 6.4 Whitening Array
 -------------------
@@ -854,8 +857,8 @@ The sequences are listed below.
 The run prints the latencies from the last H beat to the last H~ beat and
 to the message, at N = 64 and M = 16 for one group and for back-to-back
 groups, as MEASURE lines beside the figures of the Whitening Array
-Arithmetic, section 10.3. It fails if no group arrived before its L^-1 or
-no buffer was released.
+Arithmetic, section 10.3. It fails if no group arrived before its L^-1, no
+buffer was released or no message carried a negative norm_shift.
 
 7. Reference Model Tests
 ========================

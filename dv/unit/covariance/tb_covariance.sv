@@ -530,7 +530,8 @@ module tb_covariance
       $display("ERROR: span %0d not ready in cycle %0d, past its bound of cycle %0d", pending,
                cycle, bound_deadline[pending]);
       errors++;
-      bound_deadline[pending] = Never;
+      bound_deadline[pending]   = Never;
+      bound_skip_until[pending] = Never;
     end
     if (factor_remaining != NotFactoring) begin
       if (int'(factor_remaining) != bound && !(remaining_q != NotFactoring &&
