@@ -47,6 +47,16 @@ static int64_t sat18(int64_t x)
   return clamp64(x, -131072, 131071);
 }
 
+static int64_t sat24(int64_t x)
+{
+  return clamp64(x, -8388608, 8388607);
+}
+
+static int64_t sym18(int64_t x)
+{
+  return clamp64(x, -131071, 131071);
+}
+
 static int msb64(int64_t x)
 {
   int p = 0;
@@ -299,7 +309,8 @@ static void fault(int cond)
   }
 }
 
-/* One attempt, 1 on success. x holds L^-1 with one exponent per column. */
+/* One attempt, 1 on success. x holds L^-1 in 24-bit words with one
+ * exponent per column. */
 static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], int64_t d, int g,
                    cint_t (*l)[MAXN], cint_t (*x)[MAXN], int *shift)
 {
@@ -330,9 +341,9 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
       l[i][c].im = sat18(rnd(mi * rinv, 16));
     }
 
-    x[c][c].re = rnd(rinv, 7);
+    x[c][c].re = rnd(rinv, 1);
     x[c][c].im = 0;
-    fault(x[c][c].re >= 512 && x[c][c].re <= 2048);
+    fault(x[c][c].re >= 32768 && x[c][c].re <= 65536);
     for (int j = 0; j < c; j++) {
       int64_t tr = 0;
       int64_t ti = 0;
@@ -340,10 +351,10 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
         tr -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         ti -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      int64_t nr = sat18(rnd(tr, 9 + kc));
-      int64_t ni = sat18(rnd(ti, 9 + kc));
-      x[c][j].re = sat18(rnd(nr * rinv, 16));
-      x[c][j].im = sat18(rnd(ni * rinv, 16));
+      int64_t nr = sat24(rnd(tr, 9 + kc));
+      int64_t ni = sat24(rnd(ti, 9 + kc));
+      x[c][j].re = sat24(rnd(nr * rinv, 16));
+      x[c][j].im = sat24(rnd(ni * rinv, 16));
     }
   }
   return 1;
@@ -412,11 +423,10 @@ static void factor(cov_case_t *cs)
     int64_t largest = 0;
     for (int j = 0; j < n; j++) {
       int sj = big - 16 + shift[j];
-      fault(sj >= -7 && sj <= 7);
+      fault(sj >= -1 && sj <= 13);
       for (int m = j; m < n; m++) {
-        int64_t a = rnd(x[m][j].re, sj);
-        int64_t b = rnd(x[m][j].im, sj);
-        fault(a >= -131071 && a <= 131071 && b >= -131071 && b <= 131071);
+        int64_t a = sym18(rnd(x[m][j].re, sj));
+        int64_t b = sym18(rnd(x[m][j].im, sj));
         cs->linv_re[m * MAXN + j] = (int)a;
         cs->linv_im[m * MAXN + j] = (int)b;
         a = (a < 0) ? -a : a;
@@ -426,7 +436,7 @@ static void factor(cov_case_t *cs)
       }
     }
     fault(largest >= 65536 && largest <= 131071);
-    cs->linv_exponent = big - 18 - v;
+    cs->linv_exponent = big - 24 - v;
     fault(cs->linv_exponent >= -91 && cs->linv_exponent <= 61);
     cs->retries = r;
     cs->failed = 0;
