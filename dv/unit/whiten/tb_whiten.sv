@@ -174,12 +174,10 @@ module tb_whiten
   bit     span_shown          [ MaxSpans];
   bit     span_released       [ MaxSpans];
   longint release_cycle       [ MaxSpans];
-  int     group_kind          [MaxGroups];
   int     beats_in            [MaxGroups];
   longint last_in_cycle       [MaxGroups];
   longint last_h_cycle        [MaxGroups];
   longint bdone_cycle         [MaxGroups];
-  longint last_write_cycle    [MaxGroups];
   int     rows_written        [MaxGroups];
   int     writes_made         [MaxGroups];
   bit     row_written         [MaxGroups] [MaxAntennas];
@@ -531,7 +529,6 @@ module tb_whiten
       row_written[g][n] = 1'b1;
       rows_written[g]++;
     end
-    last_write_cycle[g] = cycle;
     writes_checked++;
   endfunction
 
@@ -605,15 +602,14 @@ module tb_whiten
 
   function automatic void reset_state();
     for (int g = 0; g < MaxGroups; g++) begin
-      beats_in[g]         = 0;
-      last_in_cycle[g]    = -1;
-      last_h_cycle[g]     = -1;
-      bdone_cycle[g]      = -1;
-      last_write_cycle[g] = -1;
-      rows_written[g]     = 0;
-      writes_made[g]      = 0;
-      bdone_sent[g]       = 1'b0;
-      mismatch_shown[g]   = 1'b0;
+      beats_in[g]       = 0;
+      last_in_cycle[g]  = -1;
+      last_h_cycle[g]   = -1;
+      bdone_cycle[g]    = -1;
+      rows_written[g]   = 0;
+      writes_made[g]    = 0;
+      bdone_sent[g]     = 1'b0;
+      mismatch_shown[g] = 1'b0;
       for (int n = 0; n < MaxAntennas; n++) begin
         row_written[g][n] = 1'b0;
       end
@@ -660,7 +656,6 @@ module tb_whiten
       if (wh_add_group(irc ? span_case[span_of(g)] : -1, n, m, kind) != g) begin
         $fatal(1, "group store full");
       end
-      group_kind[g] = kind;
     end
   endtask
 
