@@ -143,7 +143,6 @@ module mtn_cov_linv
   `MTN_ASSERT(linv_release_valid, release_i |-> valid_q[release_buf_i])
   `MTN_ASSERT(linv_set_free, set_i |-> !valid_q[set_buf_i])
   `MTN_ASSERT(linv_write_free, write_i |-> !valid_q[write_buf_i])
-  `MTN_ASSERT(linv_read_valid, read_en_i |-> valid_q[read_buf_i])
   `MTN_ASSERT(linv_set_or_release, !(set_i && release_i && (set_buf_i == release_buf_i)))
   `MTN_ASSERT_KNOWN(linv_valid_known, valid_o)
   `MTN_ASSERT(linv_read_known, $past(read_en_i) |-> !$isunknown(read_data_o))

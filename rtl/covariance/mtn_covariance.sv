@@ -669,10 +669,11 @@ module mtn_covariance
   `MTN_ASSERT_KNOWN(cov_ready_known, linv_ready_o)
   `MTN_ASSERT_KNOWN(cov_retry_known, cov_retry_o)
   `MTN_ASSERT(cov_ready_behind_taken, linv_ready_o <= cov_taken_o)
-  `MTN_ASSERT(cov_taken_step, (cov_taken_o != $past(cov_taken_o)) |-> (cov_taken_o == $past
-                              (cov_taken_o) + 1'b1))
-  `MTN_ASSERT(cov_ready_step, (linv_ready_o != $past(linv_ready_o)) |-> (linv_ready_o == $past
-                              (linv_ready_o) + 1'b1))
+  // The counts return to zero after a clear and otherwise step by one
+  `MTN_ASSERT(cov_taken_step, ((cov_taken_o != $past(cov_taken_o)) && !$past(job_clear_i)
+                              ) |-> (cov_taken_o == $past(cov_taken_o) + 1'b1))
+  `MTN_ASSERT(cov_ready_step, ((linv_ready_o != $past(linv_ready_o)) && !$past(job_clear_i)
+                              ) |-> (linv_ready_o == $past(linv_ready_o) + 1'b1))
   `MTN_ASSERT(cov_pivot_positive, root_start |-> (pivot_q > PivotLimit))
   `MTN_ASSERT(cov_root_match, root_live_q[RootStages-1] == root_valid)
   `MTN_ASSERT(cov_root_apart,
