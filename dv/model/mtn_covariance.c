@@ -11,6 +11,7 @@
 #include "mtn_lut.h"
 
 #define LIMIT17         ((int64_t)1 << 17)
+#define LIMIT23         ((int64_t)1 << 23)
 #define UNDERFLOW_LIMIT ((int64_t)1 << 20)
 
 /* ---------------------------------------------------------------------------
@@ -20,6 +21,16 @@
 static int64_t sat18(int64_t value)
 {
   return mtn_clamp(value, -LIMIT17, LIMIT17 - 1);
+}
+
+static int64_t sat24(int64_t value)
+{
+  return mtn_clamp(value, -LIMIT23, LIMIT23 - 1);
+}
+
+static int64_t sym18(int64_t value)
+{
+  return mtn_clamp(value, -LIMIT17 + 1, LIMIT17 - 1);
 }
 
 static int64_t absolute(int64_t value)
@@ -140,7 +151,7 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t)
     }
 
     /* Row c of L^-1 */
-    x[c][c].re = mtn_rnd(rr, 6);
+    x[c][c].re = mtn_rnd(rr, 1);
     x[c][c].im = 0;
     for (j = 0; j < c; j++) {
       int64_t t_re = 0, t_im = 0, n_re, n_im;
@@ -149,10 +160,10 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t)
         t_re -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         t_im -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      n_re = sat18(mtn_rnd(t_re, 9 + kc));
-      n_im = sat18(mtn_rnd(t_im, 9 + kc));
-      x[c][j].re = sat18(mtn_rnd(n_re * rr, 16));
-      x[c][j].im = sat18(mtn_rnd(n_im * rr, 16));
+      n_re = sat24(mtn_rnd(t_re, 9 + kc));
+      n_im = sat24(mtn_rnd(t_im, 9 + kc));
+      x[c][j].re = sat24(mtn_rnd(n_re * rr, 16));
+      x[c][j].im = sat24(mtn_rnd(n_im * rr, 16));
     }
   }
   return N;
@@ -194,12 +205,12 @@ static void factor_span(const mtn_job_t *job, const normalized_t *cov, mtn_cov_f
     for (j = 0; j < N; j++) {
       int shift = top - 16 + column_shift[j];
       for (m = j; m < N; m++) {
-        factor->linv[m][j].re = (int32_t)mtn_rnd(x[m][j].re, shift);
-        factor->linv[m][j].im = (int32_t)mtn_rnd(x[m][j].im, shift);
+        factor->linv[m][j].re = (int32_t)sym18(mtn_rnd(x[m][j].re, shift));
+        factor->linv[m][j].im = (int32_t)sym18(mtn_rnd(x[m][j].im, shift));
       }
     }
     v = (cov->e_r + cov->p - cov->o) / 2 + t;
-    factor->exponent = top - 19 - v;
+    factor->exponent = top - 24 - v;
     return;
   }
   memset(factor->linv, 0, sizeof(factor->linv));
