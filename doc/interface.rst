@@ -1026,7 +1026,12 @@ before estimate bursts.
 The estimate walker issues a group of span s only when the L^-1 of span s
 is ready, or when span s is being factored and the factor unit's own count
 of the cycles left is at most FACTOR_LEAD. A group of a failed span is
-issued once the failure is known. For IRC jobs the estimate lead of
+issued once the failure is known. The rule is applied to each group before
+its first estimate burst, so a restart of the span's factorization
+(section 11.5) holds every group of the span that has not started. The
+count cannot foresee a restart, so a group that started before it waits for
+the new attempt, and its filter may exceed the bound of section 11.7 by the
+time of that attempt. For IRC jobs the estimate lead of
 section 5 is taken from IRC_LEAD in place of ESTIMATE_LEAD, because the
 whitening lengthens the matrix stream. With the reset leads no group waits
 for its span's factor after its estimate is issued.
