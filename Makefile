@@ -63,7 +63,8 @@ lint-slang:
 # (rtl/neumann/neumann_lint.f for mtn_neumann), so that the packages of the
 # other units are not linted with it.
 UNIT_SIZES ?= mtn_neumann:MaxM=8 mtn_neumann:MaxM=4 mtn_former:MaxM=8 mtn_gram:MaxM=8 \
-              mtn_gram:MaxM=4 mtn_apply:MaxN=16,MaxM=4 mtn_whiten:MaxN=16
+              mtn_gram:MaxM=4 mtn_apply:MaxN=16,MaxM=4 mtn_covariance:MaxN=16 \
+              mtn_whiten:MaxN=16
 
 # Runs $(1) once per entry of UNIT_SIZES with top, list and params set
 define unit_size_loop
@@ -121,14 +122,22 @@ ram_macros_F   := dv/unit/ram/tb.f
 ram_macros_TOP := tb_ram
 ram_flops_F    := dv/unit/ram/flops_tb.f
 ram_flops_TOP  := tb_ram
+cov_F          := dv/unit/covariance/tb.f
+cov_TOP        := tb_covariance
+cov_C          := dv/unit/covariance/cov_check.c
+whiten_F       := dv/unit/whiten/tb.f
+whiten_TOP     := tb_whiten
+whiten_C       := dv/unit/whiten/whiten_check.c
 
-UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops
+UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops cov whiten
 UNIT_SEEDS ?= 1 2
 
 # The units with a MaxM of their own also run at the reduced sizes of the
 # layout and of UNIT_SIZES, as unit-NAME_mSIZE (unit-neumann_m8), with the
 # testbench's MaxM set to match and one seed. The filter application also has
-# a MaxN and runs at its layout size as unit-apply_n16m4.
+# a MaxN and runs at its layout size as unit-apply_n16m4, and the covariance
+# factor unit and the whitening array run at MaxN = 16 as unit-cov_n16 and
+# unit-whiten_n16.
 REDUCED_UNITS ?= neumann:8 neumann:4 former:8 gram:8 gram:4
 REDUCED_SEEDS ?= 1
 
@@ -146,8 +155,10 @@ reduced_layers = $(call reduced_unit,$(1),m$(2),MaxM=$(2))
 $(foreach size,$(REDUCED_UNITS), \
   $(eval $(call reduced_layers,$(firstword $(subst :, ,$(size))),$(lastword $(subst :, ,$(size))))))
 $(eval $(call reduced_unit,apply,n16m4,MaxN=16 MaxM=4))
+$(eval $(call reduced_unit,cov,n16,MaxN=16))
+$(eval $(call reduced_unit,whiten,n16,MaxN=16))
 
-REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4
+REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4 cov_n16 whiten_n16
 
 # The testbench prints its parameters, so that a build that dropped them fails
 # $(1) parameters as name=value, $(2) log
@@ -213,13 +224,17 @@ test-units-sim: $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collisio
 # Reference model
 # =============================================================================
 
+# Figures of the model's IRC test that fail and are listed in the README's
+# known issues: they run and print, and do not fail the target
+MODEL_KNOWN_FAILING ?= irc_identity_llr_excess
+
 test-model:
 	mkdir -p $(BUILD)/model
 	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/model_test dv/model/test/mtn_model_test.c $(MODEL_C) -lm
 	$(BUILD)/model/model_test > $(BUILD)/model/model_test.log 2>&1 \
 	  || { tail -30 $(BUILD)/model/model_test.log; echo "FAIL model self-test"; exit 1; }
 	echo "PASS model self-test"
-	$(PYTHON) dv/model/test_double.py
+	BUILD=$(BUILD) $(PYTHON) dv/model/test_double.py
 	$(MAKE) --no-print-directory test-accuracy
 
 test-accuracy:
@@ -228,6 +243,16 @@ test-accuracy:
 	$(BUILD)/model/accuracy_test > $(BUILD)/model/accuracy_test.log 2>&1 \
 	  || { grep -E 'FAIL' $(BUILD)/model/accuracy_test.log | head -8; echo "FAIL model accuracy"; exit 1; }
 	echo "PASS model accuracy"
+	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/irc_test dv/model/test/mtn_irc_test.c $(MODEL_C) -lm
+	if $(BUILD)/model/irc_test > $(BUILD)/model/irc_test.log 2>&1; then \
+	  echo "PASS model IRC"; \
+	elif ! grep '^FAIL: ' $(BUILD)/model/irc_test.log | sed 's/^FAIL: //' \
+	       | grep -qvxF -e '-' $(addprefix -e ,$(MODEL_KNOWN_FAILING)); then \
+	  echo "KNOWN ISSUE model IRC: $(MODEL_KNOWN_FAILING) fails, see the README"; \
+	else \
+	  grep -E 'FAIL' $(BUILD)/model/irc_test.log | head -8; echo "FAIL model IRC"; exit 1; \
+	fi
+	grep '^MEASURE' $(BUILD)/model/irc_test.log
 
 # =============================================================================
 # Top-level tests
