@@ -17,7 +17,7 @@ prove: depth 3
 bmc: mode bmc
 bmc: depth 80
 cover: mode cover
-cover: depth 60
+cover: depth 70
 reach: mode bmc
 reach: depth 200
 reach: expect fail
