@@ -11,3 +11,4 @@ rtl/common/mtn_skid.sv
 rtl/common/mtn_ram_1r1w.sv
 -f rtl/covariance/covariance.f
 dv/unit/covariance/tb_covariance.sv
+-f formal/linv_bind.f

@@ -8,3 +8,4 @@ rtl/common/mtn_skid.sv
 rtl/common/mtn_ram_1r1w.sv
 -f rtl/whiten/whiten.f
 dv/unit/whiten/tb_whiten.sv
+-f formal/linv_bind.f
