@@ -5,9 +5,11 @@ Matane-MIMO Formal Proofs
 1. Design
 =========
 
-Three parts of the block are proved formally: the filter-bank ownership of
-the filter application, the completion FIFO with its push reservation in
-the register file, and the beats and bursts of the DMA write engine. Each
+Several parts of the block are proved formally: the filter-bank ownership
+of the filter application, the completion FIFO with its push reservation in
+the register file, the beats and bursts of the DMA write engine, the group
+merge of the former, the abort time of the scheduler and the ownership of
+the L^-1 buffers of interference-rejection combining. Each
 proof runs on the RTL as shipped, elaborated in its own harness under
 formal/, which drives every input freely within the interface contract
 listed with the proof and asserts the properties.
@@ -632,3 +634,264 @@ bugs and are never applied to the RTL in the repository.
 abort proofs and the faults above. The abort cover task runs in ``make
 formal-prove`` instead, because it takes about ten minutes, most of them
 spent writing the traces of the scheduler.
+
+11. L^-1 Buffer Ownership
+=========================
+
+11.1 Design under Proof
+-----------------------
+
+The covariance factor unit writes the L^-1 of span s into buffer s mod 2,
+then shows the buffer valid with its span information. The whitening array
+reads the buffer for every group of the span and releases it after the last
+of them (Matane-MIMO Interface, section 11.4). A buffer must never be
+overwritten while a group of its span is still being whitened.
+
+The invariant is proved in two parts, one per unit, on mtn_covariance and
+mtn_whiten as shipped, each elaborated at MaxN = 16 in its own harness
+(formal/mtn_covariance_formal.sv and formal/mtn_whiten_formal.sv). A buffer
+is taken as held from the cycle it shows valid until the cycle after a
+release names it. The records of the buffer traffic and the flags of
+section 11.2 are computed from the ports in two checker modules,
+formal/mtn_linv_owner_check.sv for the factor side and
+formal/mtn_linv_user_check.sv for the whitening side. The proofs assert the
+flags. formal/mtn_linv_bind.sv binds the same checkers into both units,
+where they assert the flags as concurrent assertions, and the top-level and
+unit testbenches of both units read it through formal/linv_bind.f, so every
+simulation also checks them at the block's own size.
+
+11.2 Properties
+---------------
+
+The properties of the factor side are listed below. A write is one of the
+copy-out writes into a buffer.
+
+.. table:: Factor-side properties (mtn_linv_owner_check)
+
+   ========================= ===================================================
+   Property                  Statement
+   ========================= ===================================================
+   linv_write_free           no write goes into a buffer in a cycle in which it
+                             is shown valid or held
+   linv_write_in_span_buffer every write goes into buffer n mod 2, where n is
+                             the number of spans published since the clear
+   linv_held_kept            a held buffer stays valid and its linv_info_o does
+                             not change
+   linv_released_freed       a buffer is not valid in the cycle after its
+                             release, nor is any in the cycle after a clear
+   linv_published_in_order   publication n, counted from 0 after the clear,
+                             carries span n and goes into buffer n mod 2
+   linv_clear_empties        in the cycle after job_clear_i no buffer is valid,
+                             linv_ready_o and cov_taken_o are zero and no write
+                             is made
+   ========================= ===================================================
+
+The whitening side counts the releases since the clear, which gives the
+span in use, and the H beats taken and the L^-1 reads of every group. At
+MaxN = 16 a whitened group makes 2N reads, N for H~ and N for B. Its
+properties are listed below.
+
+.. table:: Whitening-side properties (mtn_linv_user_check)
+
+   ========================= ===================================================
+   Property                  Statement
+   ========================= ===================================================
+   linv_read_in_span         every read names buffer s mod 2 of the span in use
+                             s, while that buffer is valid for span s, has not
+                             failed and is not released in the same cycle
+   linv_release_in_order     every release names buffer s mod 2 of the span in
+                             use while it is valid for span s, so each span is
+                             released once and in order
+   linv_release_after_last   at a release every H beat of the span's groups has
+                             been taken and, unless the span failed, every group
+                             of the span has made all its reads
+   ========================= ===================================================
+
+Together they state the invariant. Span s is read only from its publication
+to its release, and its buffer is written only outside that window. A read
+returns its data in the cycle after it, so the last read of a span returns
+in the cycle of the release at the latest, and the factor unit writes the
+buffer no earlier than the cycle after. Note that the array releases a span
+with the data of its last read, before the last group's B rows reach its H
+slot and before its bdone message (Whitening Array Arithmetic, section 6.4).
+The cover point released_early reaches such a release.
+
+11.3 Interface Contracts
+------------------------
+
+Each harness constrains the inputs of its unit with the assumptions below
+and with nothing else. Beat data, read data, the handshake timing at every
+port and the timing of publications and releases are free.
+
+.. table:: Factor-side assumptions
+
+   ===================== =====================================================
+   Assumption            Rule
+   ===================== =====================================================
+   reset                 rst_ni is low in the first cycle and high afterwards
+   start_when_idle       job_start_i only when no job has started since the
+                         reset or the last clear, with 1 to 16 antennas
+   context_held          the antenna count and irc_enable hold from the start
+                         to the clear
+   beats_in_order        covariance beats only while a job runs, spans in
+                         order from 0, one beat per row and last on row N - 1
+   release_valid         linv_release_i only for a valid buffer
+   ===================== =====================================================
+
+.. table:: Whitening-side assumptions
+
+   ===================== =====================================================
+   Assumption            Rule
+   ===================== =====================================================
+   reset                 rst_ni is low in the first cycle and high afterwards
+   context_valid         1 to 16 antennas, spans of 1 to 16 groups and at least
+                         one group
+   context_held          the antenna, group and span counts and irc_enable
+                         change only in the cycle after a clear
+   beats_in_order        estimate beats of groups 0 to G - 1 in order, rows in
+                         order, last on row N - 1, irc zero
+   held_kept,            linv_valid_i and linv_info_i follow the factor-side
+   released_freed,       flags of the same names, evaluated on the array's own
+   published_in_order    releases
+   ===================== =====================================================
+
+Each proof assumes what the other proves. release_valid follows from
+linv_release_in_order, and the last three assumptions of the whitening side
+are the factor-side properties themselves. Every flag is a function of the
+registers of the two units and the checkers in its cycle, so at the first
+cycle in which any property failed,
+both units would still have met their contracts in all earlier cycles, and
+one of the two proofs would be contradicted. The covariance walker of the
+DMA is not part of either proof, and its order of beats is assumed.
+
+11.4 Method
+-----------
+
+The factor-side proof frees the pivot register and the span exponent with
+the Yosys cutpoint command. The underflow decision of every pivot is then a
+free input, so any attempt can retry or fail at any step, and the lanes, the
+working store, the arithmetic of the root unit and the buffer contents
+drive nothing that is checked and are removed. The whitening-side proof
+needs no cutpoint, because no flag or invariant reads a datapath value and
+Yosys removes the multipliers, trees and RAM contents that feed none.
+Freeing a signal only adds behaviour, so a pass carries over to the units
+as shipped.
+
+Both sets of properties are proved unbounded by k-induction with smtbmc and
+yices, the factor side at depth 3 and the whitening side at depth 4. The
+helper invariants below are asserted and proved in the same induction.
+
+.. table:: Helper invariants
+
+   ================ =========== ================================================
+   Invariant        Proof       Statement
+   ================ =========== ================================================
+   inactive         factor      with no IRC job running the sequencer is idle,
+                                the kept covariance empty and no buffer valid
+   kept_covariance  factor      the kept covariance's row count equals the
+                                beats taken of the current span
+   idle_spans       factor      between spans every span delivered is
+                                published, except one kept whole
+   factor_spans     factor      the span being factored is the next to publish
+                                and its buffer is free, and the kept covariance
+                                holds it until it is taken
+   buffers          both        buffer states agree with the port record, and
+                                the spans of the open group and of a pending
+                                release are held
+   steps            factor      at most one step closes at a time, from the
+                                issue of its last pair to its written word
+   pipeline         factor      every pair in the term pipeline belongs to an
+                                issued step, with nothing newer than the last
+                                pair of the last step
+   copy             both        copy-out rows follow each other in order, and
+                                the whitening copy holds the group the beats
+                                taken give
+   plain            whitening   with irc_enable clear the engine and the
+                                records rest
+   groups_spans     whitening   the engine's group and span agree with the
+                                releases and the first group of the span in
+                                use, with a release pending for two cycles
+   issue            whitening   the issue in flight belongs to the span in use
+                                and to the engine's state
+   reads_counted    whitening   the reads recorded equal those the engine has
+                                issued for its group and its span
+   ================ =========== ================================================
+
+The cover task of the factor side reaches a retry, a release and a clear
+with a buffer held. Its deeper points, both buffers held, a failed span and
+the rewrite of buffer 0 for span 2, lie past step 100, where the cover task
+takes minutes a step. The tasks reach_both_held, reach_failed and
+reach_reused therefore assert each point negated and expect abc bmc3 to find
+the counterexample, which is the trace that reaches it.
+
+11.5 Results
+------------
+
+The results are listed below. The wall times were measured by ``make
+formal`` with two jobs on the shared eight-core build machine, with the
+tasks of one file side by side, and the nine faults alone with two jobs.
+The two files took 2.0 and 0.8 minutes, and the whole target 11.3 minutes.
+
+.. table:: Buffer ownership results
+
+   ========================= ========================= ==================== ======
+   Task                      Properties                Result               Time
+   ========================= ========================= ==================== ======
+   cov_linv prove            six, eight helper         proved, unbounded    22 s
+   cov_linv cover            three cover points        all reached by step  68 s
+                                                       58
+   cov_linv reach tasks      both held, failed span,   reached at steps     118 s
+                             buffer 0 rewritten        111, 102 and 161
+   whiten_linv prove         three, six helper         proved, unbounded    27 s
+   whiten_linv cover         four cover points         all reached by step  48 s
+                                                       32
+   faults                    nine faults               all caught           76 s
+   ========================= ========================= ==================== ======
+
+11.6 Planted Faults
+-------------------
+
+formal/faults.sh also carries one fault per property of this section. Each
+runs the bmc task of its proof with only that property kept, abc bmc3 to a
+depth of 80 cycles on the factor side and btormc to 40 cycles on the
+whitening side, whose witness abc cannot convert. Each row passes only if the
+property fails.
+
+.. table:: Planted faults of the buffer ownership
+
+   ========================= ================ ================================ ====
+   Property                  File             Fault                            Step
+   ========================= ================ ================================ ====
+   linv_write_free           mtn_covariance   the buffer is published at the   55
+                                              start of the copy-out
+   linv_write_in_span_buffer mtn_covariance   the copy-out writes the buffer   55
+                                              of the span in the kept
+                                              covariance
+   linv_held_kept            mtn_cov_linv     a valid buffer keeps loading     58
+                                              the publication's information
+   linv_released_freed       mtn_cov_linv     a release clears the other       58
+                                              buffer
+   linv_published_in_order   mtn_covariance   the publication carries the span 57
+                                              in the kept covariance
+   linv_clear_empties        mtn_covariance   a clear keeps the count of spans 38
+                                              taken
+   linv_read_in_span         mtn_whiten       a group of a failed span reads   4
+                                              its buffer
+   linv_release_in_order     mtn_whiten       the release names the other      5
+                                              buffer
+   linv_release_after_last   mtn_whiten       the span is released after its   5
+                                              last H~ read, before B
+   ========================= ================ ================================ ====
+
+11.7 Limits
+-----------
+
+The results hold at MaxN = 16 only, where a row of L^-1 is one chunk. The
+chunk loops of larger N and the read count of 2 sum (N - 16c) per group are
+exercised only by the simulations, which check the same flags at the full
+size. The proofs cover ownership, not the values read, since the buffer
+contents are free. The release is proved to follow the span's last read,
+not its last bdone message. linv_read_in_span also requires that span s + 1
+is read only after the release of span s, which the array meets but the
+interface does not ask for. The beat order of the DMA is assumed, and a
+reset after the first cycle is left to the clears and the simulations.
