@@ -143,36 +143,38 @@ runs every top-level test named in the table.
 
 | Figure | Target | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact | `make use-case-1` | 3b6b714 |
-| Use case 1 job cycles from the descriptor read | at most 230,000 | 185,238 | `make use-case-1` | 3b6b714 |
-| Filter ready after the last estimate beat, Cholesky, every group of use case 1 | at most 1,000 | max 923, mean 885.2 | `make use-case-1` | 3b6b714 |
-| RE latency, last sample beat to its last LLR byte, every RE of use case 1 | at most 64 | max 47, mean 45.3 | `make use-case-1` | 3b6b714 |
-| Filter ready, Neumann k = 2, fallback disabled, every group (use_case_2) | at most 250 | max 236, mean 236 | `make test-top` | 3b6b714 |
-| Filter ready, Neumann k = 3 and matched filter (use_case_2_k3, _matched) | reported | 260 and 236 | `make test-top` | 3b6b714 |
-| Forced Neumann with fallback, full slot, job cycles (neumann_fallback_slot) | at most 230,000 | 185,253, filter ready max 938 | `make test-top` | 3b6b714 |
-| RE latency with 2-byte records (m1_qpsk_s12) | at most 64 | max 47, mean 44.6 | `make test-top` | 3b6b714 |
-| Downlink slot, N = 64, M = 8, job cycles and RE latency (downlink_slot) | 230,000 and 64 | 185,367, RE max 53 | `make test-top` | 3b6b714 |
-| Downlink leakage below signal at alpha = 0, N = 64, M = 8 (use_case_4, downlink_slot) | at least 35 dB | 59.5 to 62.6 dB | `make test-top` | 3b6b714 |
-| Downlink power per group against target (use_case_4, downlink_slot) | within 0.1 dB | 0.0 dB | `make test-top` | 3b6b714 |
-| Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 293 | `make test-top` | 3b6b714 |
-| Abort in the geometry step to the next job's descriptor read (abort_geometry) | at most 216 | 4 to 20 | `make test-top` | 3b6b714 |
-| Record of a running job against its deadline d, pushed in cycle P (deadline_exact) | OK exactly when written by P + d | exact, OK at d = 1,425 and 1,426, DEADLINE_MISS at 1,423 and 1,424 | `make test-top` | 3b6b714 |
-| Queued job, expiry in P + d + 1 to its record (deadline_exact) | at most 19 cycles | 2 cycles in each of three rounds | `make test-top` | 3b6b714 |
-| Layers left unerased with mu_min 1.03, N = 16, M = 8, SNR 40 dB (neumann_k3_mu) | reported | 51 of 64 at k = 3, none with Cholesky or k = 2 | `make test-top` | 3b6b714 |
-| Bit-true SINR against the double path, SNR up to 35 dB, N/M >= 2, every mode | within 0.2 dB | within 0.01 dB | `make test-accuracy` | 3b6b714 |
-| Neumann tail probability against the Theorem 3.1 bound, 4,000 groups per (N, M) | below the bound | no exceedance (99% upper limit 1.15e-3) | `make test-accuracy` | 3b6b714 |
-| Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` | 3b6b714 |
-| Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` | 3b6b714 |
-| Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` | 3b6b714 |
-| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.7% lines, 95.5% branches | `make coverage` | 3b6b714 |
-| Cover points of the test plan, every top-level test | every bin hit | 123 of 123 bins in 24 points | `make coverage` | 3b6b714 |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` | 3b6b714 |
+| Use case 1 LLRs and group reports against the bit-true model | bit exact | bit exact | `make use-case-1` | bbd50bc |
+| Use case 1 job cycles from the descriptor read | at most 230,000 | 185,238 | `make use-case-1` | bbd50bc |
+| Filter ready after the last estimate beat, Cholesky, every group of use case 1 | at most 1,000 | max 923, mean 885.2 | `make use-case-1` | bbd50bc |
+| RE latency, last sample beat to its last LLR byte, every RE of use case 1 | at most 64 | max 47, mean 45.3 | `make use-case-1` | bbd50bc |
+| Filter ready, Neumann k = 2, fallback disabled, every group (use_case_2) | at most 250 | max 236, mean 236 | `make test-top` | bbd50bc |
+| Filter ready, Neumann k = 3 and matched filter (use_case_2_k3, _matched) | reported | 260 and 236 | `make test-top` | bbd50bc |
+| Forced Neumann with fallback, full slot, job cycles (neumann_fallback_slot) | at most 230,000 | 185,253, filter ready max 938 | `make test-top` | bbd50bc |
+| RE latency with 2-byte records (m1_qpsk_s12) | at most 64 | max 47, mean 44.6 | `make test-top` | bbd50bc |
+| Downlink slot, N = 64, M = 8, job cycles and RE latency (downlink_slot) | 230,000 and 64 | 185,367, RE max 53 | `make test-top` | bbd50bc |
+| Downlink leakage below signal at alpha = 0, N = 64, M = 8 (use_case_4, downlink_slot) | at least 35 dB | 59.5 to 62.6 dB | `make test-top` | bbd50bc |
+| Downlink power per group against target (use_case_4, downlink_slot) | within 0.1 dB | 0.0 dB | `make test-top` | bbd50bc |
+| Abort to the next job's descriptor read (abort_outstanding) | at most 344 | 293 | `make test-top` | bbd50bc |
+| Abort in the geometry step to the next job's descriptor read (abort_geometry) | at most 216 | 4 to 20 | `make test-top` | bbd50bc |
+| Record of a running job against its deadline d, pushed in cycle P (deadline_exact) | OK exactly when written by P + d | exact, OK at d = 1,425 and 1,426, DEADLINE_MISS at 1,423 and 1,424 | `make test-top` | bbd50bc |
+| Queued job, expiry in P + d + 1 to its record (deadline_exact) | at most 19 cycles | 2 cycles in each of three rounds | `make test-top` | bbd50bc |
+| Layers left unerased with mu_min 1.03, N = 16, M = 8, SNR 40 dB (neumann_k3_mu) | reported | 51 of 64 at k = 3, none with Cholesky or k = 2 | `make test-top` | bbd50bc |
+| Bit-true SINR against the double path, SNR up to 35 dB, N/M >= 2, every mode | within 0.2 dB | within 0.01 dB | `make test-accuracy` | bbd50bc |
+| Neumann tail probability against the Theorem 3.1 bound, 4,000 groups per (N, M) | below the bound | no exceedance (99% upper limit 1.15e-3) | `make test-accuracy` | bbd50bc |
+| Cholesky interval and latency at M = 16 | interval 256 | interval 230, latency 485 | `make unit-chol` | bbd50bc |
+| Triangular stage interval at M = 16 | at most 256 | 206 | `make unit-former` | bbd50bc |
+| Neumann unit, first A row to last inverse row, and interval | interval 256 | 56 cycles, interval 39 (k = 2), 75 (k = 3) | `make unit-neumann` | bbd50bc |
+| Line and branch coverage of the RTL, every unit and top-level test | 90% each | 98.7% lines, 95.5% branches | `make coverage` | bbd50bc |
+| Cover points of the test plan, every top-level test | every bin hit | 123 of 123 bins in 24 points | `make coverage` | bbd50bc |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 32 killed, 1 waived, 1 proved equivalent, of 34 | `make mutants` | bbd50bc |
+| Formal proofs, each property with a planted fault | every proof passes, every fault caught | 12 proof and cover tasks pass, 24 of 24 planted faults caught | `make formal` | bbd50bc |
+| Continuous integration on a clean clone with an empty HOME | passes | passes in 69 minutes (4,129 s, four jobs, beside other work on the machine) | `.ci/run` (`make ci`) | bbd50bc |
 | Whole-block synthesis slack at 2,083 ps, by the estimate of the layout | at least 0 | 61 ps at 2a09c8b, each unit kept as a module (4.42 M cells, 619,280 registers, 623,358 um^2), every output driven by a register | `make synth` | 2a09c8b |
 | Units laid out with every net routed, no DRC violation, no negative slack (setup WC, hold BC), no max-slew or max-capacitance violation and a proved equivalence | every unit | 12 of 12 (8 at full size, the filter application at 16 antennas and 4 layers, the Neumann unit, the former and the Gram array at 8 layers) | `make pnr` | 2a09c8b, 6509552 |
 | Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 10 of 13 modules at 2a09c8b (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array, and the filter application from reset), 2,292,228 of 4,418,716 cells | `make equiv` | 2a09c8b |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 2a09c8b, 56 s and 10.6 GB | `make gls` | 2a09c8b |
 
-The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone at 3b6b714, which took 50 minutes with four jobs beside layouts and equivalence runs. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
+The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
 The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size.
 
