@@ -445,7 +445,7 @@ synth:
 # first. A unit too large to lay out here is built with the parameters in
 # PNR_PARAMS_<unit> (Matane-MIMO Synthesis Results, section 7.3).
 PNR_UNITS ?= mtn_registers mtn_scheduler mtn_hbuf mtn_dma mtn_monitor mtn_cholesky mtn_normalizer \
-             mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply
+             mtn_neumann mtn_demapper mtn_gram mtn_former mtn_apply mtn_covariance mtn_whiten
 PNR_DIR   := $(BUILD)/pnr
 
 # The filter application at 16 antennas and 4 layers, and the Neumann unit,
@@ -455,6 +455,11 @@ PNR_PARAMS_mtn_apply   ?= MaxN=16 MaxM=4
 PNR_PARAMS_mtn_neumann ?= MaxM=8
 PNR_PARAMS_mtn_former  ?= MaxM=8
 PNR_PARAMS_mtn_gram    ?= MaxM=8
+
+# The covariance factor unit and the whitening array synthesize to about 1.2
+# and 1.1 million cells at 64 antennas, so they are laid out at 16
+PNR_PARAMS_mtn_covariance ?= MaxN=16
+PNR_PARAMS_mtn_whiten     ?= MaxN=16
 
 # One unit in three steps, each with its own stamp, so that a rerun redoes
 # only what failed. The run time covers the layout alone.
