@@ -195,16 +195,24 @@ estimate burst. Covariance beats are tagged with span = s and last on the
 span's last beat.
 
 In an IRC job the estimate walker also tracks the span s of group g by
-counting groups up to span_length. The first burst of a group waits until
-s < linv_ready_i, or s = linv_ready_i and factor_remaining_i is at most
-FACTOR_LEAD. An all-ones factor_remaining_i marks a span that is not being
-factored and never opens it, even with FACTOR_LEAD at all ones, because
-that span's estimates would then enter the reorder buffer ahead of its
-covariance. Once open, a span stays open until its last group has been
-issued, so that a restart of the factorization never withdraws a request.
-Both inputs are registered in the same cycle. The lead is
-irc_lead_neumann or irc_lead_cholesky, chosen by the rule above. A plain
-job ignores the new inputs and runs cycle for cycle as before.
+counting groups up to span_length. The first burst of every group waits
+until s < linv_ready_i, or s = linv_ready_i and factor_remaining_i is at
+most FACTOR_LEAD. An all-ones factor_remaining_i marks a span that is not
+being factored and never opens it, even with FACTOR_LEAD at all ones,
+because that span's estimates would then enter the reorder buffer ahead
+of its covariance. Both inputs are registered in the same cycle. The lead
+is irc_lead_neumann or irc_lead_cholesky, chosen by the rule above. A
+plain job ignores the new inputs and runs cycle for cycle as before.
+
+The gate is evaluated again for each group. A restart of the span's
+factorization returns factor_remaining_i to F(N). Because the input is
+registered, a group can still start in the first cycle that shows the new
+count, and after it no group of the span starts until the new attempt's
+count is within FACTOR_LEAD. A request that is already presented to the
+read engine when the gate closes is held until it is accepted, as the
+handshake requires, and a group whose first burst has been accepted
+issues the rest of its bursts. Such a group waits in its H slot for the
+new attempt.
 
 5. Write Engine
 ===============

@@ -65,7 +65,7 @@ module mtn_estimate_walker
   logic  [    SymbolWidth-1:0] start_symbols_q;
   logic  [         SeqWidth:0] linv_ready_q;
   logic                        factor_near_q;
-  logic                        span_opened_q;
+  logic                        presented_q;
 
   logic  [ChunkBeatsWidth-1:0] start_chunk_beats;
   logic                        start_neumann;
@@ -73,7 +73,7 @@ module mtn_estimate_walker
   logic                        group_end;
   logic                        group_start;
   logic                        spaced;
-  logic                        span_open;
+  logic                        gate_open;
   logic                        span_end;
   logic                        factored;
   logic                        accept;
@@ -116,13 +116,14 @@ module mtn_estimate_walker
   assign spaced = !group_start || (spacing_q == '0);
 
   // A group of an IRC job starts once its span's L^-1 is ready or due
-  // within the factor lead. The span stays open until its last group has
-  // been issued, so that a restart of the factorization never withdraws a
-  // request.
-  assign span_open = span_opened_q || ({1'b0, walk_q.span} < linv_ready_q) ||
+  // within the factor lead. The gate is checked before each group's first
+  // burst, so a restart of the factorization holds every group that has not
+  // started. A request already presented is kept until its handshake, and a
+  // started group goes on to its last burst.
+  assign gate_open = ({1'b0, walk_q.span} < linv_ready_q) ||
                      (({1'b0, walk_q.span} == linv_ready_q) && factor_near_q);
   assign span_end = group_end && (walk_q.span_group == walk_q.span_last_group);
-  assign factored = !walk_q.irc || !group_start || span_open;
+  assign factored = !walk_q.irc || !group_start || gate_open || presented_q;
 
   assign req_valid_o = walk_q.active && slot_free_q && spaced && factored &&
                        ({1'b0, walk_q.first_beat} < beat_limit_q);
@@ -183,16 +184,24 @@ module mtn_estimate_walker
     if (!rst_ni) begin
       linv_ready_q  <= '0;
       factor_near_q <= 1'b0;
-      span_opened_q <= 1'b0;
     end else if (job_clear_i || job_start_i) begin
       linv_ready_q  <= '0;
       factor_near_q <= 1'b0;
-      span_opened_q <= 1'b0;
     end else begin
-      span_opened_q <= span_open && !(accept && span_end);
       linv_ready_q <= linv_ready_i;
       factor_near_q <= (factor_remaining_i != '1) &&
                        (factor_remaining_i <= CovRemainingWidth'(ctrl_i.factor_lead));
+    end
+  end
+
+  // Request waiting for its handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_q <= 1'b0;
+    end else if (job_clear_i || job_start_i) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= req_valid_o && !req_ready_i;
     end
   end
 
@@ -280,7 +289,8 @@ module mtn_estimate_walker
       req_valid_o |-> ({1'b0, req_o.addr[BeatShift+:PageBeatWidth]} + (PageBeatWidth + 1)'(req_o.beats) <= (PageBeatWidth + 1)'(PageBeats)))
   `MTN_ASSERT(estimate_span_reached,
               req_valid_o && group_start && walk_q.irc |-> ({1'b0, walk_q.span} <= linv_ready_q))
-  `MTN_COVER(estimate_span_waits, walk_q.active && walk_q.irc && group_start && !span_open)
+  `MTN_COVER(estimate_span_waits, walk_q.active && walk_q.irc && group_start && !gate_open)
+  `MTN_COVER(estimate_held_past_gate, req_valid_o && walk_q.irc && group_start && !gate_open)
   `MTN_COVER(estimate_slots_full, walk_q.active && (groups_held == (SeqWidth + 1)'(HSlots)))
 
 endmodule
