@@ -323,6 +323,10 @@ occasional restarts, frees the R buffer up to 24 cycles before the span's
 L^-1 is ready and reports an upper bound of the cycles left. Its second
 L^-1 buffer is freed when the estimates of the span two back have been
 taken, and the estimates of a span are taken only once its L^-1 is ready.
+In the irc_restart_hold jobs every span restarts 4 to 40 cycles after its
+gate opened. In one of them ARREADY is held low from shortly before the
+gate opens until 24 cycles after the restart, to leave group starts in the
+read engine and on the walker's handshake when the restart comes.
 Expected covariance addresses and bursts are computed from the layout of
 the interface specification.
 
@@ -364,6 +368,10 @@ the interface specification.
    after all of the span's covariance
    bursts, after its gate opened, and within
    the IRC lead of the job's mode
+   after a restart, at most two groups of    AR monitor, IRC jobs
+   the span reach AR until its gate opens
+   again, one already in the read engine
+   and one on the walker's handshake
    no estimate burst passes a covariance     AR monitor, IRC jobs with
    burst due for 2 cycles                    ARREADY high
    covariance read errors counted            irc_cov_errors job
@@ -377,10 +385,12 @@ beats owed on both read masters, W beats owed and two or more B responses
 pending, and the run fails if any of these is missing. The IRC jobs cover
 spans of 1 to 16 groups, a short last span, one span for the whole job,
 FACTOR_LEAD at zero and at all ones, and fail the run without a covariance
-span split at 4 KB, a covariance read error, a factor restart, a group
-issued in the factor lead, a group that waited for its gate, a covariance
-burst issued between estimate bursts and an abort with covariance beats
-owed. The plain jobs get IRC leads of one beat, which they must ignore. The write model
+span split at 4 KB, a covariance read error, a factor restart, a restart
+that finds more than two groups of an open span still to start, a group
+start that reaches AR after a restart, a group issued in the factor lead,
+a group that waited for its gate, a covariance burst issued between
+estimate bursts and an abort with covariance beats owed. The plain jobs
+get IRC leads of one beat, which they must ignore. The write model
 returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,

@@ -18,6 +18,11 @@ package dma_tb_pkg;
   localparam int unsigned ClockPeriod = 2;
   localparam int unsigned DueCycles = 2;
 
+  // Group starts of a span that may still reach AR after a restart of its
+  // factorization, one already admitted to the read engine and one on the
+  // walker's handshake
+  localparam int unsigned RestartStarts = 2;
+
   // ===========================================================================
   // Memory patterns
   // ===========================================================================
@@ -72,6 +77,7 @@ package dma_tb_pkg;
     string         name;
     int unsigned   antennas;
     int unsigned   group_size;
+    int unsigned   layers;
     int unsigned   symbols;
     int unsigned   subcarriers;
     int unsigned   record_bytes;
@@ -105,6 +111,8 @@ package dma_tb_pkg;
     int unsigned   factor_min;
     int unsigned   factor_max;
     int unsigned   retry_per_mille;
+    bit            retry_in_gate;
+    bit            hold_ar_in_gate;
     int unsigned   cov_ready_pct;
   } job_cfg_t;
 

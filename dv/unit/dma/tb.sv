@@ -470,6 +470,8 @@ module tb;
   int unsigned        cov_retries = 0;
   int unsigned        groups_at_gate = 0;
   int unsigned        groups_in_factor_lead = 0;
+  int unsigned        restarts_holding = 0;
+  int unsigned        restart_starts_max = 0;
   int unsigned        cov_interleaved = 0;
   int unsigned        aborts_cov_owed = 0;
 
@@ -532,12 +534,21 @@ module tb;
   int unsigned        factor_full;
   int unsigned        take_lag;
   int unsigned        factor_slack;
+  int unsigned        retry_at;
   int unsigned        gate_marked;
   int unsigned        taken_marked;
   longint             gate_time                 [int unsigned];
   longint             taken_time                [int unsigned];
   int unsigned        cov_ar_index;
   bit                 last_ar_estimate;
+
+  // From a restart until the span's gate opens again, only the group starts
+  // already on their way to AR may appear
+  int unsigned        groups_started;
+  bit                 hold_active;
+  int unsigned        hold_span;
+  longint             hold_time;
+  int unsigned        hold_starts;
 
   // The whitening array takes a group's estimates once its span's L^-1 is
   // ready
@@ -563,8 +574,26 @@ module tb;
     taken_marked = 0;
     cov_ar_index = 0;
     last_ar_estimate = 1'b0;
+    groups_started = 0;
+    hold_active = 1'b0;
+    hold_starts = 0;
     gate_time.delete();
     taken_time.delete();
+  endfunction
+
+  function automatic bit factor_due();
+    return (factor_remaining != '1) &&
+           (factor_remaining <= CovRemainingWidth'(cfg_now.factor_lead));
+  endfunction
+
+  function automatic int unsigned span_groups_left(int unsigned span);
+    int unsigned first;
+    int unsigned last;
+    first = span * cfg_now.span_length;
+    last  = first + cfg_now.span_length;
+    if (last > group_count) last = group_count;
+    if (groups_started > first) first = groups_started;
+    return (last > first) ? last - first : 0;
   endfunction
 
   always @(posedge clk_i) begin
@@ -575,10 +604,13 @@ module tb;
         gate_time[gate_marked] = $time;
         gate_marked++;
       end
-      if ((int'(linv_ready) < span_count) && (factor_remaining != '1) &&
-          (factor_remaining <= CovRemainingWidth'(cfg_now.factor_lead)) &&
+      if ((int'(linv_ready) < span_count) && factor_due() &&
           !gate_time.exists(int'(linv_ready))) begin
         gate_time[int'(linv_ready)] = $time;
+      end
+      if (hold_active && ((int'(linv_ready) > hold_span) || factor_due())) begin
+        if (hold_starts > restart_starts_max) restart_starts_max = hold_starts;
+        hold_active = 1'b0;
       end
       while ((taken_marked <= int'(cov_taken)) && (taken_marked < span_count)) begin
         taken_time[taken_marked] = $time;
@@ -618,7 +650,11 @@ module tb;
         end
       end
 
-      // Factorization, with at most one restart per span
+      // Factorization, with at most one restart per span. A restart in the
+      // gate comes 4 to 40 cycles after the gate opened, while most of the
+      // span's groups have still to start. ARREADY can be held low around it,
+      // so that group starts are still in the read engine and on the
+      // walker's handshake when the restart comes.
       if (!factoring && r_full && (r_span == linv_count) && linv_buffer_free(r_span)) begin
         factoring    = 1'b1;
         retried      = 1'b0;
@@ -626,11 +662,30 @@ module tb;
         take_lag     = $urandom_range(0, 24);
         factor_slack = $urandom_range(0, 16);
         countdown    = factor_full + take_lag;
+        retry_at     = 0;
+        if (cfg_now.retry_in_gate && (cfg_now.factor_lead > factor_slack + 40)) begin
+          retry_at = cfg_now.factor_lead - factor_slack - $urandom_range(4, 40);
+        end
       end else if (factoring) begin
-        if (!retried && (countdown > take_lag + 1) && ($urandom_range(0, 999) < cfg_now.retry_per_mille)) begin
+        if (cfg_now.hold_ar_in_gate && !retried && (retry_at > take_lag + 1) &&
+            (countdown == retry_at + 48)) begin
+          u_rd1.ar_hold = 1'b1;
+        end
+        if (cfg_now.hold_ar_in_gate && retried && (countdown == factor_full + take_lag - 24)) begin
+          u_rd1.ar_hold = 1'b0;
+        end
+        if (!retried && (countdown > take_lag + 1) &&
+            ((countdown == retry_at) || ($urandom_range(0, 999) < cfg_now.retry_per_mille))) begin
           retried   = 1'b1;
           countdown = factor_full + take_lag;
           cov_retries++;
+          if (gate_time.exists(linv_count) && (span_groups_left(linv_count) > RestartStarts)) begin
+            restarts_holding++;
+          end
+          hold_active = 1'b1;
+          hold_span   = linv_count;
+          hold_time   = $time;
+          hold_starts = 0;
         end
         countdown--;
         if (countdown == take_lag) begin
@@ -734,6 +789,14 @@ module tb;
     if (addr != cfg_now.estimate_base + group * cfg_now.group_stride) return;
 
     // The first burst of a group
+    groups_started++;
+    if (hold_active && (span == hold_span) && ($time > hold_time)) begin
+      hold_starts++;
+      if (hold_starts > RestartStarts) begin
+        fail($sformatf("%s: group %0d started %0d cycles after span %0d restarted, before its gate",
+                       cfg_now.name, group, ($time - hold_time) / ClockPeriod, span));
+      end
+    end
     if (cov_ar_index < span_burst_end_q[span]) begin
       fail($sformatf("%s: group %0d issued before the covariance of span %0d", cfg_now.name,
                      group, span));
@@ -896,6 +959,7 @@ module tb;
       default: ctx.tmpl.antennas = ANT_16;
     endcase
     ctx.tmpl.group_size       = GroupSizeWidth'(cfg.group_size);
+    ctx.tmpl.layers           = LayerCountWidth'(cfg.layers);
     ctx.tmpl.inverse_mode     = cfg.mode;
     ctx.tmpl.fallback_enable  = cfg.fallback;
     ctx.desc.symbol_count     = SymbolWidth'(cfg.symbols);
@@ -1411,6 +1475,7 @@ module tb;
     cfg.name = name;
     cfg.antennas = antennas;
     cfg.group_size = group_size;
+    cfg.layers = 0;
     cfg.symbols = symbols;
     cfg.subcarriers = subcarriers;
     cfg.record_bytes = $urandom_range(2, 128);
@@ -1446,6 +1511,8 @@ module tb;
     cfg.factor_min = 0;
     cfg.factor_max = 0;
     cfg.retry_per_mille = 0;
+    cfg.retry_in_gate = 1'b0;
+    cfg.hold_ar_in_gate = 1'b0;
     cfg.cov_ready_pct = 0;
     return cfg;
   endfunction
@@ -1717,6 +1784,24 @@ module tb;
     irc_settings(cfg, 5);
     run_job(cfg);
 
+    // Every span restarts soon after its gate opened. The lead is long, so
+    // only the gate can hold the span's other groups. Group starts are
+    // spaced, or come back to back behind a held ARREADY.
+    for (int job = 0; job < 3; job++) begin
+      cfg = base_cfg($sformatf("irc_restart_hold%0d", job), (job == 1) ? 32 : 16, 2, 1, 48);
+      irc_settings(cfg, 8);
+      cfg.layers          = (job == 2) ? 0 : 4;
+      cfg.hold_ar_in_gate = (job == 2);
+      cfg.irc_lead        = 4000;
+      cfg.factor_lead     = 500;
+      cfg.factor_min      = 900;
+      cfg.factor_max      = 1300;
+      cfg.retry_per_mille = 0;
+      cfg.retry_in_gate   = 1'b1;
+      cfg.mode            = (job == 0) ? INV_CHOLESKY : INV_NEUMANN;
+      run_job(cfg);
+    end
+
     // Coverage of the job list
     foreach (seen_antennas[value]) $display("covered N = %0d", value);
     if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
@@ -1739,12 +1824,16 @@ module tb;
     if (cov_retries == 0) fail("no factor restart");
     if (groups_at_gate == 0) fail("no group waited for its span's factor");
     if (groups_in_factor_lead == 0) fail("no group issued within the factor lead");
+    if (restarts_holding == 0) fail("no restart while groups of an open span were still to start");
+    if (restart_starts_max == 0) fail("no group start on its way to AR at a restart");
     if (cov_interleaved == 0) fail("no covariance burst between estimate bursts");
     if (aborts_cov_owed == 0) fail("no abort with covariance beats owed");
     $display(
       "IRC: %0d covariance splits, %0d errors, %0d restarts, groups at the gate %0d, in the factor lead %0d, covariance after estimates %0d, aborts with covariance owed %0d",
       cov_page_splits, cov_errors, cov_retries, groups_at_gate, groups_in_factor_lead,
       cov_interleaved, aborts_cov_owed);
+    $display("IRC restarts with groups to hold %0d, most group starts after a restart %0d",
+             restarts_holding, restart_starts_max);
 
     if (failures == 0) begin
       $display("PASS: DMA unit test, %0d cycles", cycle);
