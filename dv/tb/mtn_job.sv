@@ -26,6 +26,9 @@ class mtn_job;
   int unsigned     neumann_tau            = 16'h1000;
   int unsigned     llr_scale              = 16'h0100;
   int unsigned     power_target           = 0;
+  bit              irc_enable             = 1'b0;
+  int unsigned     span_length            = 0;
+  int unsigned     cov_load_step          = 0;
 
   // ===========================================================================
   // Descriptor fields
@@ -41,6 +44,8 @@ class mtn_job;
   int unsigned     output_base;
   int unsigned     output_stride;
   int unsigned     report_base;
+  int unsigned     covariance_base        = 0;
+  int unsigned     span_stride            = 0;
   int unsigned     descriptor_addr;
   bit              reports_enabled        = 1'b1;
 
@@ -51,6 +56,9 @@ class mtn_job;
   int unsigned     seed                   = 1;
   int              channel_kind           = ChannelRayleigh;
   int              snr_centi_db           = 2500;
+  int              interferers            = 0;
+  int              inr_centi_db           = 2000;
+  int              cov_kind               = CovEstimated;
   bit              noise_given            = 1'b0;
   int              handle                 = -1;
   int              expected_status        = -1;
@@ -95,13 +103,56 @@ class mtn_job;
     return resource_elements() * record_bytes() + (report_base != 0 ? 64 * group_count() : 0);
   endfunction
 
+  // Covariance spans of an IRC job, each a run of span_length groups
+  function int unsigned span_count();
+    if (span_length == 0) return 0;
+    return (group_count() + span_length - 1) / span_length;
+  endfunction
+
+  // Beats of one span: row n of R takes ceil((n + 1) / 16) beats
+  function int unsigned span_beats();
+    int unsigned total = 0;
+    for (int unsigned n = 0; n < antennas(); n++) total += n / 16 + 1;
+    return total;
+  endfunction
+
+  function int unsigned span_of_group(int unsigned group);
+    return span_length == 0 ? 0 : group / span_length;
+  endfunction
+
+  function int unsigned span_first_group(int unsigned span);
+    return span * span_length;
+  endfunction
+
+  // Span whose covariance holds this byte address, or -1
+  function int covariance_span(int unsigned addr);
+    longint offset = longint'(addr) - longint'(covariance_base);
+    longint span;
+
+    if (!irc_enable || span_stride == 0 || offset < 0) return -1;
+    span = offset / span_stride;
+    if (span >= span_count() || offset % span_stride >= AxiBeatBytes * span_beats()) return -1;
+    return int'(span);
+  endfunction
+
+  // Group whose channel estimate holds this byte address, or -1
+  function int estimate_group(int unsigned addr);
+    longint offset = longint'(addr) - longint'(estimate_base);
+    longint group;
+
+    if (group_stride == 0 || offset < 0) return -1;
+    group = offset / group_stride;
+    if (group >= group_count() || offset % group_stride >= AxiBeatBytes * antennas()) return -1;
+    return int'(group);
+  endfunction
+
   function void set_modulation(int unsigned code);
     foreach (modulation[m]) modulation[m] = code;
   endfunction
 
   function string describe();
     return $sformatf(
-        "%s tag %0d: %s mode %0d N %0d M %0d S %0d T %0d K %0d first %0d R %0d",
+        "%s tag %0d: %s mode %0d N %0d M %0d S %0d T %0d K %0d first %0d R %0d%s",
         name,
         tag,
         downlink ? "DL" : "UL",
@@ -112,7 +163,8 @@ class mtn_job;
         symbol_count,
         subcarrier_count,
         first_subcarrier,
-        record_bytes()
+        record_bytes(),
+        irc_enable ? $sformatf(" IRC span %0d", span_length) : ""
     );
   endfunction
 
@@ -146,6 +198,13 @@ class mtn_job;
     report_base   = reports_enabled ? cursor + 64 * skew_beats : 0;
     cursor        = align_up(cursor + 64 * skew_beats + 64 * groups, 4096) + 4096;
 
+    // Covariance spans after the reports, one stride apart
+    if (irc_enable) begin
+      covariance_base = cursor + 64 * skew_beats;
+      span_stride     = 64 * span_beats() + 64 * pad_beats;
+      cursor = align_up(covariance_base + span_count() * span_stride, 4096) + 4096;
+    end
+
     next_region   = cursor;
   endfunction
 
@@ -153,7 +212,7 @@ class mtn_job;
   // Register and memory words
   // ===========================================================================
 
-  function void template_words(output int unsigned words[8]);
+  function void template_words(output int unsigned words[TemplateWords]);
     words[0] = {
       13'd0,
       deadline_flag_only,
@@ -173,6 +232,7 @@ class mtn_job;
     words[5] = (neumann_tau << 16) | (neumann_level & 16'hFFFF);
     words[6] = llr_scale & 16'hFFFF;
     words[7] = power_target;
+    words[8] = ((cov_load_step & 16'hFFFF) << 16) | ((span_length & 5'h1F) << 8) | irc_enable;
   endfunction
 
   function void descriptor_words(output int unsigned words[16]);
@@ -186,16 +246,20 @@ class mtn_job;
     words[6] = output_base;
     words[7] = output_stride;
     words[8] = report_base;
+    words[9] = covariance_base;
+    words[10] = span_stride;
   endfunction
 
   // Builds the scenario in the image. A refused scenario still gets its
   // descriptor written, so a descriptor check can be exercised with it.
   function int build();
-    int unsigned template_image  [ 8];
+    int unsigned template_image  [TemplateWords];
     int unsigned descriptor_image[16];
 
     template_words(template_image);
     descriptor_words(descriptor_image);
+    if (irc_enable || interferers != 0 || cov_kind != CovEstimated)
+      mtn_scenario_set_irc(interferers, inr_centi_db, cov_kind);
     handle = mtn_scenario_build(seed, template_image, descriptor_image, descriptor_addr,
                                 channel_kind, snr_centi_db);
     if (handle < 0) mtn_mem_poke_beat(descriptor_addr, descriptor_image);

@@ -21,6 +21,14 @@ class mtn_scoreboard;
   int unsigned partial_bytes             = 0;
   int unsigned partial_checked_bytes     = 0;
 
+  // Covariance counters as last read, and what the model adds to them since
+  int unsigned cov_retry_base            = 0;
+  int unsigned cov_fallback_base         = 0;
+  int unsigned cov_retries_expected      = 0;
+  int unsigned cov_fallbacks_expected    = 0;
+  int unsigned last_cov_restarts         = 0;
+  int unsigned last_cov_fallbacks        = 0;
+
   // A push is stamped when its APB write returns, a few cycles after the
   // block took it, so late statuses are judged with this much margin.
   localparam int unsigned PushSlack = 4;
@@ -126,6 +134,7 @@ class mtn_scoreboard;
     if (status == JOB_OK || (status == JOB_DEADLINE_MISS && flags[FlagDeadlineLate])) begin
       check_summary(job, flags, groups, retries, failures);
       if (job.report_base != 0) check_reports(job, retries, failures);
+      check_irc(job, flags);
       finished.push_back(job);
       written.push_back(job);
     end else if (job.writes_on_error) begin
@@ -193,6 +202,87 @@ class mtn_scoreboard;
       tb_error($sformatf("%s: flags 0x%03x, model 0x%x", job.describe(), flags, model_flags));
     if (flags[FlagRetry] != (retries != 0) || flags[FlagFailed] != (failures != 0))
       tb_error($sformatf("%s: flags 0x%03x disagree with the counts", job.describe(), flags));
+  endfunction
+
+  // ===========================================================================
+  // Covariance spans against the model
+  // ===========================================================================
+
+  function int unsigned model_irc_byte(mtn_job job, int unsigned group);
+    int unsigned words[16];
+
+    if (mtn_scenario_group_report(job.handle, group, words) != 0) begin
+      tb_error($sformatf("%s: the model has no report of group %0d", job.describe(), group));
+      return 0;
+    end
+    return words[ReportIrcByte/4] & 8'hFF;
+  endfunction
+
+  // Byte 48 of every group as the model gives it, and of every report the
+  // job wrote, with bytes 49 to 63 zero. A failed span counts two restarts,
+  // the retries of R + delta_c 16^r I for r = 1 and 2. Flags 6 and 7 follow
+  // the spans, and the counters are owed the job's restarts and failed
+  // groups.
+  function void check_irc(mtn_job job, int unsigned flags);
+    int unsigned restarts = 0;
+    int unsigned fallbacks = 0;
+    bit          retried = 1'b0;
+    bit          failed = 1'b0;
+
+    for (int unsigned g = 0; g < job.group_count(); g++) begin
+      byte unsigned expected = model_irc_byte(job, g);
+      bit           span_failed = expected[ReportIrcFailed];
+      int unsigned  span_retries = span_failed ? CovMaxRetries : expected[ReportIrcRetryLo+:2];
+
+      if (!job.irc_enable && expected != 0)
+        tb_error($sformatf(
+                 "%s: the model gives byte 48 0x%02x to group %0d of a job without IRC",
+                 job.describe(),
+                 expected,
+                 g
+                 ));
+      if (job.irc_enable && expected[ReportIrcWhitened] == span_failed)
+        tb_error($sformatf(
+                 "%s: the model's byte 48 of group %0d is 0x%02x, whitened or failed expected",
+                 job.describe(),
+                 g,
+                 expected
+                 ));
+      if (job.irc_enable && g % job.span_length == 0) restarts += span_retries;
+      fallbacks += span_failed;
+      retried |= span_retries != 0;
+      failed |= span_failed;
+
+      if (job.report_base != 0) begin
+        int unsigned address = job.report_base + 64 * g;
+        byte unsigned seen = mtn_mem_read_byte(address + ReportIrcByte);
+        int unsigned tail = 0;
+        for (int unsigned b = ReportIrcByte + 1; b < 64; b++)
+        if (mtn_mem_read_byte(address + b) != 0) tail++;
+        if (seen != expected || tail != 0)
+          tb_error($sformatf(
+                   "%s: report %0d byte 48 0x%02x with %0d nonzero bytes after it, model 0x%02x",
+                   job.describe(),
+                   g,
+                   seen,
+                   tail,
+                   expected
+                   ));
+      end
+    end
+
+    if (flags[FlagCovRetry] != retried || flags[FlagCovFailed] != failed)
+      tb_error($sformatf(
+               "%s: flags 0x%03x, spans retried %0d and failed %0d in the model",
+               job.describe(),
+               flags,
+               retried,
+               failed
+               ));
+    last_cov_restarts  = restarts;
+    last_cov_fallbacks = fallbacks;
+    cov_retries_expected += restarts;
+    cov_fallbacks_expected += fallbacks;
   endfunction
 
   // ===========================================================================

@@ -31,11 +31,21 @@ package mtn_tb_pkg;
 
   import "DPI-C" function int mtn_scenario_build(
     input int unsigned seed,
-    input int unsigned template_words  [ 8],
+    input int unsigned template_words  [ 9],
     input int unsigned descriptor_words[16],
     input int unsigned descriptor_addr,
     input int          channel_kind,
     input int          snr_centi_db
+  );
+  // Interferers and covariance of the next build only
+  import "DPI-C" function void mtn_scenario_set_irc(
+    input int interferers,
+    input int inr_centi_db,
+    input int cov_kind
+  );
+  import "DPI-C" function int mtn_scenario_span_ready_cycles(
+    input int handle,
+    input int span
   );
   import "DPI-C" function int mtn_scenario_check(input int handle);
   import "DPI-C" function int mtn_scenario_check_partial(input int handle);
@@ -91,6 +101,13 @@ package mtn_tb_pkg;
   localparam int ChannelZeroTwo = 6;
   localparam int ChannelWeakOne = 7;
 
+  // Covariance kinds of an IRC scenario
+  localparam int CovEstimated = 0;
+  localparam int CovIdentity = 1;
+  localparam int CovTrue = 2;
+  localparam int CovOneRetry = 3;
+  localparam int CovFails = 4;
+
   // The model adds no noise at or above this SNR
   localparam int SnrNoiseless = 20000;
 
@@ -121,9 +138,15 @@ package mtn_tb_pkg;
   localparam logic [11:0] RegFailureCount = 12'h050;
   localparam logic [11:0] RegFallbackCount = 12'h054;
   localparam logic [11:0] RegDeadlineMissCount = 12'h058;
+  localparam logic [11:0] RegCovRetryCount = 12'h05C;
+  localparam logic [11:0] RegCovFallbackCount = 12'h060;
+  localparam logic [11:0] RegIrcLead = 12'h064;
+  localparam logic [11:0] RegFactorLead = 12'h068;
   localparam logic [11:0] RegTemplateBase = 12'h100;
   localparam int unsigned TemplateBytes = 64;
   localparam int unsigned TemplateCommitWord = 15;
+  localparam int unsigned TemplateWords = 9;
+  localparam int unsigned TemplateIrcWord = 8;
 
   localparam logic [31:0] IdValue = 32'h4D54_4E31;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -157,6 +180,13 @@ package mtn_tb_pkg;
   localparam int unsigned ReportMaskByte = 4;
   localparam int unsigned ReportRetryLo = 4;
   localparam int unsigned ReportFailedBit = 6;
+  localparam int unsigned ReportIrcByte = 48;
+  localparam int unsigned ReportIrcWhitened = 0;
+  localparam int unsigned ReportIrcRetryLo = 1;
+  localparam int unsigned ReportIrcFailed = 3;
+
+  // A failed span was restarted twice before it failed
+  localparam int unsigned CovMaxRetries = 2;
 
   // ===========================================================================
   // Run state shared by the testbench modules

@@ -66,6 +66,16 @@ module mtn_tracker
   longint unsigned estimate_cycle     [int unsigned];
   longint unsigned commit_cycle       [$];
 
+  // Covariance and estimate times of an IRC job
+  longint unsigned cov_last_cycle     [int unsigned];
+  int unsigned     cov_beats          [int unsigned];
+  longint unsigned estimate_first     [int unsigned];
+  longint unsigned estimate_request   [int unsigned];
+  longint unsigned first_cov_request = 0;
+  longint unsigned first_estimate_request = 0;
+  bit              cov_requested = 1'b0;
+  bit              estimate_requested = 1'b0;
+
   // Maps the last sample beat and the last LLR byte of every RE, and the
   // last estimate beat of every group, back to the RE or group.
   function automatic void arm(mtn_job armed_job, bit with_res);
@@ -84,6 +94,12 @@ module mtn_tracker
     record_cycle.delete();
     estimate_cycle.delete();
     commit_cycle.delete();
+    cov_last_cycle.delete();
+    cov_beats.delete();
+    estimate_first.delete();
+    estimate_request.delete();
+    cov_requested      = 1'b0;
+    estimate_requested = 1'b0;
 
     for (int unsigned g = 0; g < job.group_count(); g++)
     estimate_last[job.estimate_base+g*job.group_stride+AxiBeatBytes*(rows-1)] = g;
@@ -265,6 +281,78 @@ module mtn_tracker
     end
   endfunction
 
+  // ===========================================================================
+  // Covariance and estimate traffic of the armed job
+  // ===========================================================================
+
+  function automatic void irc_request(int unsigned addr, int unsigned len);
+    int first;
+    int last;
+
+    if (job.covariance_span(addr) >= 0 && !cov_requested) begin
+      cov_requested     = 1'b1;
+      first_cov_request = cycle;
+    end
+    first = job.estimate_group(addr);
+    last  = job.estimate_group(addr + AxiBeatBytes * len);
+    if (first < 0) return;
+    if (last < first) last = first;
+    if (!estimate_requested) begin
+      estimate_requested     = 1'b1;
+      first_estimate_request = cycle;
+    end
+    for (int g = first; g <= last; g++)
+    if (!estimate_request.exists(g)) estimate_request[g] = cycle;
+  endfunction
+
+  function automatic void irc_beat(int unsigned addr);
+    int span = job.covariance_span(addr);
+    int group = job.estimate_group(addr);
+
+    if (span >= 0) begin
+      if (!cov_beats.exists(span)) cov_beats[span] = 0;
+      cov_beats[span]++;
+      if ((addr - job.covariance_base) % job.span_stride == AxiBeatBytes * (job.span_beats() - 1))
+        cov_last_cycle[span] = cycle;
+    end
+    if (group >= 0 && !estimate_first.exists(group)) estimate_first[group] = cycle;
+  endfunction
+
+  // Spans of the running job with a covariance burst open on rd1
+  function automatic int unsigned cov_bursts_open();
+    int unsigned total = 0;
+
+    if (running_job == null || !running_job.irc_enable) return 0;
+    foreach (rd1_open[i])
+    for (int j = 0; j < rd1_open[i].size(); j++)
+    if (running_job.covariance_span(rd1_open[i][j].addr) >= 0) total++;
+    return total;
+  endfunction
+
+  // Highest span of the running job with a covariance burst open, or -1
+  function automatic int open_cov_span();
+    int span = -1;
+
+    if (running_job == null) return -1;
+    foreach (rd1_open[i])
+    for (int j = 0; j < rd1_open[i].size(); j++)
+    if (running_job.covariance_span(rd1_open[i][j].addr) > span)
+      span = running_job.covariance_span(rd1_open[i][j].addr);
+    return span;
+  endfunction
+
+  // First estimate request of any group of a span, or 0 if none was seen
+  function automatic longint unsigned span_estimate_request(int unsigned span);
+    longint unsigned first = 0;
+    int unsigned     last_group = job.span_first_group(span) + job.span_length;
+
+    if (last_group > job.group_count()) last_group = job.group_count();
+    for (int unsigned g = job.span_first_group(span); g < last_group; g++)
+    if (estimate_request.exists(g) && (first == 0 || estimate_request[g] < first))
+      first = estimate_request[g];
+    return first;
+  endfunction
+
   // Descriptor fetch: the previous job must have no burst left open
   function automatic void descriptor_fetch(int unsigned addr);
     int unsigned rd0 = rd0_outstanding();
@@ -353,6 +441,7 @@ module mtn_tracker
           job_started = 1'b1;
           job_start   = cycle;
         end
+        if (armed && job_started && job.irc_enable) irc_request(ports.rd1_ar.addr, ports.rd1_ar.len);
       end
       if (ports.rd1_rvalid && ports.rd1_rready) begin
         automatic int unsigned addr = next_read_addr(rd1_open, ports.rd1_r.id, "rd1");
@@ -360,6 +449,7 @@ module mtn_tracker
         if (running_job != null && addr == running_job.descriptor_addr)
           descriptor_beat_cycle = cycle;
         if (armed && estimate_last.exists(addr)) estimate_cycle[estimate_last[addr]] = cycle;
+        if (armed && job_started && job.irc_enable) irc_beat(addr);
       end
 
       // Write master
@@ -455,6 +545,70 @@ module mtn_tracker
     if (missing != 0) tb_error($sformatf("RE latency missing for %0d of %0d REs", missing, res));
     void'(measure("re_latency_max", real'(worst), limit));
     void'(measure("re_latency_mean", res > missing ? total / (res - missing) : 0.0, limit));
+  endfunction
+
+  // ===========================================================================
+  // Covariance reports
+  // ===========================================================================
+
+  // Span 0 is requested before any estimate, and every span of a job that
+  // ran to its end is read exactly once, because retries start from the
+  // kept covariance.
+  function automatic void check_covariance_reads();
+    if (!cov_requested || !estimate_requested || first_cov_request > first_estimate_request)
+      tb_error($sformatf(
+               "%s: first covariance request at %0d, first estimate request at %0d",
+               job.describe(),
+               first_cov_request,
+               first_estimate_request
+               ));
+    for (int unsigned span = 0; span < job.span_count(); span++) begin
+      int unsigned beats = cov_beats.exists(span) ? cov_beats[span] : 0;
+      if (beats != job.span_beats())
+        tb_error($sformatf(
+                 "%s: span %0d read in %0d beats, expected %0d once",
+                 job.describe(),
+                 span,
+                 beats,
+                 job.span_beats()
+                 ));
+    end
+  endfunction
+
+  // Last covariance beat of a span to the first estimate beat of its first
+  // group. The walker issues that group once the span's L^-1 is due within
+  // FACTOR_LEAD, so the figure bounds the factor time from above only when
+  // nothing else holds the group back, as at job start for span 0.
+  function automatic bit cov_to_estimate_seen(int unsigned span);
+    return cov_last_cycle.exists(span) && estimate_first.exists(job.span_first_group(span));
+  endfunction
+
+  function automatic longint cov_to_estimate(int unsigned span);
+    return longint'(estimate_first[job.span_first_group(span)]) - longint'(cov_last_cycle[span]);
+  endfunction
+
+  function automatic void report_cov_to_estimate(real limit);
+    longint first;
+    longint worst = -1;
+    int     worst_span = 0;
+
+    if (!cov_to_estimate_seen(0)) begin
+      tb_error("covariance to estimate time of span 0 not measured");
+      return;
+    end
+    first = cov_to_estimate(0);
+    if (first < 0)
+      tb_error($sformatf("the first estimate beat of group 0 came %0d cycles before the last covariance beat of span 0", -first));
+    for (int unsigned span = 1; span < job.span_count(); span++)
+    if (cov_to_estimate_seen(span) && cov_to_estimate(span) > worst) begin
+      worst      = cov_to_estimate(span);
+      worst_span = span;
+    end
+    if (worst >= 0)
+      tb_info($sformatf(
+              "covariance to estimate, later spans: worst %0d cycles at span %0d", worst, worst_span
+              ));
+    void'(measure("cov_to_estimate_span0", real'(first), limit));
   endfunction
 
 endmodule

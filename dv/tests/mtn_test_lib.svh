@@ -75,7 +75,7 @@ function automatic void prepare(mtn_job job, int unsigned skew_beats = 0,
 endfunction
 
 task automatic load_template(mtn_job job);
-  int unsigned        words                                                       [8];
+  int unsigned        words                                                       [TemplateWords];
   logic        [11:0] base = RegTemplateBase + TemplateBytes * job.template_index;
 
   job.template_words(words);

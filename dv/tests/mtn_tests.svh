@@ -207,7 +207,7 @@ task automatic test_template_commit();
   mtn_job             second = new_job("snapshot_b", Ant32, 4, 6, Mod64Qam, 1, 18);
   mtn_job             third = new_job("snapshot_b_again", Ant32, 4, 6, Mod64Qam, 1, 12);
   mtn_job             staged = new_job("staged_only", Ant16, 1, 2, Mod256Qam, 1, 4);
-  int unsigned        words                                                             [8];
+  int unsigned        words                                                             [TemplateWords];
   logic        [11:0] base = RegTemplateBase;
 
   watchdog_limit        = 150_000;
@@ -233,7 +233,7 @@ task automatic test_template_commit();
   staged.template_words(words);
   foreach (words[w]) u_apb.write(base + 4 * w, words[w]);
   foreach (words[w]) u_apb.expect_read(base + 4 * w, words[w]);
-  u_apb.read_refused(base + 4 * 8);
+  u_apb.read_refused(base + 4 * (TemplateIrcWord + 1));
   u_apb.read_refused(base + 4 * TemplateCommitWord);
   push_accepted(third);
 
