@@ -253,6 +253,9 @@ TOP_TESTS += bus_errors_decerr gls_uplink
 TOP_TESTS += uplink_modes
 
 TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
+TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error irc_desc_errors \
+             irc_abort irc_retry_gating irc_spans irc_n16 irc_m1 irc_auto irc_mixed:1 irc_mixed:2 \
+             irc_modes
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
@@ -260,7 +263,7 @@ TOP_KNOWN_FAILING ?=
 
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \
-                       deadline_running:2 auto_mixed:1 mixed_random:1
+                       deadline_running:2 auto_mixed:1 mixed_random:1 irc_spans irc_mixed:1
 
 define top_loop
 for entry in $(1); do \
@@ -355,7 +358,7 @@ COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
 # Whole-slot tests run longest, so their coverage runs start first
 COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
-                       neumann_fallback_slot downlink_slot
+                       neumann_fallback_slot downlink_slot irc_slot irc_neumann
 coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
 # The bmc tasks of the two unbounded proofs add nothing to them, so only the

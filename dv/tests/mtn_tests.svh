@@ -586,6 +586,7 @@ endtask
 `include "mtn_tests_gaps.svh"
 `include "mtn_tests_cover.svh"
 `include "mtn_tests_weak.svh"
+`include "mtn_tests_irc.svh"
 
 // ===========================================================================
 // Selection
@@ -647,6 +648,21 @@ task automatic run_test(string name);
     "throughput":             test_throughput();
     "bus_errors_decerr":      test_bus_errors_decerr();
     "uplink_modes":           test_uplink_modes();
+    "irc_identity":           test_irc_identity();
+    "irc_slot":               test_irc_slot();
+    "irc_neumann":            test_irc_neumann();
+    "irc_retry":              test_irc_retry();
+    "irc_fail":               test_irc_fail();
+    "irc_bus_error":          test_irc_bus_error();
+    "irc_desc_errors":        test_irc_desc_errors();
+    "irc_abort":              test_irc_abort();
+    "irc_retry_gating":       test_irc_retry_gating();
+    "irc_spans":              test_irc_spans();
+    "irc_n16":                test_irc_n16();
+    "irc_m1":                 test_irc_m1();
+    "irc_auto":               test_irc_auto();
+    "irc_mixed":              test_irc_mixed();
+    "irc_modes":              test_irc_modes();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

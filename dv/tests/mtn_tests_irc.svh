@@ -1,0 +1,843 @@
+// =============================================================================
+// mtn_tests_irc.svh
+// Interference-rejection combining tests
+// =============================================================================
+
+// IRC targets at the ports
+localparam real IrcFilterReadyLimit = 1_200.0;
+localparam real IrcNeumannFilterReadyLimit = 450.0;
+localparam real IrcFactorLimit = 2_300.0;
+
+// The first estimate beat of span 0 may follow the fixed memory latency and,
+// on the in-order memory, the beats of span 1's covariance, which go first
+localparam real IrcCovToEstimateLimit = IrcFactorLimit + 200.0 + 160.0;
+
+// Agreement of IRC at R = N0 I with the plain job, SINR in hundredths of a dB
+localparam int unsigned IdentityLlrSlack = 2;
+localparam int unsigned IdentityLlrFraction = 32;
+localparam real IdentitySinrLimit = 10.0;
+
+localparam int unsigned IrcInterferers = 2;
+localparam int IrcInrCentiDb = 2000;
+localparam int unsigned IrcCovLoadStep = 16'h0040;
+
+// ===========================================================================
+// IRC jobs and counters
+// ===========================================================================
+
+function automatic mtn_job irc_job(string name, int unsigned mode, int unsigned antenna_code,
+                                   int unsigned layers, int unsigned group_size,
+                                   int unsigned modulation, int unsigned symbols,
+                                   int unsigned subcarriers, int unsigned span_length);
+  mtn_job job = mode_job(
+      name, mode, antenna_code, layers, group_size, modulation, symbols, subcarriers
+  );
+  job.irc_enable    = 1'b1;
+  job.span_length   = span_length;
+  job.cov_load_step = IrcCovLoadStep;
+  job.interferers   = IrcInterferers;
+  job.inr_centi_db  = IrcInrCentiDb;
+  return job;
+endfunction
+
+// The plain job of the same seed, geometry and interference. The model
+// draws the interferers of each span from span_length, which a plain job
+// ignores, so the twin keeps it to get the same samples.
+function automatic mtn_job plain_twin(string name, mtn_job job);
+  mtn_job twin = mode_job(
+      name,
+      job.inverse_mode,
+      job.antenna_code,
+      job.layers,
+      job.group_size,
+      ModQpsk,
+      job.symbol_count,
+      job.subcarrier_count
+  );
+  twin.seed             = job.seed;
+  twin.modulation       = job.modulation;
+  twin.snr_centi_db     = job.snr_centi_db;
+  twin.neumann_terms    = job.neumann_terms;
+  twin.fallback_enable  = job.fallback_enable;
+  twin.first_subcarrier = job.first_subcarrier;
+  twin.interferers      = job.interferers;
+  twin.inr_centi_db     = job.inr_centi_db;
+  twin.cov_kind         = job.cov_kind;
+  twin.span_length      = job.span_length;
+  twin.cov_load_step    = job.cov_load_step;
+  return twin;
+endfunction
+
+// The counters are cleared by reset only, so a test takes them as they
+// stand after a job whose restarts the model cannot give, such as one
+// ended by an abort or an error.
+task automatic sync_cov_counters();
+  logic [31:0] retries;
+  logic [31:0] fallbacks;
+
+  u_apb.read(RegCovRetryCount, retries);
+  u_apb.read(RegCovFallbackCount, fallbacks);
+  scoreboard.cov_retry_base         = retries;
+  scoreboard.cov_fallback_base      = fallbacks;
+  scoreboard.cov_retries_expected   = 0;
+  scoreboard.cov_fallbacks_expected = 0;
+endtask
+
+task automatic expect_cov_counters(string when);
+  logic [31:0] retries;
+  logic [31:0] fallbacks;
+
+  u_apb.read(RegCovRetryCount, retries);
+  u_apb.read(RegCovFallbackCount, fallbacks);
+  if (retries != scoreboard.cov_retry_base + scoreboard.cov_retries_expected ||
+      fallbacks != scoreboard.cov_fallback_base + scoreboard.cov_fallbacks_expected)
+    tb_error($sformatf(
+             "%s: COV_RETRY_COUNT %0d and COV_FALLBACK_COUNT %0d, expected %0d and %0d",
+             when,
+             retries,
+             fallbacks,
+             scoreboard.cov_retry_base + scoreboard.cov_retries_expected,
+             scoreboard.cov_fallback_base + scoreboard.cov_fallbacks_expected
+             ));
+endtask
+
+task automatic run_irc_job(mtn_job job, output mode_counts_t counts,
+                           input bit measure_res = 1'b0);
+  run_mode_job(job, counts, measure_res);
+  expect_cov_counters(job.describe());
+endtask
+
+typedef struct {
+  int unsigned whitened;
+  int unsigned failed;
+  int unsigned retried_spans;
+  int unsigned twice_spans;
+  int unsigned failed_spans;
+} irc_counts_t;
+
+function automatic byte unsigned report_irc(mtn_job job, int unsigned group);
+  return report_byte(job, group, ReportIrcByte);
+endfunction
+
+// Groups and spans by byte 48 of the reports in memory
+function automatic irc_counts_t irc_report_counts(mtn_job job);
+  irc_counts_t counts = '{default: 0};
+
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    byte unsigned irc = report_irc(job, g);
+    counts.whitened += irc[ReportIrcWhitened];
+    counts.failed += irc[ReportIrcFailed];
+    if (g % job.span_length != 0) continue;
+    if (irc[ReportIrcFailed]) counts.failed_spans++;
+    else if (irc[ReportIrcRetryLo+:2] == 1) counts.retried_spans++;
+    else if (irc[ReportIrcRetryLo+:2] == 2) counts.twice_spans++;
+  end
+  tb_info($sformatf(
+          "%s: %0d groups whitened, %0d of failed spans, spans retried once %0d, twice %0d, failed %0d",
+          job.describe(),
+          counts.whitened,
+          counts.failed,
+          counts.retried_spans,
+          counts.twice_spans,
+          counts.failed_spans
+          ));
+  return counts;
+endfunction
+
+// A covariance that is estimated, exact or N0 I never fails
+function automatic void expect_all_whitened(mtn_job job);
+  irc_counts_t counts = irc_report_counts(job);
+  if (counts.whitened != job.group_count())
+    tb_error($sformatf(
+             "%s: %0d of %0d groups whitened", job.describe(), counts.whitened, job.group_count()));
+endfunction
+
+// ===========================================================================
+// Image comparisons
+// ===========================================================================
+
+function automatic int signed_byte(byte unsigned value);
+  return value >= 128 ? int'(value) - 256 : int'(value);
+endfunction
+
+// The twin premise: both scenarios hold the same samples and the same
+// channel estimates of the layers in use
+function automatic void expect_same_inputs(mtn_job first, mtn_job second);
+  int unsigned differ = 0;
+
+  for (int unsigned t = 0; t < first.symbol_count; t++)
+  for (int unsigned k = 0; k < first.subcarrier_count; k++)
+  for (int unsigned b = 0; b < first.input_bytes(); b++)
+  if (mtn_mem_read_byte(first.sample_addr(t, k) + b) !=
+      mtn_mem_read_byte(second.sample_addr(t, k) + b))
+    differ++;
+  for (int unsigned g = 0; g < first.group_count(); g++)
+  for (int unsigned n = 0; n < first.antennas(); n++)
+  for (int unsigned b = 0; b < 4 * first.layers; b++)
+  if (mtn_mem_read_byte(first.estimate_base + g * first.group_stride + 64 * n + b) !=
+      mtn_mem_read_byte(second.estimate_base + g * second.group_stride + 64 * n + b))
+    differ++;
+  if (differ != 0)
+    tb_error($sformatf(
+             "%s and %s: %0d sample and estimate bytes differ, the twins do not share their inputs",
+             first.describe(),
+             second.describe(),
+             differ
+             ));
+endfunction
+
+function automatic real report_sinr_db(mtn_job job, int unsigned group, int unsigned layer);
+  return sinr_word_db(report_byte(job, group, ReportSinrByte + 2 * layer) |
+                      report_byte(job, group, ReportSinrByte + 2 * layer + 1) << 8);
+endfunction
+
+// The agreement table of IRC at R = N0 I against the plain job
+task automatic compare_identity(mtn_job irc, mtn_job plain, string name);
+  int unsigned llr_misses = 0;
+  int unsigned compared = 0;
+  real         worst_db = 0.0;
+
+  for (int unsigned t = 0; t < irc.symbol_count; t++)
+  for (int unsigned k = 0; k < irc.subcarrier_count; k++)
+  for (int unsigned b = 0; b < irc.record_bytes(); b++) begin
+    int whitened = signed_byte(mtn_mem_read_byte(irc.record_addr(t, k) + b));
+    int reference = signed_byte(mtn_mem_read_byte(plain.record_addr(t, k) + b));
+    int difference = whitened > reference ? whitened - reference : reference - whitened;
+    int magnitude = reference < 0 ? -reference : reference;
+    if (difference * IdentityLlrFraction > IdentityLlrSlack * IdentityLlrFraction + magnitude) begin
+      llr_misses++;
+      if (llr_misses <= 4)
+        tb_info($sformatf(
+                "%s: RE (%0d, %0d) byte %0d LLR %0d, plain %0d", name, t, k, b, whitened, reference));
+    end
+  end
+
+  for (int unsigned g = 0; g < irc.group_count(); g++) begin
+    if (report_mask(irc, g) != report_mask(plain, g) ||
+        (report_byte(irc, g, ReportFlagsByte) & ReportModeMask) !=
+        (report_byte(plain, g, ReportFlagsByte) & ReportModeMask))
+      tb_error($sformatf(
+               "%s: group %0d mask 0x%04x mode %0d, plain 0x%04x mode %0d",
+               name,
+               g,
+               report_mask(irc, g),
+               report_byte(irc, g, ReportFlagsByte) & ReportModeMask,
+               report_mask(plain, g),
+               report_byte(plain, g, ReportFlagsByte) & ReportModeMask
+               ));
+    for (int unsigned m = 0; m < irc.layers; m++) begin
+      real whitened = report_sinr_db(irc, g, m);
+      real reference = report_sinr_db(plain, g, m);
+      real error_db = whitened > reference ? whitened - reference : reference - whitened;
+
+      if (reference <= 0.0) continue;
+      compared++;
+      if (error_db > worst_db) worst_db = error_db;
+    end
+  end
+
+  if (compared == 0) tb_error($sformatf("%s: no layer with a plain SINR above 0 dB", name));
+  void'(measure({name, "_llr_misses"}, real'(llr_misses), 0.0));
+  void'(measure({name, "_sinr_error_centi_db"}, 100.0 * worst_db, IdentitySinrLimit));
+endtask
+
+// ===========================================================================
+// R = N0 I against the plain job
+// ===========================================================================
+
+task automatic run_identity_pair(string name, int unsigned mode, int unsigned terms,
+                                 int unsigned antenna_code, int unsigned layers,
+                                 int unsigned group_size, int unsigned modulation,
+                                 int unsigned subcarriers, int unsigned span_length,
+                                 int unsigned template_index);
+  mtn_job       irc = irc_job(
+      {name, "_irc"}, mode, antenna_code, layers, group_size, modulation, 2, subcarriers, span_length
+  );
+  mtn_job       plain;
+  mode_counts_t counts;
+
+  irc.interferers    = 0;
+  irc.cov_kind       = CovIdentity;
+  irc.neumann_terms  = terms;
+  irc.snr_centi_db   = 2000;
+  irc.template_index = template_index;
+  plain              = plain_twin({name, "_plain"}, irc);
+  plain.cov_kind     = CovEstimated;
+  plain.template_index = template_index + 1;
+  prepare(irc);
+  prepare(plain);
+  expect_same_inputs(irc, plain);
+
+  run_irc_job(irc, counts);
+  run_mode_job(plain, counts);
+  expect_all_whitened(irc);
+  compare_identity(irc, plain, name);
+endtask
+
+task automatic test_irc_identity();
+  watchdog_limit = 600_000;
+  setup_block();
+  run_identity_pair("identity_cholesky", INV_CHOLESKY, 2, Ant64, 8, 6, Mod64Qam, 48, 4, 0);
+  run_identity_pair("identity_neumann_k2", INV_NEUMANN, 2, Ant32, 4, 4, Mod16Qam, 32, 3, 2);
+  run_identity_pair("identity_neumann_k3", INV_NEUMANN, 3, Ant64, 4, 6, Mod256Qam, 36, 2, 4);
+  run_identity_pair("identity_matched", INV_MATCHED, 2, Ant16, 2, 6, ModQpsk, 36, 2, 6);
+endtask
+
+// ===========================================================================
+// Full slots
+// ===========================================================================
+
+task automatic run_irc_slot(string name, int unsigned mode, real ready_limit);
+  mtn_job       job = irc_job(name, mode, Ant64, 16, 6, Mod256Qam, 14, 3276, 8);
+  mode_counts_t counts;
+
+  watchdog_limit   = 1_800_000;
+  job.snr_centi_db = 3000;
+  u_mem.configure_fixed(200);
+  prepare(job);
+  setup_block();
+  run_irc_job(job, counts, 1'b1);
+  if (counts.fallback != 0) tb_error("a group fell back with fallback disabled");
+  expect_all_whitened(job);
+  u_tracker.check_covariance_reads();
+  u_tracker.report_job_cycles(UseCaseJobCycles);
+  u_tracker.report_filter_ready(ready_limit);
+  u_tracker.report_re_latency(ReLatencyLimit);
+  u_tracker.report_cov_to_estimate(IrcCovToEstimateLimit);
+endtask
+
+task automatic test_irc_slot();
+  run_irc_slot("irc_slot", INV_CHOLESKY, IrcFilterReadyLimit);
+endtask
+
+task automatic test_irc_neumann();
+  run_irc_slot("irc_neumann", INV_NEUMANN, IrcNeumannFilterReadyLimit);
+endtask
+
+// ===========================================================================
+// Retries and failed spans
+// ===========================================================================
+
+task automatic test_irc_retry();
+  mtn_job       job = irc_job("irc_retry", INV_CHOLESKY, Ant64, 4, 4, Mod16Qam, 2, 32, 2);
+  mode_counts_t counts;
+  irc_counts_t  spans;
+
+  watchdog_limit = 300_000;
+  job.cov_kind   = CovOneRetry;
+  prepare(job);
+  setup_block();
+  run_irc_job(job, counts);
+
+  spans = irc_report_counts(job);
+  if (spans.retried_spans == 0 || spans.twice_spans != 0 || spans.failed_spans != 0)
+    tb_error($sformatf(
+             "%s: spans retried once %0d, twice %0d, failed %0d, one retry expected",
+             job.describe(),
+             spans.retried_spans,
+             spans.twice_spans,
+             spans.failed_spans
+             ));
+  if (!scoreboard.last_flags[FlagCovRetry] || scoreboard.last_flags[FlagCovFailed])
+    tb_error($sformatf("%s: record flags 0x%03x", job.describe(), scoreboard.last_flags));
+  u_apb.expect_read(RegCovRetryCount, spans.retried_spans);
+  u_apb.expect_read(RegCovFallbackCount, 32'd0);
+endtask
+
+// Groups of a failed span run as plain MMSE: their records and reports up
+// to byte 47 equal those of the plain twin byte for byte.
+task automatic test_irc_fail();
+  mtn_job       job = irc_job("irc_fail", INV_CHOLESKY, Ant32, 4, 4, Mod64Qam, 2, 32, 2);
+  mtn_job       twin;
+  mode_counts_t counts;
+  irc_counts_t  spans;
+  int           flags;
+  int unsigned  differ = 0;
+  int unsigned  compared = 0;
+
+  watchdog_limit      = 300_000;
+  job.cov_kind        = CovFails;
+  twin                = plain_twin("irc_fail_plain", job);
+  twin.template_index = 1;
+  prepare(job);
+  prepare(twin);
+  expect_same_inputs(job, twin);
+  setup_block();
+  run_irc_job(job, counts);
+  run_mode_job(twin, counts);
+
+  spans = irc_report_counts(job);
+  if (spans.failed_spans == 0 || spans.failed == 0)
+    tb_error($sformatf("%s: no span failed", job.describe()));
+  flags = scoreboard.flags_of(job.tag);
+  if (!flags[FlagCovFailed] || !flags[FlagCovRetry])
+    tb_error($sformatf("%s: record flags 0x%03x", job.describe(), flags));
+  u_apb.expect_read(RegCovFallbackCount, spans.failed);
+  u_apb.expect_read(RegCovRetryCount, CovMaxRetries * spans.failed_spans + spans.retried_spans +
+                                          2 * spans.twice_spans);
+
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    byte unsigned irc = report_irc(job, g);
+    int unsigned  first = g * job.group_size;
+    int unsigned  last = first + job.group_size;
+
+    if (!irc[ReportIrcFailed]) continue;
+    if (irc[ReportIrcWhitened] || irc[ReportIrcRetryLo+:2] != CovMaxRetries)
+      tb_error($sformatf("%s: failed group %0d byte 48 0x%02x", job.describe(), g, irc));
+    if (last > job.subcarrier_count) last = job.subcarrier_count;
+    for (int unsigned b = 0; b < ReportIrcByte; b++)
+    if (report_byte(job, g, b) != report_byte(twin, g, b)) differ++;
+    for (int unsigned t = 0; t < job.symbol_count; t++)
+    for (int unsigned k = first; k < last; k++)
+    for (int unsigned b = 0; b < job.record_bytes(); b++) begin
+      compared++;
+      if (mtn_mem_read_byte(job.record_addr(t, k) + b) !=
+          mtn_mem_read_byte(twin.record_addr(t, k) + b))
+        differ++;
+    end
+  end
+  tb_info($sformatf("%0d LLRs of failed spans compared with the plain twin", compared));
+  if (differ != 0)
+    tb_error($sformatf("%0d LLR and report bytes of failed spans differ from the plain twin", differ));
+endtask
+
+// ===========================================================================
+// Errors
+// ===========================================================================
+
+task automatic test_irc_bus_error();
+  mtn_job      first = irc_job("cov_error_span0", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 2, 32, 2);
+  mtn_job      later = irc_job("cov_error_span1", INV_NEUMANN, Ant64, 4, 6, ModQpsk, 2, 36, 2);
+  mtn_job      clean = irc_job("after_cov_errors", INV_CHOLESKY, Ant32, 3, 5, Mod64Qam, 2, 23, 3);
+  mode_counts_t counts;
+  int unsigned fault_addr;
+
+  watchdog_limit       = 300_000;
+  later.template_index = 1;
+  clean.template_index = 2;
+  prepare(first);
+  prepare(later);
+  prepare(clean);
+  setup_block();
+
+  // One beat of span 0, before any estimate, then one of span 1
+  fault_addr = first.covariance_base + AxiBeatBytes * 5;
+  u_mem.inject_read_error(fault_addr, fault_addr + AxiBeatBytes - 1);
+  run_bus_error_job(first, IrqReadError);
+  fault_addr = later.covariance_base + later.span_stride + AxiBeatBytes * (later.span_beats() - 1);
+  u_mem.inject_read_error(fault_addr, fault_addr + AxiBeatBytes - 1);
+  run_bus_error_job(later, IrqReadError);
+
+  expect_ports_idle("after the covariance read errors");
+  sync_cov_counters();
+  run_irc_job(clean, counts);
+  u_apb.expect_read(RegErrorCount, 32'd2);
+endtask
+
+typedef enum {
+  IrcBreakDownlink,
+  IrcBreakSpanZero,
+  IrcBreakSpanLong,
+  IrcBreakCovBase,
+  IrcBreakSpanStride,
+  IrcBreakCount
+} irc_fault_e;
+
+task automatic test_irc_desc_errors();
+  mtn_job       job;
+  mtn_job       ignored;
+  mtn_job       good;
+  mode_counts_t counts;
+  int unsigned  words   [TemplateWords];
+  logic [11:0]  base = RegTemplateBase + TemplateBytes * 7;
+
+  watchdog_limit = 300_000;
+  setup_block();
+
+  // Reset values, read-only counters and word 8 as written
+  u_apb.expect_read(RegCovRetryCount, 32'd0);
+  u_apb.expect_read(RegCovFallbackCount, 32'd0);
+  u_apb.expect_read(RegIrcLead, {IrcLeadNeumannDefault, IrcLeadCholeskyDefault});
+  u_apb.expect_read(RegFactorLead, FactorLeadDefault, 32'hFFFF);
+  u_apb.write_refused(RegCovRetryCount, 32'd1);
+  u_apb.write_refused(RegCovFallbackCount, 32'd1);
+  u_apb.write(RegIrcLead, 32'h0123_0456);
+  u_apb.expect_read(RegIrcLead, 32'h0123_0456);
+  u_apb.write(RegIrcLead, {IrcLeadNeumannDefault, IrcLeadCholeskyDefault});
+  u_apb.write(RegFactorLead, 32'd77);
+  u_apb.expect_read(RegFactorLead, 32'd77, 32'hFFFF);
+  u_apb.write(RegFactorLead, FactorLeadDefault);
+  u_apb.write(base + 4 * TemplateIrcWord, 32'hBEEF_1701);
+  u_apb.expect_read(base + 4 * TemplateIrcWord, 32'hBEEF_1701);
+  u_apb.read_refused(base + 4 * (TemplateIrcWord + 1));
+
+  // Each IRC check failing alone
+  for (int fault = 0; fault < IrcBreakCount; fault++) begin
+    irc_fault_e kind = irc_fault_e'(fault);
+    job = irc_job(kind.name(), INV_CHOLESKY, Ant16, 2, 4, ModQpsk, 1, 16, 2);
+    case (kind)
+      IrcBreakDownlink: begin
+        job.downlink     = 1'b1;
+        job.power_target = AntennaPower * job.antennas();
+      end
+      IrcBreakSpanZero: job.span_length = 0;
+      IrcBreakSpanLong: job.span_length = MaxSpanGroups + 1;
+      default:          ;
+    endcase
+    job.place();
+    case (kind)
+      IrcBreakCovBase:    job.covariance_base += 32;
+      IrcBreakSpanStride: job.span_stride += 32;
+      default:            ;
+    endcase
+    void'(job.build());
+    run_refused_job(job, JOB_DESC_ERROR, IrqDescError);
+  end
+
+  // Without irc_enable, word 8 and descriptor words 9 and 10 are ignored
+  ignored                 = mode_job("irc_fields_ignored", INV_CHOLESKY, Ant32, 3, 4, Mod16Qam, 2, 20);
+  ignored.span_length     = 31;
+  ignored.cov_load_step   = 16'hFFFF;
+  ignored.template_index  = 1;
+  ignored.noise           = mtn_noise_field_for_snr(ignored.snr_centi_db);
+  ignored.place();
+  ignored.covariance_base = 32'h0000_0024;
+  ignored.span_stride     = 32'h0000_0003;
+  if (ignored.build() < 0) tb_error($sformatf("%s: the model refused the scenario", ignored.describe()));
+  run_mode_job(ignored, counts);
+
+  good = irc_job("after_irc_errors", INV_CHOLESKY, Ant16, 2, 4, ModQpsk, 2, 16, 2);
+  good.template_index = 2;
+  prepare(good);
+  run_irc_job(good, counts);
+  u_apb.expect_read(RegErrorCount, IrcBreakCount);
+  u_apb.expect_read(RegJobCount, IrcBreakCount + 2);
+endtask
+
+// ===========================================================================
+// Abort during covariance fetches
+// ===========================================================================
+
+// Waits until a covariance burst of the running job at or past the span is
+// open on rd1, after the given number of write beats
+task automatic wait_cov_open(int unsigned span, int unsigned writes);
+  int unsigned waited = 0;
+
+  step($sformatf("waiting for a covariance burst of span %0d or later", span));
+  while (u_tracker.open_cov_span() < int'(span) || u_tracker.write_beats < writes) begin
+    wait_cycles(1);
+    if (++waited > 400_000) begin
+      tb_error($sformatf("no covariance burst of span %0d or later was seen open", span));
+      return;
+    end
+  end
+endtask
+
+// The aborted IRC job and the plain job behind it differ in N and M, so a
+// buffer, slot or bank left over would show in the second's LLRs.
+task automatic run_irc_abort(string name, int unsigned span, bit after_output, mtn_job next);
+  mtn_job      victim = irc_job(name, INV_CHOLESKY, Ant64, 8, 6, Mod64Qam, 4, 240, 4);
+  int unsigned owed;
+  int unsigned writes;
+
+  prepare(victim);
+  expect_aborted(victim);
+  load_template(victim);
+  load_template(next);
+  writes = u_tracker.write_beats;
+  push_accepted(victim);
+  push_accepted(next);
+  wait_cov_open(span, writes + after_output);
+  tb_info($sformatf(
+          "abort with %0d covariance bursts open up to span %0d, %0d write beats of the job seen",
+          u_tracker.cov_bursts_open(),
+          u_tracker.open_cov_span(),
+          u_tracker.write_beats - writes
+          ));
+  abort_tag(victim.tag);
+  collect(2);
+  expect_ports_idle({"after ", name});
+  owed = u_tracker.abort_beats_owed;
+  void'(measure(
+      {
+        name, "_to_next_descriptor"
+      },
+      real'(u_tracker.abort_to_fetch),
+      real'(u_mem.latency_max + owed + AbortBoundCycles)
+  ));
+  scoreboard.check_outputs();
+  sync_cov_counters();
+endtask
+
+task automatic test_irc_abort();
+  mtn_job first_next = new_job("after_span0_abort", Ant32, 5, 4, Mod16Qam, 2, 22);
+  mtn_job later_next = new_job("after_mid_abort", Ant16, 3, 5, Mod256Qam, 2, 23);
+
+  watchdog_limit            = 600_000;
+  first_next.template_index = 1;
+  later_next.template_index = 1;
+  u_mem.configure_fixed(200);
+  prepare(first_next);
+  prepare(later_next);
+  setup_block();
+
+  // Span 0's covariance, before any estimate
+  run_irc_abort("irc_abort_span0", 0, 1'b0, first_next);
+
+  // Mid-job, a later span's covariance open after the first LLRs
+  run_irc_abort("irc_abort_mid", 1, 1'b1, later_next);
+  u_apb.expect_read(RegErrorCount, 32'd2);
+endtask
+
+// ===========================================================================
+// Estimate gating on a retried span
+// ===========================================================================
+
+// With the fixed memory, every group of a span whose factor is restarted
+// must still meet the filter-ready target, and no estimate of such a span
+// may be requested before the model's earliest L^-1 time less FACTOR_LEAD.
+task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
+  mode_counts_t counts;
+  irc_counts_t  spans;
+  int unsigned  checked = 0;
+
+  u_apb.write(RegFactorLead, factor_lead);
+  run_irc_job(job, counts);
+  spans = irc_report_counts(job);
+  u_tracker.report_filter_ready(IrcFilterReadyLimit);
+  u_tracker.check_covariance_reads();
+
+  for (int unsigned span = 0; span < job.span_count(); span++) begin
+    byte unsigned    irc = report_irc(job, job.span_first_group(span));
+    int              ready;
+    longint unsigned request = u_tracker.span_estimate_request(span);
+    longint          earliest;
+
+    if (irc[ReportIrcRetryLo+:2] == 0 || irc[ReportIrcFailed]) continue;
+    ready = mtn_scenario_span_ready_cycles(job.handle, span);
+    if (ready < 0 || !u_tracker.cov_last_cycle.exists(span) || request == 0) begin
+      tb_error($sformatf(
+               "%s: span %0d cannot be checked, model %0d cycles, request at %0d",
+               job.describe(),
+               span,
+               ready,
+               request
+               ));
+      continue;
+    end
+    earliest = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
+    checked++;
+    void'(measure_at_least($sformatf(
+                           "%s_span%0d_request_margin", job.name, span),
+                           real'(longint'(request) - earliest),
+                           0.0
+                           ));
+  end
+  if (checked == 0) tb_error($sformatf("%s: no retried span was checked", job.describe()));
+endtask
+
+task automatic test_irc_retry_gating();
+  mtn_job lead = irc_job("gating_lead", INV_CHOLESKY, Ant64, 8, 6, Mod64Qam, 4, 96, 4);
+  mtn_job ready = irc_job("gating_ready", INV_CHOLESKY, Ant64, 8, 6, Mod64Qam, 4, 96, 4);
+
+  watchdog_limit       = 600_000;
+  lead.cov_kind        = CovOneRetry;
+  ready.cov_kind       = CovOneRetry;
+  ready.template_index = 1;
+  u_mem.configure_fixed(200);
+  prepare(lead);
+  prepare(ready);
+  setup_block();
+  run_gated_job(lead, FactorLeadDefault);
+  run_gated_job(ready, 0);
+  u_apb.write(RegFactorLead, FactorLeadDefault);
+endtask
+
+// ===========================================================================
+// Span lengths and sizes
+// ===========================================================================
+
+task automatic test_irc_spans();
+  mtn_job       long_spans = irc_job("irc_spans16", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 1, 139, 16);
+  mtn_job       single = irc_job("irc_spans1", INV_CHOLESKY, Ant16, 2, 5, Mod64Qam, 2, 32, 1);
+  mode_counts_t counts;
+
+  watchdog_limit        = 600_000;
+  single.template_index = 1;
+  prepare(long_spans);
+  prepare(single);
+  setup_block();
+
+  // Spans of 16, 16 and 3 groups, the last group of 3 subcarriers
+  run_irc_job(long_spans, counts);
+  u_tracker.check_covariance_reads();
+  expect_all_whitened(long_spans);
+
+  // Seven spans of one group, the last of 2 subcarriers
+  run_irc_job(single, counts);
+  u_tracker.check_covariance_reads();
+  expect_all_whitened(single);
+endtask
+
+task automatic test_irc_n16();
+  mtn_job       cholesky = irc_job("irc_n16", INV_CHOLESKY, Ant16, 4, 6, Mod16Qam, 2, 60, 3);
+  mtn_job       neumann = irc_job("irc_n16_m8", INV_NEUMANN, Ant16, 8, 4, ModQpsk, 2, 32, 2);
+  mode_counts_t counts;
+
+  watchdog_limit         = 300_000;
+  neumann.template_index = 1;
+  prepare(cholesky);
+  prepare(neumann);
+  setup_block();
+  run_irc_job(cholesky, counts);
+  u_tracker.check_covariance_reads();
+  expect_all_whitened(cholesky);
+  run_irc_job(neumann, counts);
+  expect_all_whitened(neumann);
+endtask
+
+task automatic test_irc_m1();
+  mtn_job       wide = irc_job("irc_m1", INV_CHOLESKY, Ant64, 1, 12, ModQpsk, 2, 48, 2);
+  mtn_job       narrow = irc_job("irc_m1_n32", INV_MATCHED, Ant32, 1, 4, Mod256Qam, 2, 24, 3);
+  mode_counts_t counts;
+
+  watchdog_limit        = 300_000;
+  narrow.template_index = 1;
+  u_mem.configure_fixed(200);
+  prepare(wide);
+  prepare(narrow);
+  setup_block();
+  run_irc_job(wide, counts, 1'b1);
+  u_tracker.report_re_latency(ReLatencyLimit);
+  expect_all_whitened(wide);
+  run_irc_job(narrow, counts);
+  expect_all_whitened(narrow);
+endtask
+
+// ===========================================================================
+// Inverse modes with IRC
+// ===========================================================================
+
+// At the lowest level a that the bound allows, groups whose whitened phi
+// lies above it go to the Cholesky array and the others to the series.
+task automatic test_irc_auto();
+  mtn_job       job = irc_job("irc_auto", INV_AUTO, Ant64, 2, 2, Mod16Qam, 1, 600, 8);
+  mode_counts_t counts;
+  int unsigned  lowest = 1;
+
+  watchdog_limit = 1_500_000;
+  while (tau_for_level(job, lowest) > TauMax) lowest++;
+  job.neumann_level = lowest;
+  job.neumann_tau   = tau_for_level(job, lowest);
+  prepare(job);
+  setup_block();
+  run_irc_job(job, counts);
+  expect_all_whitened(job);
+  if (counts.neumann == 0 || counts.cholesky == 0)
+    tb_error($sformatf(
+             "auto IRC job not mixed: %0d Neumann and %0d Cholesky groups",
+             counts.neumann,
+             counts.cholesky
+             ));
+endtask
+
+typedef struct {
+  int unsigned mode;
+  int unsigned terms;
+  int unsigned antenna_code;
+} irc_mode_t;
+
+task automatic test_irc_modes();
+  irc_mode_t    cases[$] = '{
+      '{INV_MATCHED, 2, Ant16},
+      '{INV_NEUMANN, 2, Ant16},
+      '{INV_CHOLESKY, 2, Ant16},
+      '{INV_AUTO, 2, Ant16},
+      '{INV_MATCHED, 2, Ant32},
+      '{INV_NEUMANN, 3, Ant32},
+      '{INV_CHOLESKY, 2, Ant32},
+      '{INV_AUTO, 2, Ant32},
+      '{INV_MATCHED, 2, Ant64},
+      '{INV_NEUMANN, 2, Ant64},
+      '{INV_NEUMANN, 3, Ant64},
+      '{INV_CHOLESKY, 2, Ant64},
+      '{INV_AUTO, 2, Ant64}
+  };
+  mode_counts_t counts;
+
+  watchdog_limit = 1_000_000;
+  setup_block();
+  foreach (cases[c]) begin
+    mtn_job job = irc_job(
+        $sformatf("irc_modes%0d", c),
+        cases[c].mode,
+        cases[c].antenna_code,
+        rng_range(1, 4),
+        4,
+        rng_range(ModQpsk, Mod256Qam),
+        1,
+        rng_range(9, 24),
+        rng_range(1, 3)
+    );
+    job.neumann_terms   = cases[c].terms;
+    job.fallback_enable = c % 2;
+    job.neumann_level   = 16'h0200;
+    job.template_index  = c % Templates;
+    prepare(job);
+    run_irc_job(job, counts);
+    expect_all_whitened(job);
+  end
+endtask
+
+// ===========================================================================
+// IRC, plain uplink and downlink jobs in one queue
+// ===========================================================================
+
+typedef enum {
+  MixedIrc,
+  MixedPlain,
+  MixedDownlink
+} mixed_kind_e;
+
+task automatic test_irc_mixed();
+  mixed_kind_e kinds[5] = '{MixedIrc, MixedPlain, MixedDownlink, MixedIrc, MixedIrc};
+  mtn_job      jobs [$];
+
+  watchdog_limit = 1_500_000;
+  u_mem.configure_random(seed, 20, rng_range(100, 500), rng_range(40, 95));
+  setup_block();
+
+  foreach (kinds[j]) begin
+    int unsigned code = rng_range(Ant16, Ant64);
+    int unsigned layers = rng_range(1, (16 << code) / 4 < MaxLayers ? (16 << code) / 4 : MaxLayers);
+    int unsigned size = rng_range(MinGroupSize, MaxGroupSize);
+    int unsigned mode = rng_range(INV_MATCHED, INV_AUTO);
+    int unsigned count = size * rng_range(1, 4) + rng_range(1, size);
+    string       name = $sformatf("irc_mixed%0d", j);
+    mtn_job      job;
+
+    case (kinds[j])
+      MixedDownlink: job = downlink_job(name, mode, code, layers, size, rng_range(1, 3), count);
+      MixedPlain:    job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
+      default:
+      job = irc_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count,
+                    rng_range(1, MaxSpanGroups));
+    endcase
+    if (!job.downlink) foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+    job.first_subcarrier = rng_range(0, MaxSubcarriers - count);
+    job.snr_centi_db     = rng_range(1000, 3500);
+    job.reports_enabled  = kinds[j] == MixedIrc || rng_range(0, 4) != 0;
+    job.neumann_terms    = rng_range(2, 3);
+    job.fallback_enable  = rng_range(0, 1);
+    job.template_index   = j;
+    prepare(job, rng_range(0, 63), rng_range(0, 2));
+    load_template(job);
+    jobs.push_back(job);
+  end
+
+  foreach (jobs[j]) push_accepted(jobs[j]);
+  collect(jobs.size());
+  foreach (jobs[j]) if (jobs[j].report_base != 0) void'(check_group_modes(jobs[j]));
+  foreach (jobs[j]) if (jobs[j].irc_enable) expect_all_whitened(jobs[j]);
+  expect_cov_counters("after the mixed queue");
+endtask
