@@ -34,7 +34,8 @@ module mtn_coverage
     TargetDescriptor,
     TargetSamples,
     TargetEstimates,
-    TargetOutputs
+    TargetOutputs,
+    TargetCovariance
   } target_e;
 
   typedef enum int {
@@ -54,6 +55,23 @@ module mtn_coverage
     ReportFailed,
     ReportDownlinkErased
   } report_e;
+
+  typedef enum int {
+    SpanClean,
+    SpanRetriedOnce,
+    SpanRetriedTwice,
+    SpanFailed
+  } span_outcome_e;
+
+  typedef enum int {
+    SpansWithinJob,
+    SpansAcrossJobs
+  } span_sequence_e;
+
+  typedef enum int {
+    AbortCovFirstSpan,
+    AbortCovLaterSpan
+  } abort_cov_e;
 
   typedef enum int {
     ExpiryQueued,
@@ -124,6 +142,7 @@ module mtn_coverage
       bins samples = {TargetSamples};
       bins estimates = {TargetEstimates};
       bins outputs = {TargetOutputs};
+      bins covariance = {TargetCovariance};
     }
   endgroup
 
@@ -189,6 +208,39 @@ module mtn_coverage
     singular_channel: cross channel_case, channel_direction;
   endgroup
 
+  covergroup cg_irc_job with function sample (
+      int unsigned span, bit short_span, int unsigned mode, int unsigned antenna_code
+  );
+    span_length: coverpoint span {bins one = {1}; bins two_to_fifteen = {[2 : 15]}; bins sixteen = {16};}
+    short_last_span: coverpoint short_span {bins short = {1};}
+    irc_inverse_mode: coverpoint mode {
+      bins matched = {0}; bins neumann = {1}; bins cholesky = {2}; bins auto_mode = {3};
+    }
+    irc_antennas: coverpoint antenna_code {bins n16 = {0}; bins n32 = {1}; bins n64 = {2};}
+    irc_mode_antennas: cross irc_inverse_mode, irc_antennas;
+  endgroup
+
+  covergroup cg_irc_span with function sample (int unsigned outcome);
+    span_retries: coverpoint outcome {
+      bins none = {SpanClean};
+      bins once = {SpanRetriedOnce};
+      bins twice = {SpanRetriedTwice};
+      bins failed = {SpanFailed};
+    }
+  endgroup
+
+  covergroup cg_irc_sequence with function sample (int unsigned kind);
+    back_to_back_spans: coverpoint kind {
+      bins within_job = {SpansWithinJob}; bins across_jobs = {SpansAcrossJobs};
+    }
+  endgroup
+
+  covergroup cg_irc_abort with function sample (int unsigned kind);
+    abort_cov_fetch: coverpoint kind {
+      bins first_span = {AbortCovFirstSpan}; bins later_span = {AbortCovLaterSpan};
+    }
+  endgroup
+
   cg_job          job_cover = new();
   cg_modulation   modulation_cover = new();
   cg_report       report_cover = new();
@@ -201,6 +253,10 @@ module mtn_coverage
   cg_reorder      reorder_cover = new();
   cg_saturation   saturation_cover = new();
   cg_channel_kind channel_kind_cover = new();
+  cg_irc_job      irc_job_cover = new();
+  cg_irc_span     irc_span_cover = new();
+  cg_irc_sequence irc_sequence_cover = new();
+  cg_irc_abort    irc_abort_cover = new();
 
   // ===========================================================================
   // Pushed jobs
@@ -220,6 +276,8 @@ module mtn_coverage
     int              abort_phase = -1;
     bit              saturated_positive = 1'b0;
     bit              saturated_negative = 1'b0;
+    longint unsigned cov_last           [int unsigned];
+    longint unsigned estimate_last      [int unsigned];
 
     function bit expired(longint unsigned now);
       return deadline != 0 && now > push_cycle + deadline;
@@ -243,6 +301,7 @@ module mtn_coverage
   logic     [31:0] record_words   [3];
   int unsigned     reserved = 0;
   int              descriptor_id = -1;
+  pushed_job       previous_fetched;
 
   function automatic int unsigned queued_jobs();
     int unsigned total = 0;
@@ -253,9 +312,10 @@ module mtn_coverage
   function automatic void forget_jobs();
     by_tag.delete();
     push_order.delete();
-    running       = null;
-    reserved      = 0;
-    descriptor_id = -1;
+    running          = null;
+    previous_fetched = null;
+    reserved         = 0;
+    descriptor_id    = -1;
   endfunction
 
   function automatic void pushed(int unsigned addr);
@@ -274,8 +334,11 @@ module mtn_coverage
   function automatic void fetch_started(int unsigned addr);
     foreach (push_order[i])
     if (push_order[i].queued(cycle) && push_order[i].descriptor_addr == addr) begin
-      running         = push_order[i];
-      running.fetched = 1'b1;
+      if (is_irc(push_order[i]) && previous_fetched != null && is_irc(previous_fetched))
+        irc_sequence_cover.sample(SpansAcrossJobs);
+      running          = push_order[i];
+      running.fetched  = 1'b1;
+      previous_fetched = running;
       return;
     end
   endfunction
@@ -293,10 +356,16 @@ module mtn_coverage
     return PhaseResponses;
   endfunction
 
+  function automatic bit is_irc(pushed_job entry);
+    return entry.job != null && entry.job.irc_enable && !entry.job.downlink;
+  endfunction
+
   function automatic void aborted(int unsigned tag);
     phase_e phase = abort_phase(tag);
 
     abort_cover.sample(phase);
+    if (running != null && running.tag == tag && !running.ending && open_cov_span() >= 0)
+      irc_abort_cover.sample(open_cov_span() == 0 ? AbortCovFirstSpan : AbortCovLaterSpan);
     if (!by_tag.exists(tag)) return;
     if (by_tag[tag].abort_phase < 0) by_tag[tag].abort_phase = phase;
     if (phase inside {PhaseDescriptor, PhaseInputs, PhaseOutputs, PhaseResponses})
@@ -329,6 +398,34 @@ module mtn_coverage
     end
   endfunction
 
+  // Span outcomes from byte 48 of the first report of each span, and spans
+  // whose successor's covariance arrived before their last estimate beat
+  function automatic void sample_irc(pushed_job entry);
+    mtn_job job = entry.job;
+    bit     overlapped = 1'b0;
+
+    irc_job_cover.sample(job.span_length, job.group_count() % job.span_length != 0,
+                         job.inverse_mode, job.antenna_code);
+    if (job.report_base != 0)
+      for (int unsigned span = 0; span < job.span_count(); span++) begin
+        byte unsigned irc = mtn_mem_read_byte(
+            job.report_base + 64 * job.span_first_group(span) + ReportIrcByte
+        );
+        if (irc[ReportIrcFailed]) irc_span_cover.sample(SpanFailed);
+        else
+          case (irc[ReportIrcRetryLo+:2])
+            0:       irc_span_cover.sample(SpanClean);
+            1:       irc_span_cover.sample(SpanRetriedOnce);
+            default: irc_span_cover.sample(SpanRetriedTwice);
+          endcase
+      end
+    for (int unsigned span = 0; span + 1 < job.span_count(); span++)
+    if (entry.cov_last.exists(span + 1) && entry.estimate_last.exists(span) &&
+        entry.cov_last[span+1] < entry.estimate_last[span])
+      overlapped = 1'b1;
+    if (overlapped) irc_sequence_cover.sample(SpansWithinJob);
+  endfunction
+
   function automatic void sample_finished(pushed_job entry);
     mtn_job job = entry.job;
     bit     mixed = 1'b0;
@@ -347,6 +444,7 @@ module mtn_coverage
     if (job.channel_kind == ChannelZeroCol || job.channel_kind == ChannelCollinear)
       channel_kind_cover.sample(job.channel_kind, job.downlink);
     if (job.report_base != 0) sample_reports(job);
+    if (is_irc(entry)) sample_irc(entry);
   endfunction
 
   function automatic void popped();
@@ -406,6 +504,7 @@ module mtn_coverage
     int unsigned serial;
     int unsigned left;
     int unsigned len;
+    int unsigned addr;
   } burst_t;
 
   burst_t      rd0_open         [64] [$];
@@ -418,17 +517,32 @@ module mtn_coverage
 
   function automatic void read_address(ref burst_t open[64][$], ref int unsigned order[$],
                                        input axi_ax_t ar);
-    open[ar.id].push_back('{serial: serial_next, left: ar.len + 1, len: ar.len});
+    open[ar.id].push_back('{serial: serial_next, left: ar.len + 1, len: ar.len, addr: ar.addr});
     order.push_back(serial_next);
     serial_next++;
   endfunction
 
+  // Highest span of the running job with a covariance burst open on rd1
+  function automatic int open_cov_span();
+    int span = -1;
+
+    if (running == null || !is_irc(running)) return -1;
+    foreach (rd1_open[i])
+    for (int j = 0; j < rd1_open[i].size(); j++)
+    if (running.job.covariance_span(rd1_open[i][j].addr) > span)
+      span = running.job.covariance_span(rd1_open[i][j].addr);
+    return span;
+  endfunction
+
   // Returns 1 when the beat belongs to a burst younger than the oldest open one
   function automatic bit read_beat(ref burst_t open[64][$], ref int unsigned order[$],
-                                   ref int unsigned partial, input axi_r_t r);
+                                   ref int unsigned partial, input axi_r_t r,
+                                   output int unsigned addr);
     bit overtaking;
 
+    addr = 0;
     if (open[r.id].size() == 0) return 1'b0;
+    addr = open[r.id][0].addr + AxiBeatBytes * (open[r.id][0].len + 1 - open[r.id][0].left);
     overtaking = order.size() != 0 && order[0] != open[r.id][0].serial;
     if (open[r.id][0].left == open[r.id][0].len + 1 && open[r.id][0].len != 0) partial++;
     open[r.id][0].left--;
@@ -558,7 +672,9 @@ module mtn_coverage
       // Read master 0
       if (ports.rd0_arvalid && ports.rd0_arready) read_address(rd0_open, rd0_order, ports.rd0_ar);
       if (ports.rd0_rvalid && ports.rd0_rready) begin
-        if (read_beat(rd0_open, rd0_order, rd0_partial, ports.rd0_r)) reorder_cover.sample(PortRd0);
+        automatic int unsigned addr;
+        if (read_beat(rd0_open, rd0_order, rd0_partial, ports.rd0_r, addr))
+          reorder_cover.sample(PortRd0);
         if (ports.rd0_r.resp != AxiRespOkay) begin
           bus_error_cover.sample(PortRd0, ports.rd0_r.resp, TargetSamples);
           if (running != null) running.ending = 1'b1;
@@ -569,10 +685,21 @@ module mtn_coverage
       if (ports.rd1_arvalid && ports.rd1_arready) read_address(rd1_open, rd1_order, ports.rd1_ar);
       if (ports.rd1_rvalid && ports.rd1_rready) begin
         automatic bit descriptor = descriptor_id >= 0 && ports.rd1_r.id == descriptor_id;
-        if (read_beat(rd1_open, rd1_order, rd1_partial, ports.rd1_r)) reorder_cover.sample(PortRd1);
+        automatic int unsigned addr;
+        automatic int span = -1;
+        automatic int group = -1;
+        if (read_beat(rd1_open, rd1_order, rd1_partial, ports.rd1_r, addr))
+          reorder_cover.sample(PortRd1);
+        if (!descriptor && running != null && is_irc(running)) begin
+          span  = running.job.covariance_span(addr);
+          group = running.job.estimate_group(addr);
+          if (span >= 0) running.cov_last[span] = cycle;
+          if (group >= 0) running.estimate_last[running.job.span_of_group(group)] = cycle;
+        end
         if (ports.rd1_r.resp != AxiRespOkay) begin
           bus_error_cover.sample(PortRd1, ports.rd1_r.resp,
-                                 descriptor ? TargetDescriptor : TargetEstimates);
+                                 descriptor ? TargetDescriptor :
+                                 span >= 0 ? TargetCovariance : TargetEstimates);
           if (running != null) running.ending = 1'b1;
         end
         if (descriptor) begin
