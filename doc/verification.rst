@@ -35,7 +35,8 @@ The components are listed below.
    mtn_tracker.sv          open bursts, byte ownership, abort watch, measurements
    mtn_coverage.sv         cover points of section 10
    mtn_tb_pkg.sv           model imports, register map, shared run state
-   mtn_job.sv              template, descriptor, memory layout and scenario of a job
+   mtn_job.sv              template, descriptor, memory layout, covariance spans
+                           and scenario of a job
    mtn_scoreboard.sv       completion records, group reports and model comparison
    mtn_tb_downlink.c       downlink leakage, power and precoder columns from the
                            written samples
@@ -49,6 +50,7 @@ The components are listed below.
    mtn_tests_gaps.svh      gain above one, exact expiry, block reset, throughput
    mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
    mtn_tests_weak.svh      erased_gain_column
+   mtn_tests_irc.svh       interference-rejection combining tests
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -128,7 +130,11 @@ Each test runs the checks below on every job it pushes.
    Completion record         tag known, status as expected, groups, retries,
                              failures and flags 0 to 4 as the model predicts,
                              flags 0 and 1 agreeing with the counts, flag 5 clear
-                             except on a flag-only DEADLINE_MISS
+                             except on a flag-only DEADLINE_MISS, flags 6 and 7
+                             as the model's covariance spans give them
+   Covariance spans          with reports on, byte 48 of every report equal to
+                             the model's and bytes 49 to 63 zero, also in jobs
+                             without IRC
    Group reports             with reports on, group index, retries and failed
                              groups adding up to the record, every output byte
                              of a failed group zero
@@ -169,6 +175,17 @@ about 20 cycles late, and a push is stamped when its APB write returns, a
 few cycles after the block took it. A DEADLINE_MISS record is therefore an
 error only when it is seen 4 or more cycles before the deadline ends.
 
+Flags 6 and 7 and the covariance counters are taken from byte 48 of the
+model's report of each group, which holds the retries of the group's span
+and whether the span failed. A span whose first group shows retries r
+owes r restarts to COV_RETRY_COUNT, and a failed span owes two, the
+restarts with r = 1 and 2 before the third underflow (Matane-MIMO
+Interface, section 11.5). Every group of a failed span owes one to
+COV_FALLBACK_COUNT. The IRC tests read both counters after every job and
+compare them with what the jobs that ended OK owe them. After a job that
+ends early the counters are read again and taken as the new start,
+because the model cannot say how far such a job got.
+
 The abort watch starts at the abort cycle of the Matane-MIMO Interface,
 section 10. An error response starts it in the cycle it is taken. An ABORT
 write starts it one cycle after its access phase when it names the job that
@@ -194,21 +211,32 @@ that take them are listed below.
                                                                                      use_case_2_k3,
                                                                                      use_case_2_matched,
                                                                                      neumann_fallback_slot,
-                                                                                     downlink_slot
-   filter_ready_max and _mean last estimate beat of a group on rd1,     250 or 1,000 as job_cycles
-                              the group's filter commit
+                                                                                     downlink_slot, irc_slot,
+                                                                                     irc_neumann
+   filter_ready_max and _mean last estimate beat of a group on rd1,     250, 450,    as job_cycles,
+                              the group's filter commit                 1,000 or     irc_retry_gating
+                                                                        1,200
    re_latency_max and _mean   last sample or layer-symbol beat of the   64           use_case_1,
                               RE on rd0, W handshake of the beat with                use_case_2,
                               the last byte of its record                            use_case_2_k3,
                                                                                      use_case_2_matched,
                                                                                      m1_qpsk_s12,
-                                                                                     downlink_slot
+                                                                                     downlink_slot, irc_slot,
+                                                                                     irc_neumann, irc_m1
+   cov_to_estimate_span0      last covariance beat of span 0 on rd1,    2,660        irc_slot,
+                              first estimate beat of group 0 on rd1                  irc_neumann
+   ..._request_margin         earliest request of a retried span, first at least 0   irc_retry_gating
+                              estimate AR of a group of the span
+   ..._llr_misses             LLRs of an IRC job at R = N0 I outside    0            irc_identity
+                              the agreement with its plain twin
+   ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
+                              where its SINR is above 0 dB, in 0.01 dB
    abort_to_next_descriptor   abort cycle, AR handshake of the next     L + B + 16   abort_outstanding,
                               descriptor on rd1                                      seed 1
    abort_to_record            abort cycle, poll that finds the record   L + B + 16   abort_outstanding,
                               of a job aborted with none queued                      seed 1
-   ..._to_next_descriptor     abort cycle in the geometry step, AR      L + B + 16   abort_geometry
-                              handshake of the next descriptor on rd1
+   ..._to_next_descriptor     abort cycle in the geometry step, AR      L + B + 16   abort_geometry,
+                              handshake of the next descriptor on rd1                irc_abort
    ..._leakage_db             worst ratio over users and groups of      at least     use_case_4,
                               signal to leakage through H^T P           35 dB        downlink_slot
    ..._power_error_db         worst deviation over groups of the        0.1 dB       use_case_4,
@@ -223,15 +251,41 @@ that take them are listed below.
                               cycle in which its record is written
    ========================== ========================================= ============ =====================
 
-The filter-ready limit is 250 cycles in use_case_2 and 1,000 cycles in
-every other test. The throughput runs print job_cycles against the
+The filter-ready limit is 250 cycles in use_case_2, 1,200 cycles in
+irc_slot and irc_retry_gating, 450 cycles in irc_neumann and 1,000 cycles
+in every other test. The throughput runs print job_cycles against the
 230,000-cycle limit at S = 6 and as a reported figure at other group
 sizes, and fail when group_interval_mean lies more than 1% below the
 smallest interval of the Matane-MIMO Interface, section 7.4. The downlink
 names start with the name of the measured job (uc4_job0, uc4_job1 or
 downlink_slot). The abort_geometry names give the place of the abort in the
 geometry step and its abort cycle counted from the descriptor beat on rd1
-(for example abort_geometry_middle_beat14_to_next_descriptor).
+(for example abort_geometry_middle_beat14_to_next_descriptor). The IRC
+names start with the name of the job or pair (irc_abort_mid,
+identity_neumann_k2 or gating_lead_span1).
+
+The readiness of a span's L^-1 cannot be seen at the ports. Its target of
+2,300 cycles from the last covariance beat (Matane-MIMO Interface,
+section 11.7) is bounded instead by the first estimate beat of the span's
+first group. The estimate walker issues that group once the L^-1 is ready
+or due within FACTOR_LEAD, so the beat follows the L^-1 by at most the
+memory latency of 200 cycles, and by the 160 covariance beats of span 1
+that the in-order memory may return first. This gives 2,660 cycles at
+N = 64. The bound holds only where nothing else holds the group back,
+which is span 0 at job start, because the groups of later spans wait for
+the estimate lead. The later spans are printed as information.
+
+A retried span must hold back its groups until its L^-1 can be ready. The
+model gives the fewest cycles from a span's last covariance beat to its
+L^-1 under the factor unit's schedule, every attempt counted. The earliest
+request of the span is the cycle of its last covariance beat on rd1 plus
+that figure, less FACTOR_LEAD. Because the factor unit's count of the
+cycles left is an upper bound, a walker that follows it never requests a
+group of the span before that cycle. The margin proves at the ports that
+no estimate of the span was requested early, and so that the count was
+restarted with the factorization. It does not show the count itself, nor
+when the L^-1 became ready, and it relies on the model's schedule. The
+bit-exact LLRs show that the groups used the L^-1 of the final attempt.
 
 Read beats are mapped back to addresses through the outstanding bursts of
 their ID, and write beats through the write bursts in the order in which
@@ -265,9 +319,9 @@ the mode of both tests.
 The tests below form the regression of make test-top. Each runs on seed 1,
 except random and mixed_random (seeds 1 to 8 and 1 to 4), abort_random
 (seeds 1 to 4), and abort_outstanding, deadline_queued, deadline_running,
-bus_errors_outstanding and auto_mixed (seeds 1 and 2). Unless a row says
-otherwise, a job uses Cholesky mode, group reports are on and the memory is
-in the fixed mode.
+bus_errors_outstanding, auto_mixed and irc_mixed (seeds 1 and 2). Unless a
+row says otherwise, a job uses Cholesky mode, group reports are on and the
+memory is in the fixed mode.
 
 5.1 Detection and Registers
 ---------------------------
@@ -528,6 +582,81 @@ interval at S = 2 for M of 8 and 10.
 The 41 runs took 24 minutes on three cores of a loaded machine, so they
 stay outside make ci.
 
+5.6 Interference-Rejection Combining
+------------------------------------
+
+The tests of the Matane-MIMO Interface, section 11, are listed below. An
+IRC job has two interferers at an INR of 20 dB, a covariance that the
+model estimates from the DMRS residuals with diagonal loading, and
+cov_load_step 0x0040, unless a row says otherwise. A plain twin is a plain
+uplink job built from the same seed, geometry and interference, so that
+its samples and estimates equal those of its IRC job, and the test checks
+this in the image before it compares the two. Every IRC test reads both
+covariance counters after each job (section 3).
+
+.. table:: Interference-rejection combining tests
+
+   ================== ==================================================== =========================================
+   Test               Stimulus                                             Checks beyond section 3
+   ================== ==================================================== =========================================
+   irc_identity       four pairs of an IRC job with R = N0 I and no        the same inputs in both jobs, every group
+                      interferer and its plain twin of the same seed, SNR  whitened, _llr_misses and
+                      20 dB, T 2: Cholesky at N 64, M 8, S 6, K 48, spans  _sinr_error_centi_db, erased-layer mask
+                      of 4, Neumann k = 2 at N 32, M 4, S 4, K 32, spans   and mode used equal in every group
+                      of 3, Neumann k = 3 at N 64, M 4, S 6, K 36 and
+                      matched filter at N 16, M 2, S 6, K 36, spans of 2
+   irc_slot           N 64, M 16, S 6, T 14, K 3,276, 256-QAM, SNR 30 dB,  every group whitened, span 0 requested
+                      spans of 8                                           before any estimate, every span read
+                                                                           once, job_cycles, filter_ready (1,200),
+                                                                           re_latency and cov_to_estimate_span0
+   irc_neumann        irc_slot in Neumann mode, k = 2, without fallback    as irc_slot with filter_ready (450), no
+                                                                           fallback
+   irc_retry          N 64, M 4, S 4, T 2, K 32, spans of 2, a covariance  a span retried once, none twice or
+                      that needs one retry                                 failed, flag 6 set and flag 7 clear,
+                                                                           COV_RETRY_COUNT equal to the retried
+                                                                           spans, COV_FALLBACK_COUNT zero
+   irc_fail           N 32, M 4, S 4, T 2, K 32, spans of 2, a covariance  a failed span, flags 6 and 7, both
+                      that fails every retry, and its plain twin with the  counters, byte 48 of every failed group
+                      same interference                                    not whitened and with retries 2, its LLRs
+                                                                           and report bytes 0 to 47 equal to the
+                                                                           twin's
+   irc_bus_error      SLVERR on one covariance beat of span 0 and on the   BUS_ERROR and READ_ERROR, ports idle,
+                      last beat of span 1, then a clean IRC job            ERROR_COUNT, the clean job bit exact
+   irc_desc_errors    reset values of the IRC registers, IRC_LEAD and      word 9 and writes to the counters
+                      FACTOR_LEAD written and read, template word 8 read   refused, DESC_ERROR with the descriptor
+                      back, then each IRC check failing alone (downlink,   burst only, the plain job bit exact,
+                      span_length 0 and 17, covariance_base and            ERROR_COUNT and JOB_COUNT
+                      span_stride off by 32 bytes), a plain job with
+                      span_length 31, cov_load_step 0xFFFF and unaligned
+                      words 9 and 10, and a good IRC job
+   irc_abort          an IRC job of N 64, M 8, S 6, T 4, K 240, spans of   ABORTED, the next job bit exact, ports
+                      4, aborted with a covariance burst of span 0 open,   idle, _to_next_descriptor
+                      and again with a later span's covariance open after
+                      its first write beat, each with a plain job of other
+                      N and M queued
+   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  filter_ready (1,200) over every group,
+                      that needs one retry, at the reset FACTOR_LEAD and   _request_margin of every retried span,
+                      at FACTOR_LEAD 0                                     every span read once
+   irc_spans          spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
+                      and 3 groups, the last group of 3 subcarriers), and  once
+                      spans of 1 at N 16, M 2, S 5, T 2, K 32
+   irc_n16            N 16, Cholesky at M 4, S 6, K 60, spans of 3, and    every group whitened, every span read
+                      Neumann k = 2 at M 8, S 4, K 32, spans of 2          once
+   irc_m1             M 1, N 64, S 12, K 48, QPSK, spans of 2, and matched every group whitened, re_latency
+                      filter at N 32, S 4, K 24, 256-QAM, spans of 3
+   irc_auto           auto, N 64, M 2, S 2, T 1, K 600, 16-QAM, spans of   the inverse-mode rule on the whitened
+                      8, a at the lowest level the bound allows and tau on phi, Neumann and Cholesky groups in the
+                      the bound                                            job
+   irc_modes          13 jobs of T 1, M 1 to 4, S 4, K 9 to 24 and spans   the inverse-mode rule, every group
+                      of 1 to 3: matched filter, Neumann, Cholesky and     whitened
+                      auto at N of 16, 32 and 64, k = 3 at N 32 and both k
+                      at N 64, fallback in every other job, a = 2.0
+   irc_mixed          five jobs queued back to back (IRC, plain uplink,    the inverse-mode rule, IRC jobs whitened,
+                      downlink, IRC, IRC) of random N, M, S, T, K, first   both counters
+                      subcarrier, mode, k, fallback, span length and
+                      layout, random memory
+   ================== ==================================================== =========================================
+
 6. Unit Testbenches
 ===================
 
@@ -768,8 +897,9 @@ line. The commands of the simulator are kept in tools/.
    make use-case-1                    use_case_1 alone
    make test-top-verilator            smoke, random (1, 2), desc_errors, random_init,
                                       abort_random (1), deadline_queued (1),
-                                      deadline_running (2), auto_mixed (1) and
-                                      mixed_random (1) in Verilator
+                                      deadline_running (2), auto_mixed (1),
+                                      mixed_random (1), irc_spans and irc_mixed (1)
+                                      in Verilator
    make test-units, unit-NAME         unit testbenches in Verilator
    make test-units-sim, unit-sim-NAME unit testbenches in the simulator
    make test-model, test-accuracy     reference model tests
@@ -835,6 +965,22 @@ The known gaps of the tests are listed below.
   ports cannot tell whether the extra cycle is the CHECK cycle before it or
   the START cycle after it. Both candidates for the first and for the last
   cycle are therefore run.
+* The L^-1 time of a span is bounded at the ports for span 0 only, and
+  only from above, by cov_to_estimate_span0 (section 4). The factor
+  target of the Matane-MIMO Interface, section 11.7, is held to its
+  value by the unit testbench of the covariance factor unit.
+* irc_identity and irc_fail rest on the model drawing the same samples
+  and estimates for an IRC job and its plain twin. The tests check this
+  in the image and fail when it does not hold.
+* irc_retry_gating takes the earliest L^-1 time of a retried span from the
+  model's copy of the factor unit's schedule, and checks requests against
+  it. The filter-ready limit of every group is the check that needs no
+  schedule.
+* irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
+  auto_rule does on the plain phi, and fails outright if no group
+  qualifies for the Cholesky array.
+* The span_retries bin twice needs a covariance that the model makes to
+  need exactly two retries.
 * abort_smoke writes ABORT without starting the abort watch, so the checks
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the
@@ -880,7 +1026,8 @@ point and bin is listed below.
    error_port              rd0, rd1, wr                                    R beat or B response not OKAY
    error_kind              slverr, decerr                                  as error_port
    bus_error               error_port by error_kind (6)                    as error_port
-   error_target            descriptor, samples, estimates, outputs         as error_port
+   error_target            descriptor, samples, estimates, outputs,        as error_port
+                           covariance
    abort_phase             no_job, queued, descriptor, inputs, outputs,    ABORT write
                            responses, ending
    abort_at_completion     completed, aborted                              record of a job aborted in
@@ -891,6 +1038,16 @@ point and bin is listed below.
    flush_both_full         full (16 queued and 32 reserved)                CTRL write with FLUSH
    axi_backpressure        rd0_ar, rd0_r, rd1_ar, rd1_r, wr_aw, wr_w, wr_b every cycle
    axi_reorder             rd0, rd1, wr                                    R beat or B response
+   span_length             one (1), two_to_fifteen (2 to 15), sixteen (16) record OK, IRC
+   short_last_span         short (the last span has fewer groups)          record OK, IRC
+   irc_inverse_mode        matched, neumann, cholesky, auto_mode           record OK, IRC
+   irc_antennas            n16, n32, n64                                   record OK, IRC
+   irc_mode_antennas       irc_inverse_mode by irc_antennas (12)           record OK, IRC
+   span_retries            none, once, twice, failed                       each span of an IRC job whose
+                                                                           record is OK
+   back_to_back_spans      within_job, across_jobs                         record OK, IRC, and the
+                                                                           descriptor AR of an IRC job
+   abort_cov_fetch         first_span, later_span                          ABORT write
    ======================= =============================================== =============================
 
 The abort phases are those of the Matane-MIMO Interface, section 10, as
@@ -922,3 +1079,15 @@ A saturated LLR is a strobed byte of 0x7F or 0x81 in an LLR record of an
 uplink job. downlink_erased is a downlink group report with a nonzero
 erased-layer mask and the failed bit clear. The singular channels are the model's channel kinds of the
 zero_column, collinear and downlink_singular tests.
+
+The IRC points are sampled for uplink jobs with irc_enable set. A span's
+retries come from byte 48 of the report of its first group, and a covered
+span has its failed bit set or shows retries 0, 1 or 2. within_job is a
+job in which the last covariance beat of span s + 1 came before the last
+estimate beat of span s, so that the next span's factor overlapped the
+whitening of the current one. across_jobs is an IRC job whose descriptor
+is fetched right after that of another IRC job. abort_cov_fetch counts an
+ABORT write that names the running IRC job while a covariance burst of it
+is open on rd1, as first_span when every such burst is of span 0. A read error
+is counted as covariance when its beat lies in a covariance span of the
+running job.

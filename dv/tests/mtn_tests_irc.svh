@@ -693,6 +693,7 @@ task automatic test_irc_n16();
   u_tracker.check_covariance_reads();
   expect_all_whitened(cholesky);
   run_irc_job(neumann, counts);
+  u_tracker.check_covariance_reads();
   expect_all_whitened(neumann);
 endtask
 
