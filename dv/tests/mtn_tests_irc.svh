@@ -448,7 +448,6 @@ task automatic test_irc_desc_errors();
   mtn_job       ignored;
   mtn_job       good;
   mode_counts_t counts;
-  int unsigned  words   [TemplateWords];
   logic [11:0]  base = RegTemplateBase + TemplateBytes * 7;
 
   watchdog_limit = 300_000;
