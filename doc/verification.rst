@@ -611,10 +611,11 @@ covariance counters after each job (section 3).
                                                                            re_latency and cov_to_estimate_span0
    irc_neumann        irc_slot in Neumann mode, k = 2, without fallback    as irc_slot with filter_ready (450), no
                                                                            fallback
-   irc_retry          N 64, M 4, S 4, T 2, K 32, spans of 2, a covariance  a span retried once, none twice or
-                      that needs one retry                                 failed, flag 6 set and flag 7 clear,
-                                                                           COV_RETRY_COUNT equal to the retried
-                                                                           spans, COV_FALLBACK_COUNT zero
+   irc_retry          a covariance that needs one retry at N 64, M 4, S 4, spans retried once in the first job and
+                      T 2, K 32, then one that needs two in Neumann mode   twice in the second, none failed, flag 6
+                      at N 32, M 4, S 4, T 2, K 24, spans of 2             set and flag 7 clear, COV_RETRY_COUNT up
+                                                                           by the restarts the reports show,
+                                                                           COV_FALLBACK_COUNT unchanged
    irc_fail           N 32, M 4, S 4, T 2, K 32, spans of 2, a covariance  a failed span, flags 6 and 7, both
                       that fails every retry, and its plain twin with the  counters, byte 48 of every failed group
                       same interference                                    not whitened and with retries 2, its LLRs
@@ -656,6 +657,7 @@ covariance counters after each job (section 3).
                       subcarrier, mode, k, fallback, span length and
                       layout, random memory
    ================== ==================================================== =========================================
+
 
 6. Unit Testbenches
 ===================
@@ -979,8 +981,6 @@ The known gaps of the tests are listed below.
 * irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
   auto_rule does on the plain phi, and fails outright if no group
   qualifies for the Cholesky array.
-* The span_retries bin twice needs a covariance that the model makes to
-  need exactly two retries.
 * abort_smoke writes ABORT without starting the abort watch, so the checks
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the

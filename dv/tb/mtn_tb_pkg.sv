@@ -107,6 +107,7 @@ package mtn_tb_pkg;
   localparam int CovTrue = 2;
   localparam int CovOneRetry = 3;
   localparam int CovFails = 4;
+  localparam int CovTwoRetries = 5;
 
   // The model adds no noise at or above this SNR
   localparam int SnrNoiseless = 20000;

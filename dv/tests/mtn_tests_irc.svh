@@ -318,30 +318,46 @@ endtask
 // Retries and failed spans
 // ===========================================================================
 
-task automatic test_irc_retry();
-  mtn_job       job = irc_job("irc_retry", INV_CHOLESKY, Ant64, 4, 4, Mod16Qam, 2, 32, 2);
+// Odd spans need one retry in the first job and two in the second
+task automatic run_retry_job(mtn_job job, int unsigned retries);
   mode_counts_t counts;
   irc_counts_t  spans;
+  int unsigned  restarts;
+  int unsigned  fallbacks;
 
-  watchdog_limit = 300_000;
-  job.cov_kind   = CovOneRetry;
-  prepare(job);
-  setup_block();
+  restarts  = scoreboard.cov_retry_base + scoreboard.cov_retries_expected;
+  fallbacks = scoreboard.cov_fallback_base + scoreboard.cov_fallbacks_expected;
   run_irc_job(job, counts);
-
   spans = irc_report_counts(job);
-  if (spans.retried_spans == 0 || spans.twice_spans != 0 || spans.failed_spans != 0)
+  if ((retries == 1 ? spans.retried_spans : spans.twice_spans) == 0 || spans.failed_spans != 0 ||
+      (retries == 1 ? spans.twice_spans : spans.retried_spans) != 0)
     tb_error($sformatf(
-             "%s: spans retried once %0d, twice %0d, failed %0d, one retry expected",
+             "%s: spans retried once %0d, twice %0d, failed %0d, %0d retries expected",
              job.describe(),
              spans.retried_spans,
              spans.twice_spans,
-             spans.failed_spans
+             spans.failed_spans,
+             retries
              ));
   if (!scoreboard.last_flags[FlagCovRetry] || scoreboard.last_flags[FlagCovFailed])
     tb_error($sformatf("%s: record flags 0x%03x", job.describe(), scoreboard.last_flags));
-  u_apb.expect_read(RegCovRetryCount, spans.retried_spans);
-  u_apb.expect_read(RegCovFallbackCount, 32'd0);
+  u_apb.expect_read(RegCovRetryCount, restarts + spans.retried_spans + 2 * spans.twice_spans);
+  u_apb.expect_read(RegCovFallbackCount, fallbacks);
+endtask
+
+task automatic test_irc_retry();
+  mtn_job once = irc_job("irc_retry", INV_CHOLESKY, Ant64, 4, 4, Mod16Qam, 2, 32, 2);
+  mtn_job twice = irc_job("irc_retry_twice", INV_NEUMANN, Ant32, 4, 4, Mod64Qam, 2, 24, 2);
+
+  watchdog_limit       = 300_000;
+  once.cov_kind        = CovOneRetry;
+  twice.cov_kind       = CovTwoRetries;
+  twice.template_index = 1;
+  prepare(once);
+  prepare(twice);
+  setup_block();
+  run_retry_job(once, 1);
+  run_retry_job(twice, 2);
 endtask
 
 // Groups of a failed span run as plain MMSE: their records and reports up
