@@ -225,8 +225,9 @@ that take them are listed below.
                                                                                      irc_neumann, irc_m1
    cov_to_estimate_span0      last covariance beat of span 0 on rd1,    2,660        irc_slot,
                               first estimate beat of group 0 on rd1                  irc_neumann
-   ..._request_margin         earliest request of a retried span, first at least 0   irc_retry_gating
-                              estimate AR of a group of the span
+   ..._early_groups           groups of a retried span whose first      ceil((FF -   irc_retry_gating
+                              estimate AR comes before the span's       N) / 16M)
+                              earliest request
    ..._llr_misses             LLRs of an IRC job at R = N0 I outside    0            irc_identity
                               the agreement with its plain twin
    ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
@@ -275,43 +276,26 @@ N = 64. The bound holds only where nothing else holds the group back,
 which is span 0 at job start, because the groups of later spans wait for
 the estimate lead. The later spans are printed as information.
 
-A retried span must hold back its groups until its L^-1 can be ready. The
-model gives the fewest cycles from a span's last covariance beat to its
-L^-1 under the factor unit's schedule, every attempt counted. The earliest
-request of the span is the cycle of its last covariance beat on rd1 plus
-that figure, less FACTOR_LEAD. Because the factor unit's count of the
-cycles left is an upper bound, a walker that follows it never requests a
-group of the span before that cycle. The margin proves at the ports that
-no estimate of the span was requested early, and so that the count was
-restarted with the factorization. It does not show the count itself, nor
-when the L^-1 became ready, and it relies on the model's schedule. The
-bit-exact LLRs show that the groups used the L^-1 of the final attempt.
-
-Read beats are mapped back to addresses through the outstanding bursts of
-their ID, and write beats through the write bursts in the order in which
-their addresses were accepted on AW. The RE and group of an address follow
-from the descriptor layout of the Matane-MIMO Interface, section 3. The
-filter commit is the only internal signal that the testbench reads
-(commit_valid_i of the filter application, named once in tb_top.sv).
-Commits are counted in group order, because groups leave the former in
-sequence order in every mode (Matane-MIMO Interface, section 7.3).
-
-In the abort bound, L is the fixed latency of 200 cycles and B is the
-largest number of beats owed on one port (R beats on rd0 or rd1, or W beats
-of bursts whose AW was taken) at any cycle from the abort cycle to three
-cycles after it. The bound is that of the Matane-MIMO Interface, section
-10.5.
-
-The downlink figures come from the antenna samples in memory and not from
-the model. For every group, mtn_tb_downlink.c fits the scaled precoder P by
-least squares to the written samples X and the layer symbols S of the
-group's REs (P = X S^H (S S^H)^-1) and reads H from the group's estimate.
-The leakage of user m is the energy of row m of H^T P off its diagonal,
-against the energy of its diagonal entry. The power is ||P||_F^2 for
-unit-energy symbols, compared with power_target in dB. A group whose
-samples are all zero, or that has fewer REs than layers, cannot be fitted
-and fails the test. The leakage limit applies to Cholesky mode, which is
-the mode of both tests.
+A restart of a span's factorization holds every group of the span that
+has not started (Matane-MIMO Interface, section 11.4). The model gives the
+fewest cycles from a span's last covariance beat to its L^-1 under the
+factor unit's schedule, every attempt counted. The earliest request of the
+span is the cycle of its last covariance beat on rd1 plus that figure,
+less FACTOR_LEAD (FF in the table). A group started on the final attempt's
+count is never requested before it, because that count is an upper bound.
+Only groups started on the first attempt's count can come earlier. That
+count covers the copy of N rows of L^-1 after the last step, and an
+underflow ends the attempt in its steps, so it stays above FF - N cycles
+until the restart. The walker starts a group at most every 16M cycles, so
+at most ceil((FF - N) / 16M) groups of a retried span come before the
+earliest request, none at FF = 0. The other groups are held to the
+filter-ready limit of 1,200 cycles. The check proves at the ports that the
+walker stopped starting groups of the span at the restart and held the
+rest to the new attempt. It does not show the count itself, nor when the
+L^-1 became ready, and it relies on the model's schedule and on the first
+estimate AR of a group following the start of the group within 64 cycles,
+the margin that FF = 256 and M = 8 leave. The bit-exact LLRs show that
+every group used the L^-1 of the final attempt.
 
 5. Tests
 ========
@@ -635,9 +619,9 @@ covariance counters after each job (section 3).
                       and again with a later span's covariance open after
                       its first write beat, each with a plain job of other
                       N and M queued
-   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  filter_ready (1,200) over every group,
-                      that needs one retry, at the reset FACTOR_LEAD and   _request_margin of every retried span,
-                      at FACTOR_LEAD 0                                     every span read once
+   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _early_groups of every retried span,
+                      that needs one retry, at the reset FACTOR_LEAD and   filter_ready (1,200) over the other
+                      at FACTOR_LEAD 0                                     groups, every span read once
    irc_spans          spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
                       and 3 groups, the last group of 3 subcarriers), and  once
                       spans of 1 at N 16, M 2, S 5, T 2, K 32
@@ -1231,9 +1215,9 @@ The known gaps of the tests are listed below.
   and estimates for an IRC job and its plain twin. The tests check this
   in the image and fail when it does not hold.
 * irc_retry_gating takes the earliest L^-1 time of a retried span from the
-  model's copy of the factor unit's schedule, and checks requests against
-  it. The filter-ready limit of every group is the check that needs no
-  schedule.
+  model's copy of the factor unit's schedule, and cannot see the restart
+  itself, so it bounds the number of groups started ahead of the final
+  attempt rather than naming them (section 4).
 * irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
   auto_rule does on the plain phi, and fails outright if no group
   qualifies for the Cholesky array.

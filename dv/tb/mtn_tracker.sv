@@ -76,6 +76,9 @@ module mtn_tracker
   bit              cov_requested = 1'b0;
   bit              estimate_requested = 1'b0;
 
+  // Groups that a test leaves out of the filter-ready figures
+  bit              ready_excluded     [int unsigned];
+
   // Maps the last sample beat and the last LLR byte of every RE, and the
   // last estimate beat of every group, back to the RE or group.
   function automatic void arm(mtn_job armed_job, bit with_res);
@@ -98,6 +101,7 @@ module mtn_tracker
     cov_beats.delete();
     estimate_first.delete();
     estimate_request.delete();
+    ready_excluded.delete();
     cov_requested      = 1'b0;
     estimate_requested = 1'b0;
 
@@ -505,11 +509,12 @@ module mtn_tracker
     longint unsigned worst = 0;
     real             total = 0.0;
     int unsigned     missing = 0;
-    int unsigned     groups = job.group_count();
+    int unsigned     groups = job.group_count() - ready_excluded.num();
     int unsigned     worst_group = 0;
 
-    for (int unsigned g = 0; g < groups; g++) begin
+    for (int unsigned g = 0; g < job.group_count(); g++) begin
       bit measured = estimate_cycle.exists(g) && g < commit_cycle.size();
+      if (ready_excluded.exists(g)) continue;
       if (!measured || commit_cycle[g] < estimate_cycle[g]) begin
         missing++;
         continue;
@@ -520,7 +525,11 @@ module mtn_tracker
         worst_group = g;
       end
     end
-    tb_info($sformatf("filter-ready latency worst at group %0d", worst_group));
+    tb_info($sformatf(
+            "filter-ready latency worst at group %0d, %0d groups left out",
+            worst_group,
+            ready_excluded.num()
+            ));
     if (missing != 0)
       tb_error($sformatf("filter-ready latency missing for %0d of %0d groups", missing, groups));
     void'(measure("filter_ready_max", real'(worst), limit));

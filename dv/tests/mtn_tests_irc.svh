@@ -608,47 +608,67 @@ endtask
 // Estimate gating on a retried span
 // ===========================================================================
 
-// With the fixed memory, every group of a span whose factor is restarted
-// must still meet the filter-ready target, and no estimate of such a span
-// may be requested before the model's earliest L^-1 time less FACTOR_LEAD.
+// A restart holds every group of its span that has not started, so only
+// groups started on the first attempt's count may come ahead of the final
+// attempt. An attempt ends by underflow in its steps, before the copy of N
+// rows of L^-1 that its count also covers, so that count falls to
+// FACTOR_LEAD less than FACTOR_LEAD - N cycles before the restart. The
+// walker starts a group at most every 16M cycles, so no more than
+// ceil((FACTOR_LEAD - N) / 16M) groups of a retried span may be requested
+// before its last covariance beat plus the model's fewest cycles of all
+// attempts, less FACTOR_LEAD. Every other group must meet the filter-ready
+// target.
 task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   mode_counts_t counts;
   irc_counts_t  spans;
   int unsigned  checked = 0;
+  int unsigned  spacing = 16 * job.layers;
+  int unsigned  window = factor_lead > job.antennas() ? factor_lead - job.antennas() : 0;
+  int unsigned  allowed = (window + spacing - 1) / spacing;
 
   u_apb.write(RegFactorLead, factor_lead);
   run_irc_job(job, counts);
   spans = irc_report_counts(job);
-  u_tracker.report_filter_ready(IrcFilterReadyLimit);
   u_tracker.check_covariance_reads();
 
   for (int unsigned span = 0; span < job.span_count(); span++) begin
-    byte unsigned    irc = report_irc(job, job.span_first_group(span));
-    int              ready;
-    longint unsigned request = u_tracker.span_estimate_request(span);
-    longint          earliest;
+    byte unsigned irc = report_irc(job, job.span_first_group(span));
+    int           ready;
+    longint       earliest;
+    int unsigned  early = 0;
+    int unsigned  last_group = job.span_first_group(span) + job.span_length;
 
     if (irc[ReportIrcRetryLo+:2] == 0 || irc[ReportIrcFailed]) continue;
     ready = mtn_scenario_span_ready_cycles(job.handle, span);
-    if (ready < 0 || !u_tracker.cov_last_cycle.exists(span) || request == 0) begin
+    if (ready < 0 || !u_tracker.cov_last_cycle.exists(span)) begin
       tb_error($sformatf(
-               "%s: span %0d cannot be checked, model %0d cycles, request at %0d",
-               job.describe(),
-               span,
-               ready,
-               request
-               ));
+               "%s: span %0d cannot be checked, model %0d cycles", job.describe(), span, ready));
       continue;
     end
     earliest = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
+    if (last_group > job.group_count()) last_group = job.group_count();
+    for (int unsigned g = job.span_first_group(span); g < last_group; g++) begin
+      if (!u_tracker.estimate_request.exists(g)) begin
+        tb_error($sformatf("%s: group %0d never requested", job.describe(), g));
+        continue;
+      end
+      if (longint'(u_tracker.estimate_request[g]) >= earliest) continue;
+      early++;
+      u_tracker.ready_excluded[g] = 1'b1;
+      tb_info($sformatf(
+              "%s: group %0d of span %0d requested %0d cycles ahead of the final attempt",
+              job.describe(),
+              g,
+              span,
+              earliest - longint'(u_tracker.estimate_request[g])
+              ));
+    end
     checked++;
-    void'(measure_at_least($sformatf(
-                           "%s_span%0d_request_margin", job.name, span),
-                           real'(longint'(request) - earliest),
-                           0.0
-                           ));
+    void'(measure($sformatf("%s_span%0d_early_groups", job.name, span), real'(early),
+                  real'(allowed)));
   end
   if (checked == 0) tb_error($sformatf("%s: no retried span was checked", job.describe()));
+  u_tracker.report_filter_ready(IrcFilterReadyLimit);
 endtask
 
 task automatic test_irc_retry_gating();
