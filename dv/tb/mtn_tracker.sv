@@ -511,6 +511,7 @@ module mtn_tracker
     int unsigned     missing = 0;
     int unsigned     groups = job.group_count() - ready_excluded.num();
     int unsigned     worst_group = 0;
+    int unsigned     over = 0;
 
     for (int unsigned g = 0; g < job.group_count(); g++) begin
       bit measured = estimate_cycle.exists(g) && g < commit_cycle.size();
@@ -520,14 +521,16 @@ module mtn_tracker
         continue;
       end
       total += real'(commit_cycle[g] - estimate_cycle[g]);
+      if (real'(commit_cycle[g] - estimate_cycle[g]) > limit) over++;
       if (commit_cycle[g] - estimate_cycle[g] > worst) begin
         worst       = commit_cycle[g] - estimate_cycle[g];
         worst_group = g;
       end
     end
     tb_info($sformatf(
-            "filter-ready latency worst at group %0d, %0d groups left out",
+            "filter-ready latency worst at group %0d, %0d groups above the limit, %0d left out",
             worst_group,
+            over,
             ready_excluded.num()
             ));
     if (missing != 0)
