@@ -207,7 +207,7 @@ task automatic test_template_commit();
   mtn_job             second = new_job("snapshot_b", Ant32, 4, 6, Mod64Qam, 1, 18);
   mtn_job             third = new_job("snapshot_b_again", Ant32, 4, 6, Mod64Qam, 1, 12);
   mtn_job             staged = new_job("staged_only", Ant16, 1, 2, Mod256Qam, 1, 4);
-  int unsigned        words                                                             [8];
+  int unsigned        words                                                             [TemplateWords];
   logic        [11:0] base = RegTemplateBase;
 
   watchdog_limit        = 150_000;
@@ -233,7 +233,7 @@ task automatic test_template_commit();
   staged.template_words(words);
   foreach (words[w]) u_apb.write(base + 4 * w, words[w]);
   foreach (words[w]) u_apb.expect_read(base + 4 * w, words[w]);
-  u_apb.read_refused(base + 4 * 9);
+  u_apb.read_refused(base + 4 * (TemplateIrcWord + 1));
   u_apb.read_refused(base + 4 * TemplateCommitWord);
   push_accepted(third);
 
@@ -586,6 +586,7 @@ endtask
 `include "mtn_tests_gaps.svh"
 `include "mtn_tests_cover.svh"
 `include "mtn_tests_weak.svh"
+`include "mtn_tests_irc.svh"
 
 // ===========================================================================
 // Selection
@@ -647,6 +648,21 @@ task automatic run_test(string name);
     "throughput":             test_throughput();
     "bus_errors_decerr":      test_bus_errors_decerr();
     "uplink_modes":           test_uplink_modes();
+    "irc_identity":           test_irc_identity();
+    "irc_slot":               test_irc_slot();
+    "irc_neumann":            test_irc_neumann();
+    "irc_retry":              test_irc_retry();
+    "irc_fail":               test_irc_fail();
+    "irc_bus_error":          test_irc_bus_error();
+    "irc_desc_errors":        test_irc_desc_errors();
+    "irc_abort":              test_irc_abort();
+    "irc_retry_gating":       test_irc_retry_gating();
+    "irc_spans":              test_irc_spans();
+    "irc_n16":                test_irc_n16();
+    "irc_m1":                 test_irc_m1();
+    "irc_auto":               test_irc_auto();
+    "irc_mixed":              test_irc_mixed();
+    "irc_modes":              test_irc_modes();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
