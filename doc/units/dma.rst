@@ -195,16 +195,24 @@ estimate burst. Covariance beats are tagged with span = s and last on the
 span's last beat.
 
 In an IRC job the estimate walker also tracks the span s of group g by
-counting groups up to span_length. The first burst of a group waits until
-s < linv_ready_i, or s = linv_ready_i and factor_remaining_i is at most
-FACTOR_LEAD. An all-ones factor_remaining_i marks a span that is not being
-factored and never opens it, even with FACTOR_LEAD at all ones, because
-that span's estimates would then enter the reorder buffer ahead of its
-covariance. Once open, a span stays open until its last group has been
-issued, so that a restart of the factorization never withdraws a request.
-Both inputs are registered in the same cycle. The lead is
-irc_lead_neumann or irc_lead_cholesky, chosen by the rule above. A plain
-job ignores the new inputs and runs cycle for cycle as before.
+counting groups up to span_length. The first burst of every group waits
+until s < linv_ready_i, or s = linv_ready_i and factor_remaining_i is at
+most FACTOR_LEAD. An all-ones factor_remaining_i marks a span that is not
+being factored and never opens it, even with FACTOR_LEAD at all ones,
+because that span's estimates would then enter the reorder buffer ahead
+of its covariance. Both inputs are registered in the same cycle. The lead
+is irc_lead_neumann or irc_lead_cholesky, chosen by the rule above. A
+plain job ignores the new inputs and runs cycle for cycle as before.
+
+The gate is evaluated again for each group. A restart of the span's
+factorization returns factor_remaining_i to F(N). Because the input is
+registered, a group can still start in the first cycle that shows the new
+count, and after it no group of the span starts until the new attempt's
+count is within FACTOR_LEAD. A request that is already presented to the
+read engine when the gate closes is held until it is accepted, as the
+handshake requires, and a group whose first burst has been accepted
+issues the rest of its bursts. Such a group waits in its H slot for the
+new attempt.
 
 5. Write Engine
 ===============
@@ -315,6 +323,10 @@ occasional restarts, frees the R buffer up to 24 cycles before the span's
 L^-1 is ready and reports an upper bound of the cycles left. Its second
 L^-1 buffer is freed when the estimates of the span two back have been
 taken, and the estimates of a span are taken only once its L^-1 is ready.
+In the irc_restart_hold jobs every span restarts 4 to 40 cycles after its
+gate opened. In one of them ARREADY is held low from shortly before the
+gate opens until 24 cycles after the restart, to leave group starts in the
+read engine and on the walker's handshake when the restart comes.
 Expected covariance addresses and bursts are computed from the layout of
 the interface specification.
 
@@ -356,6 +368,10 @@ the interface specification.
    after all of the span's covariance
    bursts, after its gate opened, and within
    the IRC lead of the job's mode
+   after a restart, at most two groups of    AR monitor, IRC jobs
+   the span reach AR until its gate opens
+   again, one already in the read engine
+   and one on the walker's handshake
    no estimate burst passes a covariance     AR monitor, IRC jobs with
    burst due for 2 cycles                    ARREADY high
    covariance read errors counted            irc_cov_errors job
@@ -369,10 +385,12 @@ beats owed on both read masters, W beats owed and two or more B responses
 pending, and the run fails if any of these is missing. The IRC jobs cover
 spans of 1 to 16 groups, a short last span, one span for the whole job,
 FACTOR_LEAD at zero and at all ones, and fail the run without a covariance
-span split at 4 KB, a covariance read error, a factor restart, a group
-issued in the factor lead, a group that waited for its gate, a covariance
-burst issued between estimate bursts and an abort with covariance beats
-owed. The plain jobs get IRC leads of one beat, which they must ignore. The write model
+span split at 4 KB, a covariance read error, a factor restart, a restart
+that finds more than two groups of an open span still to start, a group
+start that reaches AR after a restart, a group issued in the factor lead,
+a group that waited for its gate, a covariance burst issued between
+estimate bursts and an abort with covariance beats owed. The plain jobs
+get IRC leads of one beat, which they must ignore. The write model
 returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,
