@@ -7,7 +7,8 @@
 # Each fault edits one line of a copy of the RTL under build/formal/faults.
 # The bounded check of that copy keeps only the property named in the row,
 # which must fail for the row to pass. These are deliberate test bugs and
-# never reach the RTL of the repository.
+# never reach the RTL of the repository. FAULT_ONLY, a list of proofs,
+# limits the run to their rows.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
