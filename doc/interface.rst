@@ -1030,8 +1030,10 @@ issued once the failure is known. The rule is applied to each group before
 its first estimate burst, so a restart of the span's factorization
 (section 11.5) holds every group of the span that has not started. The
 count cannot foresee a restart, so a group that started before it waits for
-the new attempt, and its filter may exceed the bound of section 11.7 by the
-time of that attempt. For IRC jobs the estimate lead of
+the new attempt. Its filter, and through the in-order matrix stream the
+filters of the groups behind it in the same job, may exceed the bound of
+section 11.7 by the time of that attempt, as section 7.3 allows for a
+Cholesky retry. For IRC jobs the estimate lead of
 section 5 is taken from IRC_LEAD in place of ESTIMATE_LEAD, because the
 whitening lengthens the matrix stream. With the reset leads no group waits
 for its span's factor after its estimate is issued.
