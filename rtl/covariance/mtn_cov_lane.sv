@@ -22,18 +22,19 @@ module mtn_cov_lane
     input  logic      [NormShiftWidth-1:0] norm_shift_i,
     input  logic      [InitShiftWidth-1:0] init_shift_i,
     input  logic      [     LoadWidth-1:0] load_i,
-    // Term pipeline, of which stages 1, 4, 5 and 6 need the step
+    // Term pipeline, of which stages 1, 3, 6 and 7 need the step
     /* verilator lint_off UNUSEDSIGNAL */
     input  issue_t                         st1_i,
-    input  issue_t                         st4_i,
-    input  issue_t                         st5_i,
+    input  issue_t                         st3_i,
     input  issue_t                         st6_i,
+    input  issue_t                         st7_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           st2_valid_i,
-    input  logic                           st3_valid_i,
-    input  logic                           st7_valid_i,
-    input  logic                           st7_first_i,
-    input  logic                           st7_last_i,
+    input  logic                           st4_valid_i,
+    input  logic                           st5_valid_i,
+    input  logic                           st8_valid_i,
+    input  logic                           st8_first_i,
+    input  logic                           st8_last_i,
     input  cplx24_t                        even_i,
     input  cplx24_t                        odd_i,
     input  cplx18_t                        bcast0_i,
@@ -43,6 +44,7 @@ module mtn_cov_lane
     input  logic      [     StepWidth-1:0] scale_step_i,
     input  logic                           shift_en_i,
     input  logic                           m_en_i,
+    input  logic                           root_en_i,
     input  logic                           prod_en_i,
     input  logic                           combine_en_i,
     input  logic                           out_en_i,
@@ -121,6 +123,23 @@ module mtn_cov_lane
     return MagWidth'((wide < 0) ? -wide : wide);
   endfunction
 
+  // (high << LowWidth) + low, lower half with its carry
+  function automatic term_half_t split_term(logic signed [HighTermWidth-1:0] high,
+                                            logic signed [LowTermWidth-1:0] low);
+    term_half_t half;
+    half.low     = {1'b0, high[SplitWidth-1:0], LowWidth'(0)} + {1'b0, low[TermLowWidth-1:0]};
+    half.low_top = low[LowTermWidth-1:TermLowWidth];
+    half.high    = high[HighTermWidth-1:SplitWidth];
+    return half;
+  endfunction
+
+  // Upper half, taking the carry of the lower half
+  function automatic logic signed [TermWidth-1:0] join_term(term_half_t half);
+    logic signed [TermHighWidth-1:0] high;
+    high = half.high + TermHighWidth'(half.low_top) + TermHighWidth'(half.low[TermLowWidth]);
+    return {high, half.low[TermLowWidth-1:0]};
+  endfunction
+
   // ===========================================================================
   // Window
   // ===========================================================================
@@ -142,20 +161,26 @@ module mtn_cov_lane
   logic      [StepWidth-1:0] term1;
   logic                      own0;
   logic                      own1;
-  cplx24_t                   own_q   [Macs];
-  cplx18_t                   high_q  [Macs];
-  cplx_low_t                 low_q   [Macs];
-  cplx18_t                   opnd_b_q[Macs];
+  cplx24_t                   own_q       [Macs];
+  logic      [     Macs-1:0] own_valid_q;
+  cplx18_t                   high_q      [Macs];
+  cplx_low_t                 low_q       [Macs];
+  cplx18_t                   opnd_b_q    [Macs];
 
   assign term0 = {st1_i.term[StepWidth-2:0], 1'b0};
   assign term1 = {st1_i.term[StepWidth-2:0], 1'b1};
   assign own0  = active_i && st1_i.term0 && ((Lane >= st1_i.step) || (term0 >= Lane));
   assign own1  = active_i && st1_i.term1 && ((Lane >= st1_i.step) || (term1 >= Lane));
 
+  // A lane that does not own the term takes a zero broadcast operand. The
+  // product is the same, and the difference keeps synthesis from merging the
+  // operand registers of all lanes into one that drives every multiplier.
   always_ff @(posedge clk_i) begin
     if (st1_i.valid) begin
-      own_q[0] <= own0 ? even_i : '0;
-      own_q[1] <= own1 ? odd_i : '0;
+      own_q[0]       <= own0 ? even_i : '0;
+      own_q[1]       <= own1 ? odd_i : '0;
+      own_valid_q[0] <= own0;
+      own_valid_q[1] <= own1;
     end
     if (st2_valid_i) begin
       for (int m = 0; m < Macs; m++) begin
@@ -164,8 +189,8 @@ module mtn_cov_lane
         low_q[m].i  <= own_q[m].i[LowWidth-1:0];
         low_q[m].q  <= own_q[m].q[LowWidth-1:0];
       end
-      opnd_b_q[0] <= bcast0_i;
-      opnd_b_q[1] <= bcast1_i;
+      opnd_b_q[0] <= own_valid_q[0] ? bcast0_i : '0;
+      opnd_b_q[1] <= own_valid_q[1] ? bcast1_i : '0;
     end
   end
 
@@ -179,15 +204,22 @@ module mtn_cov_lane
   low_pair_t                          low_pair_q  [Macs];
   high_term_t                         high_term_q;
   low_term_t                          low_term_q;
+  cplx_half_t                         term_half_q;
   cplx_term_t                         term_sum_q;
-  logic                               conjugate;
+  logic                               conjugate_q;
 
-  // Rows of L take own * conj(L_ck), columns of L^-1 take L_ck * own
-  assign conjugate = (Lane >= st4_i.step);
+  // Rows of L take own * conj(L_ck), columns of L^-1 take L_ck * own. The
+  // choice is made a stage ahead so that the step does not fan out to the
+  // pair adders of every lane in the cycle of the add.
+  always_ff @(posedge clk_i) begin
+    if (st3_i.valid) begin
+      conjugate_q <= (Lane >= st3_i.step);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < Macs; m++) begin
-      if (st3_valid_i) begin
+      if (st3_i.valid) begin
         high_prod_q[m][0] <= high_q[m].i * opnd_b_q[m].i;
         high_prod_q[m][1] <= high_q[m].q * opnd_b_q[m].q;
         high_prod_q[m][2] <= high_q[m].q * opnd_b_q[m].i;
@@ -197,8 +229,8 @@ module mtn_cov_lane
         low_prod_q[m][2]  <= $signed({1'b0, low_q[m].q}) * opnd_b_q[m].i;
         low_prod_q[m][3]  <= $signed({1'b0, low_q[m].i}) * opnd_b_q[m].q;
       end
-      if (st4_i.valid) begin
-        if (conjugate) begin
+      if (st4_valid_i) begin
+        if (conjugate_q) begin
           high_pair_q[m].i <= HighPairWidth'(high_prod_q[m][0]) + HighPairWidth'(high_prod_q[m][1]);
           high_pair_q[m].q <= HighPairWidth'(high_prod_q[m][2]) - HighPairWidth'(high_prod_q[m][3]);
           low_pair_q[m].i <= LowPairWidth'(low_prod_q[m][0]) + LowPairWidth'(low_prod_q[m][1]);
@@ -211,15 +243,19 @@ module mtn_cov_lane
         end
       end
     end
-    if (st5_i.valid) begin
+    if (st5_valid_i) begin
       high_term_q.i <= HighTermWidth'(high_pair_q[0].i) + HighTermWidth'(high_pair_q[1].i);
       high_term_q.q <= HighTermWidth'(high_pair_q[0].q) + HighTermWidth'(high_pair_q[1].q);
       low_term_q.i  <= LowTermWidth'(low_pair_q[0].i) + LowTermWidth'(low_pair_q[1].i);
       low_term_q.q  <= LowTermWidth'(low_pair_q[0].q) + LowTermWidth'(low_pair_q[1].q);
     end
     if (st6_i.valid) begin
-      term_sum_q.i <= (TermWidth'(high_term_q.i) <<< LowWidth) + TermWidth'(low_term_q.i);
-      term_sum_q.q <= (TermWidth'(high_term_q.q) <<< LowWidth) + TermWidth'(low_term_q.q);
+      term_half_q.i <= split_term(high_term_q.i, low_term_q.i);
+      term_half_q.q <= split_term(high_term_q.q, low_term_q.q);
+    end
+    if (st7_i.valid) begin
+      term_sum_q.i <= join_term(term_half_q.i);
+      term_sum_q.q <= join_term(term_half_q.q);
     end
   end
 
@@ -227,35 +263,35 @@ module mtn_cov_lane
   // Initial sums
   // ===========================================================================
 
-  // The first pair of a step reads the window at stage 5 and forms the
-  // initial sum at stage 6, both in step with the pipeline
+  // The first pair of a step reads the window at stage 6 and forms the
+  // initial sum at stage 7, both in step with the pipeline
   cplx16_t                       word;
   logic signed [   RawWidth-1:0] raw_i;
   logic signed [   RawWidth-1:0] raw_q;
   cplx18_t                       r_q;
-  logic                          diag5;
   logic                          diag6;
+  logic                          diag7;
   logic signed [LoadedWidth-1:0] loaded;
   cplx_sum_t                     init_q;
 
-  assign word  = window_q[st5_i.step[WindowWidth-1:0]];
-  assign diag5 = (Lane == st5_i.step);
+  assign word  = window_q[st6_i.step[WindowWidth-1:0]];
   assign diag6 = (Lane == st6_i.step);
+  assign diag7 = (Lane == st7_i.step);
   assign raw_i = RawWidth'(word.i) <<< norm_shift_i;
   assign raw_q = RawWidth'(word.q) <<< norm_shift_i;
 
   always_ff @(posedge clk_i) begin
-    if (st5_i.valid && st5_i.first) begin
+    if (st6_i.valid && st6_i.first) begin
       r_q.i <= sat_raw(raw_i);
-      r_q.q <= diag5 ? '0 : sat_raw(raw_q);
+      r_q.q <= diag6 ? '0 : sat_raw(raw_q);
     end
   end
 
-  assign loaded = LoadedWidth'(r_q.i) + (diag6 ? LoadedWidth'({1'b0, load_i}) : '0);
+  assign loaded = LoadedWidth'(r_q.i) + (diag7 ? LoadedWidth'({1'b0, load_i}) : '0);
 
   always_ff @(posedge clk_i) begin
-    if (st6_i.valid && st6_i.first) begin
-      if (active_i && (Lane >= st6_i.step)) begin
+    if (st7_i.valid && st7_i.first) begin
+      if (active_i && (Lane >= st7_i.step)) begin
         init_q.i <= SumWidth'(loaded) <<< init_shift_i;
         init_q.q <= SumWidth'(r_q.q) <<< init_shift_i;
       end else begin
@@ -273,13 +309,13 @@ module mtn_cov_lane
   cplx_sum_t base;
   cplx_sum_t sum;
 
-  assign base  = st7_first_i ? init_q : acc_q;
+  assign base  = st8_first_i ? init_q : acc_q;
   assign sum.i = base.i - SumWidth'(term_sum_q.i);
   assign sum.q = base.q - SumWidth'(term_sum_q.q);
 
   always_ff @(posedge clk_i) begin
-    if (st7_valid_i) begin
-      if (st7_last_i) begin
+    if (st8_valid_i) begin
+      if (st8_last_i) begin
         hold_q <= sum;
       end else begin
         acc_q <= sum;
@@ -298,6 +334,7 @@ module mtn_cov_lane
   // and its low 6 bits and added in the combine stage.
   cplx_sum_t                         shifted_q;
   cplx24_t                           m_q;
+  logic        [      RinvWidth-1:0] rsqrt_q;
   logic signed [ScaledHighWidth-1:0] scaled_high_i_q;
   logic signed [ScaledHighWidth-1:0] scaled_high_q_q;
   logic signed [ ScaledLowWidth-1:0] scaled_low_i_q;
@@ -318,10 +355,10 @@ module mtn_cov_lane
   assign scale_diag = (Lane == scale_step_i);
   assign scale_left = (Lane <= scale_step_i);
   assign scale_narrow = (Lane >= scale_step_i);
-  assign rsqrt_signed = $signed({1'b0, rsqrt_i});
+  assign rsqrt_signed = $signed({1'b0, rsqrt_q});
   assign rounded_i = (scaled_i_q + ScaledWidth'(1 << 15)) >>> 16;
   assign rounded_q = (scaled_q_q + ScaledWidth'(1 << 15)) >>> 16;
-  assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_i) + (RinvWidth + 1)'(1 << (DiagShift - 1)))
+  assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_q) + (RinvWidth + 1)'(1 << (DiagShift - 1)))
                                  >> DiagShift);
 
   always_ff @(posedge clk_i) begin
@@ -332,6 +369,11 @@ module mtn_cov_lane
     if (m_en_i) begin
       m_q.i <= limit((shifted_q.i + SumWidth'(1)) >>> 1, scale_narrow);
       m_q.q <= limit((shifted_q.q + SumWidth'(1)) >>> 1, scale_narrow);
+    end
+    // Every lane copies the inverse root before its products. An inactive
+    // lane takes zero, which keeps synthesis from merging the copies.
+    if (root_en_i) begin
+      rsqrt_q <= active_i ? rsqrt_i : '0;
     end
     if (prod_en_i) begin
       scaled_high_i_q <= MantWidth'(m_q.i >>> LowWidth) * rsqrt_signed;

@@ -35,13 +35,20 @@ package mtn_cov_pkg;
   localparam int unsigned TermWidth = HighProductWidth + LowWidth + 2;
   localparam int unsigned SumWidth = 48;
 
+  // The term sum is added in two halves with the carry registered between
+  // them, the lower half taking the low term and half of the high term
+  localparam int unsigned SplitWidth = HighTermWidth / 2;
+  localparam int unsigned TermLowWidth = LowWidth + SplitWidth;
+  localparam int unsigned TermHighWidth = TermWidth - TermLowWidth;
+  localparam int unsigned LowTopWidth = LowTermWidth - TermLowWidth;
+
   // Issue to column sum, in cycles
-  localparam int unsigned SumStages = 8;
+  localparam int unsigned SumStages = 9;
 
   // Attempt bound F(N) of factor_remaining_o
-  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd400;
-  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd768;
-  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1604;
+  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd432;
+  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd832;
+  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1696;
 
   // One issued pair of terms, k = 2 * pair and 2 * pair + 1 of step
   typedef struct packed {
@@ -83,6 +90,17 @@ package mtn_cov_pkg;
     logic signed [LowTermWidth-1:0] q;
     logic signed [LowTermWidth-1:0] i;
   } low_term_t;
+
+  typedef struct packed {
+    logic signed [TermHighWidth-1:0] high;
+    logic signed [LowTopWidth-1:0]   low_top;
+    logic [TermLowWidth:0]           low;
+  } term_half_t;
+
+  typedef struct packed {
+    term_half_t q;
+    term_half_t i;
+  } cplx_half_t;
 
   typedef struct packed {
     logic signed [TermWidth-1:0] q;

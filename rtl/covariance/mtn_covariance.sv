@@ -186,9 +186,9 @@ module mtn_covariance
   end
 
   // The next 16 covariance columns load once the last step of the current 16
-  // has read its window, at stage 5 of its first pair
-  assign refill = st_q[5].valid && st_q[5].first && (st_q[5].step[WindowWidth-1:0] == '1) &&
-                  (st_q[5].step != last_step);
+  // has read its window, at stage 6 of its first pair
+  assign refill = st_q[6].valid && st_q[6].first && (st_q[6].step[WindowWidth-1:0] == '1) &&
+                  (st_q[6].step != last_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +299,7 @@ module mtn_covariance
   end
 
   assign fill_start  = ((state_q == SeqPrep) && (phase_q == 2'd3) && !fill_busy) || refill;
-  assign fill_chunk  = refill ? LinvChunkWidth'((st_q[5].step + 1'b1) >> WindowWidth) : '0;
+  assign fill_chunk  = refill ? LinvChunkWidth'((st_q[6].step + 1'b1) >> WindowWidth) : '0;
   assign cov_retry_o = retry;
 
   // ===========================================================================
@@ -395,6 +395,7 @@ module mtn_covariance
   logic      [     RinvWidth-1:0] root_rsqrt;
   logic      [    RootStages-1:0] root_live_q;
   logic                           root_valid;
+  logic                           prod_en_q;
   logic                           combine_en_q;
   logic                           out_en_q;
   logic                           norm_clear;
@@ -420,14 +421,15 @@ module mtn_covariance
         .init_shift_i(init_shift),
         .load_i      (load),
         .st1_i       (st_q[1]),
-        .st4_i       (st_q[4]),
-        .st5_i       (st_q[5]),
+        .st3_i       (st_q[3]),
         .st6_i       (st_q[6]),
+        .st7_i       (st_q[7]),
         .st2_valid_i (st_q[2].valid),
-        .st3_valid_i (st_q[3].valid),
-        .st7_valid_i (st_q[7].valid),
-        .st7_first_i (st_q[7].first),
-        .st7_last_i  (st_q[7].last),
+        .st4_valid_i (st_q[4].valid),
+        .st5_valid_i (st_q[5].valid),
+        .st8_valid_i (st_q[8].valid),
+        .st8_first_i (st_q[8].first),
+        .st8_last_i  (st_q[8].last),
 
         .even_i      (store_even[lane]),
         .odd_i       (store_odd[lane]),
@@ -437,7 +439,8 @@ module mtn_covariance
         .scale_step_i(scale_step_q),
         .shift_en_i  (root_live_q[1]),
         .m_en_i      (root_live_q[2]),
-        .prod_en_i   (root_valid),
+        .root_en_i   (root_valid),
+        .prod_en_i   (prod_en_q),
         .combine_en_i(combine_en_q),
         .out_en_i    (out_en_q),
         .write_i     (write_q),
@@ -463,19 +466,22 @@ module mtn_covariance
     if (!rst_ni) begin
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
+      prod_en_q     <= 1'b0;
       combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
     end else if (job_clear_i) begin
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
+      prod_en_q     <= 1'b0;
       combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
     end else begin
       pivot_valid_q <= st_q[SumStages].valid && st_q[SumStages].last && !(pivot_check && underflow);
       root_live_q <= {root_live_q[RootStages-2:0], root_start};
-      combine_en_q <= root_valid;
+      prod_en_q <= root_valid;
+      combine_en_q <= prod_en_q;
       out_en_q <= combine_en_q;
       write_q <= out_en_q;
     end
@@ -676,8 +682,9 @@ module mtn_covariance
                               ) |-> (linv_ready_o == $past(linv_ready_o) + 1'b1))
   `MTN_ASSERT(cov_pivot_positive, root_start |-> (pivot_q > PivotLimit))
   `MTN_ASSERT(cov_root_match, root_live_q[RootStages-1] == root_valid)
-  `MTN_ASSERT(cov_root_apart,
-              root_start |-> (root_live_q == '0) && !combine_en_q && !out_en_q && !write_q)
+  `MTN_ASSERT(
+      cov_root_apart,
+      root_start |-> (root_live_q == '0) && !prod_en_q && !combine_en_q && !out_en_q && !write_q)
   `MTN_ASSERT(
       cov_pivot_fits,
       (st_q[SumStages].valid && st_q[SumStages].last) |-> (pivot_sum == SumWidth'(AccWidth'(pivot_sum))))
