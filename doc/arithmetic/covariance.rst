@@ -27,9 +27,10 @@ each lane reads two words per cycle. Entries of L are 18 bits wide and
 entries of L^-1 24 bits, so a word holds 24-bit parts. A lane forms the
 product of its own 24-bit entry and the 18-bit broadcast entry from two
 partial products, a signed 18 x 18 bit one of the upper 18 bits and an
-unsigned 6 x 18 bit one of the lower 6 bits, and adds them in a stage of
-their own. The scaling by the inverse root splits its products in the
-same way.
+unsigned 6 x 18 bit one of the lower 6 bits. Their sum is formed in two
+stages, the lower 25 bits and their carry first. The scaling by the
+inverse root splits its products in the same way and adds them in one
+stage.
 
 The kept covariance stays in the R buffer until the factorization
 succeeds or fails for good, and every attempt reads it again. A final pass
@@ -357,9 +358,9 @@ latest when it reaches zero.
    ======= =========
    N       F(N)
    ======= =========
-   16      400
-   32      768
-   64      1,604
+   16      432
+   32      832
+   64      1,696
    ======= =========
 
 11.3 Latency
@@ -376,9 +377,9 @@ failure without a copy-out.
    ======= ==========
    N       Cycles
    ======= ==========
-   16      399
-   32      767
-   64      1,603
+   16      431
+   32      831
+   64      1,695
    ======= ==========
 
 A span that arrives while the unit is still busy with the span before it
