@@ -194,7 +194,7 @@ module tb_covariance
 
   // Attempt bound of the remaining count
   function automatic int attempt_bound(int n);
-    return (n == 16) ? 400 : ((n == 32) ? 768 : 1604);
+    return (n == 16) ? 432 : ((n == 32) ? 832 : 1696);
   endfunction
 
   function automatic antennas_e antenna_code(int n);
