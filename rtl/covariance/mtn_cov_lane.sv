@@ -46,6 +46,7 @@ module mtn_cov_lane
     input  logic                           m_en_i,
     input  logic                           root_en_i,
     input  logic                           prod_en_i,
+    input  logic                           lower_en_i,
     input  logic                           combine_en_i,
     input  logic                           out_en_i,
     input  logic                           write_i,
@@ -68,6 +69,8 @@ module mtn_cov_lane
   localparam int unsigned ScaledHighWidth = MantWidth + RinvWidth + 1;
   localparam int unsigned ScaledLowWidth = LowWidth + RinvWidth;
   localparam int unsigned ScaledWidth = WideWidth + RinvWidth;
+  localparam int unsigned ScaledSplit = ScaledLowWidth - 1;
+  localparam int unsigned ScaledUpperWidth = ScaledWidth - ScaledSplit;
   localparam int unsigned RawWidth = SampleWidth + 16;
   localparam int unsigned LoadedWidth = LoadWidth + 1;
   localparam int unsigned MagWidth = WideWidth;
@@ -331,26 +334,31 @@ module mtn_cov_lane
 
   // m = sat(rnd(sum, 9 + k)), then sat(rnd(m * rr, 16)), at 18 bits for L
   // and 24 bits for L^-1. The product m * rr is formed from m's high 18 bits
-  // and its low 6 bits and added in the combine stage.
-  cplx_sum_t                         shifted_q;
-  cplx24_t                           m_q;
-  logic        [      RinvWidth-1:0] rsqrt_q;
-  logic signed [ScaledHighWidth-1:0] scaled_high_i_q;
-  logic signed [ScaledHighWidth-1:0] scaled_high_q_q;
-  logic signed [ ScaledLowWidth-1:0] scaled_low_i_q;
-  logic signed [ ScaledLowWidth-1:0] scaled_low_q_q;
-  logic signed [    ScaledWidth-1:0] scaled_i_q;
-  logic signed [    ScaledWidth-1:0] scaled_q_q;
-  cplx24_t                           out_q;
-  logic        [ RootShiftWidth-1:0] column_shift_q;
-  logic        [       MagWidth-1:0] mag_q;
-  logic signed [    ScaledWidth-1:0] rounded_i;
-  logic signed [    ScaledWidth-1:0] rounded_q;
-  logic signed [        RinvWidth:0] rsqrt_signed;
-  logic        [      RinvWidth-1:0] diag_entry;
-  logic                              scale_diag;
-  logic                              scale_left;
-  logic                              scale_narrow;
+  // and its low 6 bits and added in two stages, the lower 23 bits and their
+  // carry first.
+  cplx_sum_t                          shifted_q;
+  cplx24_t                            m_q;
+  logic        [       RinvWidth-1:0] rsqrt_q;
+  logic signed [ ScaledHighWidth-1:0] scaled_high_i_q;
+  logic signed [ ScaledHighWidth-1:0] scaled_high_q_q;
+  logic signed [  ScaledLowWidth-1:0] scaled_low_i_q;
+  logic signed [  ScaledLowWidth-1:0] scaled_low_q_q;
+  logic        [       ScaledSplit:0] lower_i_q;
+  logic        [       ScaledSplit:0] lower_q_q;
+  logic signed [ScaledUpperWidth-1:0] upper_i_q;
+  logic signed [ScaledUpperWidth-1:0] upper_q_q;
+  logic signed [     ScaledWidth-1:0] scaled_i_q;
+  logic signed [     ScaledWidth-1:0] scaled_q_q;
+  cplx24_t                            out_q;
+  logic        [  RootShiftWidth-1:0] column_shift_q;
+  logic        [        MagWidth-1:0] mag_q;
+  logic signed [     ScaledWidth-1:0] rounded_i;
+  logic signed [     ScaledWidth-1:0] rounded_q;
+  logic signed [         RinvWidth:0] rsqrt_signed;
+  logic        [       RinvWidth-1:0] diag_entry;
+  logic                               scale_diag;
+  logic                               scale_left;
+  logic                               scale_narrow;
 
   assign scale_diag = (Lane == scale_step_i);
   assign scale_left = (Lane <= scale_step_i);
@@ -381,9 +389,24 @@ module mtn_cov_lane
       scaled_low_i_q  <= $signed({1'b0, m_q.i[LowWidth-1:0]}) * rsqrt_signed;
       scaled_low_q_q  <= $signed({1'b0, m_q.q[LowWidth-1:0]}) * rsqrt_signed;
     end
+    // Lower half with its carry, upper half less the sign of the low product
+    if (lower_en_i) begin
+      lower_i_q <= {1'b0, scaled_high_i_q[ScaledSplit-LowWidth-1:0], LowWidth'(0)} +
+                   {1'b0, scaled_low_i_q[ScaledSplit-1:0]};
+      lower_q_q <= {1'b0, scaled_high_q_q[ScaledSplit-LowWidth-1:0], LowWidth'(0)} +
+                   {1'b0, scaled_low_q_q[ScaledSplit-1:0]};
+      upper_i_q <= ScaledUpperWidth'(scaled_high_i_q >>> (ScaledSplit - LowWidth)) -
+                   ScaledUpperWidth'(scaled_low_i_q[ScaledLowWidth-1]);
+      upper_q_q <= ScaledUpperWidth'(scaled_high_q_q >>> (ScaledSplit - LowWidth)) -
+                   ScaledUpperWidth'(scaled_low_q_q[ScaledLowWidth-1]);
+    end
     if (combine_en_i) begin
-      scaled_i_q <= (ScaledWidth'(scaled_high_i_q) <<< LowWidth) + ScaledWidth'(scaled_low_i_q);
-      scaled_q_q <= (ScaledWidth'(scaled_high_q_q) <<< LowWidth) + ScaledWidth'(scaled_low_q_q);
+      scaled_i_q <= {
+        upper_i_q + ScaledUpperWidth'(lower_i_q[ScaledSplit]), lower_i_q[ScaledSplit-1:0]
+      };
+      scaled_q_q <= {
+        upper_q_q + ScaledUpperWidth'(lower_q_q[ScaledSplit]), lower_q_q[ScaledSplit-1:0]
+      };
     end
     if (out_en_i) begin
       if (!active_i) begin

@@ -46,9 +46,9 @@ package mtn_cov_pkg;
   localparam int unsigned SumStages = 9;
 
   // Attempt bound F(N) of factor_remaining_o
-  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd432;
-  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd832;
-  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1696;
+  localparam logic [CovRemainingWidth-1:0] RemainingN16 = 16'd448;
+  localparam logic [CovRemainingWidth-1:0] RemainingN32 = 16'd864;
+  localparam logic [CovRemainingWidth-1:0] RemainingN64 = 16'd1745;
 
   // One issued pair of terms, k = 2 * pair and 2 * pair + 1 of step
   typedef struct packed {

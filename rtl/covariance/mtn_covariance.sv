@@ -396,6 +396,7 @@ module mtn_covariance
   logic      [    RootStages-1:0] root_live_q;
   logic                           root_valid;
   logic                           prod_en_q;
+  logic                           lower_en_q;
   logic                           combine_en_q;
   logic                           out_en_q;
   logic                           norm_clear;
@@ -441,6 +442,7 @@ module mtn_covariance
         .m_en_i      (root_live_q[2]),
         .root_en_i   (root_valid),
         .prod_en_i   (prod_en_q),
+        .lower_en_i  (lower_en_q),
         .combine_en_i(combine_en_q),
         .out_en_i    (out_en_q),
         .write_i     (write_q),
@@ -467,6 +469,7 @@ module mtn_covariance
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
       prod_en_q     <= 1'b0;
+      lower_en_q    <= 1'b0;
       combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
@@ -474,6 +477,7 @@ module mtn_covariance
       pivot_valid_q <= 1'b0;
       root_live_q   <= '0;
       prod_en_q     <= 1'b0;
+      lower_en_q    <= 1'b0;
       combine_en_q  <= 1'b0;
       out_en_q      <= 1'b0;
       write_q       <= 1'b0;
@@ -481,7 +485,8 @@ module mtn_covariance
       pivot_valid_q <= st_q[SumStages].valid && st_q[SumStages].last && !(pivot_check && underflow);
       root_live_q <= {root_live_q[RootStages-2:0], root_start};
       prod_en_q <= root_valid;
-      combine_en_q <= prod_en_q;
+      lower_en_q <= prod_en_q;
+      combine_en_q <= lower_en_q;
       out_en_q <= combine_en_q;
       write_q <= out_en_q;
     end
@@ -684,7 +689,7 @@ module mtn_covariance
   `MTN_ASSERT(cov_root_match, root_live_q[RootStages-1] == root_valid)
   `MTN_ASSERT(
       cov_root_apart,
-      root_start |-> (root_live_q == '0) && !prod_en_q && !combine_en_q && !out_en_q && !write_q)
+      root_start |-> (root_live_q == '0) && !prod_en_q && !lower_en_q && !combine_en_q && !out_en_q && !write_q)
   `MTN_ASSERT(
       cov_pivot_fits,
       (st_q[SumStages].valid && st_q[SumStages].last) |-> (pivot_sum == SumWidth'(AccWidth'(pivot_sum))))
