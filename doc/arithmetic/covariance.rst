@@ -29,8 +29,8 @@ product of its own 24-bit entry and the 18-bit broadcast entry from two
 partial products, a signed 18 x 18 bit one of the upper 18 bits and an
 unsigned 6 x 18 bit one of the lower 6 bits. Their sum is formed in two
 stages, the lower 25 bits and their carry first. The scaling by the
-inverse root splits its products in the same way and adds them in one
-stage.
+inverse root splits its products in the same way and also adds them in
+two stages.
 
 The kept covariance stays in the R buffer until the factorization
 succeeds or fails for good, and every attempt reads it again. A final pass
@@ -358,9 +358,9 @@ latest when it reaches zero.
    ======= =========
    N       F(N)
    ======= =========
-   16      432
-   32      832
-   64      1,696
+   16      448
+   32      864
+   64      1,745
    ======= =========
 
 11.3 Latency
@@ -377,9 +377,9 @@ failure without a copy-out.
    ======= ==========
    N       Cycles
    ======= ==========
-   16      431
-   32      831
-   64      1,695
+   16      447
+   32      863
+   64      1,744
    ======= ==========
 
 A span that arrives while the unit is still busy with the span before it
