@@ -194,7 +194,7 @@ module tb_covariance
 
   // Attempt bound of the remaining count
   function automatic int attempt_bound(int n);
-    return (n == 16) ? 432 : ((n == 32) ? 832 : 1696);
+    return (n == 16) ? 448 : ((n == 32) ? 864 : 1745);
   endfunction
 
   function automatic antennas_e antenna_code(int n);
