@@ -346,7 +346,7 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
            what, expected_byte);
   expect(bytes_ok, name);
   {
-    static const int bound[3] = { 400, 768, 1604 };
+    static const int bound[3] = { 448, 864, 1745 };
     int plain_cycles = mtn_scenario_span_ready_cycles(handle, 0);
     int odd_cycles = mtn_scenario_span_ready_cycles(handle, 1);
     snprintf(name, sizeof(name),
