@@ -1035,7 +1035,10 @@ filters of the groups behind it in the same job, may exceed the bound of
 section 11.7 by the time of that attempt, as section 7.3 allows for a
 Cholesky retry. For IRC jobs the estimate lead of
 section 5 is taken from IRC_LEAD in place of ESTIMATE_LEAD, because the
-whitening lengthens the matrix stream. With the reset leads no group waits
+whitening lengthens the matrix stream. The starts of two groups of an IRC
+job are also spaced by at least 48, 112 or 336 cycles for N of 16, 32 or
+64, the interval of the whitening array, when that exceeds the spacing of
+16M cycles of section 5. With the reset leads no group waits
 for its span's factor after its estimate is issued.
 
 Two L^-1 buffers hold the factors of two spans. The factor unit starts on
