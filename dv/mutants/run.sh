@@ -32,7 +32,7 @@ while IFS=$'\t' read -r id unit class file line old new test; do
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy"/
+  cp -r rtl dv formal tools Makefile "$copy"/
 
   line=$(mutant_line "$copy/$file" "$line" "$old")
   if [ -z "$line" ]; then
