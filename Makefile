@@ -384,7 +384,7 @@ COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
 # Whole-slot tests run longest, so their coverage runs start first
 COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
-                       neumann_fallback_slot downlink_slot irc_slot irc_neumann
+                       neumann_fallback_slot downlink_slot irc_slot irc_neumann irc_slot irc_neumann
 coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
 # The bmc tasks of the two unbounded proofs add nothing to them, so only the
