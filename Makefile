@@ -348,16 +348,19 @@ THROUGHPUT_INVERSES ?= cholesky neumann2 neumann3 matched auto
 THROUGHPUT_GROUPS   ?= 2 4 6 12
 THROUGHPUT_LAYERS   ?= 16 8
 THROUGHPUT_EXTRA    ?= matched.s2.m10
+# IRC slots with two interferers, named INVERSE.sGROUP.mLAYERS.spanSPAN
+THROUGHPUT_IRC      ?= cholesky.s6.m16.span1 cholesky.s6.m16.span2 cholesky.s6.m16.span4 \
+                       cholesky.s6.m16.span8
 THROUGHPUT_JOBS     ?= 3
 THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,$(THROUGHPUT_GROUPS), \
                          $(foreach layers,$(THROUGHPUT_LAYERS), \
                            $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done))) \
-                       $(foreach run,$(THROUGHPUT_EXTRA),$(BUILD)/throughput/$(run).done)
+                       $(foreach run,$(THROUGHPUT_EXTRA) $(THROUGHPUT_IRC),$(BUILD)/throughput/$(run).done)
 
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput
-	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; log=$(BUILD)/throughput/$*.log; \
-	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers,throughput) > $$log 2>&1; then \
+	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; span=$${4#span}; log=$(BUILD)/throughput/$*.log; \
+	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers $${span:++SPAN=$$span},throughput) > $$log 2>&1; then \
 	  echo "PASS throughput $*"; \
 	elif [[ " $(TOP_KNOWN_FAILING) " == *" throughput.$* "* ]]; then \
 	  echo "KNOWN ISSUE throughput $* fails, see the README"; \

@@ -488,6 +488,11 @@ localparam int unsigned MemoryLatency = 200;
 localparam int unsigned ApplicationDrain = 14 + 13 + 1;
 localparam int unsigned FilterBanks = 3;
 
+// Covariance of one span at N = 64: F(64) of the Covariance Factor
+// Arithmetic and a fetch of 160 beats behind the memory latency, one after
+// the other, because the next fetch waits for the R buffer
+localparam int unsigned IrcSpanCycles = 1745 + MemoryLatency + 160;
+
 function automatic void derived_interval(int unsigned mode, int unsigned layers,
                                          int unsigned group_size, int unsigned record_bytes,
                                          output int unsigned lower, output int unsigned upper);
@@ -513,6 +518,7 @@ task automatic test_throughput();
   int unsigned  subcarriers = SlotSubcarriers;
   int unsigned  mode;
   int unsigned  terms = 2;
+  int unsigned  span_length = 0;
   mtn_job       job;
   mode_counts_t counts;
   int unsigned  lower;
@@ -526,6 +532,7 @@ task automatic test_throughput();
   void'($value$plusargs("GROUP=%d", group_size));
   void'($value$plusargs("LAYERS=%d", layers));
   void'($value$plusargs("SUBCARRIERS=%d", subcarriers));
+  void'($value$plusargs("SPAN=%d", span_length));
   case (inverse)
     "cholesky": mode = INV_CHOLESKY;
     "neumann2": mode = INV_NEUMANN;
@@ -555,6 +562,16 @@ task automatic test_throughput();
   );
   job.neumann_terms = terms;
   job.snr_centi_db = 3000;
+
+  // An IRC slot with two interferers and spans of SPAN groups
+  if (span_length != 0) begin
+    job.name          = $sformatf("%s_span%0d", job.name, span_length);
+    job.irc_enable    = 1'b1;
+    job.span_length   = span_length;
+    job.cov_load_step = IrcCovLoadStep;
+    job.interferers   = IrcInterferers;
+    job.inr_centi_db  = IrcInrCentiDb;
+  end
 
   // Auto mode with the widest tau and level, so that groups with phi
   // below 1 take the series
@@ -590,6 +607,10 @@ task automatic test_throughput();
   mean = real'(u_tracker.sample_cycle[last_group*group_size] -
                u_tracker.sample_cycle[first_group*group_size]) / real'(last_group - first_group);
   derived_interval(mode, layers, group_size, 8 * layers, lower, upper);
+  if (span_length != 0) begin
+    int unsigned per_span = (IrcSpanCycles + span_length - 1) / span_length;
+    if (per_span > upper) upper = per_span;
+  end
   tb_info($sformatf(
           "group interval mean %0.1f, widest %0d, derived %0d to %0d", mean, widest, lower, upper));
   if (mean < 0.99 * real'(lower))
