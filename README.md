@@ -8,7 +8,10 @@ or an exact Cholesky inverse chosen per group, applies it to every resource
 element and writes 8-bit max-log LLRs over a 512-bit AXI4 write master. In the
 downlink it forms the regularized zero-forcing precoder of each group through
 the same units, scales it to the programmed power and writes the antenna
-samples. Software drives it through an APB4 register file.
+samples. Uplink jobs can also reject interference: the block factors the
+interference-plus-noise covariance left by the channel estimator, whitens
+the channel and detects with the IRC-MMSE filter. Software drives it
+through an APB4 register file.
 
 ## Release
 
@@ -20,7 +23,12 @@ latency and throughput bounds, the registers, the job queue with its
 deadlines, abort, flush and drain, and the sign-off runs of synthesis,
 layout, equivalence and gate-level simulation with the figures and misses
 given below. Interference-rejection combining and the other later work of
-the requirements are not part of it.
+the requirements are not part of it. The release is tagged v1.0.
+
+Since the release, interference-rejection combining (IRC) has been added
+as the first item of the later work, with its own specification, reference
+model paths and tests. Its sign-off runs of synthesis, layout, equivalence
+and gate-level simulation are not yet done, and VERSION still reads 1.0.
 
 ## Block diagram
 
@@ -33,9 +41,19 @@ the requirements are not part of it.
                                      | job context, abort, descriptor fetch
    AXI rd1  +------------------------v------------------------------------+
   ---------->  DMA  read engines, reorder buffers, walkers, write engine   |--> AXI wr
-   AXI rd0  +----+-------------------------------------+--------------^---+
-  ---------->    | estimates                           | samples or   | LLRs, antenna
-                 v                                     | symbols      | samples, reports
+   AXI rd0  +----+-----------+-------------------------+--------------^---+
+  ---------->    | estimates | covariances             | samples or   | LLRs, antenna
+                 |     +-----v------+                  | symbols      | samples, reports
+                 |     | covariance |                  |              |
+                 |     | factor,    |                  |              |
+                 |     | 128 MACs   |                  |              |
+                 |     +-----+------+                  |              |
+           +-----v-----+     | L^-1                    |              |
+           | whitening |<----+                         |              |
+           | 256 MACs  |                               |              |
+           +-----+-----+                               |              |
+                 | H~ (IRC) or H, B or H into H slots  |              |
+                 v                                     |              |
            +-----------+  A, G  +---------+  A  +----------+          |
            |   Gram    |------->| monitor |---->| Cholesky |--+       |
            | 136 PEs   |        |   phi,  |     +----------+  | L     |
@@ -45,7 +63,8 @@ the requirements are not part of it.
            |  H buffer |             v               | Y, K   v       |
            +-----+-----+        +--------------------v-----------+    |
                  +------------->|  former: L^-1, X, K, in-order  |    |
-                                |  merge, W = Es X H^H or P^T    |    |
+                                |  merge, W = Es X H^H, Es X B^H |    |
+                                |  or P^T                        |    |
                                 +------+---------------+---------+    |
                            coefficients|               | K, w_norm    |
                                 +------v------+   +----v-----+        |
@@ -78,6 +97,14 @@ the requirements are not part of it.
   every N/16 cycles in both directions.
 - Post-equalization SINR of the applied filter in every mode, bias removal
   and 8-bit saturated max-log LLRs, packed into byte-exact records.
+- Interference-rejection combining for uplink jobs in every inverse mode,
+  with one covariance per span of 1 to 16 groups: a covariance factor unit
+  with 128 complex MACs, R = L L^H and L^-1 by overlapped substitution,
+  retries with diagonal loading and two L^-1 buffers; a whitening array of
+  256 complex MACs that streams H~ = L^-1 H to the Gram array and writes
+  B = R^-1 H into the H slot; the SINR of the IRC filter with the noise term
+  w R w^H; and a covariance walker on read master 1 that gates each group on
+  its span's factor.
 - Precoder normalizer with the per-group Frobenius power and beta, and
   16-bit antenna samples.
 - Eight staged job templates, a 16-entry job queue with a deadline counter
@@ -111,20 +138,23 @@ the block and the same reduced units), `coverage` (line and branch coverage and
 the cover points of the test plan, over every top-level test in Verilator),
 `formal` (the proofs of the filter banks at four antennas and
 two layers, of the completion FIFO, of the write engine, of the order of
-the former's group merge and of the scheduler's share of the abort time
-bound, with a planted fault for each property) and `mutants` (the table of
+the former's group merge, of the scheduler's share of the abort time
+bound and of the ownership of the L^-1 buffers by the covariance factor
+unit and the whitening array at 16 antennas, with a planted fault for each
+property) and `mutants` (the table of
 deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL).
 `make synth` synthesizes the full design and runs outside CI, as does
-`make test-throughput`, which runs 41 full slots three at a time.
+`make test-throughput`, which runs 45 full slots three at a time, four of
+them IRC slots.
 
 `make pnr` lays out each unit of the block on its own, from synthesis of
 the unit to GDS with the OpenROAD flow's scripts on the router, counts
 unrouted nets, proves the routed netlist equal to the unit's RTL with the
 equivalence checker and prints one line of figures per unit
 (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
-`make pnr-mtn_cholesky`. The filter application, the Neumann unit and the
-former are laid out at the reduced sizes of PNR_PARAMS_<unit> in the
-Makefile. `make gls` runs the top-level test gls_uplink in
+`make pnr-mtn_cholesky`. The filter application, the Neumann unit, the
+former, the Gram array, the covariance factor unit and the whitening array
+are laid out at the reduced sizes of PNR_PARAMS_<unit> in the Makefile. `make gls` runs the top-level test gls_uplink in
 the simulator on the whole-block netlist of `make synth` with the PDK's cell
 models, from unknown register values, or with GLS_UNITS set, on the routed
 netlists of those units with the rest in RTL. `make equiv` proves the
