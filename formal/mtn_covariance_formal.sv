@@ -242,7 +242,8 @@ module mtn_covariance_formal
   assign last_step = AntennaIndexWidth'(count_q - 1'b1);
   assign rising    = linv_valid & ~held;
   assign next_span = published + SeqWidth'(|rising);
-  assign root_busy = |u_cov.root_live_q || u_cov.combine_en_q || u_cov.out_en_q || u_cov.write_q;
+  assign root_busy = |u_cov.root_live_q || u_cov.prod_en_q || u_cov.lower_en_q ||
+                     u_cov.combine_en_q || u_cov.out_en_q || u_cov.write_q;
 
   // The last pair of a step is in flight from its issue to its written word
   always_comb begin
@@ -252,8 +253,9 @@ module mtn_covariance_formal
         closings++;
       end
     end
-    closings += 32'(u_cov.pivot_valid_q) + 32'(u_cov.combine_en_q) + 32'(u_cov.out_en_q) +
-                32'(u_cov.write_q) + $countones(u_cov.root_live_q);
+    closings += 32'(u_cov.pivot_valid_q) + 32'(u_cov.prod_en_q) + 32'(u_cov.lower_en_q) +
+                32'(u_cov.combine_en_q) + 32'(u_cov.out_en_q) + 32'(u_cov.write_q) +
+                $countones(u_cov.root_live_q);
     step_closing = closings != 0;
   end
 
