@@ -100,4 +100,14 @@ package mtn_dma_pkg;
     endcase
   endfunction
 
+  // Group interval of the whitening array, 2 B_N + 13 cycles for B_N = 16,
+  // 48 or 160 issues, taken up to the next multiple of 16
+  function automatic logic [SpacingWidth-1:0] whiten_spacing(logic [AntennaIndexWidth:0] antennas);
+    case (antennas)
+      Antennas32: return SpacingWidth'(112);
+      Antennas64: return SpacingWidth'(336);
+      default:    return SpacingWidth'(48);
+    endcase
+  endfunction
+
 endpackage

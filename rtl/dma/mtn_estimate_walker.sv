@@ -79,6 +79,9 @@ module mtn_estimate_walker
   logic                        accept;
   logic  [      LeadWidth-1:0] lead;
   logic  [         SeqWidth:0] groups_held;
+  logic  [   SpacingWidth-1:0] layer_spacing;
+  logic  [   SpacingWidth-1:0] whiten_interval;
+  logic  [   SpacingWidth-1:0] start_spacing;
 
   always_comb begin
     case (job_ctx_i.antenna_count)
@@ -156,7 +159,13 @@ module mtn_estimate_walker
 
   // Groups that the lead releases together at job start would otherwise
   // queue in front of the Cholesky array and count against the filter-ready
-  // bound, so group starts are spaced by the matrix stream's interval.
+  // bound, so group starts are spaced by the matrix stream's interval. In an
+  // IRC job the whitening array's interval is used where it is the longer.
+  assign layer_spacing = SpacingWidth'(job_ctx_i.tmpl.layers) << SpacingPerLayerShift;
+  assign whiten_interval = whiten_spacing(job_ctx_i.antenna_count);
+  assign start_spacing = (job_ctx_i.tmpl.irc_enable && (whiten_interval > layer_spacing)) ?
+                         whiten_interval : layer_spacing;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spacing_q        <= '0;
@@ -166,7 +175,7 @@ module mtn_estimate_walker
       spacing_reload_q <= '0;
     end else if (job_start_i) begin
       spacing_q        <= '0;
-      spacing_reload_q <= SpacingWidth'(job_ctx_i.tmpl.layers) << SpacingPerLayerShift;
+      spacing_reload_q <= start_spacing;
     end else if (accept && group_start) begin
       spacing_q <= spacing_reload_q;
     end else if (spacing_q != '0) begin
