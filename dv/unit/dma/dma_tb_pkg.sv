@@ -69,6 +69,26 @@ package dma_tb_pkg;
     return beats;
   endfunction
 
+  // Group interval of the whitening array, 2 B_N + 13 cycles for B_N = 16,
+  // 48 or 160 issues, taken up to the next multiple of 16
+  function automatic int unsigned whiten_interval(int unsigned antennas);
+    case (antennas)
+      32:      return 112;
+      64:      return 336;
+      default: return 48;
+    endcase
+  endfunction
+
+  // Least cycles between two group starts, 16M, or in an IRC job the longer
+  // of 16M and the whitening interval
+  function automatic int unsigned group_spacing(int unsigned antennas, int unsigned layers,
+                                                bit irc);
+    int unsigned spacing;
+    spacing = 16 * layers;
+    if (irc && (whiten_interval(antennas) > spacing)) spacing = whiten_interval(antennas);
+    return spacing;
+  endfunction
+
   // ===========================================================================
   // Job settings
   // ===========================================================================

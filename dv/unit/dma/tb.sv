@@ -535,6 +535,7 @@ module tb;
   int unsigned        take_lag;
   int unsigned        factor_slack;
   int unsigned        retry_at;
+  int unsigned        retry_delay;
   int unsigned        gate_marked;
   int unsigned        taken_marked;
   longint             gate_time                 [int unsigned];
@@ -651,10 +652,11 @@ module tb;
       end
 
       // Factorization, with at most one restart per span. A restart in the
-      // gate comes 4 to 40 cycles after the gate opened, while most of the
-      // span's groups have still to start. ARREADY can be held low around it,
-      // so that group starts are still in the read engine and on the
-      // walker's handshake when the restart comes.
+      // gate comes 4 to 40 cycles after the gate opened and one group
+      // spacing passed, while most of the span's groups have still to start.
+      // ARREADY can be held low from 8 cycles before the gate opens, so that
+      // group starts are still in the read engine and on the walker's
+      // handshake when the restart comes.
       if (!factoring && r_full && (r_span == linv_count) && linv_buffer_free(r_span)) begin
         factoring    = 1'b1;
         retried      = 1'b0;
@@ -663,12 +665,14 @@ module tb;
         factor_slack = $urandom_range(0, 16);
         countdown    = factor_full + take_lag;
         retry_at     = 0;
-        if (cfg_now.retry_in_gate && (cfg_now.factor_lead > factor_slack + 40)) begin
-          retry_at = cfg_now.factor_lead - factor_slack - $urandom_range(4, 40);
+        retry_delay  = group_spacing(cfg_now.antennas, cfg_now.layers, cfg_now.irc) +
+            $urandom_range(4, 40);
+        if (cfg_now.retry_in_gate && (cfg_now.factor_lead > factor_slack + retry_delay)) begin
+          retry_at = cfg_now.factor_lead - factor_slack - retry_delay;
         end
       end else if (factoring) begin
         if (cfg_now.hold_ar_in_gate && !retried && (retry_at > take_lag + 1) &&
-            (countdown == retry_at + 48)) begin
+            (countdown == retry_at + retry_delay + 8)) begin
           u_rd1.ar_hold = 1'b1;
         end
         if (cfg_now.hold_ar_in_gate && retried && (countdown == factor_full + take_lag - 24)) begin
@@ -814,6 +818,48 @@ module tb;
                      cfg_now.name, group, first_beat, pace_position, cfg_now.irc_lead));
     end
   endfunction
+
+  // ===========================================================================
+  // Group spacing
+  // ===========================================================================
+
+  // Group starts are timed at the walker's handshake, because the read
+  // engine can pass two of them to AR back to back behind a held ARREADY
+  int unsigned group_starts_spaced = 0;
+  int unsigned irc_starts_whiten_spaced = 0;
+  int unsigned irc_starts_layer_spaced = 0;
+  bit          group_start_seen;
+  longint      group_start_time;
+
+  function automatic bit estimate_group_start(logic [31:0] addr);
+    return (addr >= cfg_now.estimate_base) &&
+           ((addr - cfg_now.estimate_base) % cfg_now.group_stride == 0);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || job_start) begin
+      group_start_seen = 1'b0;
+    end else if (u_dma.estimate_req_valid && u_dma.estimate_req_ready &&
+                 estimate_group_start(u_dma.estimate_req.addr)) begin
+      if (group_start_seen) begin
+        int unsigned gap;
+        int unsigned spacing;
+        gap     = int'(($time - group_start_time) / ClockPeriod);
+        spacing = group_spacing(cfg_now.antennas, cfg_now.layers, cfg_now.irc);
+        if (gap < spacing) begin
+          fail($sformatf("%s: group at %h started %0d cycles after the one before, spacing %0d",
+                         cfg_now.name, u_dma.estimate_req.addr, gap, spacing));
+        end
+        if (gap <= spacing + 1) begin
+          group_starts_spaced++;
+          if (cfg_now.irc && (spacing > 16 * cfg_now.layers)) irc_starts_whiten_spaced++;
+          if (cfg_now.irc && (spacing == 16 * cfg_now.layers)) irc_starts_layer_spaced++;
+        end
+      end
+      group_start_seen = 1'b1;
+      group_start_time = $time;
+    end
+  end
 
   // ===========================================================================
   // Demapper side
@@ -1802,6 +1848,21 @@ module tb;
       run_job(cfg);
     end
 
+    // Group starts held by the whitening interval at N = 64 and 16 layers,
+    // and by 16M where that is the longer
+    cfg = base_cfg("irc_spacing_n64", 64, 6, 2, 96);
+    irc_settings(cfg, 16);
+    cfg.layers      = 16;
+    cfg.irc_lead    = 4000;
+    cfg.factor_lead = 32'hffff;
+    run_job(cfg);
+    cfg = base_cfg("irc_spacing_n16", 16, 2, 2, 40);
+    irc_settings(cfg, 16);
+    cfg.layers      = 4;
+    cfg.irc_lead    = 4000;
+    cfg.factor_lead = 32'hffff;
+    run_job(cfg);
+
     // Coverage of the job list
     foreach (seen_antennas[value]) $display("covered N = %0d", value);
     if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
@@ -1828,12 +1889,16 @@ module tb;
     if (restart_starts_max == 0) fail("no group start on its way to AR at a restart");
     if (cov_interleaved == 0) fail("no covariance burst between estimate bursts");
     if (aborts_cov_owed == 0) fail("no abort with covariance beats owed");
+    if (irc_starts_whiten_spaced == 0) fail("no IRC group start held by the whitening interval");
+    if (irc_starts_layer_spaced == 0) fail("no IRC group start held by 16M");
     $display(
       "IRC: %0d covariance splits, %0d errors, %0d restarts, groups at the gate %0d, in the factor lead %0d, covariance after estimates %0d, aborts with covariance owed %0d",
       cov_page_splits, cov_errors, cov_retries, groups_at_gate, groups_in_factor_lead,
       cov_interleaved, aborts_cov_owed);
     $display("IRC restarts with groups to hold %0d, most group starts after a restart %0d",
              restarts_holding, restart_starts_max);
+    $display("group starts at the spacing %0d, IRC at the whitening interval %0d, IRC at 16M %0d",
+             group_starts_spaced, irc_starts_whiten_spaced, irc_starts_layer_spaced);
 
     if (failures == 0) begin
       $display("PASS: DMA unit test, %0d cycles", cycle);
