@@ -176,6 +176,29 @@ Cholesky array long enough to miss the filter-ready bound (1,555 cycles
 measured in use_case_1). Estimate beats are tagged on the way out with
 seq = g, row = n and last on row N-1.
 
+In a job with irc_enable set, the whitening array can set the pace
+instead. It takes one group in 2 B_N + 13 cycles whatever M is, with
+B_N = 16, 48 or 160 issues at N = 16, 32 or 64 (Whitening Array
+Arithmetic, section 10.3). The first burst of a group in an IRC job
+therefore waits max(16M, W_N) cycles, where W_N is that interval taken up
+to a multiple of 16. The values of W_N are listed below.
+
+.. table:: Group spacing of IRC jobs
+
+   ======== ========== =========================
+   N        W_N        16M is longer from
+   ======== ========== =========================
+   16       48         M = 4
+   32       112        M = 8
+   64       336        never
+   ======== ========== =========================
+
+Without it, the groups released at job start at N = 64 and M = 16 queued
+in front of the whitening array, and the filter of group 4 in irc_slot was
+ready 1,227 cycles after its last estimate beat. The spacing comes from a
+table and one compare and is registered at job start, so no multiplier is
+involved. Plain jobs keep the spacing of 16M cycles.
+
 The sample and estimate walkers register pace_i and ctrl_i before the
 comparison. The position
 is one cycle old, which only delays an issue, because every pacing count
@@ -324,9 +347,10 @@ L^-1 is ready and reports an upper bound of the cycles left. Its second
 L^-1 buffer is freed when the estimates of the span two back have been
 taken, and the estimates of a span are taken only once its L^-1 is ready.
 In the irc_restart_hold jobs every span restarts 4 to 40 cycles after its
-gate opened. In one of them ARREADY is held low from shortly before the
-gate opens until 24 cycles after the restart, to leave group starts in the
-read engine and on the walker's handshake when the restart comes.
+gate opened and one group spacing passed. In one of them ARREADY is held
+low from 8 cycles before the gate opens until 24 cycles after the restart,
+to leave group starts in the read engine and on the walker's handshake
+when the restart comes.
 Expected covariance addresses and bursts are computed from the layout of
 the interface specification.
 
@@ -364,6 +388,9 @@ the interface specification.
    reached s
    every covariance beat, span, last, data,  covariance model
    only into a free R buffer
+   group starts at the walker's handshake    walker monitor, every job
+   at least 16M cycles apart, or
+   max(16M, W_N) in IRC jobs
    first estimate burst of a span's group    AR monitor, IRC jobs
    after all of the span's covariance
    bursts, after its gate opened, and within
@@ -389,7 +416,10 @@ span split at 4 KB, a covariance read error, a factor restart, a restart
 that finds more than two groups of an open span still to start, a group
 start that reaches AR after a restart, a group issued in the factor lead,
 a group that waited for its gate, a covariance burst issued between
-estimate bursts and an abort with covariance beats owed. The plain jobs
+estimate bursts, an abort with covariance beats owed, and a group start
+held to within one cycle of W_N or of 16M where 16M is the longer. The
+irc_spacing jobs run N = 64 with M = 16 and N = 16 with M = 4 with every
+other hold open. The plain jobs
 get IRC leads of one beat, which they must ignore. The write model
 returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
