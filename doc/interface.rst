@@ -1096,7 +1096,9 @@ the rules of section 5.
                                      jobs without fallback (reset 936)
    0x068    FACTOR_LEAD         RW   bits 15:0, cycles before its span's L^-1
                                      is ready at which a group may be issued
-                                     (reset 256)
+                                     (reset 192, below the memory latency of
+                                     200 cycles, so that the first estimate
+                                     beat arrives after the L^-1)
    ======== =================== ==== ==========================================
 
 11.7 Targets

@@ -167,7 +167,7 @@ ctrl_o. The IRC leads are listed below.
    ===================== =========== ===== ====================================
    irc_lead_cholesky     IRC_LEAD    15:0  1,600
    irc_lead_neumann      IRC_LEAD    31:16 936
-   factor_lead           FACTOR_LEAD 15:0  256, bits 31:16 read as zero
+   factor_lead           FACTOR_LEAD 15:0  192, bits 31:16 read as zero
    ===================== =========== ===== ====================================
 
 8. Verification

@@ -290,7 +290,7 @@ package mtn_pkg;
   localparam logic [LeadWidth-1:0] EstimateLeadNeumannDefault = 16'd736;
   localparam logic [LeadWidth-1:0] IrcLeadCholeskyDefault = 16'd1600;
   localparam logic [LeadWidth-1:0] IrcLeadNeumannDefault = 16'd936;
-  localparam logic [LeadWidth-1:0] FactorLeadDefault = 16'd256;
+  localparam logic [LeadWidth-1:0] FactorLeadDefault = 16'd192;
 
   typedef struct packed {
     logic                busy;

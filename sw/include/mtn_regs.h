@@ -170,7 +170,7 @@
 #define MTN_IRC_LEAD_CHOLESKY_RESET 1600u
 #define MTN_IRC_LEAD_NEUMANN_RESET  936u
 #define MTN_FACTOR_LEAD_MASK        0x0000FFFFu
-#define MTN_FACTOR_LEAD_RESET       256u
+#define MTN_FACTOR_LEAD_RESET       192u
 
 /* =============================================================================
  * Push and completion

@@ -960,7 +960,7 @@ module tb;
     apb_expect(AddrCovRetryCount, 32'h0);
     apb_expect(AddrCovFallbackCount, 32'h0);
     apb_expect(AddrIrcLead, {16'd936, 16'd1600});
-    apb_expect(AddrFactorLead, 32'd256);
+    apb_expect(AddrFactorLead, 32'd192);
     for (int t = 0; t < 8; t++) begin
       for (int w = 0; w < TemplateWords; w++) begin
         apb_expect(12'(32'h100 + 64 * t + 4 * w), 32'h0);
@@ -969,7 +969,7 @@ module tb;
     check(
         ctrl.sample_lead == 16'd208 && ctrl.estimate_lead_cholesky == 16'd1400 &&
           ctrl.estimate_lead_neumann == 16'd736 && ctrl.irc_lead_cholesky == 16'd1600 &&
-          ctrl.irc_lead_neumann == 16'd936 && ctrl.factor_lead == 16'd256 && !ctrl.drain &&
+          ctrl.irc_lead_neumann == 16'd936 && ctrl.factor_lead == 16'd192 && !ctrl.drain &&
           !ctrl.quiesce,
         "ctrl reset values");
     check(!irq, "irq low after reset");
@@ -1037,11 +1037,11 @@ module tb;
     apb_write(AddrSampleLead, 32'd208);
     apb_write(AddrEstLead, {16'd736, 16'd1400});
     apb_write(AddrIrcLead, {16'd936, 16'd1600});
-    apb_write(AddrFactorLead, 32'd256);
+    apb_write(AddrFactorLead, 32'd192);
     apb_expect(AddrIrcLead, {16'd936, 16'd1600});
-    apb_expect(AddrFactorLead, 32'd256);
+    apb_expect(AddrFactorLead, 32'd192);
     check(ctrl.irc_lead_cholesky == 16'd1600 && ctrl.irc_lead_neumann == 16'd936 &&
-          ctrl.factor_lead == 16'd256, "IRC and factor leads restored");
+          ctrl.factor_lead == 16'd192, "IRC and factor leads restored");
     apb_write(AddrPushConfig, 32'hFFFF_FFFF);
     apb_expect(AddrPushConfig, 32'hFFFF_0007);
     apb_write(AddrPushConfig, 32'hBEEF_0005);
