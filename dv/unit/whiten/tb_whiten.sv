@@ -16,6 +16,7 @@ module tb_whiten
   localparam int MaxGroups = 96;
   localparam int MaxSpans = 48;
   localparam int JobTimeout = 400000;
+  localparam int ResetReadWindow = 6;
 
   // Latencies of the arithmetic document at N = 64 and M = 16, printed
   // beside the measured ones
@@ -360,7 +361,7 @@ module tb_whiten
         est       <= next;
         do begin
           @(posedge clk);
-        end while (!est_ready);
+        end while (!est_ready || !rst_n);
         if (irc_job && n == 0 && !span_shown[span_of(g)]) begin
           early_beats++;
         end
@@ -754,6 +755,32 @@ module tb_whiten
     clear_job(name);
   endtask
 
+  // Reset between jobs, released with the next job waiting at the ports.
+  // The entry registers of the norms keep the last L^-1 entry of the job
+  // before. The first read must follow the release within ResetReadWindow
+  // cycles, so that the new group reaches the 8-stage group-last pipeline
+  // of the bound unit while that entry would still be in it.
+  task automatic run_job_from_reset(string name, int release_cycles);
+    rst_n <= 1'b0;
+    fork
+      begin
+        longint released;
+        repeat (release_cycles) @(posedge clk);
+        rst_n <= 1'b1;
+        released = cycle + 1;
+        do begin
+          @(posedge clk);
+        end while (!linv_read_en);
+        if (cycle - released > ResetReadWindow) begin
+          $display("ERROR: job %s: first L^-1 read %0d cycles after the reset, over %0d", name,
+                   cycle - released, ResetReadWindow);
+          errors++;
+        end
+      end
+    join_none
+    run_job(name);
+  endtask
+
   // Clear after a number of beats at the Gram side
   task automatic abort_job(string name, int beats);
     longint start;
@@ -926,6 +953,13 @@ module tb_whiten
       set_pace(10, 60, 60, 100);
       build_job(n, 1 + wh_rand(16), 8, 3, 1'b1, -1, 3, -1);
       run_job("after-clear");
+    end
+
+    // Resets between jobs, each job waiting at the release
+    for (int t = 0; t < 3; t++) begin
+      set_pace(0, 100, 100, 0);
+      build_job(random_size(), 1 + wh_rand(16), 4, 2, 1'b1, SpanWell, 0, -1);
+      run_job_from_reset("reset", 4);
     end
 
     $display("checked %0d groups, %0d H~ beats, %0d slot writes (%0d repeated), %0d messages",
