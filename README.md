@@ -230,6 +230,7 @@ check, with its reason. None of them fails `make ci`.
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
+- Mutant 39 (the reset value of the covariance unit's pivot_valid_q) survives its test and has no finished proof. It cannot reach a port, because pivot_valid_q is read only while state_q is in SeqRun and the same reset puts state_q in SeqIdle, but an equivalence proof needs the state after reset (dv/mutants/open.tsv).
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
 - A write beat can wait more than 8 cycles in the write engine when AW or W is back-pressured or 64 bursts await their B responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write channels flow.
