@@ -225,9 +225,9 @@ that take them are listed below.
                                                                                      irc_neumann, irc_m1
    cov_to_estimate_span0      last covariance beat of span 0 on rd1,    2,660        irc_slot,
                               first estimate beat of group 0 on rd1                  irc_neumann
-   ..._early_groups           groups of a retried span whose first      ceil((FF -   irc_retry_gating
-                              estimate AR comes before the span's       N) / 16M)
-                              earliest request
+   ..._started_in_restart     groups of a retried span whose first      0            irc_retry_gating
+                              estimate AR lies between the restart and
+                              the new attempt's due time
    ..._llr_misses             LLRs of an IRC job at R = N0 I outside    0            irc_identity
                               the agreement with its plain twin
    ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
@@ -277,25 +277,30 @@ which is span 0 at job start, because the groups of later spans wait for
 the estimate lead. The later spans are printed as information.
 
 A restart of a span's factorization holds every group of the span that
-has not started (Matane-MIMO Interface, section 11.4). The model gives the
-fewest cycles from a span's last covariance beat to its L^-1 under the
-factor unit's schedule, every attempt counted. The earliest request of the
-span is the cycle of its last covariance beat on rd1 plus that figure,
-less FACTOR_LEAD (FF in the table). A group started on the final attempt's
-count is never requested before it, because that count is an upper bound.
-Only groups started on the first attempt's count can come earlier. That
-count covers the copy of N rows of L^-1 after the last step, and an
-underflow ends the attempt in its steps, so it stays above FF - N cycles
-until the restart. The walker starts a group at most every 16M cycles, so
-at most ceil((FF - N) / 16M) groups of a retried span come before the
-earliest request, none at FF = 0. The other groups are held to the
-filter-ready limit of 1,200 cycles. The check proves at the ports that the
-walker stopped starting groups of the span at the restart and held the
-rest to the new attempt. It does not show the count itself, nor when the
-L^-1 became ready, and it relies on the model's schedule and on the first
-estimate AR of a group following the start of the group within 64 cycles,
-the margin that FF = 256 and M = 8 leave. The bit-exact LLRs show that
-every group used the L^-1 of the final attempt.
+has not started until the new attempt is due (Matane-MIMO Interface,
+section 11.4). The model gives the fewest cycles from a span's last
+covariance beat to its L^-1 under the factor unit's schedule, every
+attempt counted, and the due time is the last covariance beat on rd1 plus
+that figure, less FACTOR_LEAD. The restart itself is not seen at the
+ports, and the model's figure for the failed attempts omits the loop of
+each step through its pivot and roots, so it places the restart several
+hundred cycles early. The restart is therefore bounded from the first
+group of the span that starts ahead of the due time. That group started on
+the first attempt's count, which had reached FACTOR_LEAD. The count also
+covers the copy of N rows of L^-1 after the last step, and an underflow
+ends the attempt in its steps, so the restart comes at most
+FACTOR_LEAD - N cycles after that start. From then, plus 8 cycles for the
+walker to see the restart, until the due time no group of the span may
+send its first estimate AR. At FACTOR_LEAD of N or less no group may start
+ahead of the due time at all. The groups that started before the restart
+are printed with their filter-ready times and left out of the limit of
+1,200 cycles, which holds for every other group.
+
+The check proves at the ports that the walker stopped starting groups of
+the span at the restart and held them for the new attempt. It does not
+show the count itself, nor when the L^-1 became ready, and it relies on
+the model's schedule for the due time. The bit-exact LLRs show that every
+group used the L^-1 of the final attempt.
 
 5. Tests
 ========
@@ -619,9 +624,10 @@ covariance counters after each job (section 3).
                       and again with a later span's covariance open after
                       its first write beat, each with a plain job of other
                       N and M queued
-   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _early_groups of every retried span,
-                      that needs one retry, at the reset FACTOR_LEAD and   filter_ready (1,200) over the other
-                      at FACTOR_LEAD 0                                     groups, every span read once
+   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _started_in_restart of every retried
+                      that needs one retry, at the reset FACTOR_LEAD and   span, filter_ready (1,200) over the
+                      at FACTOR_LEAD 0                                     groups that did not start before a
+                                                                           restart, every span read once
    irc_spans          spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
                       and 3 groups, the last group of 3 subcarriers), and  once
                       spans of 1 at N 16, M 2, S 5, T 2, K 32
@@ -1214,10 +1220,10 @@ The known gaps of the tests are listed below.
 * irc_identity and irc_fail rest on the model drawing the same samples
   and estimates for an IRC job and its plain twin. The tests check this
   in the image and fail when it does not hold.
-* irc_retry_gating takes the earliest L^-1 time of a retried span from the
-  model's copy of the factor unit's schedule, and cannot see the restart
-  itself, so it bounds the number of groups started ahead of the final
-  attempt rather than naming them (section 4).
+* irc_retry_gating takes the due time of a retried span from the model's
+  copy of the factor unit's schedule, and places the restart by a bound
+  from the first group that started ahead of it (section 4). A walker
+  that started that group too early would move the bound with it.
 * irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
   auto_rule does on the plain phi, and fails outright if no group
   qualifies for the Cholesky array.

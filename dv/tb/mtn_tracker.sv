@@ -505,6 +505,12 @@ module mtn_tracker
     void'(measure("job_cycles", real'(job_end - job_start), limit));
   endfunction
 
+  // Last estimate beat to filter commit of one group, or -1
+  function automatic longint filter_ready_of(int unsigned group);
+    if (!estimate_cycle.exists(group) || group >= commit_cycle.size()) return -1;
+    return longint'(commit_cycle[group]) - longint'(estimate_cycle[group]);
+  endfunction
+
   function automatic void report_filter_ready(real limit);
     longint unsigned worst = 0;
     real             total = 0.0;

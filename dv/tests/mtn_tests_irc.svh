@@ -608,23 +608,24 @@ endtask
 // Estimate gating on a retried span
 // ===========================================================================
 
-// A restart holds every group of its span that has not started, so only
-// groups started on the first attempt's count may come ahead of the final
-// attempt. An attempt ends by underflow in its steps, before the copy of N
-// rows of L^-1 that its count also covers, so that count falls to
-// FACTOR_LEAD less than FACTOR_LEAD - N cycles before the restart. The
-// walker starts a group at most every 16M cycles, so no more than
-// ceil((FACTOR_LEAD - N) / 16M) groups of a retried span may be requested
-// before its last covariance beat plus the model's fewest cycles of all
-// attempts, less FACTOR_LEAD. Every other group must meet the filter-ready
-// target.
+// A restart holds every group of its span that has not started, until the
+// new attempt is due within FACTOR_LEAD, which is no sooner than the span's
+// fewest cycles by the model's schedule, less FACTOR_LEAD, after its last
+// covariance beat. A group that starts ahead of that started on the first
+// attempt's count, which reached FACTOR_LEAD no later than that group's
+// start. The count covers the copy of N rows of L^-1 after the last step,
+// and an underflow ends the attempt in its steps, so the restart comes at
+// most FACTOR_LEAD - N cycles after the first such start. No group may
+// start from then, plus a few cycles for the walker to see the restart,
+// until the new attempt is due. At FACTOR_LEAD <= N no group may start
+// ahead at all. Every group that started before the restart is reported
+// and left out of the filter-ready limit.
+localparam int unsigned RestartReaction = 8;
+
 task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   mode_counts_t counts;
   irc_counts_t  spans;
   int unsigned  checked = 0;
-  int unsigned  spacing = 16 * job.layers;
-  int unsigned  window = factor_lead > job.antennas() ? factor_lead - job.antennas() : 0;
-  int unsigned  allowed = (window + spacing - 1) / spacing;
 
   u_apb.write(RegFactorLead, factor_lead);
   run_irc_job(job, counts);
@@ -634,9 +635,11 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   for (int unsigned span = 0; span < job.span_count(); span++) begin
     byte unsigned irc = report_irc(job, job.span_first_group(span));
     int           ready;
-    longint       earliest;
-    int unsigned  early = 0;
-    int unsigned  last_group = job.span_first_group(span) + job.span_length;
+    longint       restart = -1;
+    longint       due;
+    int unsigned  in_window = 0;
+    int unsigned  first_group = job.span_first_group(span);
+    int unsigned  last_group = first_group + job.span_length;
 
     if (irc[ReportIrcRetryLo+:2] == 0 || irc[ReportIrcFailed]) continue;
     ready = mtn_scenario_span_ready_cycles(job.handle, span);
@@ -645,27 +648,43 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
                "%s: span %0d cannot be checked, model %0d cycles", job.describe(), span, ready));
       continue;
     end
-    earliest = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
+    due = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
     if (last_group > job.group_count()) last_group = job.group_count();
-    for (int unsigned g = job.span_first_group(span); g < last_group; g++) begin
+    for (int unsigned g = first_group; g < last_group; g++) begin
+      longint request;
+
       if (!u_tracker.estimate_request.exists(g)) begin
         tb_error($sformatf("%s: group %0d never requested", job.describe(), g));
         continue;
       end
-      if (longint'(u_tracker.estimate_request[g]) >= earliest) continue;
-      early++;
-      u_tracker.ready_excluded[g] = 1'b1;
-      tb_info($sformatf(
-              "%s: group %0d of span %0d requested %0d cycles ahead of the final attempt",
-              job.describe(),
-              g,
-              span,
-              earliest - longint'(u_tracker.estimate_request[g])
-              ));
+      request = longint'(u_tracker.estimate_request[g]);
+      if (request >= due) continue;
+      if (restart < 0 && factor_lead > job.antennas())
+        restart = request + factor_lead - job.antennas() + RestartReaction;
+      if (request < restart) begin
+        u_tracker.ready_excluded[g] = 1'b1;
+        tb_info($sformatf(
+                "%s: group %0d of span %0d started before the restart, %0d cycles before due, filter ready %0d",
+                job.describe(),
+                g,
+                span,
+                due - request,
+                u_tracker.filter_ready_of(g)
+                ));
+      end else begin
+        in_window++;
+        tb_info($sformatf(
+                "%s: group %0d of span %0d started after the restart, %0d cycles before due",
+                job.describe(),
+                g,
+                span,
+                due - request
+                ));
+      end
     end
     checked++;
-    void'(measure($sformatf("%s_span%0d_early_groups", job.name, span), real'(early),
-                  real'(allowed)));
+    void'(measure($sformatf("%s_span%0d_started_in_restart", job.name, span), real'(in_window),
+                  0.0));
   end
   if (checked == 0) tb_error($sformatf("%s: no retried span was checked", job.describe()));
   u_tracker.report_filter_ready(IrcFilterReadyLimit);
