@@ -348,16 +348,19 @@ THROUGHPUT_INVERSES ?= cholesky neumann2 neumann3 matched auto
 THROUGHPUT_GROUPS   ?= 2 4 6 12
 THROUGHPUT_LAYERS   ?= 16 8
 THROUGHPUT_EXTRA    ?= matched.s2.m10
+# IRC slots with two interferers, named INVERSE.sGROUP.mLAYERS.spanSPAN
+THROUGHPUT_IRC      ?= cholesky.s6.m16.span1 cholesky.s6.m16.span2 cholesky.s6.m16.span4 \
+                       cholesky.s6.m16.span8
 THROUGHPUT_JOBS     ?= 3
 THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,$(THROUGHPUT_GROUPS), \
                          $(foreach layers,$(THROUGHPUT_LAYERS), \
                            $(BUILD)/throughput/$(inverse).s$(group).m$(layers).done))) \
-                       $(foreach run,$(THROUGHPUT_EXTRA),$(BUILD)/throughput/$(run).done)
+                       $(foreach run,$(THROUGHPUT_EXTRA) $(THROUGHPUT_IRC),$(BUILD)/throughput/$(run).done)
 
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput
-	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; log=$(BUILD)/throughput/$*.log; \
-	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers,throughput) > $$log 2>&1; then \
+	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; span=$${4#span}; log=$(BUILD)/throughput/$*.log; \
+	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers $${span:++SPAN=$$span},throughput) > $$log 2>&1; then \
 	  echo "PASS throughput $*"; \
 	elif [[ " $(TOP_KNOWN_FAILING) " == *" throughput.$* "* ]]; then \
 	  echo "KNOWN ISSUE throughput $* fails, see the README"; \
@@ -379,11 +382,12 @@ SBY                ?= sby
 MERGE_TASKS        ?= induct cover
 ABORT_TASKS        ?= prove_start prove_record prove_fetch
 ABORT_SLOW         ?= cover
+COV_LINV_TASKS     ?= prove cover reach_both_held reach_failed reach_reused
 COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
 
 # Whole-slot tests run longest, so their coverage runs start first
 COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
-                       neumann_fallback_slot downlink_slot irc_slot irc_neumann
+                       neumann_fallback_slot downlink_slot irc_slot irc_neumann irc_slot irc_neumann
 coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
 # The bmc tasks of the two unbounded proofs add nothing to them, so only the
@@ -395,6 +399,8 @@ formal:
 	  formal/registers_completion.sby prove cover
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) \
 	  formal/write_engine.sby prove_bursts bmc cover
+	$(SBY) -f --prefix $(BUILD)/formal/cov_linv -j $(JOBS) formal/cov_linv.sby $(COV_LINV_TASKS)
+	$(SBY) -f --prefix $(BUILD)/formal/whiten_linv -j $(JOBS) formal/whiten_linv.sby prove cover
 	FAULT_JOBS=$(JOBS) formal/faults.sh $(BUILD)/formal/faults
 	$(SBY) -f --prefix $(BUILD)/formal/group_merge -j $(JOBS) formal/group_merge.sby $(MERGE_TASKS)
 	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_TASKS)
