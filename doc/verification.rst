@@ -228,6 +228,8 @@ that take them are listed below.
    ..._started_in_restart     groups of a retried span whose first      0            irc_retry_gating
                               estimate AR lies between the restart and
                               the new attempt's due time
+   ..._behind_restart         filter_ready_max over the groups from the 1,200 + F(N) irc_retry_gating
+                              first one that started before a restart
    ..._llr_misses             LLRs of an IRC job at R = N0 I outside    0            irc_identity
                               the agreement with its plain twin
    ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
@@ -293,8 +295,11 @@ FACTOR_LEAD - N cycles after that start. From then, plus 8 cycles for the
 walker to see the restart, until the due time no group of the span may
 send its first estimate AR. At FACTOR_LEAD of N or less no group may start
 ahead of the due time at all. The groups that started before the restart
-are printed with their filter-ready times and left out of the limit of
-1,200 cycles, which holds for every other group.
+are printed with their filter-ready times. They and the groups behind them
+in the job may exceed the filter-ready limit by one attempt (Matane-MIMO
+Interface, section 11.4), so they are held to 1,200 cycles plus the
+attempt bound F(N) of the Covariance Factor Arithmetic, 2,945 cycles at
+N = 64, and the groups before them to 1,200 cycles.
 
 The check proves at the ports that the walker stopped starting groups of
 the span at the restart and held them for the new attempt. It does not
@@ -625,9 +630,10 @@ covariance counters after each job (section 3).
                       its first write beat, each with a plain job of other
                       N and M queued
    irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _started_in_restart of every retried
-                      that needs one retry, at the reset FACTOR_LEAD and   span, filter_ready (1,200) over the
-                      at FACTOR_LEAD 0                                     groups that did not start before a
-                                                                           restart, every span read once
+                      that needs one retry, at the reset FACTOR_LEAD and   span, filter_ready (1,200) before the
+                      at FACTOR_LEAD 0                                     first group held by a restart and
+                                                                           _behind_restart from it, every span read
+                                                                           once
    irc_spans          spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
                       and 3 groups, the last group of 3 subcarriers), and  once
                       spans of 1 at N 16, M 2, S 5, T 2, K 32

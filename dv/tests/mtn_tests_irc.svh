@@ -618,14 +618,25 @@ endtask
 // most FACTOR_LEAD - N cycles after the first such start. No group may
 // start from then, plus a few cycles for the walker to see the restart,
 // until the new attempt is due. At FACTOR_LEAD <= N no group may start
-// ahead at all. Every group that started before the restart is reported
-// and left out of the filter-ready limit.
+// ahead at all. A group that started before the restart, and every group
+// behind it in the job, may exceed the filter-ready limit by one attempt.
 localparam int unsigned RestartReaction = 8;
+
+// Attempt bound F(N) of the Covariance Factor Arithmetic
+function automatic int unsigned attempt_bound(int unsigned antennas);
+  case (antennas)
+    16:      return 448;
+    32:      return 864;
+    default: return 1_745;
+  endcase
+endfunction
 
 task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   mode_counts_t counts;
   irc_counts_t  spans;
   int unsigned  checked = 0;
+  int           first_held = -1;
+  longint       held_worst = 0;
 
   u_apb.write(RegFactorLead, factor_lead);
   run_irc_job(job, counts);
@@ -662,7 +673,7 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
       if (restart < 0 && factor_lead > job.antennas())
         restart = request + factor_lead - job.antennas() + RestartReaction;
       if (request < restart) begin
-        u_tracker.ready_excluded[g] = 1'b1;
+        if (first_held < 0 || int'(g) < first_held) first_held = g;
         tb_info($sformatf(
                 "%s: group %0d of span %0d started before the restart, %0d cycles before due, filter ready %0d",
                 job.describe(),
@@ -687,6 +698,18 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
                   0.0));
   end
   if (checked == 0) tb_error($sformatf("%s: no retried span was checked", job.describe()));
+
+  // The groups from the first one held by a restart to the end of the job
+  if (first_held >= 0) begin
+    for (int unsigned g = first_held; g < job.group_count(); g++) begin
+      u_tracker.ready_excluded[g] = 1'b1;
+      if (u_tracker.filter_ready_of(g) < 0)
+        tb_error($sformatf("%s: filter ready of group %0d not measured", job.describe(), g));
+      else if (u_tracker.filter_ready_of(g) > held_worst) held_worst = u_tracker.filter_ready_of(g);
+    end
+    void'(measure($sformatf("%s_filter_ready_behind_restart", job.name), real'(held_worst),
+                  IrcFilterReadyLimit + real'(attempt_bound(job.antennas()))));
+  end
   u_tracker.report_filter_ready(IrcFilterReadyLimit);
 endtask
 
