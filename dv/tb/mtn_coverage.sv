@@ -211,7 +211,9 @@ module mtn_coverage
   covergroup cg_irc_job with function sample (
       int unsigned span, bit short_span, int unsigned mode, int unsigned antenna_code
   );
-    span_length: coverpoint span {bins one = {1}; bins two_to_fifteen = {[2 : 15]}; bins sixteen = {16};}
+    span_length: coverpoint span {
+      bins one = {1}; bins two_to_fifteen = {[2 : 15]}; bins sixteen = {16};
+    }
     short_last_span: coverpoint short_span {bins short = {1};}
     irc_inverse_mode: coverpoint mode {
       bins matched = {0}; bins neumann = {1}; bins cholesky = {2}; bins auto_mode = {3};

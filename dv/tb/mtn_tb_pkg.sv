@@ -109,6 +109,11 @@ package mtn_tb_pkg;
   localparam int CovFails = 4;
   localparam int CovTwoRetries = 5;
 
+  // Interference and loading of IRC test jobs
+  localparam int unsigned IrcInterferers = 2;
+  localparam int IrcInrCentiDb = 2000;
+  localparam int unsigned IrcCovLoadStep = 16'h0040;
+
   // The model adds no noise at or above this SNR
   localparam int SnrNoiseless = 20000;
 

@@ -445,7 +445,8 @@ module mtn_tracker
           job_started = 1'b1;
           job_start   = cycle;
         end
-        if (armed && job_started && job.irc_enable) irc_request(ports.rd1_ar.addr, ports.rd1_ar.len);
+        if (armed && job_started && job.irc_enable)
+          irc_request(ports.rd1_ar.addr, ports.rd1_ar.len);
       end
       if (ports.rd1_rvalid && ports.rd1_rready) begin
         automatic int unsigned addr = next_read_addr(rd1_open, ports.rd1_r.id, "rd1");
@@ -616,7 +617,10 @@ module mtn_tracker
     end
     first = cov_to_estimate(0);
     if (first < 0)
-      tb_error($sformatf("the first estimate beat of group 0 came %0d cycles before the last covariance beat of span 0", -first));
+      tb_error($sformatf(
+               "the first estimate beat of group 0 came %0d cycles before span 0's last covariance beat",
+               -first
+               ));
     for (int unsigned span = 1; span < job.span_count(); span++)
     if (cov_to_estimate_seen(span) && cov_to_estimate(span) > worst) begin
       worst      = cov_to_estimate(span);

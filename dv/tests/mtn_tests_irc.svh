@@ -17,9 +17,6 @@ localparam int unsigned IdentityLlrSlack = 2;
 localparam int unsigned IdentityLlrFraction = 32;
 localparam real IdentitySinrLimit = 10.0;
 
-localparam int unsigned IrcInterferers = 2;
-localparam int IrcInrCentiDb = 2000;
-localparam int unsigned IrcCovLoadStep = 16'h0040;
 
 // ===========================================================================
 // IRC jobs and counters
@@ -133,7 +130,7 @@ function automatic irc_counts_t irc_report_counts(mtn_job job);
     else if (irc[ReportIrcRetryLo+:2] == 2) counts.twice_spans++;
   end
   tb_info($sformatf(
-          "%s: %0d groups whitened, %0d of failed spans, spans retried once %0d, twice %0d, failed %0d",
+          "%s: %0d groups whitened, %0d in failed spans, spans %0d once, %0d twice retried, %0d failed",
           job.describe(),
           counts.whitened,
           counts.failed,
@@ -208,7 +205,14 @@ task automatic compare_identity(mtn_job irc, mtn_job plain, string name);
       llr_misses++;
       if (llr_misses <= 4)
         tb_info($sformatf(
-                "%s: RE (%0d, %0d) byte %0d LLR %0d, plain %0d", name, t, k, b, whitened, reference));
+                "%s: RE (%0d, %0d) byte %0d LLR %0d, plain %0d",
+                name,
+                t,
+                k,
+                b,
+                whitened,
+                reference
+                ));
     end
   end
 
@@ -251,7 +255,15 @@ task automatic run_identity_pair(string name, int unsigned mode, int unsigned te
                                  int unsigned subcarriers, int unsigned span_length,
                                  int unsigned template_index);
   mtn_job       irc = irc_job(
-      {name, "_irc"}, mode, antenna_code, layers, group_size, modulation, 2, subcarriers, span_length
+      {name, "_irc"},
+      mode,
+      antenna_code,
+      layers,
+      group_size,
+      modulation,
+      2,
+      subcarriers,
+      span_length
   );
   mtn_job       plain;
   mode_counts_t counts;
@@ -414,7 +426,8 @@ task automatic test_irc_fail();
   end
   tb_info($sformatf("%0d LLRs of failed spans compared with the plain twin", compared));
   if (differ != 0)
-    tb_error($sformatf("%0d LLR and report bytes of failed spans differ from the plain twin", differ));
+    tb_error($sformatf(
+             "%0d LLR and report bytes of failed spans differ from the plain twin", differ));
 endtask
 
 // ===========================================================================
@@ -510,7 +523,7 @@ task automatic test_irc_desc_errors();
   end
 
   // Without irc_enable, word 8 and descriptor words 9 and 10 are ignored
-  ignored                 = mode_job("irc_fields_ignored", INV_CHOLESKY, Ant32, 3, 4, Mod16Qam, 2, 20);
+  ignored = mode_job("irc_fields_ignored", INV_CHOLESKY, Ant32, 3, 4, Mod16Qam, 2, 20);
   ignored.span_length     = 31;
   ignored.cov_load_step   = 16'hFFFF;
   ignored.template_index  = 1;
@@ -518,7 +531,8 @@ task automatic test_irc_desc_errors();
   ignored.place();
   ignored.covariance_base = 32'h0000_0024;
   ignored.span_stride     = 32'h0000_0003;
-  if (ignored.build() < 0) tb_error($sformatf("%s: the model refused the scenario", ignored.describe()));
+  if (ignored.build() < 0)
+    tb_error($sformatf("%s: the model refused the scenario", ignored.describe()));
   run_mode_job(ignored, counts);
 
   good = irc_job("after_irc_errors", INV_CHOLESKY, Ant16, 2, 4, ModQpsk, 2, 16, 2);
@@ -675,7 +689,7 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
       if (request < restart) begin
         if (first_held < 0 || int'(g) < first_held) first_held = g;
         tb_info($sformatf(
-                "%s: group %0d of span %0d started before the restart, %0d cycles before due, filter ready %0d",
+                "%s: group %0d of span %0d started before the restart, %0d before due, ready %0d",
                 job.describe(),
                 g,
                 span,
@@ -735,7 +749,7 @@ endtask
 // ===========================================================================
 
 task automatic test_irc_spans();
-  mtn_job       long_spans = irc_job("irc_spans16", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 1, 139, 16);
+  mtn_job long_spans = irc_job("irc_spans16", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 1, 139, 16);
   mtn_job       single = irc_job("irc_spans1", INV_CHOLESKY, Ant16, 2, 5, Mod64Qam, 2, 32, 1);
   mode_counts_t counts;
 
@@ -896,12 +910,14 @@ task automatic test_irc_mixed();
 
     case (kinds[j])
       MixedDownlink: job = downlink_job(name, mode, code, layers, size, rng_range(1, 3), count);
-      MixedPlain:    job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
+      MixedPlain:
+      job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
       default:
       job = irc_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count,
                     rng_range(1, MaxSpanGroups));
     endcase
-    if (!job.downlink) foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+    if (!job.downlink)
+      foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
     job.first_subcarrier = rng_range(0, MaxSubcarriers - count);
     job.snr_centi_db     = rng_range(1000, 3500);
     job.reports_enabled  = kinds[j] == MixedIrc || rng_range(0, 4) != 0;
