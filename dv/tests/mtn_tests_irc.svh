@@ -17,9 +17,6 @@ localparam int unsigned IdentityLlrSlack = 2;
 localparam int unsigned IdentityLlrFraction = 32;
 localparam real IdentitySinrLimit = 10.0;
 
-localparam int unsigned IrcInterferers = 2;
-localparam int IrcInrCentiDb = 2000;
-localparam int unsigned IrcCovLoadStep = 16'h0040;
 
 // ===========================================================================
 // IRC jobs and counters
@@ -133,7 +130,7 @@ function automatic irc_counts_t irc_report_counts(mtn_job job);
     else if (irc[ReportIrcRetryLo+:2] == 2) counts.twice_spans++;
   end
   tb_info($sformatf(
-          "%s: %0d groups whitened, %0d of failed spans, spans retried once %0d, twice %0d, failed %0d",
+          "%s: %0d groups whitened, %0d in failed spans, spans %0d once, %0d twice retried, %0d failed",
           job.describe(),
           counts.whitened,
           counts.failed,
@@ -208,7 +205,14 @@ task automatic compare_identity(mtn_job irc, mtn_job plain, string name);
       llr_misses++;
       if (llr_misses <= 4)
         tb_info($sformatf(
-                "%s: RE (%0d, %0d) byte %0d LLR %0d, plain %0d", name, t, k, b, whitened, reference));
+                "%s: RE (%0d, %0d) byte %0d LLR %0d, plain %0d",
+                name,
+                t,
+                k,
+                b,
+                whitened,
+                reference
+                ));
     end
   end
 
@@ -251,7 +255,15 @@ task automatic run_identity_pair(string name, int unsigned mode, int unsigned te
                                  int unsigned subcarriers, int unsigned span_length,
                                  int unsigned template_index);
   mtn_job       irc = irc_job(
-      {name, "_irc"}, mode, antenna_code, layers, group_size, modulation, 2, subcarriers, span_length
+      {name, "_irc"},
+      mode,
+      antenna_code,
+      layers,
+      group_size,
+      modulation,
+      2,
+      subcarriers,
+      span_length
   );
   mtn_job       plain;
   mode_counts_t counts;
@@ -414,7 +426,8 @@ task automatic test_irc_fail();
   end
   tb_info($sformatf("%0d LLRs of failed spans compared with the plain twin", compared));
   if (differ != 0)
-    tb_error($sformatf("%0d LLR and report bytes of failed spans differ from the plain twin", differ));
+    tb_error($sformatf(
+             "%0d LLR and report bytes of failed spans differ from the plain twin", differ));
 endtask
 
 // ===========================================================================
@@ -510,7 +523,7 @@ task automatic test_irc_desc_errors();
   end
 
   // Without irc_enable, word 8 and descriptor words 9 and 10 are ignored
-  ignored                 = mode_job("irc_fields_ignored", INV_CHOLESKY, Ant32, 3, 4, Mod16Qam, 2, 20);
+  ignored = mode_job("irc_fields_ignored", INV_CHOLESKY, Ant32, 3, 4, Mod16Qam, 2, 20);
   ignored.span_length     = 31;
   ignored.cov_load_step   = 16'hFFFF;
   ignored.template_index  = 1;
@@ -518,7 +531,8 @@ task automatic test_irc_desc_errors();
   ignored.place();
   ignored.covariance_base = 32'h0000_0024;
   ignored.span_stride     = 32'h0000_0003;
-  if (ignored.build() < 0) tb_error($sformatf("%s: the model refused the scenario", ignored.describe()));
+  if (ignored.build() < 0)
+    tb_error($sformatf("%s: the model refused the scenario", ignored.describe()));
   run_mode_job(ignored, counts);
 
   good = irc_job("after_irc_errors", INV_CHOLESKY, Ant16, 2, 4, ModQpsk, 2, 16, 2);
@@ -608,23 +622,35 @@ endtask
 // Estimate gating on a retried span
 // ===========================================================================
 
-// A restart holds every group of its span that has not started, so only
-// groups started on the first attempt's count may come ahead of the final
-// attempt. An attempt ends by underflow in its steps, before the copy of N
-// rows of L^-1 that its count also covers, so that count falls to
-// FACTOR_LEAD less than FACTOR_LEAD - N cycles before the restart. The
-// walker starts a group at most every 16M cycles, so no more than
-// ceil((FACTOR_LEAD - N) / 16M) groups of a retried span may be requested
-// before its last covariance beat plus the model's fewest cycles of all
-// attempts, less FACTOR_LEAD. Every other group must meet the filter-ready
-// target.
+// A restart holds every group of its span that has not started, until the
+// new attempt is due within FACTOR_LEAD, which is no sooner than the span's
+// fewest cycles by the model's schedule, less FACTOR_LEAD, after its last
+// covariance beat. A group that starts ahead of that started on the first
+// attempt's count, which reached FACTOR_LEAD no later than that group's
+// start. The count covers the copy of N rows of L^-1 after the last step,
+// and an underflow ends the attempt in its steps, so the restart comes at
+// most FACTOR_LEAD - N cycles after the first such start. No group may
+// start from then, plus a few cycles for the walker to see the restart,
+// until the new attempt is due. At FACTOR_LEAD <= N no group may start
+// ahead at all. A group that started before the restart, and every group
+// behind it in the job, may exceed the filter-ready limit by one attempt.
+localparam int unsigned RestartReaction = 8;
+
+// Attempt bound F(N) of the Covariance Factor Arithmetic
+function automatic int unsigned attempt_bound(int unsigned antennas);
+  case (antennas)
+    16:      return 448;
+    32:      return 864;
+    default: return 1_745;
+  endcase
+endfunction
+
 task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   mode_counts_t counts;
   irc_counts_t  spans;
   int unsigned  checked = 0;
-  int unsigned  spacing = 16 * job.layers;
-  int unsigned  window = factor_lead > job.antennas() ? factor_lead - job.antennas() : 0;
-  int unsigned  allowed = (window + spacing - 1) / spacing;
+  int           first_held = -1;
+  longint       held_worst = 0;
 
   u_apb.write(RegFactorLead, factor_lead);
   run_irc_job(job, counts);
@@ -634,9 +660,11 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
   for (int unsigned span = 0; span < job.span_count(); span++) begin
     byte unsigned irc = report_irc(job, job.span_first_group(span));
     int           ready;
-    longint       earliest;
-    int unsigned  early = 0;
-    int unsigned  last_group = job.span_first_group(span) + job.span_length;
+    longint       restart = -1;
+    longint       due;
+    int unsigned  in_window = 0;
+    int unsigned  first_group = job.span_first_group(span);
+    int unsigned  last_group = first_group + job.span_length;
 
     if (irc[ReportIrcRetryLo+:2] == 0 || irc[ReportIrcFailed]) continue;
     ready = mtn_scenario_span_ready_cycles(job.handle, span);
@@ -645,29 +673,57 @@ task automatic run_gated_job(mtn_job job, int unsigned factor_lead);
                "%s: span %0d cannot be checked, model %0d cycles", job.describe(), span, ready));
       continue;
     end
-    earliest = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
+    due = longint'(u_tracker.cov_last_cycle[span]) + ready - factor_lead;
     if (last_group > job.group_count()) last_group = job.group_count();
-    for (int unsigned g = job.span_first_group(span); g < last_group; g++) begin
+    for (int unsigned g = first_group; g < last_group; g++) begin
+      longint request;
+
       if (!u_tracker.estimate_request.exists(g)) begin
         tb_error($sformatf("%s: group %0d never requested", job.describe(), g));
         continue;
       end
-      if (longint'(u_tracker.estimate_request[g]) >= earliest) continue;
-      early++;
-      u_tracker.ready_excluded[g] = 1'b1;
-      tb_info($sformatf(
-              "%s: group %0d of span %0d requested %0d cycles ahead of the final attempt",
-              job.describe(),
-              g,
-              span,
-              earliest - longint'(u_tracker.estimate_request[g])
-              ));
+      request = longint'(u_tracker.estimate_request[g]);
+      if (request >= due) continue;
+      if (restart < 0 && factor_lead > job.antennas())
+        restart = request + factor_lead - job.antennas() + RestartReaction;
+      if (request < restart) begin
+        if (first_held < 0 || int'(g) < first_held) first_held = g;
+        tb_info($sformatf(
+                "%s: group %0d of span %0d started before the restart, %0d before due, ready %0d",
+                job.describe(),
+                g,
+                span,
+                due - request,
+                u_tracker.filter_ready_of(g)
+                ));
+      end else begin
+        in_window++;
+        tb_info($sformatf(
+                "%s: group %0d of span %0d started after the restart, %0d cycles before due",
+                job.describe(),
+                g,
+                span,
+                due - request
+                ));
+      end
     end
     checked++;
-    void'(measure($sformatf("%s_span%0d_early_groups", job.name, span), real'(early),
-                  real'(allowed)));
+    void'(measure($sformatf("%s_span%0d_started_in_restart", job.name, span), real'(in_window),
+                  0.0));
   end
   if (checked == 0) tb_error($sformatf("%s: no retried span was checked", job.describe()));
+
+  // The groups from the first one held by a restart to the end of the job
+  if (first_held >= 0) begin
+    for (int unsigned g = first_held; g < job.group_count(); g++) begin
+      u_tracker.ready_excluded[g] = 1'b1;
+      if (u_tracker.filter_ready_of(g) < 0)
+        tb_error($sformatf("%s: filter ready of group %0d not measured", job.describe(), g));
+      else if (u_tracker.filter_ready_of(g) > held_worst) held_worst = u_tracker.filter_ready_of(g);
+    end
+    void'(measure($sformatf("%s_filter_ready_behind_restart", job.name), real'(held_worst),
+                  IrcFilterReadyLimit + real'(attempt_bound(job.antennas()))));
+  end
   u_tracker.report_filter_ready(IrcFilterReadyLimit);
 endtask
 
@@ -693,7 +749,7 @@ endtask
 // ===========================================================================
 
 task automatic test_irc_spans();
-  mtn_job       long_spans = irc_job("irc_spans16", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 1, 139, 16);
+  mtn_job long_spans = irc_job("irc_spans16", INV_CHOLESKY, Ant32, 4, 4, Mod16Qam, 1, 139, 16);
   mtn_job       single = irc_job("irc_spans1", INV_CHOLESKY, Ant16, 2, 5, Mod64Qam, 2, 32, 1);
   mode_counts_t counts;
 
@@ -854,12 +910,14 @@ task automatic test_irc_mixed();
 
     case (kinds[j])
       MixedDownlink: job = downlink_job(name, mode, code, layers, size, rng_range(1, 3), count);
-      MixedPlain:    job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
+      MixedPlain:
+      job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
       default:
       job = irc_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count,
                     rng_range(1, MaxSpanGroups));
     endcase
-    if (!job.downlink) foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+    if (!job.downlink)
+      foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
     job.first_subcarrier = rng_range(0, MaxSubcarriers - count);
     job.snr_centi_db     = rng_range(1000, 3500);
     job.reports_enabled  = kinds[j] == MixedIrc || rng_range(0, 4) != 0;
