@@ -204,6 +204,25 @@ runs every top-level test named in the table.
 | Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 10 of 13 modules at 2a09c8b (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array, and the filter application from reset), 2,292,228 of 4,418,716 cells | `make equiv` | 2a09c8b |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 2a09c8b, 56 s and 10.6 GB | `make gls` | 2a09c8b |
 
+The figures of interference-rejection combining are listed below with the same memory model. The targets are those of the Matane-MIMO Interface, section 11.7, and its agreement table of section 11.1. The top-level figures were measured at a385f73, whose RTL is that of the later commits named with the unit figures.
+
+| Figure | Target | Measured | Make target | Commit |
+|---|---|---|---|---|
+| IRC slot, N = 64, M = 16, 256-QAM, S = 6, Cholesky, spans of 8 groups, two interferers (irc_slot): LLRs and reports against the bit-true model | bit exact | bit exact | `make test-top` | a385f73 |
+| IRC slot job cycles from the descriptor read (irc_slot) | at most 230,000 | 194,067 | `make test-top` | a385f73 |
+| IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
+| IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
+| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 476 (3 of 546 groups above 450, all at the start of the job), mean 445.1 | `make test-top` | a385f73 |
+| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,744 (worst 1,745) | `make unit-cov` | 7db5c96 |
+| IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | a385f73 |
+| IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 504f3c9 |
+| Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 20 dB INR, SNR up to 30 dB | within 0.2 dB | within 0.066 dB | `make test-accuracy` | 504f3c9 |
+| Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 504f3c9 |
+| Whitening array, last H beat to last H~ beat and to its slot message, N = 64, M = 16 | reported | 110 and 279 cycles | `make unit-whiten` | cfafd78 |
+| Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
+| L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
+| Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,187,727 cells, +47.5 ps WC, +8.1 ps hold BC, equivalence pass, 34 minutes, 12.9 GB | `make pnr-mtn_whiten` | daf2c13 |
+
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
 The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size.
@@ -260,6 +279,14 @@ check, with its reason. None of them fails `make ci`.
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
+- The sign-off of interference-rejection combining is not done. The whole block with IRC has not been synthesized, the covariance factor unit has not been laid out, the units whose RTL changed for IRC (DMA, Gram array, former, Neumann unit, scheduler, registers) have not been laid out again, the new modules have no whole-block equivalence proof and no IRC job has run at gate level. Synthesized alone with the layout constraints at 64 antennas, the whitening array met 2,083 ps with 8 ps to spare (1,106,213 cells) and the covariance factor unit with 25 ps (1,251,537 cells, at f489256, before the last split of a wide add in 7db5c96), by the estimate of the layout.
+- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
+- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
+- A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
+- The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
+- The L^-1 buffer ownership is proved at 16 antennas only, and the whitening array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
+- A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
 - Mutant 39 (the reset value of the covariance unit's pivot_valid_q) survives its test and has no finished proof. It cannot reach a port, because pivot_valid_q is read only while state_q is in SeqRun and the same reset puts state_q in SeqIdle, but an equivalence proof needs the state after reset (dv/mutants/open.tsv).
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
