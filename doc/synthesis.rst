@@ -190,24 +190,34 @@ estimate and its worst register path.
 
 .. table:: Units at 2,083 ps
 
-   ============= ======= ========= ========= ========== ======== ==========================================
-   Unit          Commit  Cells     Registers Area um^2  Slack    Worst register path
-   ============= ======= ========= ========= ========== ======== ==========================================
-   mtn_apply     69a16e5 973,975   184,360   138,984    7        u_filter_banks.coef_o to
-                                                                 u_mac_array.real_real_q (multiply)
-   mtn_former    69a16e5 882,510   128,057   120,474    13       u_product_stage.y_q to partial_q
-                                                                 (multiply)
-   mtn_gram      2905fa7 540,209   74,994    79,173     -3       beat_q to g_pe.prod_ii_q (multiply)
-   mtn_demapper  9931161 382,845   59,468    48,470     -209     RE pipeline behind the advance enable
-   mtn_cholesky  938e6fb 171,587   35,148    24,010     28       g_lane.acc_q to acc_q (column sum)
-   mtn_neumann   4cc26ca 1,084,984 98,205    141,074    22       u_series.y2_y_q to
-                                                                 u_array.product_rq_q (operand and
-                                                                 multiply)
-   mtn_dma       69a16e5 47,289    14,738    15,945     9        u_sample_walker.burst_addr_q to
-                                                                 burst_addr_q
-   mtn_registers 69a16e5 18,927    6,913     3,441      35       error_count_q to error_count_q
-   mtn_scheduler 69a16e5 14,927    5,294     2,435      148      state_q to failures_q
-   ============= ======= ========= ========= ========== ======== ==========================================
+   ============== ======= ========= ========= ========== ======== ==========================================
+   Unit           Commit  Cells     Registers Area um^2  Slack    Worst register path
+   ============== ======= ========= ========= ========== ======== ==========================================
+   mtn_apply      69a16e5 973,975   184,360   138,984    7        u_filter_banks.coef_o to
+                                                                  u_mac_array.real_real_q (multiply)
+   mtn_former     69a16e5 882,510   128,057   120,474    13       u_product_stage.y_q to partial_q
+                                                                  (multiply)
+   mtn_gram       2905fa7 540,209   74,994    79,173     -3       beat_q to g_pe.prod_ii_q (multiply)
+   mtn_demapper   9931161 382,845   59,468    48,470     -209     RE pipeline behind the advance enable
+   mtn_cholesky   938e6fb 171,587   35,148    24,010     28       g_lane.acc_q to acc_q (column sum)
+   mtn_neumann    4cc26ca 1,084,984 98,205    141,074    22       u_series.y2_y_q to
+                                                                  u_array.product_rq_q (operand and
+                                                                  multiply)
+   mtn_dma        69a16e5 47,289    14,738    15,945     9        u_sample_walker.burst_addr_q to
+                                                                  burst_addr_q
+   mtn_registers  69a16e5 18,927    6,913     3,441      35       error_count_q to error_count_q
+   mtn_scheduler  69a16e5 14,927    5,294     2,435      148      state_q to failures_q
+   mtn_whiten     cfafd78 1,106,213 149,472   148,343    8        u_cells.b_q to rr_q (multiply)
+   mtn_covariance f489256 1,251,537 165,139   n/a        25       an 18 x 18 multiply of one lane
+   ============== ======= ========= ========= ========== ======== ==========================================
+
+The two units of interference-rejection combining were synthesized alone
+at 64 antennas with the layout constraints (syn/layout.sdc) rather than
+the port delays of section 1. The first run of mtn_covariance, at
+2863a73, missed by 44 ps on the add of its split partial products and on
+an operand that synthesis merged across lanes. Both were pipelined, and
+f489256 met the clock. A further wide add was split in 7db5c96, which has
+not been synthesized. Its area was not recorded.
 
 The demapper figure above is from a timing of the unit without buffers on
 nets of 16 or more register pins, in which its single RE stall enable
@@ -508,10 +518,16 @@ layout.
    mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        7.4
    mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        21.0
    mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        11.4
+   mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
 Every unit passes. The full-size runs of mtn_gram, mtn_neumann and
-mtn_former that did not pass are given in section 7.4.
+mtn_former that did not pass are given in section 7.4. The row of
+mtn_whiten, the whitening array of interference-rejection combining, was
+laid out from the RTL at daf2c13 with three threads beside the unit and
+top-level tests, and its layout peaked at 12.9 GB. Its 256 complex MACs do
+not shrink with the antenna count, so it has about as many cells at 16
+antennas as at 64. The covariance factor unit has not been laid out.
 
 Every row was laid out by ``make pnr-<unit>`` with three threads, two
 layouts at a time beside equivalence runs and unit tests, on a machine of
