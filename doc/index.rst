@@ -7,8 +7,9 @@ Matane-MIMO
    :caption: Specification
 
    interface
-   arithmetic/gram
+   arithmetic/covariance
    arithmetic/whiten
+   arithmetic/gram
    arithmetic/monitor
    arithmetic/neumann
    arithmetic/cholesky
@@ -17,7 +18,6 @@ Matane-MIMO
    arithmetic/apply
    arithmetic/demapper
    arithmetic/normalizer
-   arithmetic/covariance
 
 .. toctree::
    :maxdepth: 1
