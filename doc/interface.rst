@@ -1131,6 +1131,12 @@ returning in order, at the reset leads, and are measured at the ports.
    covariance estimated from the residuals
    ============================================== ==============================
 
+The slot bound holds at N = 64 for spans of 8 groups or more. The fetch
+and factorization of one covariance take about 2,100 cycles, one after the
+other, because the next fetch waits for the R buffer, and shorter spans
+cannot hide them behind the application time of their groups. A full slot
+then takes about 2,100 cycles per span.
+
 The last figure cannot be read from group reports, because the SINR of a
 plain job counts N0 alone. The reference model computes it for both jobs
 from the applied filters, which the LLR comparison ties to the block, and

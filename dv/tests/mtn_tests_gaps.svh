@@ -492,6 +492,7 @@ localparam int unsigned FilterBanks = 3;
 // Arithmetic and a fetch of 160 beats behind the memory latency, one after
 // the other, because the next fetch waits for the R buffer
 localparam int unsigned IrcSpanCycles = 1745 + MemoryLatency + 160;
+localparam int unsigned IrcSlotSpan = 8;
 
 function automatic void derived_interval(int unsigned mode, int unsigned layers,
                                          int unsigned group_size, int unsigned record_bytes,
@@ -586,7 +587,10 @@ task automatic test_throughput();
   setup_block();
   run_mode_job(job, counts, 1'b1);
 
-  if (group_size == RequirementGroupSize && subcarriers == SlotSubcarriers)
+  // The slot bound holds for IRC from spans of IrcSlotSpan groups, whose
+  // application time covers the fetch and factorization of a covariance
+  if (group_size == RequirementGroupSize && subcarriers == SlotSubcarriers &&
+      (span_length == 0 || span_length >= IrcSlotSpan))
     u_tracker.report_job_cycles(UseCaseJobCycles);
   else $display("MEASURE job_cycles %0d none REPORTED", u_tracker.job_end - u_tracker.job_start);
 
