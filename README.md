@@ -243,7 +243,9 @@ The unit layouts of `make pnr` are listed below with the size each unit was laid
 | mtn_neumann | M = 8 | 376,421 | +82.5 | +16.4 | `make pnr-mtn_neumann` | 6509552 |
 
 The figures of the throughput table below come from `make test-throughput`
-at 0af7695, whose logic is that of 6509552.
+at 0af7695, whose logic is that of 6509552, release 1.0. The later RTL
+passes the estimates of a plain job through one register of the whitening
+array, which moves a plain job's end by a few cycles.
 
 The sustained group interval of full slots (N = 64, T = 14, K = 3,276,
 256-QAM) is given below for each inverse mode, M and group size S, as
@@ -267,6 +269,20 @@ target. The job-cycle bound of 230,000 applies at S = 6.
 | Auto | 8 | 146 to 230, 224 to 230, 336, 672 | 147.7 (243,184) | 224.0 (184,645) | 336.0 (184,581) | 672.0 (184,581) |
 | Matched filter | 10 | 167 at S = 2 | 169.0 (277,918) | | | |
 
+The IRC slots below, Cholesky at M = 16 and S = 6 with two interferers and
+spans of 1 to 8 groups, come from `make test-throughput` at 504f3c9. A
+span adds the fetch and factorization of its covariance, about 2,105
+cycles at N = 64, so the target interval is the larger of 336 cycles and
+2,105 divided by the span length (Matane-MIMO Interface, section 11.7).
+The slot bound of 230,000 cycles applies from spans of 8 groups.
+
+| Span (groups) | Target interval | Interval | Job cycles |
+|---|---|---|---|
+| 1 | 2,105 | 2,115.0 | 1,156,914 |
+| 2 | 1,053 | 1,057.5 | 579,884 |
+| 4 | 527 | 528.0 | 292,244 |
+| 8 | 336 | 348.4 (above the 2% margin, known issue) | 194,067 |
+
 ## Known issues
 
 Each line below is a feature not yet built, a missed target or a failing
@@ -280,6 +296,7 @@ check, with its reason. None of them fails `make ci`.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The sign-off of interference-rejection combining is not done. The whole block with IRC has not been synthesized, the covariance factor unit has not been laid out, the units whose RTL changed for IRC (DMA, Gram array, former, Neumann unit, scheduler, registers) have not been laid out again, the new modules have no whole-block equivalence proof and no IRC job has run at gate level. Synthesized alone with the layout constraints at 64 antennas, the whitening array met 2,083 ps with 8 ps to spare (1,106,213 cells) and the covariance factor unit with 25 ps (1,251,537 cells, at f489256, before the last split of a wide add in 7db5c96), by the estimate of the layout.
+- The IRC slot with spans of 8 groups sustains one group every 348.4 cycles against the 336 of its target, 3.7% above, in one run of `make test-throughput` (listed in TOP_KNOWN_FAILING). Its job of 194,067 cycles meets the slot bound. The cause was not measured. The covariance of each span takes read master 1 for its 160 beats ahead of the estimates, which is the likely share.
 - IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
 - The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
