@@ -170,6 +170,7 @@ module tb_gram
         next.seq  = SeqWidth'(g);
         next.row  = AntennaIndexWidth'(n);
         next.last = (n == antennas - 1);
+        next.irc  = '0;
         for (int l = 0; l < Dim; l++) begin
           next.data[l] = sample (g, n, l);
         end
