@@ -518,6 +518,7 @@ layout.
    mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        7.4
    mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        21.0
    mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        11.4
+   mtn_covariance N=16     377,416      56,686    56%     +115.3     0.0     +4.6      0     0     0     0        pass        14.1
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
@@ -527,7 +528,9 @@ mtn_whiten, the whitening array of interference-rejection combining, was
 laid out from the RTL at daf2c13 with three threads beside the unit and
 top-level tests, and its layout peaked at 12.9 GB. Its 256 complex MACs do
 not shrink with the antenna count, so it has about as many cells at 16
-antennas as at 64. The covariance factor unit has not been laid out.
+antennas as at 64. The row of mtn_covariance, the covariance factor unit,
+was laid out from the RTL at 480c73d with two threads beside a CI run, and
+peaked at 6.4 GB.
 
 Every row was laid out by ``make pnr-<unit>`` with three threads, two
 layouts at a time beside equivalence runs and unit tests, on a machine of
