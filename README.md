@@ -204,6 +204,8 @@ runs every top-level test named in the table.
 | Whole-block netlist of `make synth` proved equal to the RTL, unit by unit | the top and every unit | 10 of 13 modules at 2a09c8b (the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper, Gram array, and the filter application from reset), 2,292,228 of 4,418,716 cells | `make equiv` | 2a09c8b |
 | Uplink test through every uplink unit on the whole-block netlist with cell models, from unknown values, control outputs known after reset | bit exact, known | gls_uplink bit exact (2 jobs), control outputs known on all 2,492 cycles after reset, netlist of 2a09c8b, 56 s and 10.6 GB | `make gls` | 2a09c8b |
 
+The RTL after the release passes the estimates of a plain job through one register of the whitening array. In the CI run of 682f980 the plain tests of the table measure, for example, 185,240 job cycles and a filter-ready maximum of 925 cycles in use case 1, two cycles more than release 1.0, and the same RE latencies.
+
 The figures of interference-rejection combining are listed below with the same memory model. The targets are those of the Matane-MIMO Interface, section 11.7, and its agreement table of section 11.1. The top-level figures were measured at a385f73, whose RTL is that of the later commits named with the unit figures.
 
 | Figure | Target | Measured | Make target | Commit |
