@@ -70,7 +70,7 @@ while IFS=$'\t' read -r id unit class file line old new test; do
     printf '%s\tkilled\n' "$id" >> "$out/results.tsv"
     killed=$((killed + 1))
   fi
-  rm -rf "$copy/rtl" "$copy/dv"
+  rm -rf "$copy/rtl" "$copy/dv" "$copy/formal"
 done < "$table"
 
 echo "mutants: $killed killed, $survived survived, $broken not run"
