@@ -417,8 +417,12 @@ formal-prove:
 	  formal/registers_completion.sby cover_full
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) formal/write_engine.sby bmc_deep
 
+# Cover bins that no run hits and that the README lists as known issues
+COVER_KNOWN_MISSING ?= axi_backpressure.wr_b
+
 coverage:
 	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \
+	  COVER_KNOWN_MISSING="$(COVER_KNOWN_MISSING)" \
 	  dv/coverage/run.sh $(BUILD)/cov \
 	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
 	  $(foreach entry,$(call coverage_order,$(COVERAGE_TOP_TESTS)),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))

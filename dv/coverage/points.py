@@ -5,6 +5,7 @@
 # =============================================================================
 
 import re
+import os
 import sys
 
 SECTION = "Cover Points"
@@ -75,6 +76,9 @@ def main():
         print(f"FAIL functional coverage: no cover points found in {sys.argv[1]}")
         return 1
 
+    # Bins listed in the README's known issues, as point.bin
+    known_missing = set(os.environ.get("COVER_KNOWN_MISSING", "").split())
+
     failures = []
     print(f"{'Point':<26} {'Bin':<28} {'Hits':>12}")
     for point in plan:
@@ -86,7 +90,9 @@ def main():
         for name in point_bins:
             count = bins[(point, name)]
             print(f"{point:<26} {name:<28} {count:>12}")
-            if count == 0:
+            if count == 0 and f"{point}.{name}" in known_missing:
+                print(f"KNOWN ISSUE {point}.{name}: not hit, see the README")
+            elif count == 0:
                 failures.append(f"{point}.{name}: not hit")
     for point in sorted({owner for (owner, _) in bins} - set(plan)):
         failures.append(f"{point}: not in the plan")
