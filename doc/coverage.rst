@@ -133,8 +133,22 @@ top-level runs 51. The top-level runs used 4,175 s of simulation CPU time
 in total, and the longest (use_case_2) 424 s, so on eight free cores the
 top-level runs take about 9 minutes when the whole-slot tests start first.
 
+The CI run of 682f980, which adds the covariance factor unit, the
+whitening array and the top-level tests of interference-rejection
+combining, measured 5,823 of 5,914 lines (98.5%) and 8,433 of 9,003
+branches (93.7%). The covariance unit's lanes hold most of the new branch
+points (5,531 of 5,952, 93%, because every bit of their split products is
+a branch point of the tool). irc_neumann, which fails its filter-ready
+bound, is left out of that run.
+
 5. Cover Point Results
 ======================
+
+At 682f980 the plan has 32 points with 155 bins, the 8 points of
+interference-rejection combining among them. Every IRC bin is hit. The bin
+axi_backpressure.wr_b was not hit by any run, and ``make coverage`` passes
+over it only because it is listed in COVER_KNOWN_MISSING, as a known issue
+of the README. The counts below are those of the earlier run.
 
 The hit counts below come from the same run, with the hits of
 uplink_modes (seed 1) added. That test was written after the run, because
