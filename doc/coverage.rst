@@ -137,9 +137,8 @@ The CI run of 682f980, which adds the covariance factor unit, the
 whitening array and the top-level tests of interference-rejection
 combining, measured 5,823 of 5,914 lines (98.5%) and 8,433 of 9,003
 branches (93.7%). The covariance unit's lanes hold most of the new branch
-points (5,531 of 5,952, 93%, because every bit of their split products is
-a branch point of the tool). irc_neumann, which fails its filter-ready
-bound, is left out of that run.
+points, of which 5,531 of 5,952 (93%) were taken. irc_neumann, which fails
+its filter-ready bound, is left out of that run.
 
 5. Cover Point Results
 ======================
