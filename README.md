@@ -310,6 +310,7 @@ check, with its reason. None of them fails `make ci`.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
 - The L^-1 buffer ownership is proved at 16 antennas only, and the whitening array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
 - A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
+- Mutant 22 (the reset value of the former's drain_sel_q), which unit-former killed in release 1.0, survives that test after the IRC changes of the former and its testbench. The cause was not analysed, and the row is listed in dv/mutants/open.tsv.
 - Mutant 39 (the reset value of the covariance unit's pivot_valid_q) survives its test and has no finished proof. It cannot reach a port, because pivot_valid_q is read only while state_q is in SeqRun and the same reset puts state_q in SeqIdle, but an equivalence proof needs the state after reset (dv/mutants/open.tsv).
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
