@@ -15,20 +15,22 @@ through an APB4 register file.
 
 ## Release
 
-This is release 1.0 of Matane-MIMO, and the VERSION register reads
-0x00010000. It contains every feature of the first release of the
+Release 1.0 of Matane-MIMO is commit bbd50bc, tagged v1.0, and its VERSION
+register reads 0x00010000. It contains every feature of the first release of the
 requirements, as listed under Features: uplink detection and downlink
 precoding at every N, M, group size, modulation and inverse mode, the
 latency and throughput bounds, the registers, the job queue with its
 deadlines, abort, flush and drain, and the sign-off runs of synthesis,
 layout, equivalence and gate-level simulation with the figures and misses
 given below. Interference-rejection combining and the other later work of
-the requirements are not part of it. The release is tagged v1.0.
+the requirements are not part of it.
 
 Since the release, interference-rejection combining (IRC) has been added
 as the first item of the later work, with its own specification, reference
-model paths and tests. Its sign-off runs of synthesis, layout, equivalence
-and gate-level simulation are not yet done, and VERSION still reads 1.0.
+model paths and tests. Its two new units are laid out at 16 antennas, but
+the whole-block synthesis, the layouts of the units it changed, the
+equivalence proofs and the gate-level run are not yet done, and VERSION
+still reads 1.0.
 
 ## Block diagram
 
