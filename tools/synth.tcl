@@ -93,6 +93,7 @@ set_design_rules -same_polarity
 set units {
   mtn_registers mtn_scheduler mtn_dma mtn_gram mtn_hbuf mtn_monitor
   mtn_neumann mtn_cholesky mtn_former mtn_apply mtn_demapper mtn_normalizer
+  mtn_covariance mtn_whiten
 }
 if {$top eq "mtn_mimo"} {
   set_keep_hierarchy -in_place {*}$units
