@@ -280,7 +280,7 @@ TOP_TESTS += uplink_modes
 TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error irc_desc_errors \
              irc_abort irc_retry_gating irc_spans irc_n16 irc_m1 irc_auto irc_mixed:1 irc_mixed:2 \
-             irc_modes
+             irc_modes gls_irc
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
@@ -568,7 +568,7 @@ equiv: $(EQUIV_MODULES)/split.done
 # that the RTL top level cannot connect.
 GLS_NETLIST ?= $(BUILD)/syn/mtn_mimo.v
 GLS_UNITS   ?=
-GLS_TESTS   ?= gls_uplink
+GLS_TESTS   ?= gls_uplink gls_irc
 GLS_DIR     := $(BUILD)/gls
 GLS_FILES    = $(if $(strip $(GLS_UNITS)),$(foreach unit,$(GLS_UNITS),$(PNR_DIR)/$(unit)/flow/results/asap7/$(unit)/base/6_final.v),$(GLS_NETLIST))
 

@@ -596,6 +596,7 @@ task automatic run_test(string name);
   case (name)
     "smoke":                  test_smoke();
     "gls_uplink":             test_gls_uplink();
+    "gls_irc":                test_gls_irc();
     "use_case_1":             test_use_case_1();
     "random":                 test_random();
     "es_half":                test_es_half();

@@ -372,6 +372,19 @@ task automatic test_irc_retry();
   run_retry_job(twice, 2);
 endtask
 
+// The gate-level IRC job: two spans of two groups at 16 antennas, the second
+// factored again after its first pivot check fails.
+task automatic test_gls_irc();
+  mtn_job job = irc_job("gls_irc", INV_CHOLESKY, Ant16, 2, 6, ModQpsk, 1, 24, 2);
+
+  watchdog_limit = 100_000;
+  job.cov_kind   = CovOneRetry;
+  prepare(job);
+  setup_block();
+  run_retry_job(job, 1);
+  expect_all_whitened(job);
+endtask
+
 // Groups of a failed span run as plain MMSE: their records and reports up
 // to byte 47 equal those of the plain twin byte for byte.
 task automatic test_irc_fail();
