@@ -10,6 +10,7 @@ import sys
 from pathlib import Path
 
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.M)
+BIND = re.compile(r"^\s*bind\s+([A-Za-z_][A-Za-z0-9_$]*)", re.M)
 
 
 def expand(list_file, out):
@@ -27,6 +28,10 @@ def expand(list_file, out):
 
 def rtl_modules(path):
     return set(MODULE.findall(Path(path).read_text()))
+
+
+def bind_targets(path):
+    return set(BIND.findall(Path(path).read_text()))
 
 
 # Line by line, because the whole-block netlist is far too large to read at once
@@ -64,6 +69,14 @@ def main():
     # packages stay, because the testbench imports the packages and a unit
     # netlist names no submodule.
     kept = [entry for entry in entries if not (sources.get(entry, set()) & replaced)]
+
+    # Checkers bound into a replaced module read its internal signals, which
+    # the netlist no longer has, so their bind files go as well
+    binds = {entry: bind_targets(entry) for entry in kept if entry.endswith(".sv")}
+    for entry, targets in binds.items():
+        if targets & replaced:
+            print(f"{entry}: bound into {', '.join(sorted(targets & replaced))}, left out")
+    kept = [entry for entry in kept if not (binds.get(entry, set()) & replaced)]
 
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
