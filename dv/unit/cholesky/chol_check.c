@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "../../model/mtn_lut.h"
+#include "../common/unit_check.h"
 
 #define DIM 16
 
@@ -29,25 +30,6 @@ static int64_t shift_round(int64_t x, int s)
     return x;
   }
   return x * ((int64_t)1 << -s);
-}
-
-static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
-{
-  return (x < lo) ? lo : ((x > hi) ? hi : x);
-}
-
-static int64_t sat18(int64_t x)
-{
-  return clamp64(x, -131072, 131071);
-}
-
-static int msb64(int64_t x)
-{
-  int p = 0;
-  while (p < 62 && (x >> (p + 1)) != 0) {
-    p++;
-  }
-  return p;
 }
 
 /* =============================================================================
@@ -229,21 +211,6 @@ double chol_forward_error(const int *a_re, const int *a_im, int m, int load_step
 /* =============================================================================
  * Matrix generator
  * ============================================================================= */
-
-static uint64_t rng_state;
-
-static double uniform(void)
-{
-  rng_state ^= rng_state << 13;
-  rng_state ^= rng_state >> 7;
-  rng_state ^= rng_state << 17;
-  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static double gauss(void)
-{
-  return sqrt(-2.0 * log(uniform())) * cos(6.283185307179586 * uniform());
-}
 
 int chol_rand(int bound)
 {

@@ -8,8 +8,8 @@
 #include <string.h>
 
 #include "../../model/mtn_lut.h"
+#include "../common/unit_check.h"
 
-#define MAXN      64
 #define LANES     16
 #define MAX_CASES 24
 
@@ -37,16 +37,6 @@ static int64_t rnd(int64_t x, int s)
   return x * ((int64_t)1 << -s);
 }
 
-static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
-{
-  return (x < lo) ? lo : ((x > hi) ? hi : x);
-}
-
-static int64_t sat18(int64_t x)
-{
-  return clamp64(x, -131072, 131071);
-}
-
 static int64_t sat24(int64_t x)
 {
   return clamp64(x, -8388608, 8388607);
@@ -55,15 +45,6 @@ static int64_t sat24(int64_t x)
 static int64_t sym18(int64_t x)
 {
   return clamp64(x, -131071, 131071);
-}
-
-static int msb64(int64_t x)
-{
-  int p = 0;
-  while (p < 62 && (x >> (p + 1)) != 0) {
-    p++;
-  }
-  return p;
 }
 
 /* =============================================================================
@@ -98,21 +79,6 @@ static int case_total;
  * Random numbers
  * ============================================================================= */
 
-static uint64_t rng_state;
-
-static double uniform(void)
-{
-  rng_state ^= rng_state << 13;
-  rng_state ^= rng_state >> 7;
-  rng_state ^= rng_state << 17;
-  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static double gauss(void)
-{
-  return sqrt(-2.0 * log(uniform())) * cos(6.283185307179586 * uniform());
-}
-
 static uint32_t random_word(void)
 {
   return (uint32_t)(uniform() * 4294967296.0);
@@ -134,8 +100,6 @@ void cov_seed(int seed)
 /* =============================================================================
  * Covariance generator
  * ============================================================================= */
-
-typedef double matrix_t[MAXN][MAXN];
 
 /* Gram-Schmidt of a Gaussian matrix, columns of U */
 static void random_unitary(int n, matrix_t ur, matrix_t ui)
@@ -182,39 +146,6 @@ static void compose(int n, const double *lambda, matrix_t rr, matrix_t ri)
       for (int k = 0; k < n; k++) {
         sr += lambda[k] * (ur[i][k] * ur[j][k] + ui[i][k] * ui[j][k]);
         si += lambda[k] * (ui[i][k] * ur[j][k] - ur[i][k] * ui[j][k]);
-      }
-      rr[i][j] = sr;
-      ri[i][j] = (i == j) ? 0.0 : si;
-    }
-  }
-}
-
-/* R = noise I + sum over interferers of power g g^H, each g of unit
- * entries, with the later interferers leaning on the first by corr */
-static void interference(int n, double noise, int count, double power_db_max, double corr,
-                         matrix_t rr, matrix_t ri)
-{
-  double gr[8][MAXN];
-  double gi[8][MAXN];
-  double power[8];
-  for (int k = 0; k < count; k++) {
-    power[k] = noise * pow(10.0, uniform() * power_db_max / 10.0);
-    for (int r = 0; r < n; r++) {
-      gr[k][r] = gauss() * 0.7071067811865476;
-      gi[k][r] = gauss() * 0.7071067811865476;
-      if (k > 0) {
-        gr[k][r] = corr * gr[0][r] + sqrt(1.0 - corr * corr) * gr[k][r];
-        gi[k][r] = corr * gi[0][r] + sqrt(1.0 - corr * corr) * gi[k][r];
-      }
-    }
-  }
-  for (int i = 0; i < n; i++) {
-    for (int j = 0; j < n; j++) {
-      double sr = (i == j) ? noise : 0.0;
-      double si = 0.0;
-      for (int k = 0; k < count; k++) {
-        sr += power[k] * (gr[k][i] * gr[k][j] + gi[k][i] * gi[k][j]);
-        si += power[k] * (gi[k][i] * gr[k][j] - gr[k][i] * gi[k][j]);
       }
       rr[i][j] = sr;
       ri[i][j] = (i == j) ? 0.0 : si;
@@ -279,11 +210,6 @@ static void unpack(const cov_case_t *c, int64_t (*re)[MAXN], int64_t (*im)[MAXN]
 /* =============================================================================
  * Bit-true factor
  * ============================================================================= */
-
-typedef struct {
-  int64_t re;
-  int64_t im;
-} cint_t;
 
 /* Inverse-square-root path of the Cholesky array, pivot S > 2^20 */
 static int64_t inverse_root(int64_t s, int *shift)

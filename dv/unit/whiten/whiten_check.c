@@ -7,7 +7,8 @@
 #include <stdint.h>
 #include <string.h>
 
-#define MAXN       64
+#include "../common/unit_check.h"
+
 #define LANES      16
 #define MAX_SPANS  48
 #define MAX_GROUPS 96
@@ -34,11 +35,6 @@ extern "C" {
  * Fixed-point helpers
  * ============================================================================= */
 
-typedef struct {
-  int64_t re;
-  int64_t im;
-} cint_t;
-
 /* rnd of the doc, for |x| < 2^41 and any shift */
 static int64_t rnd(int64_t x, int s)
 {
@@ -55,11 +51,6 @@ static int64_t rnd(int64_t x, int s)
     return (x > 0) ? INT64_C(1) << 40 : -(INT64_C(1) << 40);
   }
   return x * ((int64_t)1 << -s);
-}
-
-static int64_t clamp64(int64_t x, int64_t lo, int64_t hi)
-{
-  return (x < lo) ? lo : ((x > hi) ? hi : x);
 }
 
 static int64_t clamp16(int64_t x)
@@ -126,21 +117,6 @@ static int group_total;
  * Random numbers
  * ============================================================================= */
 
-static uint64_t rng_state;
-
-static double uniform(void)
-{
-  rng_state ^= rng_state << 13;
-  rng_state ^= rng_state >> 7;
-  rng_state ^= rng_state << 17;
-  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static double gauss(void)
-{
-  return sqrt(-2.0 * log(uniform())) * cos(6.283185307179586 * uniform());
-}
-
 int wh_rand(int bound)
 {
   return (int)(uniform() * bound);
@@ -163,40 +139,6 @@ void wh_clear(void)
 /* =============================================================================
  * L^-1 generator
  * ============================================================================= */
-
-typedef double matrix_t[MAXN][MAXN];
-
-/* R = noise I + interferers, the later ones leaning on the first by corr */
-static void covariance(int n, double noise, int count, double power_db, double corr, matrix_t rr,
-                       matrix_t ri)
-{
-  double gr[8][MAXN];
-  double gi[8][MAXN];
-  double power[8];
-  for (int k = 0; k < count; k++) {
-    power[k] = noise * pow(10.0, uniform() * power_db / 10.0);
-    for (int r = 0; r < n; r++) {
-      gr[k][r] = gauss() * 0.7071067811865476;
-      gi[k][r] = gauss() * 0.7071067811865476;
-      if (k > 0) {
-        gr[k][r] = corr * gr[0][r] + sqrt(1.0 - corr * corr) * gr[k][r];
-        gi[k][r] = corr * gi[0][r] + sqrt(1.0 - corr * corr) * gi[k][r];
-      }
-    }
-  }
-  for (int i = 0; i < n; i++) {
-    for (int j = 0; j < n; j++) {
-      double sr = (i == j) ? noise : 0.0;
-      double si = 0.0;
-      for (int k = 0; k < count; k++) {
-        sr += power[k] * (gr[k][i] * gr[k][j] + gi[k][i] * gi[k][j]);
-        si += power[k] * (gi[k][i] * gr[k][j] - gr[k][i] * gi[k][j]);
-      }
-      rr[i][j] = sr;
-      ri[i][j] = si;
-    }
-  }
-}
 
 /* L^-1 of R in double, then words with the largest part in [2^16, 2^17 - 1]
  * as the covariance factor unit delivers them */
@@ -275,11 +217,11 @@ int wh_add_span(int n, int kind, int retries)
   sp->noise = noise;
   switch (kind) {
   case SPAN_WELL:
-    covariance(n, noise, 1 + (int)(uniform() * 3), 20.0, 0.0, rr, ri);
+    interference(n, noise, 1 + (int)(uniform() * 3), 20.0, 0.0, rr, ri);
     factor_words(sp, rr, ri);
     break;
   case SPAN_BAD:
-    covariance(n, noise, 2 + (int)(uniform() * 6), 30.0, 0.5 + 0.4 * uniform(), rr, ri);
+    interference(n, noise, 2 + (int)(uniform() * 6), 30.0, 0.5 + 0.4 * uniform(), rr, ri);
     factor_words(sp, rr, ri);
     break;
   case SPAN_FULL:
