@@ -73,10 +73,10 @@ conditioning monitor, the Neumann unit, the normalizer and the downlink
 filter application, before and after the second round of changes. The run
 at 9faea0e holds the timing changes of the third round (section 5), the
 split Neumann unit and the smaller monitor output FIFO. The run at e50cf1d
-holds the RTL of this release, with every RAM built from 64-word register
-files (section 4), and is the first to keep each unit as a module of its
+builds every RAM from 64-word register files (section 4), and is the first to keep each unit as a module of its
 own, which the equivalence check of section 8 and the gate-level run of
-section 9 take unit by unit. The runs before it are flat.
+section 9 take unit by unit. The runs before it are flat. The run at
+39a7729 adds the two units of interference-rejection combining.
 
 .. table:: mtn_mimo at 2,083 ps by run
 
@@ -91,9 +91,36 @@ section 9 take unit by unit. The runs before it are flat.
    9faea0e 4,402,841 615,720   609,546      1 ps    30 minutes, 14.9 GB
    e50cf1d 4,403,869 619,192   621,816      -24 ps  19 minutes, 22.8 GB
    2a09c8b 4,418,716 619,280   623,358      61 ps   8 minutes, 16.9 GB
+   39a7729 6,753,755 942,689   976,272      38 ps   15 minutes, 24.0 GB
    ======= ========= ========= ============ ======= =====================
 
-The run at 2a09c8b holds the RTL of this release. Every APB access
+The run at 39a7729 adds interference-rejection combining, with the
+covariance factor unit and the whitening array kept as modules of their
+own like the other units. It ran alone on the machine with four threads
+and meets the clock with 38 ps to spare by the estimate of the layout. Its
+peak memory of 24.0 GB is the whole memory of the machine. The first
+attempt, at 4d2d141 with eight threads and the two new units flattened
+into the top, was stopped by the operating system at 24.4 GB after seven
+minutes, so ``make synth`` now builds on four threads. A larger block will
+not fit this machine. The worst paths of the run at 39a7729 are listed
+below.
+
+.. table:: Worst paths at 39a7729
+
+   ================ ======== ==========================================================
+   Kind             Slack    Path
+   ================ ======== ==========================================================
+   Register         38 ps    u_whiten/u_cells.b_q to rq_q (multiply)
+   Register         40 ps    u_apply/u_filter_banks.coef_o to u_mac_array.real_imag_q
+                             (multiply)
+   Output           75 ps    u_dma/u_sample_engine.arvalid_port_q to rd0_arvalid_o
+   Input            175 ps   wr_wready_i to u_dma/u_write_engine.u_w_fifo.count_q
+   ================ ======== ==========================================================
+
+By that estimate every path of the block meets the clock, the split add of
+the covariance unit at 7db5c96 included, which no unit run had measured.
+
+The run at 2a09c8b holds the RTL of release 1.0. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
 with no logic after them, as does every other output of the block (section
 5). It ran alone on the machine and meets the clock with 61 ps to spare by
@@ -120,7 +147,7 @@ by four gates to the port. That register needs no reset, because
 template_sel_q, which is reset, masks it, so a register without reset is
 the intended mend. A further whole-block run to measure it did not fit the
 machine: a run with mtn_registers flattened into the top was stopped by
-the operating system at 23.5 GB. The APB wait state of this release
+the operating system at 23.5 GB. The APB wait state of release 1.0
 removed the path instead, because PRDATA now leaves a register of its own
 (section 1). The area is 12,270 um^2 above the flat run at
 9faea0e, which also differs in its register files. The share of each
@@ -605,7 +632,7 @@ former.
 
 Both units are laid out at this size (section 7.2). The Gram array is
 laid out at 8 layers as well (224,223 cells), because its full-size run
-at this release left global routing congested (section 7.4).
+at release 1.0 left global routing congested (section 7.4).
 
 Every RAM of a unit is built from fakeregfile_64x64. The 128-word register
 file was dropped, because the router left DRC violations at its pin edges
@@ -667,7 +694,7 @@ did not pass are listed below.
                                                          for lack of memory
    mtn_gram    global routing congested                  one, 38 minutes,
                                                          with the RTL of
-                                                         this release
+                                                         release 1.0
    =========== ========================================= ==================
 
 The hold misses of the first mtn_former run lie between the read data of
@@ -684,7 +711,7 @@ at 11.4 GB and the second during the resizing after placement at 7.4 GB,
 both by the operating system for lack of memory.
 
 The Gram array passed at full size at e50cf1d (644,009 cells, +23.3 ps at
-WC, 23.8 minutes). With the RTL of this release, whose queue reads its
+WC, 23.8 minutes). With the RTL of release 1.0, whose queue reads its
 head word again (section 4), its full-size run (527,915 cells in unit
 synthesis) stopped in global routing, where 3,259 nets had to cross an edge of the
 die beside the register files of u_a_queue that offers 2,824 tracks, and
@@ -879,9 +906,14 @@ the twelve units as a module with the ports of its RTL, so
 u_dut.u_apply.commit_valid_i, the one internal signal that tb_top reads, is
 a port of the netlist as well. Every register starts unknown.
 
-The test is gls_uplink (Matane-MIMO Verification, section 5.3), a Cholesky
-job and a Neumann job at 16 antennas and 2 layers queued back to back, so
-that every unit of the uplink path carries data. The written LLRs and group
+The tests are gls_uplink and gls_irc (Matane-MIMO Verification, section
+5.3). gls_uplink queues a Cholesky job and a Neumann job at 16 antennas and
+2 layers back to back, so that every unit of the uplink path carries data.
+gls_irc is an IRC job at 16 antennas and 2 layers in two spans of two
+groups, whose second span fails its first pivot check and is factored
+again, so that the covariance unit runs a retry and every group is
+whitened. It checks the report byte of each span and the retry and
+fallback counters as well. The written LLRs and group
 reports are compared bit for bit with the model as in the RTL runs. In
 every cycle after reset an assertion of the testbench requires the
 interrupt, PREADY, PSLVERR and every AXI valid and ready output to be
@@ -893,9 +925,12 @@ driver was stopped by that assertion in the first cycle after reset.
 The results are listed below. The first two runs took the netlist of
 e50cf1d on a shared machine, the first beside a whole-block synthesis and
 the second beside layouts and equivalence runs, which explains the spread
-of the wall time. The third took the netlist of this release, with the APB
+of the wall time. The third took the netlist of release 1.0, with the APB
 wait state and the register-file model that drives X where its views leave
-the output undefined, beside one layout and one equivalence proof.
+the output undefined, beside one layout and one equivalence proof. The
+last two took the netlist of 39a7729, with interference-rejection
+combining, and the testbench at b03a3ef, alone on the machine. Their peak
+memory is that of the whole ``make gls`` run.
 
 .. table:: Gate-level runs
 
@@ -910,6 +945,13 @@ the output undefined, beside one layout and one equivalence proof.
    gls_uplink,  make synth at      2 jobs bit exact, control    56 s      10.6 GB
    seed 1       2a09c8b, 4.4 M     outputs known on all 2,492
                 cells              cycles after reset
+   gls_uplink,  make synth at      2 jobs bit exact, control    50 s      14.3 GB
+   seed 1       39a7729, 6.8 M     outputs known on all 2,517
+                cells              cycles after reset
+   gls_irc,     the same           1 job bit exact, span 1      74 s      14.3 GB
+   seed 1                          retried once, control
+                                   outputs known on all 2,728
+                                   cycles after reset
    ============ ================== ============================ ========= ==========
 
 (1) Both processes of the simulator together, as proportional set size

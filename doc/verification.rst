@@ -652,6 +652,10 @@ covariance counters after each job (section 3).
                       downlink, IRC, IRC) of random N, M, S, T, K, first   both counters
                       subcarrier, mode, k, fallback, span length and
                       layout, random memory
+   gls_irc            Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
+                      of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
+                      the gate-level IRC test (Matane-MIMO Synthesis
+                      Results, section 9)
    ================== ==================================================== =========================================
 
 

@@ -156,7 +156,7 @@ equivalence checker and prints one line of figures per unit
 (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
 `make pnr-mtn_cholesky`. The filter application, the Neumann unit, the
 former, the Gram array, the covariance factor unit and the whitening array
-are laid out at the reduced sizes of PNR_PARAMS_<unit> in the Makefile. `make gls` runs the top-level test gls_uplink in
+are laid out at the reduced sizes of PNR_PARAMS_<unit> in the Makefile. `make gls` runs the top-level tests gls_uplink and gls_irc in
 the simulator on the whole-block netlist of `make synth` with the PDK's cell
 models, from unknown register values, or with GLS_UNITS set, on the routed
 netlists of those units with the rest in RTL. `make equiv` proves the
