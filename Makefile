@@ -274,7 +274,7 @@ TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:
              use_case_2 use_case_2_k3 use_case_2_matched \
              use_case_4 downlink_slot downlink_modes downlink_singular downlink_saturate \
              mixed_random:1 mixed_random:2 mixed_random:3 mixed_random:4
-TOP_TESTS += bus_errors_decerr gls_uplink
+TOP_TESTS += bus_errors_decerr gls_uplink write_resp_hold
 TOP_TESTS += uplink_modes
 
 TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
@@ -288,7 +288,8 @@ TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
 
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \
-                       deadline_running:2 auto_mixed:1 mixed_random:1 irc_spans irc_mixed:1
+                       deadline_running:2 auto_mixed:1 mixed_random:1 irc_spans irc_mixed:1 \
+                       write_resp_hold
 
 define top_loop
 for entry in $(1); do \
@@ -418,7 +419,7 @@ formal-prove:
 	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) formal/write_engine.sby bmc_deep
 
 # Cover bins that no run hits and that the README lists as known issues
-COVER_KNOWN_MISSING ?= axi_backpressure.wr_b
+COVER_KNOWN_MISSING ?=
 
 coverage:
 	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \

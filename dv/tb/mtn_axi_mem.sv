@@ -109,6 +109,7 @@ module mtn_axi_mem
   logic [1:0]      error_resp = AxiRespSlverr;
   int unsigned     random_state = 1;
   bit              ready_in_reset = 1'b0;
+  bit              responses_held = 1'b0;
 
   // Fixed latency, in order, never back-pressured
   function automatic void configure_fixed(int unsigned latency = 200);
@@ -138,6 +139,17 @@ module mtn_axi_mem
     u_rd0.ready_in_reset = held;
     u_rd1.ready_in_reset = held;
     ready_in_reset       = held;
+  endfunction
+
+  // No new B response while held. One already presented stays valid until
+  // its handshake, as AXI requires. The latency bound is left as it is, so
+  // a held response counts as late.
+  function automatic void hold_responses(bit held);
+    responses_held = held;
+  endfunction
+
+  function automatic void limit_outstanding(int unsigned bursts);
+    max_outstanding = bursts;
   endfunction
 
   function automatic void inject_read_error(int unsigned low, int unsigned high,
@@ -315,7 +327,7 @@ module mtn_axi_mem
 
       // Next response
       if (!(wr_bvalid_o && !wr_bready_i)) begin
-        index = chance(ready_percent) ? choose_response() : -1;
+        index = !responses_held && chance(ready_percent) ? choose_response() : -1;
         if (index >= 0) begin
           presented = response_queue[index].serial;
           wr_b_o.id   <= response_queue[index].id;

@@ -34,6 +34,7 @@ module mtn_tracker
   int unsigned write_bursts = 0;
   int unsigned write_beats = 0;
   int unsigned write_answers = 0;
+  int unsigned write_peak = 0;
   int unsigned commits = 0;
 
   function automatic void clear_counts();
@@ -44,6 +45,7 @@ module mtn_tracker
     write_bursts  = 0;
     write_beats   = 0;
     write_answers = 0;
+    write_peak    = 0;
     commits       = 0;
   endfunction
 
@@ -461,6 +463,7 @@ module mtn_tracker
       if (ports.wr_awvalid && ports.wr_awready) begin
         write_outstanding++;
         write_bursts++;
+        if (write_outstanding > write_peak) write_peak = write_outstanding;
         write_open.push_back('{addr: ports.wr_aw.addr, len: ports.wr_aw.len, beat: 0});
       end
       if (ports.wr_wvalid && ports.wr_wready) begin

@@ -648,6 +648,7 @@ task automatic run_test(string name);
     "throughput":             test_throughput();
     "bus_errors_decerr":      test_bus_errors_decerr();
     "uplink_modes":           test_uplink_modes();
+    "write_resp_hold":        test_write_resp_hold();
     "irc_identity":           test_irc_identity();
     "irc_slot":               test_irc_slot();
     "irc_neumann":            test_irc_neumann();
