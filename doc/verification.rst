@@ -81,7 +81,9 @@ returns read bursts of different IDs in any order with their beats
 interleaved, answers write bursts of different IDs in any order, and keeps
 the order of bursts of one ID. It also drops ARREADY, AWREADY, WREADY and
 every R and B valid at random, with a duty that the test draws between 40%
-and 95%. In both modes each port accepts up to 64 outstanding bursts.
+and 95%. In both modes each port accepts up to 64 outstanding bursts. A
+test can also hold back every B response for as long as it needs, and raise
+the number of outstanding bursts that the write port accepts.
 
 Error responses (SLVERR) are injected on every read or write burst that
 touches a chosen address range. A write burst that is answered with an
@@ -355,6 +357,11 @@ The detection and register tests are listed below.
                                                                           ERROR_COUNT, then a good job
    bus_errors_decerr DECERR on the descriptor, on one sample beat, on one as bus_errors, and as desc_errors for
                      estimate row and on one LLR write                    the descriptor
+   write_resp_hold   B held while a job of N 64, M 8, T 4, K 240 writes,  64 bursts awaiting B at the peak, no AW
+                     with the memory open to 128 bursts, until 64 bursts  then, no record, BUSY and no error IRQ
+                     await B and 4,000 cycles more. Then B held 4,000     while held, record after the last B,
+                     cycles past the last W beat of a job of N 32, M 5    queued descriptor not read before it, one
+                     with a job queued behind it                          B per burst, ERROR_COUNT 0
    reset_mid_traffic reset of block and memory while LLRs are written,    reset values, fresh job passes, no open
                      then QUIESCE with a job queued and a reset of the    burst at QUIESCED, queued job not
                      block alone                                          started
@@ -1152,8 +1159,8 @@ line. The commands of the simulator are kept in tools/.
    make test-top-verilator            smoke, random (1, 2), desc_errors, random_init,
                                       abort_random (1), deadline_queued (1),
                                       deadline_running (2), auto_mixed (1),
-                                      mixed_random (1), irc_spans and irc_mixed (1)
-                                      in Verilator
+                                      mixed_random (1), irc_spans, irc_mixed (1)
+                                      and write_resp_hold in Verilator
    make test-units, unit-NAME         unit testbenches in Verilator
    make test-units-sim, unit-sim-NAME unit testbenches in the simulator
    make test-model, test-accuracy     reference model tests
