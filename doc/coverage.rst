@@ -145,9 +145,11 @@ its filter-ready bound, is left out of that run.
 
 At 682f980 the plan has 32 points with 155 bins, the 8 points of
 interference-rejection combining among them. Every IRC bin is hit. The bin
-axi_backpressure.wr_b was not hit by any run, and ``make coverage`` passes
-over it only because it is listed in COVER_KNOWN_MISSING, as a known issue
-of the README. The counts below are those of the earlier run.
+axi_backpressure.wr_b was not hit by any run of 682f980, which passed over
+it through COVER_KNOWN_MISSING. The directed test write_resp_hold was
+added after that run to hold B responses past the latency bound, and hit
+the bin 9,159 times when run alone through dv/coverage/run.sh. The counts
+below are those of the earlier run.
 
 The hit counts below come from the same run, with the hits of
 uplink_modes (seed 1) added. That test was written after the run, because
