@@ -655,10 +655,16 @@ covariance counters after each job (section 3).
                       of 1 to 3: matched filter, Neumann, Cholesky and     whitened
                       auto at N of 16, 32 and 64, k = 3 at N 32 and both k
                       at N 64, fallback in every other job, a = 2.0
-   irc_mixed          five jobs queued back to back (IRC, plain uplink,    the inverse-mode rule, IRC jobs whitened,
-                      downlink, IRC, IRC) of random N, M, S, T, K, first   both counters
-                      subcarrier, mode, k, fallback, span length and
-                      layout, random memory
+   irc_mixed          five jobs queued back to back, one IRC, one plain    the inverse-mode rule, byte 48 and flags
+                      uplink and one downlink job and two more in an order 6 and 7 as the covariance kind gives
+                      drawn per seed, of random N, M, S, T, K, first       them, JOB_COUNT, ERROR_COUNT, the
+                      subcarrier, mode, k, fallback and layout, random     retry, failure, fallback and deadline
+                      memory. An IRC job has 1, 2 or 4 interferers at 5    counters and both covariance counters
+                      to 20 dB INR, a covariance estimated, true, N0 I or  after each record
+                      built for one retry, two retries or failure, and
+                      spans of 1 to its group count, and one in four has
+                      6 to 17 groups at T 1. A plain uplink job has such
+                      interference or none
    gls_irc            Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
                       of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
                       the gate-level IRC test (Matane-MIMO Synthesis

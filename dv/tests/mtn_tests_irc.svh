@@ -904,33 +904,177 @@ typedef enum {
   MixedDownlink
 } mixed_kind_e;
 
+localparam int unsigned MixedJobs = 5;
+
+// INR of the interferers, the range of the model's IRC figures
+localparam int MixedInrLow = 500;
+localparam int MixedInrHigh = 2000;
+
+// One job of each kind, two more drawn with IRC twice as likely, shuffled
+function automatic void draw_mixed_order(output mixed_kind_e kinds[MixedJobs]);
+  kinds[0] = MixedIrc;
+  kinds[1] = MixedPlain;
+  kinds[2] = MixedDownlink;
+  for (int unsigned j = 3; j < MixedJobs; j++)
+  kinds[j] = rng_range(0, 3) < 2 ? MixedIrc : mixed_kind_e'(rng_range(MixedPlain, MixedDownlink));
+  for (int unsigned j = MixedJobs - 1; j > 0; j--) begin
+    int unsigned other = rng_range(0, j);
+    mixed_kind_e kept = kinds[j];
+    kinds[j]     = kinds[other];
+    kinds[other] = kept;
+  end
+endfunction
+
+// Uplink interference of 1, 2 or 4 interferers, or none for a plain job
+function automatic void draw_interference(mtn_job job);
+  job.interferers  = job.irc_enable || rng_range(0, 1) ? 1 << rng_range(0, 2) : 0;
+  job.inr_centi_db = rng_range(MixedInrLow, MixedInrHigh);
+endfunction
+
+// Counter increments of an OK job by the model, the covariance counters
+// aside, which the scoreboard keeps
+function automatic counters_t model_counts(mtn_job job);
+  counters_t   counts = '{default: 0};
+  int          groups;
+  int          retries;
+  int          failures;
+  int          flags;
+  int unsigned words[16];
+
+  void'(mtn_scenario_summary(job.handle, groups, retries, failures, flags));
+  counts.jobs     = 1;
+  counts.retries  = retries;
+  counts.failures = failures;
+  for (int unsigned g = 0; g < job.group_count(); g++)
+  if (mtn_scenario_group_report(job.handle, g, words) == 0)
+    counts.fallbacks += words[0] >> (8 * ReportFlagsByte + ReportFallbackBit) & 1;
+  else tb_error($sformatf("%s: the model has no report of group %0d", job.describe(), g));
+  return counts;
+endfunction
+
+function automatic counters_t add_counts(counters_t total, counters_t counts);
+  total.jobs += counts.jobs;
+  total.errors += counts.errors;
+  total.retries += counts.retries;
+  total.failures += counts.failures;
+  total.fallbacks += counts.fallbacks;
+  total.deadline_misses += counts.deadline_misses;
+  return total;
+endfunction
+
+// Every counter against what the popped jobs owe it. A record written
+// during the reads would count in some of them and not in others, so the
+// check is left to the next record unless COMPLETION_COUNT reads zero on
+// both sides.
+task automatic expect_queue_counters(mtn_job job, counters_t owed, output bit settled);
+  logic [31:0] records_before;
+  logic [31:0] records_after;
+  logic [31:0] cov_retries;
+  logic [31:0] cov_fallbacks;
+  counters_t   seen;
+
+  u_apb.read(RegCompletionCount, records_before);
+  read_counters(seen);
+  u_apb.read(RegCovRetryCount, cov_retries);
+  u_apb.read(RegCovFallbackCount, cov_fallbacks);
+  u_apb.read(RegCompletionCount, records_after);
+  settled = records_before == 0 && records_after == 0;
+  if (!settled) return;
+
+  expect_value(job, "JOB_COUNT", owed.jobs, seen.jobs);
+  expect_value(job, "ERROR_COUNT", owed.errors, seen.errors);
+  expect_value(job, "RETRY_COUNT", owed.retries, seen.retries);
+  expect_value(job, "FAILURE_COUNT", owed.failures, seen.failures);
+  expect_value(job, "FALLBACK_COUNT", owed.fallbacks, seen.fallbacks);
+  expect_value(job, "DEADLINE_MISS_COUNT", owed.deadline_misses, seen.deadline_misses);
+  expect_value(job, "COV_RETRY_COUNT",
+               scoreboard.cov_retry_base + scoreboard.cov_retries_expected, cov_retries);
+  expect_value(job, "COV_FALLBACK_COUNT",
+               scoreboard.cov_fallback_base + scoreboard.cov_fallbacks_expected, cov_fallbacks);
+endtask
+
+// Byte 48 and flags 6 and 7 by the covariance kind. The odd spans of the
+// retry and failure kinds take the attempts they were built for, and every
+// other span is whitened. The scoreboard has compared each byte with the
+// model already, so a mismatch here means the kind missed its case.
+function automatic void expect_cov_kind(mtn_job job);
+  int flags = scoreboard.flags_of(job.tag);
+  bit retried = 1'b0;
+  bit failed = 1'b0;
+
+  void'(irc_report_counts(job));
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    byte unsigned irc = report_irc(job, g);
+    bit           aimed = job.span_of_group(g) % 2 == 1;
+    bit           hit;
+
+    case (aimed ? job.cov_kind : CovEstimated)
+      CovOneRetry:   hit = irc == (8'h1 | 1 << ReportIrcRetryLo);
+      CovTwoRetries: hit = irc == (8'h1 | 2 << ReportIrcRetryLo);
+      CovFails:      hit = irc == (1 << ReportIrcFailed | CovMaxRetries << ReportIrcRetryLo);
+      default:       hit = irc[ReportIrcWhitened] && !irc[ReportIrcFailed];
+    endcase
+    if (!hit)
+      tb_error($sformatf(
+               "%s: covariance kind %0d, group %0d of span %0d byte 48 0x%02x",
+               job.describe(),
+               job.cov_kind,
+               g,
+               job.span_of_group(g),
+               irc
+               ));
+    retried |= irc[ReportIrcRetryLo+:2] != 0;
+    failed |= irc[ReportIrcFailed];
+  end
+
+  if (flags < 0 || flags[FlagCovRetry] != retried || flags[FlagCovFailed] != failed)
+    tb_error($sformatf(
+             "%s: record flags 0x%03x, byte 48 shows spans retried %0d and failed %0d",
+             job.describe(),
+             flags,
+             retried,
+             failed
+             ));
+endfunction
+
 task automatic test_irc_mixed();
-  mixed_kind_e kinds[5] = '{MixedIrc, MixedPlain, MixedDownlink, MixedIrc, MixedIrc};
-  mtn_job      jobs [$];
+  mixed_kind_e kinds[MixedJobs];
+  mtn_job      jobs[$];
+  counters_t   owed;
+  int unsigned settled_checks = 0;
 
   watchdog_limit = 1_500_000;
   u_mem.configure_random(seed, 20, rng_range(100, 500), rng_range(40, 95));
   setup_block();
+  draw_mixed_order(kinds);
 
   foreach (kinds[j]) begin
     int unsigned code = rng_range(Ant16, Ant64);
     int unsigned layers = rng_range(1, (16 << code) / 4 < MaxLayers ? (16 << code) / 4 : MaxLayers);
     int unsigned size = rng_range(MinGroupSize, MaxGroupSize);
     int unsigned mode = rng_range(INV_MATCHED, INV_AUTO);
-    int unsigned count = size * rng_range(1, 4) + rng_range(1, size);
     string       name = $sformatf("irc_mixed%0d", j);
     mtn_job      job;
+
+    // Spans up to MaxSpanGroups need as many groups, so one IRC job in four
+    // is long. One symbol keeps its run time near that of the short ones.
+    bit          long_job = kinds[j] == MixedIrc && rng_range(0, 3) == 0;
+    int unsigned groups = long_job ? rng_range(6, MaxSpanGroups + 1) : rng_range(2, 5);
+    int unsigned count = size * (groups - 1) + rng_range(1, size);
 
     case (kinds[j])
       MixedDownlink: job = downlink_job(name, mode, code, layers, size, rng_range(1, 3), count);
       MixedPlain:
       job = mode_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count);
       default:
-      job = irc_job(name, mode, code, layers, size, ModQpsk, rng_range(1, 3), count,
-                    rng_range(1, MaxSpanGroups));
+      job = irc_job(name, mode, code, layers, size, ModQpsk, long_job ? 1 : rng_range(1, 3), count,
+                    rng_range(1, groups < MaxSpanGroups ? groups : MaxSpanGroups));
     endcase
-    if (!job.downlink)
+    if (!job.downlink) begin
       foreach (job.modulation[m]) job.modulation[m] = rng_range(ModQpsk, Mod256Qam);
+      draw_interference(job);
+    end
+    if (job.irc_enable) job.cov_kind = rng_range(CovEstimated, CovTwoRetries);
     job.first_subcarrier = rng_range(0, MaxSubcarriers - count);
     job.snr_centi_db     = rng_range(1000, 3500);
     job.reports_enabled  = kinds[j] == MixedIrc || rng_range(0, 4) != 0;
@@ -940,11 +1084,34 @@ task automatic test_irc_mixed();
     prepare(job, rng_range(0, 63), rng_range(0, 2));
     load_template(job);
     jobs.push_back(job);
+    if (!job.downlink)
+      tb_info($sformatf(
+              "%s: %0d interferers at %0d.%02d dB INR, covariance kind %0d",
+              job.describe(),
+              job.interferers,
+              job.inr_centi_db / 100,
+              job.inr_centi_db % 100,
+              job.cov_kind
+              ));
   end
 
+  // Counters from where they stand
+  read_counters(owed);
+  sync_cov_counters();
+
   foreach (jobs[j]) push_accepted(jobs[j]);
-  collect(jobs.size());
+  foreach (jobs[j]) begin
+    bit settled;
+
+    collect(1);
+    owed = add_counts(owed, model_counts(scoreboard.last_job));
+    expect_queue_counters(scoreboard.last_job, owed, settled);
+    settled_checks += settled;
+    if (!settled && j == jobs.size() - 1)
+      tb_error("the counters never settled after the last record");
+  end
+  tb_info($sformatf("counters checked after %0d of %0d records", settled_checks, jobs.size()));
+
   foreach (jobs[j]) if (jobs[j].report_base != 0) void'(check_group_modes(jobs[j]));
-  foreach (jobs[j]) if (jobs[j].irc_enable) expect_all_whitened(jobs[j]);
-  expect_cov_counters("after the mixed queue");
+  foreach (jobs[j]) if (jobs[j].irc_enable) expect_cov_kind(jobs[j]);
 endtask
