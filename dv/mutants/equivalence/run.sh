@@ -51,6 +51,7 @@ while IFS=$'\t' read -r id proof _; do
     perl -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$file" > "$out/$id/$file"
 
   # Proof, by eqy or, for a Yosys script, by identical netlists of both sides
+  # or by the comparison script beside it
   start=$SECONDS
   if [[ "$proof" == *.ys ]]; then
     # Each side runs in its own process and tree, because Yosys numbers its
@@ -63,6 +64,18 @@ while IFS=$'\t' read -r id proof _; do
       [ "$side" = gate ] && cp "$out/$id/$file" "$out/$id/$side/$file"
       (cd "$out/$id/$side" && yosys -q -s "$OLDPWD/$proof") > "$out/$id/$side.log" 2>&1 || status=1
     done
+    compare=${proof%.ys}.prove.ys
+    if [ -f "$compare" ]; then
+      if [ "$status" -eq 0 ] &&
+         (cd "$out/$id" && yosys -q -l prove.log -s "$OLDPWD/$compare") > "$out/$id/prove.out" 2>&1; then
+        echo "mutant $id: proved equivalent from reset ($((SECONDS - start)) s)"
+        passed=$((passed + 1))
+      else
+        echo "mutant $id: NOT PROVED (a side failed or a compared signal may differ, see $out/$id)"
+        failed=$((failed + 1))
+      fi
+      continue
+    fi
     if [ "$status" -eq 0 ] && [ -s "$out/$id/gold/netlist.il" ] &&
        cmp -s "$out/$id/gold/netlist.il" "$out/$id/gate/netlist.il"; then
       echo "mutant $id: proved equivalent, identical netlists ($((SECONDS - start)) s)"
