@@ -26,7 +26,7 @@ bmc_deep: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_dma_pkg.sv mtn_fifo.sv mtn_skid.sv mtn_ram_watch.sv mtn_write_engine.sv mtn_write_engine_formal.sv --top mtn_write_engine_formal
+read_slang --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_dma_pkg.sv mtn_fifo.sv mtn_ram_watch.sv mtn_write_engine.sv mtn_write_engine_formal.sv --top mtn_write_engine_formal
 
 # The RAM model's free address and data are undriven. They are made free
 # before prep, which would otherwise fold them to constants.
@@ -43,6 +43,5 @@ formal/mtn_ram_watch.sv
 rtl/pkg/mtn_pkg.sv
 rtl/dma/mtn_dma_pkg.sv
 rtl/common/mtn_fifo.sv
-rtl/common/mtn_skid.sv
 common/mtn_assert.svh rtl/common/mtn_assert.svh
 rtl/dma/mtn_write_engine.sv

@@ -52,7 +52,7 @@ module mtn_write_engine
   localparam int unsigned IdWidth = $clog2(WriteIds);
 
   // ===========================================================================
-  // Input skids and port choice
+  // Input queues and port choice
   // ===========================================================================
 
   // Both ports stay closed until the first edge after reset
@@ -78,9 +78,13 @@ module mtn_write_engine
   wr_beat_t rep_beat;
   logic     rep_ready;
 
-  mtn_skid #(
-      .Width(BeatWidth)
-  ) u_llr_skid (
+  // Two-entry register queues rather than skid buffers. Port data then only
+  // meets the early push enable, and the late burst decision selects between
+  // registers, so hold buffers on the port bits stay off the register paths.
+  mtn_fifo #(
+      .Width(BeatWidth),
+      .Depth(2)
+  ) u_llr_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
@@ -89,12 +93,14 @@ module mtn_write_engine
       .in_data_i  (llr_i),
       .out_valid_o(llr_valid),
       .out_ready_i(llr_ready),
-      .out_data_o (llr_beat)
+      .out_data_o (llr_beat),
+      .count_o    ()
   );
 
-  mtn_skid #(
-      .Width(BeatWidth)
-  ) u_rep_skid (
+  mtn_fifo #(
+      .Width(BeatWidth),
+      .Depth(2)
+  ) u_rep_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
@@ -103,7 +109,8 @@ module mtn_write_engine
       .in_data_i  (rep_i),
       .out_valid_o(rep_valid),
       .out_ready_i(rep_ready),
-      .out_data_o (rep_beat)
+      .out_data_o (rep_beat),
+      .count_o    ()
   );
 
   // Open burst
@@ -177,9 +184,9 @@ module mtn_write_engine
   assign close_ok = close_want && burst_ready;
   assign accept = beat_valid && stage_room && (joinable || !open_q.valid || close_ok) && !abort_i;
 
-  // An abort empties the skids and drops their beats. The clear that ends
+  // An abort empties the queues and drops their beats. The clear that ends
   // it drops a beat that entered in the last cycle of the abort, so no
-  // skid output is withdrawn without its handshake.
+  // queue output is withdrawn without its handshake.
   assign llr_ready = abort_i || clear_i || (accept && !take_rep);
   assign rep_ready = abort_i || clear_i || (accept && take_rep);
 

@@ -7,7 +7,6 @@ rtl/pkg/mtn_round_pkg.sv
 rtl/cholesky/mtn_chol_pkg.sv
 rtl/cholesky/mtn_chol_root.sv
 rtl/common/mtn_fifo.sv
-rtl/common/mtn_skid.sv
 rtl/common/mtn_ram_1r1w.sv
 -f rtl/covariance/covariance.f
 dv/unit/covariance/tb_covariance.sv
