@@ -44,12 +44,23 @@ module mtn_gram
   end
 
   logic [LayerCountWidth-1:0] layers;
-  logic [        EsWidth-1:0] es;
-  logic [     NoiseWidth-1:0] noise;
+  logic [        EsWidth-1:0] es_q;
+  logic [     NoiseWidth-1:0] noise_q;
 
   assign layers = job_ctx_i.tmpl.layers;
-  assign es     = job_ctx_i.tmpl.es;
-  assign noise  = job_ctx_i.tmpl.noise;
+
+  // The symbol energy and the noise level are first read by the scaling and
+  // the exponent search, at least a group of beats after the job starts, so
+  // they are registered here to keep the multiplies off the input port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      es_q    <= '0;
+      noise_q <= '0;
+    end else begin
+      es_q    <= job_ctx_i.tmpl.es;
+      noise_q <= job_ctx_i.tmpl.noise;
+    end
+  end
 
   // ===========================================================================
   // Input and H buffer write
@@ -313,7 +324,7 @@ module mtn_gram
   // bank under search does not change before the search has read it.
   logic        [   NoiseWidth-1:0]                exp_noise;
 
-  assign exp_noise = irc_q[done_bank_q].irc ? WhitenedNoise : noise;
+  assign exp_noise = irc_q[done_bank_q].irc ? WhitenedNoise : noise_q;
 
   // The exponent search keeps its full width, with no diagonal past MaxM
   for (genvar d = 0; d < Lanes; d++) begin : g_diag_view
@@ -331,7 +342,7 @@ module mtn_gram
       .valid_i     (pipe_q.done),
       .bank_i      (done_bank_q),
       .diag_i      (diag),
-      .es_i        (es),
+      .es_i        (es_q),
       .noise_i     (exp_noise),
       .valid_o     (exp_valid),
       .bank_o      (exp_bank),
@@ -495,8 +506,8 @@ module mtn_gram
       .valid_i(select_valid_q),
       .line_i (line_q),
       .meta_i (meta_q),
-      .es_i   (es),
-      .noise_i(noise),
+      .es_i   (es_q),
+      .noise_i(noise_q),
       .valid_o(norm_valid),
       .row_o  (norm_row),
       .ports_o(norm_ports)
