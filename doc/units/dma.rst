@@ -24,7 +24,7 @@ The unit has five submodules and a package of its own.
    mtn_estimate_walker   estimate bursts of group g, H-slot limit, span gating
    mtn_covariance_walker covariance bursts of span s in an IRC job
    mtn_read_engine       AR issue, 64 burst slots, reorder buffer, output FIFO
-   mtn_write_engine      input skids, burst forming, staging buffer, AW, W, B
+   mtn_write_engine      input queues, burst forming, staging buffer, AW, W, B
    mtn_dma               engine instances, master 1 priority, beat tags
    ===================== =====================================================
 
@@ -240,8 +240,9 @@ new attempt.
 5. Write Engine
 ===============
 
-LLR and report beats enter through their own skid buffers. An LLR beat is
-preferred. A report is taken when no LLR beat is waiting, when the open burst
+LLR and report beats enter through their own two-entry register queues, so
+the port bits reach only the registers behind the push enable, and the burst
+decision selects between registers. An LLR beat is preferred. A report is taken when no LLR beat is waiting, when the open burst
 is empty or sealed, or after the report has waited two cycles. Each taken
 beat is written into the 64-entry staging RAM (512 data bits and 64 strobe
 bits) and either joins the open burst or starts a new one.
@@ -272,7 +273,7 @@ since only their number is kept. With AW and W ready,
 a beat is seen on AW no more than 8 cycles after its handshake at
 wr_llr or wr_rep.
 
-write_idle_o is high when the skids, the open burst, the staging buffer and
+write_idle_o is high when the input queues, the open burst, the staging buffer and
 both queues are empty and every B has returned. write_error_o pulses one
 cycle after a B response that is not OKAY.
 
@@ -301,11 +302,11 @@ below.
                   holding one. An AR already in the AR register stays until
                   its handshake, and a burst in the AR skid entry is
                   dropped. R beats are taken as before.
-   write engine   the skids are emptied and their beats dropped, no burst is
-                  loaded into the AW stage, a burst in the AW skid entry is
-                  dropped, and the bursts whose AW is presented or taken
-                  are sent in full. Each beat loaded into the W register
-                  during the abort has WSTRB = 0.
+   write engine   the input queues are emptied and their beats dropped, no
+                  burst is loaded into the AW stage, a burst in the AW skid
+                  entry is dropped, and the bursts whose AW is presented or
+                  taken are sent in full. Each beat loaded into the W
+                  register during the abort has WSTRB = 0.
    ============== ===========================================================
 
 Each read engine counts the R beats still due, adding a burst's beats when
@@ -315,8 +316,8 @@ waiting, no beat is due and no beat or error flag is in its input
 registers. The write engine is quiet when no AW is waiting, the W
 length queue and the W path are empty and no B is pending. abort_done_o is
 high when all three engines are quiet. The reorder buffers may still hold
-beats that no unit will read, and job_clear_i discards them. The skids are
-also emptied in the cycle of job_clear_i, because a beat may enter them in
+beats that no unit will read, and job_clear_i discards them. The input
+queues are also emptied in the cycle of job_clear_i, because a beat may enter them in
 the last cycle of the abort and must not be withdrawn without its
 handshake.
 
@@ -324,7 +325,7 @@ handshake.
 ======================
 
 job_clear_i returns the walkers, the slot and buffer pointers, the valid
-bits, the skids and every queue to the reset state. The scheduler clears
+bits and every queue to the reset state. The scheduler clears
 after a normal end, with nothing outstanding, or at the end of an abort
 sequence. An assertion checks that abort_done_o is high when job_clear_i
 arrives, and, after a normal end, that no burst is outstanding and nothing
