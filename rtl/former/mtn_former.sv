@@ -56,13 +56,28 @@ module mtn_former
 
   logic [LayerCountWidth-1:0] layers;
   logic [AntennaIndexWidth:0] antennas;
-  logic [               15:0] es;
+  logic [               15:0] es_q;
+  logic [               31:0] noise_q;
+  logic [               15:0] load_step_q;
   logic                       downlink;
 
   assign layers   = job_ctx_i.tmpl.layers;
   assign antennas = job_ctx_i.antenna_count;
-  assign es       = job_ctx_i.tmpl.es;
   assign downlink = (job_ctx_i.tmpl.direction == DIR_DOWNLINK);
+
+  // The triangular stage first multiplies by these a group of rows after the
+  // job starts, so they are registered to keep the multiplies off the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      es_q        <= '0;
+      noise_q     <= '0;
+      load_step_q <= '0;
+    end else begin
+      es_q        <= job_ctx_i.tmpl.es;
+      noise_q     <= job_ctx_i.tmpl.noise;
+      load_step_q <= job_ctx_i.tmpl.load_step;
+    end
+  end
 
   // ===========================================================================
   // G store
@@ -120,9 +135,9 @@ module mtn_former
       .rst_ni            (rst_ni),
       .clear_i           (job_clear_i),
       .layers_i          (layers),
-      .es_i              (es),
-      .noise_i           (job_ctx_i.tmpl.noise),
-      .load_step_i       (job_ctx_i.tmpl.load_step),
+      .es_i              (es_q),
+      .noise_i           (noise_q),
+      .load_step_i       (load_step_q),
       .l_valid_i         (l_valid_i),
       .l_i               (l_i),
       .l_ready_o         (l_ready_o),
