@@ -94,7 +94,9 @@ module mtn_write_engine
       .out_valid_o(llr_valid),
       .out_ready_i(llr_ready),
       .out_data_o (llr_beat),
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   mtn_fifo #(
@@ -110,7 +112,9 @@ module mtn_write_engine
       .out_valid_o(rep_valid),
       .out_ready_i(rep_ready),
       .out_data_o (rep_beat),
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Open burst
