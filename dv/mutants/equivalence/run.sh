@@ -59,8 +59,9 @@ while IFS=$'\t' read -r id proof _; do
     status=0
     for side in gold gate; do
       rm -rf "${out:?}/$id/$side"
-      mkdir -p "$out/$id/$side"
+      mkdir -p "$out/$id/$side/dv/mutants"
       cp -r rtl "$out/$id/$side"/
+      cp -r dv/mutants/equivalence "$out/$id/$side/dv/mutants"/
       [ "$side" = gate ] && cp "$out/$id/$file" "$out/$id/$side/$file"
       (cd "$out/$id/$side" && yosys -q -s "$OLDPWD/$proof") > "$out/$id/$side.log" 2>&1 || status=1
     done
@@ -76,12 +77,24 @@ while IFS=$'\t' read -r id proof _; do
       fi
       continue
     fi
-    if [ "$status" -eq 0 ] && [ -s "$out/$id/gold/netlist.il" ] &&
-       cmp -s "$out/$id/gold/netlist.il" "$out/$id/gate/netlist.il"; then
+    if [ "$status" -ne 0 ] || [ ! -s "$out/$id/gold/netlist.il" ] ||
+       ! cmp -s "$out/$id/gold/netlist.il" "$out/$id/gate/netlist.il"; then
+      echo "mutant $id: NOT PROVED (a side failed or the netlists differ, see $out/$id)"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    # A script that cuts the fault out of the netlist into region.il has a
+    # second script proving that region equal from reset
+    region_proof=${proof%.ys}_region.ys
+    if [ ! -f "$region_proof" ]; then
       echo "mutant $id: proved equivalent, identical netlists ($((SECONDS - start)) s)"
       passed=$((passed + 1))
+    elif (cd "$out/$id" && yosys -q -l region.log -s "$OLDPWD/$region_proof") > /dev/null 2>&1; then
+      echo "mutant $id: proved equivalent, identical netlists outside a region proved from reset ($((SECONDS - start)) s)"
+      passed=$((passed + 1))
     else
-      echo "mutant $id: NOT PROVED (a side failed or the netlists differ, see $out/$id)"
+      echo "mutant $id: NOT PROVED (the region proof failed, see $out/$id/region.log)"
       failed=$((failed + 1))
     fi
     continue
