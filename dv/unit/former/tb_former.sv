@@ -322,7 +322,8 @@ module tb_former
         release_at[bank] <= -1;
       end
     end
-    if (rst_ni && bank_claim) begin
+    // A claim in the cycle of a job clear is dropped, as the filter banks drop it
+    if (rst_ni && bank_claim && !job_clear) begin
       if (!free_bank_valid) begin
         $error("bank claimed while none is published");
         errors++;
