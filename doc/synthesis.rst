@@ -533,23 +533,24 @@ layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     26,178       3,956     57%     +685.5     0.0     +32.9     0     0     0     0        pass        0.9
-   mtn_scheduler  full     27,837       3,610     62%     +462.6     0.0     +25.2     0     0     0     0        pass        1.4
+   mtn_registers  full     28,482       4,302     57%     +709.9     0.0     +32.7     0     0     0     0        pass        1.0
+   mtn_scheduler  full     32,250       4,069     64%     +509.7     0.0     +23.8     0     0     0     0        pass        1.0
    mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        1.8
    mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
    mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
-   mtn_dma        full     99,349       24,827    36%     +265.4     0.0     +4.5      0     0     0     0        pass        3.1
+   mtn_dma        full     107,633      25,477    37%     +6.6       0.0     +6.3      0     0     0     0        pass        2.9
    mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
-   mtn_demapper   full     472,260      56,126    58%     +161.2     0.0     +13.0     0     0     0     0        pass        13.3
-   mtn_gram       M=8      224,223      35,174    59%     +115.5     0.0     +16.2     0     0     0     0        pass        7.4
-   mtn_former     M=8      571,463      71,967    56%     +43.0      0.0     +13.6     0     0     0     0        pass        21.0
-   mtn_neumann    M=8      376,421      50,029    55%     +82.5      0.0     +16.4     0     0     0     0        pass        11.4
+   mtn_demapper   full     485,694      57,574    59%     +109.4     0.0     +15.1     0     0     0     0        pass        9.2
+   mtn_gram       M=8      201,259      33,260    56%     +140.6     0.0     +15.9     0     0     0     0        pass        3.4
+   mtn_former     M=8      591,004      74,070    56%     -23.2      -77.9   +18.7     0     0     0     0        pass        11.4
+   mtn_neumann    M=8      372,391      49,922    55%     +133.9     0.0     +18.1     0     0     0     0        pass        9.5
    mtn_covariance N=16     377,416      56,686    56%     +115.3     0.0     +4.6      0     0     0     0        pass        14.1
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-Every unit passes. The full-size runs of mtn_gram, mtn_neumann and
+Every unit passes but the former at 8 layers, which misses setup at WC by
+23.2 ps (section 7.4). The full-size runs of mtn_gram, mtn_neumann and
 mtn_former that did not pass are given in section 7.4. The row of
 mtn_whiten, the whitening array of interference-rejection combining, was
 laid out from the RTL at daf2c13 with three threads beside the unit and
@@ -559,15 +560,26 @@ antennas as at 64. The row of mtn_covariance, the covariance factor unit,
 was laid out from the RTL at 480c73d with two threads beside a CI run, and
 peaked at 6.4 GB.
 
-Every row was laid out by ``make pnr-<unit>`` with three threads, two
-layouts at a time beside equivalence runs and unit tests, on a machine of
-eight cores. The rows of mtn_registers, mtn_normalizer, mtn_dma, mtn_gram
-and mtn_former were built from the RTL at 2a09c8b and the others from the
-RTL at 6509552. The commits between them change assertions, covers,
-elaboration checks of the parameters, line breaks and the package of one
-type, and no logic. Each routed netlist is proved equal to the RTL of its
-unit at the size of its row. The layout steps of mtn_neumann, mtn_gram and
-mtn_former at 8 layers peaked at 5.1, 3.0 and 7.2 GB.
+The units whose RTL changed for interference-rejection combining were laid
+out again. The rows of mtn_registers, mtn_scheduler and mtn_neumann come
+from the RTL at 676911b with two threads, that of mtn_demapper from
+089efa5, those of mtn_dma and mtn_gram from 1d6511f and that of mtn_former
+from 089efa5, each with three threads and at most two layouts at a time.
+The RTL of each of these units at those commits is that of a283063. The
+first layouts of the DMA, the Gram array and the former, from the RTL at
+676911b, missed setup on paths that start at an input port or meet one
+(section 7.4). The DMA now takes its LLR and report beats into two-entry
+register queues, and the Gram array and the former register the fields of
+the job context that they multiply by, as the demapper already did. The
+layout steps of mtn_neumann and mtn_former peaked at 5.0 and 7.5 GB.
+
+The other rows were built from the RTL of release 1.0 with three threads,
+two layouts at a time beside equivalence runs and unit tests, those of
+mtn_normalizer from 2a09c8b and of mtn_monitor, mtn_cholesky, mtn_apply
+and mtn_hbuf from 6509552. The commits between them change assertions,
+covers, elaboration checks of the parameters, line breaks and the package
+of one type, and no logic. Each routed netlist is proved equal to the RTL
+of its unit at the size of its row.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -680,8 +692,43 @@ a trial run it added 821 buffers.
 7.4 Missed Figures
 ------------------
 
-Every unit now passes at the sizes of section 7.2. The full-size runs that
-did not pass are listed below.
+The former at 8 layers misses setup at WC by 23.2 ps in the run of section
+7.2, on the path from the input port free_bank_valid_i to the group
+register of its product stage. Its first layout with the RTL of
+interference-rejection combining, at 676911b, missed by 98.2 ps on the
+path from the symbol energy of job_ctx_i to the scaled X rows. The layouts
+of this round at 676911b that did not pass are listed below.
+
+.. table:: Layouts at 676911b that did not pass
+
+   =========== ========================================= ==========================
+   Unit        Figure                                    Worst path
+   =========== ========================================= ==========================
+   mtn_dma     setup -47.3 ps at WC, 747 max-slew pins   rep_wait_q to the report
+               (904.7 ps against 320 ps)                 skid's main_data_q
+   mtn_gram    setup -33.9 ps at WC                      job_ctx_i (symbol energy)
+                                                         to u_norm.mid1_q
+   mtn_former  setup -98.2 ps at WC                      job_ctx_i (symbol energy)
+                                                         to u_x_rows.scaled_q
+   =========== ========================================= ==========================
+
+Each of these paths runs through a chain of hold buffers. The constraints
+give every input port a minimum delay of 50 ps from the ideal clock edge,
+while the registers sit about 400 ps down the built clock tree, so the
+hold repair pads every path from a port with some 350 ps of buffers. Where
+such a path shares a register pin with a long register path, or feeds a
+multiply, the padding lands on the long path as well. The DMA run placed
+twelve hold buffers (510 ps) after the report skid's data select, whose
+select came late from the burst logic, and the DMA and Gram runs gave the
+same figures with three threads as with two. The mends of section 7.2 keep
+the port bits off those paths. The path of the former that still misses
+holds about twenty hold buffers behind free_bank_valid_i. In the block,
+that input comes from a register of the filter application on the same
+clock tree and needs no padding, so a minimum input delay that stands for
+the latency of the neighbour's clock would remove it, but that changes the
+constraints of every unit and was not tried.
+
+The full-size runs that did not pass are listed below.
 
 .. table:: Full-size runs that did not pass layout
 
@@ -780,6 +827,38 @@ separate synthesis of the unit do not help either. Given as hints to the
 proof of the monitor module, they raised its time from 70 s to 256 s and
 its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
 without hints.
+
+The results for the netlist of ``make synth`` at 39a7729, with
+interference-rejection combining, are listed below. The proofs ran with
+the budget of one hour and 9 GB, the covariance factor unit and the
+whitening array side by side beside unit layouts. Cells are the library
+cells and register files of each module, and time and peak memory are
+those of the proof with the writing of its reference.
+
+.. table:: Whole-block netlist at 39a7729 by module (make equiv)
+
+   ============== ========= ========= ======== =========== ==========================
+   Module         Cells     Result    Time     Peak memory Note
+   ============== ========= ========= ======== =========== ==========================
+   mtn_mimo (top) 3,157     pass      1 s      0.2 GB      14 unit boxes compared at
+                                                           their pins
+   mtn_hbuf       2,159     pass      1 s      0.1 GB
+   mtn_scheduler  20,486    pass      3 s      0.1 GB
+   mtn_registers  21,633    pass      6 s      0.3 GB
+   mtn_dma        50,285    pass      11 s     0.5 GB
+   mtn_covariance 1,200,998 pass      1,247 s  4.4 GB
+   mtn_whiten     1,129,760 pass      1,495 s  6.0 GB
+   ============== ========= ========= ======== =========== ==========================
+
+Both units of interference-rejection combining are proved at 64 antennas,
+with their register files compared at their pins (200 in the covariance
+factor unit and 8 in the whitening array). The proofs of the Gram array and
+the demapper on this netlist were stopped after the RTL of the DMA, the
+Gram array and the former changed (section 7.4), and the monitor, the
+Cholesky array, the normalizer, the former, the Neumann unit and the filter
+application were not run on it. The RTL of the monitor, the Cholesky array,
+the normalizer and the filter application is that of release 1.0, whose
+whole-block results are given next.
 
 The results for the netlist of ``make synth`` at 2a09c8b (4,418,716 cells),
 the release, are listed below. The top and the units up to the Gram array
