@@ -20,6 +20,8 @@ The settings are listed below.
                             SIMPLE)
    Register files           fakeregfile_64x64
    Hierarchy                each unit a module of its own, built in place
+   Threads                  2 for the whole block, to fit 24 GB, and
+                            PNR_CORES for a unit run of ``make pnr``
    Defines                  SYNTHESIS, MTN_RAM_MACROS
    Constraints              syn/mtn_mimo.sdc
    Clock                    clk_i, 2,083 ps (480 MHz), 50 ps uncertainty
@@ -92,6 +94,7 @@ section 9 take unit by unit. The runs before it are flat. The run at
    e50cf1d 4,403,869 619,192   621,816      -24 ps  19 minutes, 22.8 GB
    2a09c8b 4,418,716 619,280   623,358      61 ps   8 minutes, 16.9 GB
    39a7729 6,753,755 942,689   976,272      38 ps   15 minutes, 24.0 GB
+   a283063 6,817,289 942,805   980,408      6 ps    24 minutes, 22.7 GB
    ======= ========= ========= ============ ======= =====================
 
 The run at 39a7729 adds interference-rejection combining, with the
@@ -101,9 +104,8 @@ and meets the clock with 38 ps to spare by the estimate of the layout. Its
 peak memory of 24.0 GB is the whole memory of the machine. The first
 attempt, at 4d2d141 with eight threads and the two new units flattened
 into the top, was stopped by the operating system at 24.4 GB after seven
-minutes, so ``make synth`` now builds on four threads. A larger block will
-not fit this machine. The worst paths of the run at 39a7729 are listed
-below.
+minutes. A larger block will not fit this machine. The worst paths of the
+run at 39a7729 are listed below.
 
 .. table:: Worst paths at 39a7729
 
@@ -119,6 +121,31 @@ below.
 
 By that estimate every path of the block meets the clock, the split add of
 the covariance unit at 7db5c96 included, which no unit run had measured.
+
+The run at a283063 holds the RTL of interference-rejection combining after
+the layout changes of section 7.4, which give the DMA two-entry register
+queues for its write inputs and register the job-context fields that the
+Gram array and the former multiply by. It meets the clock with 6 ps to
+spare, under the margin of 20 ps aimed at. A first run at that commit on
+four threads was stopped by the operating system at 24.3 GB after ten
+minutes, and the run of the table took two threads, so ``make synth`` now
+builds on two. Its worst paths are listed below. The worst lies in the
+Neumann unit, whose RTL is that of release 1.0 and whose path had 40 ps at
+39a7729, so the loss comes from how synthesis spent the slack of the
+changed block rather than from a change of that path.
+
+.. table:: Worst paths at a283063
+
+   ================ ======== ==========================================================
+   Kind             Slack    Path
+   ================ ======== ==========================================================
+   Register         6 ps     u_neumann/u_operands.square_u_q to u_array.product_rr_q
+                             (multiply)
+   Register         11 ps    u_covariance/g_lane[21].u_lane.conjugate_q to
+                             high_pair_q (multiply)
+   Output           71 ps    u_dma/u_sample_engine.arvalid_port_q to rd0_arvalid_o
+   Input            166 ps   psel_i to u_registers/u_template_bank.staging_q
+   ================ ======== ==========================================================
 
 The run at 2a09c8b holds the RTL of release 1.0. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
@@ -1007,9 +1034,10 @@ the second beside layouts and equivalence runs, which explains the spread
 of the wall time. The third took the netlist of release 1.0, with the APB
 wait state and the register-file model that drives X where its views leave
 the output undefined, beside one layout and one equivalence proof. The
-last two took the netlist of 39a7729, with interference-rejection
-combining, and the testbench at b03a3ef, alone on the machine. Their peak
-memory is that of the whole ``make gls`` run.
+fourth and fifth took the netlist of 39a7729, with interference-rejection
+combining, and the testbench at b03a3ef, and the last two the netlist and
+testbench of a283063, each pair alone on the machine. Their peak memory is
+that of the whole ``make gls`` run.
 
 .. table:: Gate-level runs
 
@@ -1028,6 +1056,13 @@ memory is that of the whole ``make gls`` run.
    seed 1       39a7729, 6.8 M     outputs known on all 2,517
                 cells              cycles after reset
    gls_irc,     the same           1 job bit exact, span 1      74 s      14.3 GB
+   seed 1                          retried once, control
+                                   outputs known on all 2,728
+                                   cycles after reset
+   gls_uplink,  make synth at      2 jobs bit exact, control    36 s      13.8 GB
+   seed 1       a283063, 6.8 M     outputs known on all 2,517
+                cells              cycles after reset
+   gls_irc,     the same           1 job bit exact, span 1      44 s      13.8 GB
    seed 1                          retried once, control
                                    outputs known on all 2,728
                                    cycles after reset

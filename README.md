@@ -230,9 +230,9 @@ The figures of interference-rejection combining are listed below with the same m
 | Cover points of the test plan with the 8 IRC points | every bin hit | 154 of 155 bins in 32 points, every IRC bin hit, axi_backpressure.wr_b not hit (reached since by write_resp_hold) | `make coverage` | 682f980 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39), of 41 | `make mutants` | d89da53 |
 | Covariance factor unit laid out at 16 antennas, as above | passes | 377,416 cells, +115.3 ps WC, +4.6 ps hold BC, equivalence pass, 14 minutes, 6.4 GB | `make pnr-mtn_covariance` | 480c73d |
-| Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 38 ps (6,753,755 cells, 942,689 registers, 976,272 um^2), 15 minutes and 24.0 GB alone on the machine with four threads | `make synth` | 39a7729 |
+| Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,200,998 cells, 1,247 s) and mtn_whiten (1,129,760 cells, 1,495 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers and DMA | `make equiv` | 39a7729 |
-| IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 74 s, 14.3 GB; gls_uplink also bit exact | `make gls` | 39a7729 netlist, b03a3ef |
+| IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
 | Units whose RTL changed for IRC laid out again (registers, scheduler, DMA, demapper, Gram array and Neumann unit at 8 layers, former at 8 layers) | passes | 6 of 7 pass, the former misses setup by 23.2 ps (known issue) | `make pnr` | table below |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
