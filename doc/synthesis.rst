@@ -855,6 +855,43 @@ proof of the monitor module, they raised its time from 70 s to 256 s and
 its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
 without hints.
 
+The results for the netlist of ``make synth`` at a283063, the RTL of
+interference-rejection combining after the layout changes of section 7.4,
+are listed below. The proofs ran without a reset, with the budget of one
+hour and 6 to 8 GB, two to four at a time beside a CI run.
+
+.. table:: Whole-block netlist at a283063 by module (make equiv)
+
+   ============== ========= ========= ======== =========== ==========================
+   Module         Cells     Result    Time     Peak memory Note
+   ============== ========= ========= ======== =========== ==========================
+   mtn_mimo (top) 2,990     pass      1 s      0.2 GB      14 unit boxes compared at
+                                                           their pins
+   mtn_hbuf       2,157     pass      1 s      0.1 GB
+   mtn_scheduler  20,311    pass      2 s      0.1 GB
+   mtn_registers  21,835    pass      5 s      0.3 GB
+   mtn_monitor    35,702    pass      9 s      0.4 GB
+   mtn_dma        50,551    pass      75 s     0.7 GB
+   mtn_normalizer 93,954    not run
+   mtn_cholesky   170,918   pass      125 s    2.0 GB
+   mtn_demapper   390,335   pass      770 s    2.9 GB
+   mtn_gram       548,916   pass      696 s    3.3 GB
+   mtn_former     996,853   not run
+   mtn_apply      1,052,635 not run
+   mtn_neumann    1,066,849 not run
+   mtn_whiten     1,148,645 pass      1,253 s  6.0 GB
+   mtn_covariance 1,214,638 pass      1,063 s  4.5 GB
+   ============== ========= ========= ======== =========== ==========================
+
+Both units of interference-rejection combining are proved at 64 antennas,
+with their register files compared at their pins. The normalizer, the
+former, the Neumann unit and the filter application were not run on this
+netlist for lack of time. In the runs of release 1.0 below, the first
+three gave no answer within the hour and the filter application passed
+only from reset in 30 minutes. These four are proved only through the
+routed netlists of their unit layouts, at the sizes of section 7.2, and
+the whole-block netlist is not proved equal to the RTL.
+
 The results for the netlist of ``make synth`` at 39a7729, with
 interference-rejection combining, are listed below. The proofs ran with
 the budget of one hour and 9 GB, the covariance factor unit and the
