@@ -437,6 +437,7 @@ mutants-draw:
 
 mutants:
 	dv/mutants/run.sh
+	dv/mutants/equivalence/run.sh
 
 # Build and run steps of one mutant's test, with the simulator
 mutant-build-unit-%:
