@@ -27,10 +27,12 @@ the requirements are not part of it.
 
 Since the release, interference-rejection combining (IRC) has been added
 as the first item of the later work, with its own specification, reference
-model paths and tests. Its two new units are laid out at 16 antennas, but
-the whole-block synthesis, the layouts of the units it changed, the
-equivalence proofs and the gate-level run are not yet done, and VERSION
-still reads 1.0.
+model paths and tests, and signed off: the whole block with IRC meets the
+clock in synthesis, its two new units and the units it changed are laid
+out, the new modules of the whole-block netlist are proved equal to the
+RTL and an IRC job runs bit exact at gate level. The figures and the
+misses, among them the former's layout at 8 layers, are given below.
+VERSION still reads 1.0, and no release has been cut with IRC.
 
 ## Block diagram
 
