@@ -229,14 +229,15 @@ The figures of interference-rejection combining are listed below with the same m
 | Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
 | L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
 | Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,187,727 cells, +47.5 ps WC, +8.1 ps hold BC, equivalence pass, 34 minutes, 12.9 GB | `make pnr-mtn_whiten` | daf2c13 |
-| Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 682f980 |
-| Cover points of the test plan with the 8 IRC points | every bin hit | 154 of 155 bins in 32 points, every IRC bin hit, axi_backpressure.wr_b not hit (reached since by write_resp_hold) | `make coverage` | 682f980 |
-| Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39), of 41 | `make mutants` | d89da53 |
+| Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
+| Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
+| Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
 | Covariance factor unit laid out at 16 antennas, as above | passes | 377,416 cells, +115.3 ps WC, +4.6 ps hold BC, equivalence pass, 14 minutes, 6.4 GB | `make pnr-mtn_covariance` | 480c73d |
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
 | Units whose RTL changed for IRC laid out again (registers, scheduler, DMA, demapper, Gram array and Neumann unit at 8 layers, former at 8 layers) | passes | 6 of 7 pass, the former misses setup by 23.2 ps (known issue) | `make pnr` | table below |
+| Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
