@@ -391,21 +391,36 @@ COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
                        neumann_fallback_slot downlink_slot irc_slot irc_neumann irc_slot irc_neumann
 coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
-# The bmc tasks of the two unbounded proofs add nothing to them, so only the
-# planted faults run those
-formal:
+# Each proof and each table of planted faults is a target of its own, so that
+# they run side by side, the longest first. The bmc tasks of the two
+# unbounded proofs add nothing to them, so only the planted faults run those.
+FORMAL_PROOFS := group_merge cov_linv apply_banks registers_completion write_engine whiten_linv \
+                 sched_abort
+
+apply_banks_TASKS          := prove cover
+registers_completion_TASKS := prove cover
+write_engine_TASKS         := prove_bursts bmc cover
+cov_linv_TASKS              = $(COV_LINV_TASKS)
+whiten_linv_TASKS          := prove cover
+group_merge_TASKS           = $(MERGE_TASKS)
+sched_abort_TASKS           = $(ABORT_TASKS)
+
+.PHONY: formal-faults formal-faults_order
+
+formal: formal-group_merge formal-faults formal-faults_order \
+        $(addprefix formal-,$(filter-out group_merge,$(FORMAL_PROOFS)))
+
+formal-faults:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f --prefix $(BUILD)/formal/apply_banks -j $(JOBS) formal/apply_banks.sby prove cover
-	$(SBY) -f --prefix $(BUILD)/formal/registers_completion -j $(JOBS) \
-	  formal/registers_completion.sby prove cover
-	$(SBY) -f --prefix $(BUILD)/formal/write_engine -j $(JOBS) \
-	  formal/write_engine.sby prove_bursts bmc cover
-	$(SBY) -f --prefix $(BUILD)/formal/cov_linv -j $(JOBS) formal/cov_linv.sby $(COV_LINV_TASKS)
-	$(SBY) -f --prefix $(BUILD)/formal/whiten_linv -j $(JOBS) formal/whiten_linv.sby prove cover
 	FAULT_JOBS=$(JOBS) formal/faults.sh $(BUILD)/formal/faults
-	$(SBY) -f --prefix $(BUILD)/formal/group_merge -j $(JOBS) formal/group_merge.sby $(MERGE_TASKS)
-	$(SBY) -f --prefix $(BUILD)/formal/sched_abort -j $(JOBS) formal/sched_abort.sby $(ABORT_TASKS)
-	formal/faults_order.sh $(BUILD)/formal/faults_order
+
+formal-faults_order:
+	mkdir -p $(BUILD)/formal
+	FAULT_JOBS=$(JOBS) formal/faults_order.sh $(BUILD)/formal/faults_order
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/$* -j $(JOBS) formal/$*.sby $($*_TASKS)
 
 # The abort cover task, which takes about ten minutes to reach and write its
 # traces, the write engine's beat properties past the CI depth, where each
@@ -435,9 +450,17 @@ coverage:
 mutants-draw:
 	dv/mutants/draw.sh
 
-mutants:
-	dv/mutants/run.sh
-	dv/mutants/equivalence/run.sh
+# The rows of the table and the equivalence proofs of its proved rows, side
+# by side
+.PHONY: mutants-rows mutants-equivalence
+
+mutants: mutants-equivalence mutants-rows
+
+mutants-rows:
+	JOBS=$(JOBS) dv/mutants/run.sh
+
+mutants-equivalence:
+	JOBS=$(JOBS) dv/mutants/equivalence/run.sh
 
 # Build and run steps of one mutant's test, with the simulator
 mutant-build-unit-%:

@@ -6,7 +6,8 @@
 #
 # Each fault edits one line of a copy of the RTL under build/formal. The task
 # named in its row then keeps only the row's property, which must fail.
-# Names given after the output folder limit the run to their rows.
+# Names given after the output folder limit the run to their rows, and
+# FAULT_JOBS faults run side by side.
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -27,10 +28,12 @@ abort_fetch|sched_abort|bmc|abort_fetch_bound|rtl/scheduler/mtn_scheduler.sv|ass
 TABLE
 )
 
-status=0
-while IFS='|' read -r name proof task property file original planted; do
-  [ "$#" -eq 0 ] || [[ "$only" == *" $name "* ]] || continue
-  copy=$out/$name
+parallel=${FAULT_JOBS:-1}
+
+# One fault on its own copy, with its result in the copy's result file
+run_fault() {
+  local name=$1 proof=$2 task=$3 property=$4 file=$5 original=$6 planted=$7
+  local copy=$out/$name start
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl formal "$copy"/
@@ -45,9 +48,8 @@ if text.count(original) != 1:
 open(path, "w").write(text.replace(original, planted))
 PY
   then
-    echo "FAIL fault $name: original text not found once in $file"
-    status=1
-    continue
+    echo "FAIL fault $name: original text not found once in $file" > "$copy/result"
+    return
   fi
 
   # Keep only the property under test
@@ -57,11 +59,35 @@ PY
   start=$SECONDS
   (cd "$copy" && sby -f -d run faults.sby "$task" > sby.log 2>&1)
   if grep -q "DONE (FAIL" "$copy/sby.log"; then
-    echo "PASS fault $name: $property fails ($((SECONDS - start)) s)"
+    echo "PASS fault $name: $property fails ($((SECONDS - start)) s)" > "$copy/result"
   else
-    echo "FAIL fault $name: $property held on the faulty copy"
+    echo "FAIL fault $name: $property held on the faulty copy" > "$copy/result"
+  fi
+}
+
+names=()
+while IFS='|' read -r name proof task property file original planted; do
+  [ "$#" -eq 0 ] || [[ "$only" == *" $name "* ]] || continue
+  while (($(jobs -rp | wc -l) >= parallel)); do
+    wait -n
+  done
+  rm -f "$out/$name/result"
+  run_fault "$name" "$proof" "$task" "$property" "$file" "$original" "$planted" < /dev/null &
+  names+=("$name")
+done <<< "$faults"
+wait
+
+status=0
+for name in "${names[@]}"; do
+  if [ -f "$out/$name/result" ]; then
+    cat "$out/$name/result"
+  else
+    echo "FAIL fault $name: no result"
     status=1
   fi
-done <<< "$faults"
+  if ! grep -q '^PASS' "$out/$name/result" 2>/dev/null; then
+    status=1
+  fi
+done
 
 exit $status
