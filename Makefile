@@ -27,13 +27,22 @@ TB_F      := dv/tb/tb.f
 # model, Verilator's from registers
 TB_SIM_F  := dv/tb/tb_macros.f
 
-VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
-               -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-               -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
+# Verilator writes the C++ and this make compiles it, so that the compiles
+# share the job slots of make -j
+VERILATOR_TB = --cc --exe --main --timing --assert --timescale 1ns/1ps \
+               -Wno-fatal -Wno-lint -Wno-style -LDFLAGS -lm
+
+# The unit testbenches of UNITS and the top-level testbench are built with
+# line coverage. Their runs in make test are also the data of make coverage.
+VERILATOR_COVERAGE = --coverage-line dv/coverage/coverage.vlt
+
+# Every file that a testbench build reads
+TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh formal/*.f formal/*.sv \
+                formal/*.svh dv/macros/*.sv dv/model/*.c dv/model/*.h dv/tb/* dv/tests/* \
+                dv/unit/*/* dv/coverage/*.vlt dv/coverage/*.mk)
 
 .PHONY: ci lint test elab synth pnr equiv gls coverage formal formal-prove mutants mutants-draw clean
-.PHONY: lint-verilator lint-slang lint-format lint-sizes test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
+.PHONY: lint-verilator lint-slang lint-format lint-sizes test-model test-accuracy test-units test-units-sim test-top test-top-sim use-case-1
 .PHONY: test-throughput
 
 ci: tools-check lint test elab coverage formal mutants
@@ -164,21 +173,73 @@ REDUCED := $(subst :,_m,$(REDUCED_UNITS)) apply_n16m4 cov_n16 whiten_n16
 # $(1) parameters as name=value, $(2) log
 params_shown = ( for param in $(1); do grep -q "^parameter $$param$$" $(2) || exit 1; done )
 
-# Verilator: build once, run every seed
-unit-%:
+# Units whose runs take seconds at -O1 are built at -O1, the others at -O0,
+# which takes about two thirds of the compile time and leaves their runs
+# short
+UNITS_O1 ?= dma former apply cov whiten
+
+# Verilator: one build per unit, which the seeds share. The units of UNITS
+# are built with coverage, and each seed writes its data beside its log
+# (build/unit/chol/seed1.dat).
+$(BUILD)/unit/%/obj/tb: $(TB_SOURCES)
+	rm -rf $(BUILD)/unit/$*/obj
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VERILATOR_TB) -f $($*_F) $($*_C) --top-module $($*_TOP) \
-	  $(addprefix -G,$($*_PARAMS)) \
-	  -Mdir $(BUILD)/unit/$*/obj -o tb > $(BUILD)/unit/$*/build.log 2>&1 \
+	$(VERILATOR) $(VERILATOR_TB) $(if $(filter $*,$(UNITS)),$(VERILATOR_COVERAGE)) \
+	  -CFLAGS "-I$(CURDIR)/dv/model" -f $($*_F) $($*_C) --top-module $($*_TOP) \
+	  $(addprefix -G,$($*_PARAMS)) -Mdir $(BUILD)/unit/$*/obj -o tb > $(BUILD)/unit/$*/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(BUILD)/unit/$*/obj -f V$($*_TOP).mk \
+	       OPT_FAST=$(if $(filter $*,$(UNITS_O1)),-O1,-O0) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	       >> $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; echo "FAIL unit-$* build"; exit 1; }
-	for seed in $(or $($*_SEEDS),$(UNIT_SEEDS)); do \
-	  log=$(BUILD)/unit/$*/seed$$seed.log; \
-	  $(BUILD)/unit/$*/obj/tb +seed=$$seed +verilator+seed+$$seed > $$log 2>&1 \
-	    || { tail -30 $$log; echo "FAIL unit-$* seed $$seed"; exit 1; }; \
-	  $(call params_shown,$($*_PARAMS),$$log) \
-	    || { echo "FAIL unit-$* seed $$seed: built without $($*_PARAMS)"; exit 1; }; \
-	  echo "PASS unit-$* seed $$seed"; \
-	done
+
+.SECONDEXPANSION:
+
+# One seed of one unit, named build/unit/UNIT/seedSEED.done
+$(BUILD)/unit/%.done: $$(BUILD)/unit/$$(*D)/obj/tb
+	@unit=$(*D); seed=$(patsubst seed%,%,$(*F)); log=$(BUILD)/unit/$*.log; \
+	rm -f $(BUILD)/unit/$*.dat; \
+	$(BUILD)/unit/$$unit/obj/tb +seed=$$seed +verilator+seed+$$seed \
+	  +verilator+coverage+file+$(BUILD)/unit/$*.dat > $$log 2>&1 \
+	  || { tail -30 $$log; echo "FAIL unit-$$unit seed $$seed"; exit 1; }; \
+	$(call params_shown,$($(*D)_PARAMS),$$log) \
+	  || { echo "FAIL unit-$$unit seed $$seed: built without $($(*D)_PARAMS)"; exit 1; }; \
+	echo "PASS unit-$$unit seed $$seed"; \
+	touch $@
+
+unit_runs = $(foreach seed,$(or $($(1)_SEEDS),$(UNIT_SEEDS)),$(BUILD)/unit/$(1)/seed$(seed).done)
+
+# The RAM wrapper must stop a read and a write of one word in one cycle. The
+# run uses the build of unit-ram_macros and passes only when its
+# ram_no_collision assertion ends it.
+ram_collision_F   := $(ram_macros_F)
+ram_collision_TOP := tb_ram
+ram_collision_LOG  = grep -q 'ram_no_collision' $(1) && ! grep -q 'were not flagged' $(1)
+
+$(BUILD)/unit/ram_collision.done: $(BUILD)/unit/ram_macros/obj/tb
+	@log=$(BUILD)/unit/ram_collision.log; \
+	if $(BUILD)/unit/ram_macros/obj/tb +seed=1 +collision \
+	     +verilator+coverage+file+$(BUILD)/unit/ram_collision.dat > $$log 2>&1; then \
+	  tail -30 $$log; echo "FAIL unit-ram_collision: the run ended without an error"; exit 1; \
+	fi; \
+	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-ram_collision"; exit 1; }; \
+	echo "PASS unit-ram_collision"; \
+	touch $@
+
+UNIT_RUNS = $(foreach unit,$(UNITS) $(REDUCED),$(call unit_runs,$(unit))) \
+            $(BUILD)/unit/ram_collision.done
+
+# unit-NAME runs the seeds of one unit again, test-units every unit
+unit-ram_collision:
+	rm -f $(BUILD)/unit/ram_collision.done
+	$(MAKE) --no-print-directory $(BUILD)/unit/ram_collision.done
+
+unit-%:
+	rm -f $(call unit_runs,$*)
+	$(MAKE) --no-print-directory $(call unit_runs,$*)
+
+test-units:
+	rm -f $(UNIT_RUNS)
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RUNS)
 
 # The simulator: one seed, compiled and run at once
 unit-sim-%:
@@ -189,24 +250,6 @@ unit-sim-%:
 	  || { echo "FAIL unit-sim-$*: built without $($*_PARAMS)"; exit 1; }
 	echo "PASS unit-sim-$*"
 
-# The RAM wrapper must stop a read and a write of one word in one cycle. The
-# run passes only when its ram_no_collision assertion ends it.
-ram_collision_F   := $(ram_macros_F)
-ram_collision_TOP := tb_ram
-ram_collision_LOG  = grep -q 'ram_no_collision' $(1) && ! grep -q 'were not flagged' $(1)
-
-unit-ram_collision:
-	mkdir -p $(BUILD)/unit/ram_collision
-	$(VERILATOR) $(VERILATOR_TB) -f $(ram_collision_F) --top-module $(ram_collision_TOP) \
-	  -Mdir $(BUILD)/unit/ram_collision/obj -o tb > $(BUILD)/unit/ram_collision/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/ram_collision/build.log; echo "FAIL unit-ram_collision build"; exit 1; }
-	log=$(BUILD)/unit/ram_collision/run.log; \
-	if $(BUILD)/unit/ram_collision/obj/tb +seed=1 +collision > $$log 2>&1; then \
-	  tail -30 $$log; echo "FAIL unit-ram_collision: the run ended without an error"; exit 1; \
-	fi; \
-	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-ram_collision"; exit 1; }
-	echo "PASS unit-ram_collision"
-
 unit-sim-ram_collision:
 	mkdir -p $(BUILD)/unit-sim/ram_collision
 	log=$(BUILD)/unit-sim/ram_collision/run.log; \
@@ -216,9 +259,14 @@ unit-sim-ram_collision:
 	$(call ram_collision_LOG,$$log) || { tail -30 $$log; echo "FAIL unit-sim-ram_collision"; exit 1; }
 	echo "PASS unit-sim-ram_collision"
 
-test-units: $(addprefix unit-,$(UNITS) $(REDUCED)) unit-ram_collision
+# Every unit testbench also runs seed 1 in the simulator. It is four-state,
+# and the units that build their RAMs from the register-file model see its
+# unknown output there alone. The runs are short beside their Verilator
+# builds.
+UNIT_SIM_RUNS = $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collision
 
-test-units-sim: $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collision
+test-units-sim:
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_SIM_RUNS)
 
 # =============================================================================
 # Reference model
@@ -258,7 +306,7 @@ test-accuracy:
 # Top-level tests
 # =============================================================================
 
-# test:seed, run with the simulator
+# test:seed, each run in Verilator with coverage
 TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 \
              es_half m1_qpsk_s12 collinear zero_column saturate_256qam template_commit \
              queue_full desc_errors reset_mid_traffic apb_after_reset bus_errors random_init \
@@ -286,62 +334,115 @@ TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error 
 # is printed but does not fail the target
 TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
 
-# A subset also runs in Verilator, which the coverage figures come from
-TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \
-                       deadline_running:2 auto_mixed:1 mixed_random:1 irc_spans irc_mixed:1 \
-                       write_resp_hold
+# The simulator is four-state and builds the RAMs from the register-file
+# model, which drives X where the macro defines no output. It runs the tests
+# that need either, beside their Verilator runs:
+#  - random_init, which starts the block from a random two-state value, and
+#    the reset tests, which check the ports and the reset values in and
+#    after each reset
+#  - gls_uplink and gls_irc, which make gls runs on the netlist from unknown
+#    values
+#  - smoke, and a whole slot of each path through the RAMs (use_case_1,
+#    use_case_2, downlink_slot, irc_slot), so that no unknown RAM output
+#    reaches an output byte or a report
+#  - one seed of the tests with jobs back to back on random memory and of
+#    random aborts (mixed_random, irc_mixed, abort_random), where a RAM left
+#    unread at a job boundary would show
+TOP_SIM_TESTS ?= random_init reset_mid_traffic apb_after_reset reset_abort_flush reset_block_alone \
+                 gls_uplink gls_irc smoke use_case_1 use_case_2 downlink_slot irc_slot \
+                 mixed_random:1 irc_mixed:1 abort_random:1
 
-define top_loop
-for entry in $(1); do \
-  test=$${entry%%:*}; seed=$${entry#*:}; [ "$$seed" = "$$entry" ] && seed=1; \
-  log=$(2)/$$test.$$seed.log; \
-  if $(3) > $$log 2>&1; then \
-    echo "PASS $$test seed $$seed"; \
-  elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
-    echo "KNOWN ISSUE $$test seed $$seed fails, see the README"; \
-  else \
-    tail -30 $$log; echo "FAIL $$test seed $$seed"; exit 1; \
-  fi; \
-  grep -h '^MEASURE' $$log || true; \
-done
-endef
+# Whole-slot tests run longest, so they start first
+TOP_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched neumann_fallback_slot \
+                  downlink_slot irc_slot irc_neumann
+top_is_slot    = $(filter $(TOP_SLOT_TESTS),$(firstword $(subst :, ,$(1))))
+top_order      = $(foreach entry,$(1),$(if $(call top_is_slot,$(entry)),$(entry))) \
+                 $(foreach entry,$(1),$(if $(call top_is_slot,$(entry)),,$(entry)))
 
 # One target per test and seed (random:2 runs as random.2), so make runs them
 # side by side
 top_run_name = $(if $(findstring :,$(1)),$(subst :,.,$(1)),$(1).1)
-TOP_SIM_DONE  = $(foreach entry,$(TOP_TESTS),$(BUILD)/top-sim/$(call top_run_name,$(entry)).done)
+TOP_RUNS     = $(foreach entry,$(call top_order,$(TOP_TESTS)),$(BUILD)/top/$(call top_run_name,$(entry)).done)
+TOP_SIM_RUNS = $(foreach entry,$(call top_order,$(TOP_SIM_TESTS)),$(BUILD)/top-sim/$(call top_run_name,$(entry)).done)
+
+# A run passes on exit code 0. A failing test of TOP_KNOWN_FAILING is printed
+# and does not fail the target.
+# $(1) simulator name, $(2) command, $(3) log, $(4) after a pass, $(5) after a
+# failure
+define top_verdict
+if $(2) > $(3) 2>&1; then \
+  $(4) echo "PASS $(1) $$test seed $$seed"; \
+elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
+  $(5) echo "KNOWN ISSUE $(1) $$test seed $$seed fails, see the README"; \
+else \
+  $(5) tail -30 $(3); echo "FAIL $(1) $$test seed $$seed"; exit 1; \
+fi
+endef
+
+# Verilator builds the top level once, with coverage and --x-initial unique,
+# and every run starts from random values (+verilator+rand+reset+2). The
+# tests of the testbench are inlined into its initial block, which becomes
+# one C++ file of about 40 MB. That file is compiled at -O0 and the rest at
+# -O1 (dv/coverage/top_build.mk). The headers are made first and that file
+# is named first, so that make starts it at once. Otherwise make started it
+# after every other file.
+TOP_BUILD      := $(BUILD)/top/obj/tb
+TOP_MAKE_FLAGS  = --no-print-directory -C $(BUILD)/top/obj -f Vtb_top.mk \
+                  -f $(CURDIR)/dv/coverage/top_build.mk
+
+$(TOP_BUILD): $(TB_SOURCES)
+	rm -rf $(BUILD)/top/obj
+	mkdir -p $(BUILD)/top
+	start=$$(date +%s); \
+	$(VERILATOR) $(VERILATOR_TB) $(VERILATOR_COVERAGE) --coverage-user --x-initial unique \
+	  -CFLAGS "-I$(CURDIR)/dv/model" -f $(TB_F) $(MODEL_C) $(TB_C) --top-module tb_top \
+	  -Mdir $(BUILD)/top/obj -o tb > $(BUILD)/top/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/top/build.log; echo "FAIL top build"; exit 1; }; \
+	large=$$(find $(BUILD)/top/obj -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +8M \
+	           -printf '%f\n' | sed 's/\.cpp$$/.o/'); \
+	$(MAKE) $(TOP_MAKE_FLAGS) LARGE_OBJS="$$large" Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch \
+	  >> $(BUILD)/top/build.log 2>&1 \
+	  && $(MAKE) $(TOP_MAKE_FLAGS) LARGE_OBJS="$$large" $$large tb >> $(BUILD)/top/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/top/build.log; echo "FAIL top build"; exit 1; }; \
+	echo "top build: $$(( $$(date +%s) - start )) s"
+
+# Each run keeps its coverage data beside its log (build/top/random.2.dat),
+# unless it failed
+$(BUILD)/top/%.done: $(TOP_BUILD)
+	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); data=$(BUILD)/top/$*.dat; \
+	rm -f $$data; \
+	$(call top_verdict,verilator,$(TOP_BUILD) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$$data,$(BUILD)/top/$*.log, \
+	  [ -s $$data ] || { echo "FAIL verilator $$test seed $$seed: no coverage data"; exit 1; };, \
+	  rm -f $$data;); \
+	grep -h '^MEASURE' $(BUILD)/top/$*.log | sed "s/^/$$test: /" || true; \
+	touch $@
 
 $(BUILD)/top-sim/%.done:
 	@mkdir -p $(BUILD)/top-sim
-	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(BUILD)/top-sim/$*.log; \
-	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test) > $$log 2>&1; then \
-	  echo "PASS $$test seed $$seed"; \
-	elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
-	  echo "KNOWN ISSUE $$test seed $$seed fails, see the README"; \
-	else \
-	  tail -30 $$log; echo "FAIL $$test seed $$seed"; exit 1; \
-	fi; \
-	grep -h '^MEASURE' $$log | sed "s/^/$$test: /" || true; \
+	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
+	$(call top_verdict,simulator,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test),$(BUILD)/top-sim/$*.log); \
+	grep -h '^MEASURE' $(BUILD)/top-sim/$*.log | sed "s/^/$$test: /" || true; \
 	touch $@
 
 test-top:
-	rm -f $(BUILD)/top-sim/*.done
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_SIM_DONE)
+	rm -f $(TOP_RUNS)
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_RUNS)
 
-$(BUILD)/top/obj/tb: $(shell cat $(RTL_F) rtl/*/*.f $(TB_F) 2>/dev/null | grep -E '\.sv$$') $(MODEL_C) $(TB_C)
-	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VERILATOR_TB) --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -CFLAGS -O0 \
-	  -f $(TB_F) $(MODEL_C) $(TB_C) --top-module tb_top -Mdir $(BUILD)/top/obj -o tb > $(BUILD)/top/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/top/build.log; echo "FAIL top build"; exit 1; }
-
-test-top-verilator: $(BUILD)/top/obj/tb
-	$(call top_loop,$(TOP_VERILATOR_TESTS),$(BUILD)/top,$(BUILD)/top/obj/tb +TEST=$$test +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2)
+test-top-sim:
+	rm -f $(TOP_SIM_RUNS)
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_SIM_RUNS)
 
 use-case-1:
-	mkdir -p $(BUILD)/top-sim
-	$(call top_loop,use_case_1,$(BUILD)/top-sim,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test))
+	rm -f $(BUILD)/top-sim/use_case_1.1.done
+	$(MAKE) --no-print-directory $(BUILD)/top-sim/use_case_1.1.done
 
-test: test-model test-units test-units-sim test-top test-top-verilator
+# Every run of test-units, test-units-sim, test-top and test-top-sim, the
+# top-level build first and its longest runs next
+test:
+	rm -f $(UNIT_RUNS) $(TOP_RUNS) $(TOP_SIM_RUNS)
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BUILD) $(TOP_RUNS) $(UNIT_RUNS) test-model \
+	  $(UNIT_SIM_RUNS) $(TOP_SIM_RUNS)
 
 # Full slots at N = 64 over group size, inverse and M, outside make ci. A
 # run is named INVERSE.sGROUP.mLAYERS, for example cholesky.s2.m16.
@@ -384,12 +485,6 @@ MERGE_TASKS        ?= induct cover
 ABORT_TASKS        ?= prove_start prove_record prove_fetch
 ABORT_SLOW         ?= cover
 COV_LINV_TASKS     ?= prove cover reach_both_held reach_failed reach_reused
-COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
-
-# Whole-slot tests run longest, so their coverage runs start first
-COVERAGE_SLOT_TESTS := use_case_1 use_case_2 use_case_2_k3 use_case_2_matched \
-                       neumann_fallback_slot downlink_slot irc_slot irc_neumann irc_slot irc_neumann
-coverage_order = $(filter $(COVERAGE_SLOT_TESTS),$(1)) $(filter-out $(COVERAGE_SLOT_TESTS),$(1))
 
 # Each proof and each table of planted faults is a target of its own, so that
 # they run side by side, the longest first. The bmc tasks of the two
@@ -436,12 +531,18 @@ formal-prove:
 # Cover bins that no run hits and that the README lists as known issues
 COVER_KNOWN_MISSING ?=
 
+COVERAGE_TOP_TESTS ?= $(TOP_TESTS)
+COVERAGE_UNIT_RUNS  = $(foreach unit,$(UNITS),$(call unit_runs,$(unit)))
+COVERAGE_TOP_RUNS   = $(foreach entry,$(call top_order,$(COVERAGE_TOP_TESTS)), \
+                        $(BUILD)/top/$(call top_run_name,$(entry)).done)
+
+# The data is that of the Verilator runs of make test. A run whose data is
+# missing or older than its build runs here first.
 coverage:
-	UNIT_SEEDS="$(UNIT_SEEDS)" JOBS=$(JOBS) TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" \
-	  COVER_KNOWN_MISSING="$(COVER_KNOWN_MISSING)" \
-	  dv/coverage/run.sh $(BUILD)/cov \
-	  $(foreach unit,$(UNITS),$(unit):$($(unit)_F):$($(unit)_TOP):$($(unit)_C)) \
-	  $(foreach entry,$(call coverage_order,$(COVERAGE_TOP_TESTS)),top:$(if $(findstring :,$(entry)),$(entry),$(entry):1))
+	$(MAKE) --no-print-directory -s -k -j$(JOBS) $(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS)
+	TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" COVER_KNOWN_MISSING="$(COVER_KNOWN_MISSING)" \
+	  dv/coverage/run.sh $(BUILD)/cov $(COVERAGE_UNIT_RUNS:.done=.dat) \
+	  --top $(COVERAGE_TOP_RUNS:.done=.dat)
 
 # =============================================================================
 # Mutants

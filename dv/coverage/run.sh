@@ -1,110 +1,48 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run.sh
-# Line and branch coverage of the RTL from the tests
+# Line, branch and cover point figures from the test data
 # =============================================================================
 #
-# Usage: run.sh OUT UNIT:FILELIST:TOP[:CSOURCE] ... [top:TEST:SEED ...]
-# The Makefile passes its unit table, so the builds match the unit tests.
-# The top-level tests share one build of the top-level testbench, which also
-# collects the cover points of the test plan.
+# Usage: run.sh OUT UNIT_DATA... --top TOP_DATA...
+# The Makefile passes the data files that the Verilator runs of make test
+# wrote, one per unit seed and one per top-level test and seed
+# (build/top/TEST.SEED.dat). A file missing from the list fails, except the
+# top-level data of a test in TOP_KNOWN_FAILING, which is left out.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 out=$1
 shift
-jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
-
-flags=(--binary --timing --assert --timescale 1ns/1ps --coverage-line
-       -Wno-fatal -Wno-lint -Wno-style -j "$jobs"
-       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-       -CFLAGS "-O0 -I$PWD/dv/model" -LDFLAGS -lm
-       dv/coverage/coverage.vlt)
 
 status=0
 data=()
-top_tests=()
-
-# =============================================================================
-# Unit testbenches
-# =============================================================================
-
-for entry in "$@"; do
-  IFS=: read -r name list top csource <<< "$entry"
-  if [[ $name == top ]]; then
-    top_tests+=("$list:$top")
-    continue
-  fi
-  dir=$out/unit/$name
-  mkdir -p "$dir"
-  if ! verilator "${flags[@]}" -f "$list" $csource --top-module "$top" \
-      -Mdir "$dir/obj" -o tb > "$dir/build.log" 2>&1; then
-    echo "FAIL coverage build $name"
-    status=1
-    continue
-  fi
-  for seed in ${UNIT_SEEDS:-1 2}; do
-    if "$dir/obj/tb" +seed=$seed +verilator+seed+$seed \
-        +verilator+coverage+file+"$dir/seed$seed.dat" > "$dir/seed$seed.log" 2>&1; then
-      echo "PASS coverage run $name seed $seed"
-    else
-      echo "FAIL coverage run $name seed $seed"
-      status=1
-    fi
-    [[ -f $dir/seed$seed.dat ]] && data+=("$dir/seed$seed.dat")
-  done
-done
-
-# =============================================================================
-# Top-level testbench
-# =============================================================================
-
-# Tests in TOP_KNOWN_FAILING may fail. Their data is then left out.
-run_top() {
-  local test=$1 seed=$2 dir=$3
-  local data=$dir/$test.$seed.dat
-  rm -f "$data" "$dir/$test.$seed.failed"
-  if "$dir/obj/tb" +TEST=$test +SEED=$seed +verilator+seed+$seed \
-      +verilator+coverage+file+"$data" > "$dir/$test.$seed.log" 2>&1; then
-    if [[ -f $data ]]; then
-      echo "PASS coverage run top $test seed $seed"
-    else
-      echo "FAIL coverage run top $test seed $seed wrote no data"
-      touch "$dir/$test.$seed.failed"
-    fi
-  elif [[ " ${TOP_KNOWN_FAILING:-} " == *" $test "* ]]; then
-    echo "KNOWN ISSUE coverage run top $test seed $seed fails, see the README"
-    rm -f "$data"
-  else
-    echo "FAIL coverage run top $test seed $seed"
-    rm -f "$data"
-    touch "$dir/$test.$seed.failed"
-  fi
-}
-
 top_data=()
-if ((${#top_tests[@]})); then
-  dir=$out/top
-  mkdir -p "$dir"
-  if verilator "${flags[@]}" --coverage-user -f dv/tb/tb.f dv/model/*.c dv/tb/*.c \
-      --top-module tb_top -Mdir "$dir/obj" -o tb > "$dir/build.log" 2>&1; then
-    for pair in "${top_tests[@]}"; do
-      while (($(jobs -rp | wc -l) >= jobs)); do wait -n || true; done
-      run_top "${pair%%:*}" "${pair##*:}" "$dir" &
-    done
-    wait
-    for pair in "${top_tests[@]}"; do
-      run=$dir/${pair%%:*}.${pair##*:}
-      if [[ -f $run.failed ]]; then status=1; fi
-      if [[ -f $run.dat ]]; then top_data+=("$run.dat"); fi
-    done
-    data+=("${top_data[@]}")
+top_given=0
+
+# =============================================================================
+# Data files
+# =============================================================================
+
+for file in "$@"; do
+  if [[ $file == --top ]]; then
+    top_given=1
+    continue
+  fi
+  if [[ -s $file ]]; then
+    data+=("$file")
+    ((top_given)) && top_data+=("$file")
+    continue
+  fi
+  name=$(basename "$file" .dat)
+  if ((top_given)) && [[ " ${TOP_KNOWN_FAILING:-} " == *" ${name%.*} "* ]]; then
+    echo "KNOWN ISSUE coverage: no data from $name, see the README"
   else
-    echo "FAIL coverage build top"
+    echo "FAIL coverage: no data in $file"
     status=1
   fi
-fi
+done
 
 # =============================================================================
 # Merge and report
@@ -181,7 +119,7 @@ awk -v target=90 -v info="$out/merged.info" -v data="$out/merged.dat" '
 # Cover points of the test plan
 # =============================================================================
 
-if ((${#top_tests[@]})); then
+if ((top_given)); then
   if ((${#top_data[@]})); then
     verilator_coverage --write "$out/top.dat" "${top_data[@]}"
     python3 dv/coverage/points.py doc/verification.rst "$out/top.dat" \
