@@ -45,7 +45,23 @@ TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh formal/*.f for
 .PHONY: lint-verilator lint-slang lint-format lint-sizes test-model test-accuracy test-units test-units-sim test-top test-top-sim use-case-1
 .PHONY: test-throughput
 
-ci: tools-check lint test elab coverage formal mutants
+# The stages run one after the other, each with JOBS jobs, and the log
+# gives the wall time of each
+CI_STAGES := tools-check lint test elab coverage formal mutants
+
+ci:
+	@times=""; status=0; total=$$(date +%s); \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  echo "=== $$stage"; \
+	  $(MAKE) --no-print-directory -j$(JOBS) $$stage || status=1; \
+	  times+="$$(printf '%-12s %6d s' $$stage $$(( $$(date +%s) - start )))\n"; \
+	  echo "=== $$stage: $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || { echo "=== FAIL $$stage"; break; }; \
+	done; \
+	printf "=== stage times, %s jobs\n$$times" "$(JOBS)"; \
+	printf '%-12s %6d s\n' ci $$(( $$(date +%s) - total )); \
+	exit $$status
 
 # =============================================================================
 # Lint
