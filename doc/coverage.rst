@@ -45,13 +45,17 @@ testbench are counted.
 3. Running
 ==========
 
-``make coverage`` runs dv/coverage/run.sh. It builds each unit testbench of
-the Makefile's unit table with its own file list and top and runs it on the
-unit seeds. It then builds the top-level testbench once, with line coverage
-and the covergroups enabled, and runs every test and seed of
-COVERAGE_TOP_TESTS, which is the regression of make test-top (TOP_TESTS)
-unless it is set. The top-level runs go side by side, JOBS at a time. A
-test listed in TOP_KNOWN_FAILING may fail, and its data is then left out.
+The data comes from the Verilator runs of ``make test``, so no test runs
+twice for it. The unit testbenches of the Makefile's unit table (UNITS) are
+built once, with line coverage, and each seed writes its data beside its
+log (build/unit/chol/seed1.dat). The top-level testbench is built once,
+with line coverage and the covergroups, and each test and seed of the
+regression (TOP_TESTS) writes build/top/TEST.SEED.dat. ``make coverage``
+reruns a unit seed or a top-level test only where its data is missing or
+older than its build, and then runs dv/coverage/run.sh over the data of
+the unit seeds and of COVERAGE_TOP_TESTS, which is TOP_TESTS unless it is
+set. A test listed in TOP_KNOWN_FAILING may fail, and its data is then
+left out. The reduced-size unit runs carry no coverage.
 
 verilator_coverage merges the data into build/cov/merged.dat, writes
 build/cov/merged.info and annotated sources in build/cov/annotated, and
@@ -64,8 +68,12 @@ cover point table of the test plan.
 The target fails when a run fails or writes no data, when the line or
 branch total is below 90%, when a bin of the plan is not hit, when a point
 of the plan has no data or the data has a point that the plan does not
-name, and when a line of the data cannot be parsed. The C++ is compiled at
--O0.
+name, and when a line of the data cannot be parsed. The unit builds are
+compiled at -O1 where their runs are long (UNITS_O1 in the Makefile) and
+at -O0 otherwise. The top-level build is compiled at -O1, except the files
+that hold the testbench's tests, which Verilator inlines into one function
+of about 500,000 lines and which are compiled at -O0
+(dv/coverage/top_build.mk).
 
 4. Line and Branch Results
 ==========================

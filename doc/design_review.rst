@@ -284,8 +284,8 @@ specification. Row 37 of section 4 was found again and is fixed there.
    * - 39
      - The Gram queue used the read word of its register file in cycles after one without a read enable, which the views of the macro leave undefined, and the simulation model returned the old word on a read of a word written in the same cycle.
      - high
-     - The RAM wrapper gives data only in the cycle after a read and forbids a read and a write of one word in the same cycle (assertion ram_no_collision). The Gram queue reads its head word again while it waits. The model of the register file drives X in both cases, and the top-level regression runs on it.
-     - make test-top (macro build), unit-ram_macros, unit-ram_collision, unit-gram
+     - The RAM wrapper gives data only in the cycle after a read and forbids a read and a write of one word in the same cycle (assertion ram_no_collision). The Gram queue reads its head word again while it waits. The model of the register file drives X in both cases, and the top-level tests of the simulator run on it.
+     - make test-top-sim (macro build), unit-ram_macros, unit-ram_collision, unit-gram
    * - 40
      - The bytes written by a job that an abort ended were compared by address only, so a wrong value in the last record before an abort could not be seen.
      - medium

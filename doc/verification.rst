@@ -14,11 +14,11 @@ the bit-true C model over every job that ended OK and compares every output
 byte with the image. The bytes written by a job that an abort, a flush or
 its deadline ended are compared when its record is popped. The testbench
 is plain SystemVerilog with classes and tasks. Verilator builds it from
-dv/tb/tb.f, which includes rtl/mtn_mimo.f, with every RAM in registers.
-The simulator builds it from dv/tb/tb_macros.f, which adds MTN_RAM_MACROS
-and the register-file model, so the top-level regression runs the RAMs as
-they are synthesized. The model and the testbench's own C are linked in
-both.
+dv/tb/tb.f, which includes rtl/mtn_mimo.f, with every RAM in registers,
+and runs every test. The simulator builds it from dv/tb/tb_macros.f, which
+adds MTN_RAM_MACROS and the register-file model, so that its runs take the
+RAMs as they are synthesized, and runs the tests that section 8 names. The
+model and the testbench's own C are linked in both.
 
 The components are listed below.
 
@@ -1160,32 +1160,52 @@ line. The commands of the simulator are kept in tools/.
    ================================== ==============================================
    Target                             Runs
    ================================== ==============================================
-   make test-top                      every test of section 5 in the simulator, one
-                                      make target per test and seed, side by side
-   make build/top-sim/TEST.SEED.done  one test and seed (for example
+   make test                          test-model, test-units, test-units-sim,
+                                      test-top and test-top-sim side by side, the
+                                      top-level build and the whole-slot tests
+                                      first
+   make test-top                      every test of section 5 in Verilator, one make
+                                      target per test and seed, side by side
+   make build/top/TEST.SEED.done      one test and seed in Verilator (for example
                                       abort_random.3), once its .done file is
-                                      removed
-   make use-case-1                    use_case_1 alone
-   make test-top-verilator            smoke, random (1, 2), desc_errors, random_init,
-                                      abort_random (1), deadline_queued (1),
-                                      deadline_running (2), auto_mixed (1),
-                                      mixed_random (1), irc_spans, irc_mixed (1)
-                                      and write_resp_hold in Verilator
+                                      removed, and build/top-sim/TEST.SEED.done
+                                      the same in the simulator
+   make test-top-sim                  the tests of TOP_SIM_TESTS in the simulator
+   make use-case-1                    use_case_1 alone in the simulator
    make test-units, unit-NAME         unit testbenches in Verilator
    make test-units-sim, unit-sim-NAME unit testbenches in the simulator
    make test-model, test-accuracy     reference model tests
-   make test-throughput               the runs of section 5.5, three side by side
-                                      (THROUGHPUT_JOBS)
+   make test-throughput               the runs of section 5.5 in the simulator,
+                                      three side by side (THROUGHPUT_JOBS)
    make coverage                      line and branch coverage and the cover points
-                                      of section 10, every test of section 5 in
-                                      Verilator
+                                      of section 10 from the data of the Verilator
+                                      runs of make test
    ================================== ==============================================
 
-Each top-level run writes build/top-sim/TEST.SEED.log, and make prints its
-verdict and its MEASURE lines with the test's name in front. Verilator
-builds the top level once with ``--x-initial unique`` and runs every test
-with ``+verilator+rand+reset+2``. In the simulator, random_init alone starts
-the block from a random state. JOBS sets how many runs go side by side.
+Verilator builds the top level once, with line coverage, the cover points
+and ``--x-initial unique``, and runs every test with
+``+verilator+rand+reset+2``. Each run writes build/top/TEST.SEED.log and
+its coverage data beside it, and make prints its verdict and its MEASURE
+lines with the test's name in front. The simulator's runs write
+build/top-sim/TEST.SEED.log. In the simulator, random_init alone starts the
+block from a random state. JOBS sets how many runs go side by side.
+
+The simulator is four-state and builds the RAMs from the register-file
+model, so it alone sees an unknown value reach a port, a checked output or
+an assertion. It runs the tests of TOP_SIM_TESTS, which need this:
+
+* random_init and the reset tests (reset_mid_traffic, apb_after_reset,
+  reset_abort_flush and reset_block_alone), which check the ports and the
+  reset values in and after each reset
+* gls_uplink and gls_irc, the tests of the gate-level run
+* smoke and a whole slot of each path through the RAMs (use_case_1,
+  use_case_2, downlink_slot and irc_slot)
+* seed 1 of mixed_random, irc_mixed and abort_random, whose jobs follow
+  each other on random memory or end in aborts
+
+The other tests run in Verilator alone, where an unknown value is a random
+one. A stale RAM word then shows only where it changes a checked byte, and
+the known checks of the RTL (MTN_ASSERT_KNOWN) cannot fail.
 
 9. Limitations
 ==============

@@ -130,24 +130,28 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `lint` (Verilator and slang over the shipped builds and over the
-units with size parameters alone at the reduced sizes of UNIT_SIZES, and
-the formatter's check of every RTL file), `test` (the
-reference model's self-tests and accuracy checks, every unit testbench in
-Verilator and the simulator, the top-level regression in the simulator with
-its tests side by side and its RAMs built from the register-file model, and
-a subset in Verilator with its RAMs in registers), `elab` (the synthesis
-tool's check for latches, loops and undriven or multiply driven nets, over
-the block and the same reduced units), `coverage` (line and branch coverage and
-the cover points of the test plan, over every top-level test in Verilator),
-`formal` (the proofs of the filter banks at four antennas and
-two layers, of the completion FIFO, of the write engine, of the order of
-the former's group merge, of the scheduler's share of the abort time
-bound and of the ownership of the L^-1 buffers by the covariance factor
-unit and the whitening array at 16 antennas, with a planted fault for each
-property) and `mutants` (the table of
-deliberate test bugs in `dv/mutants/`, each applied to a copy of the RTL,
-and the equivalence proofs of the rows that no test can kill).
+It runs these stages one after the other, each with as many jobs as
+`nproc` gives (JOBS), and prints the wall time of each: `tools-check`,
+`lint` (Verilator and slang over the shipped builds and over the units with
+size parameters alone at the reduced sizes of UNIT_SIZES, and the
+formatter's check of every RTL file), `test` (the reference model's
+self-tests and accuracy checks, every unit testbench and every top-level
+test in Verilator with line coverage on and the top-level RAMs in
+registers, every unit testbench in the simulator, and the top-level tests
+of TOP_SIM_TESTS in the simulator with the RAMs built from the
+register-file model, all side by side), `elab` (the synthesis tool's check
+for latches, loops and undriven or multiply driven nets, over the block and
+the same reduced units), `coverage` (line and branch coverage and the cover
+points of the test plan, from the data of the Verilator runs of `test`),
+`formal` (the proofs of the filter banks at four antennas and two layers,
+of the completion FIFO, of the write engine, of the order of the former's
+group merge, of the scheduler's share of the abort time bound and of the
+ownership of the L^-1 buffers by the covariance factor unit and the
+whitening array at 16 antennas, with a planted fault for each property)
+and `mutants` (the table of deliberate test bugs in `dv/mutants/`, each
+applied to a copy of the RTL, and the equivalence proofs of the rows that
+no test can kill). The Makefile gives the reason for each test of
+TOP_SIM_TESTS, which need four-state values or the RAMs as synthesized.
 `make synth` synthesizes the full design and runs outside CI, as does
 `make test-throughput`, which runs 45 full slots three at a time, four of
 them IRC slots.
@@ -311,6 +315,7 @@ check, with its reason. None of them fails `make ci`.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test and one IRC test of two spans at 16 antennas on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
+- The top-level tests outside TOP_SIM_TESTS run in Verilator alone, which is two-state and keeps the RAMs in registers. For them no check can see an unknown value, and the register-file model, whose unknown output stands for the undefined output of the macro, is not run. Every top-level test ran in the simulator as well until CI was brought within its time (Matane-MIMO Verification, section 8).
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
