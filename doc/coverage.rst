@@ -57,6 +57,13 @@ the unit seeds and of COVERAGE_TOP_TESTS, which is TOP_TESTS unless it is
 set. A test listed in TOP_KNOWN_FAILING may fail, and its data is then
 left out. The reduced-size unit runs carry no coverage.
 
+In the CI run of 440c009 on a clean clone pinned to two cores, beside other
+work on the machine, the test stage, which makes every run that the
+figures are taken from, took 2,793 s, of which 1,346 s went to the
+top-level build, and ``make coverage`` then took 26 s. It measured 5,837
+of 5,912 lines (98.7%) and 8,443 of 9,000 branches (93.8%), and hit 155 of
+155 bins, with irc_neumann left out as a known failure.
+
 verilator_coverage merges the data into build/cov/merged.dat, writes
 build/cov/merged.info and annotated sources in build/cov/annotated, and
 the script prints the per-file and total line and branch figures to

@@ -136,8 +136,9 @@ It runs these stages one after the other, each with as many jobs as
 size parameters alone at the reduced sizes of UNIT_SIZES, and the
 formatter's check of every RTL file), `test` (the reference model's
 self-tests and accuracy checks, every unit testbench and every top-level
-test in Verilator with line coverage on and the top-level RAMs in
-registers, every unit testbench in the simulator, and the top-level tests
+test in Verilator, each built once with line coverage on (the reduced-size
+units without) and the top-level RAMs in registers, every unit testbench
+in the simulator, and the top-level tests
 of TOP_SIM_TESTS in the simulator with the RAMs built from the
 register-file model, all side by side), `elab` (the synthesis tool's check
 for latches, loops and undriven or multiply driven nets, over the block and
@@ -242,6 +243,7 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
 | Units whose RTL changed for IRC laid out again (registers, scheduler, DMA, demapper, Gram array and Neumann unit at 8 layers, former at 8 layers) | passes | 6 of 7 pass, the former misses setup by 23.2 ps (known issue) | `make pnr` | table below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
+| Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 120 minutes (limit), aim 30 minutes | passes in 84 minutes (5,057 s, two jobs, beside other work on the other six cores). Stages: lint 60 s, test 2,793 s (top-level build 1,346 s), elab 15 s, coverage 26 s, formal 904 s, mutants 1,259 s. Results: 98.7% lines, 93.8% branches, 155 of 155 bins, 36 mutants killed, 2 waived and 3 proved equivalent of 41, 33 of 33 planted formal faults caught. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 440c009 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
