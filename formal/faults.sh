@@ -41,7 +41,7 @@ cov_linv|linv_held_kept|rtl/covariance/mtn_cov_linv.sv|if (set_i && (set_buf_i =
 cov_linv|linv_released_freed|rtl/covariance/mtn_cov_linv.sv|end else if (release_i && (release_buf_i == LinvBufferWidth'(b))) begin|end else if (release_i && (release_buf_i != LinvBufferWidth'(b))) begin
 cov_linv|linv_published_in_order|rtl/covariance/mtn_covariance.sv|publish_info.span     = rbuf_span_q;|publish_info.span     = rbuf_span;
 cov_linv|linv_clear_empties|rtl/covariance/mtn_covariance.sv|end else if (job_clear_i) begin\n      taken_q     <= '0;|end else if (job_clear_i) begin\n      taken_q     <= taken_q;
-whiten_linv|linv_read_in_span|rtl/whiten/mtn_whiten.sv|assign linv_read_en_o    = issue_q.valid && (issue_q.mode != ISSUE_PASS);|assign linv_read_en_o    = issue_q.valid;
+whiten_linv|linv_read_in_span|rtl/whiten/mtn_whiten.sv|assign linv_read_en_o    = issue_q.valid && (issue_q.mode != ISSUE_PASS) && !issue_q.kept_diag;|assign linv_read_en_o    = issue_q.valid && !issue_q.kept_diag;
 whiten_linv|linv_release_in_order|rtl/whiten/mtn_whiten.sv|linv_release_buf_o <= release_buffer_q;|linv_release_buf_o <= ~release_buffer_q;
 whiten_linv|linv_release_after_last|rtl/whiten/mtn_whiten.sv|span_end &&\n                         (issue_d.mode != ISSUE_TILDE);|span_end;
 TABLE

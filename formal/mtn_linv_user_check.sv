@@ -7,8 +7,12 @@
 
 // Spans are whitened in order, so the span in use is the number of releases
 // since the clear. The record counts the H beats taken and the L^-1 reads of
-// every group. A whitened group reads chunk c in N - 16c rows for H~ and again
-// for B, which is 2N reads at N <= 16.
+// every group. The first whitened group of a span reads chunk c in N - 16c
+// rows for H~ and again for B, which is 2N reads at N <= 16. The later
+// groups of the span take rows 0 to 6 of each diagonal block from the
+// array's own copy, so their H~ reads 16c + 9 row chunks in block c, and
+// they make N + 9 reads per block. The array keeps those rows only where N
+// is a multiple of 16.
 module mtn_linv_user_check
   import mtn_pkg::*;
 #(
@@ -50,18 +54,24 @@ module mtn_linv_user_check
   logic [      ReadWidth-1:0] reads_q;
   logic [SpanLengthWidth-1:0] groups_read_q;
   logic [      ReadWidth-1:0] group_reads;
+  logic [      ReadWidth-1:0] first_reads;
+  logic [      ReadWidth-1:0] kept_reads;
   logic [         SeqWidth:0] span_end;
   logic [         SeqWidth:0] span_groups;
   logic                       group_read;
 
   always_comb begin
-    group_reads = '0;
+    first_reads = '0;
+    kept_reads  = '0;
     for (int c = 0; c < LinvChunks; c++) begin
       if (ReadWidth'(job_ctx_i.antenna_count) > ReadWidth'(Lanes * c)) begin
-        group_reads = group_reads +
+        first_reads = first_reads +
                       ((ReadWidth'(job_ctx_i.antenna_count) - ReadWidth'(Lanes * c)) << 1);
+        kept_reads = kept_reads + ReadWidth'(job_ctx_i.antenna_count) + ReadWidth'(9);
       end
     end
+    group_reads = ((groups_read_q == '0) || (job_ctx_i.antenna_count[3:0] != '0)) ?
+                  first_reads : kept_reads;
   end
 
   assign group_read  = linv_read_en_i && (reads_q == group_reads - 1'b1);

@@ -266,7 +266,9 @@ module mtn_whiten_formal
   logic                        copy_pending;
   logic [           SeqWidth:0] copy_base;
   logic [       ReadWidth-1:0] engine_reads;
+  logic [       ReadWidth-1:0] tilde_reads;
   logic [       ReadWidth-1:0] group_reads;
+  logic                        kept_now;
   logic [ LinvBufferWidth-1:0] span_buffer;
   logic [ LinvBufferWidth-1:0] engine_buffer;
   logic                        span_failed;
@@ -277,6 +279,7 @@ module mtn_whiten_formal
   logic inv_issue;
   logic inv_reads;
   logic inv_copy;
+  logic inv_kept;
 
   assign state        = u_whiten.state_q;
   assign seq          = (SeqWidth + 1)'(u_whiten.seq_q);
@@ -293,13 +296,20 @@ module mtn_whiten_formal
   assign span_groups  = span_end - span_first;
   assign base         = !span_done ? seq - (SeqWidth + 1)'(position) :
                         (state == EngineFlush) ? seq + 1'b1 : seq;
-  assign read_pending = u_whiten.issue_q.valid && u_whiten.issue_q.mode != IssuePass;
+  assign read_pending = u_whiten.issue_q.valid && u_whiten.issue_q.mode != IssuePass &&
+                        !u_whiten.issue_q.kept_diag;
   assign beta_closing = u_whiten.issue_q.valid && u_whiten.issue_q.mode == IssueBeta &&
                         u_whiten.issue_q.group_last;
-  assign copy_pending = u_whiten.issue_q.valid && u_whiten.issue_q.group_last &&
-                        u_whiten.issue_q.mode != IssueBeta;
+  assign copy_pending = (u_whiten.issue_q.valid && u_whiten.issue_q.group_last &&
+                         u_whiten.issue_q.mode != IssueBeta) ||
+                        (u_whiten.tag_q[0].valid && u_whiten.tag_q[0].group_last &&
+                         u_whiten.tag_q[0].mode != IssueBeta);
   assign copy_base    = seq + (SeqWidth + 1)'(state inside {EngineHold, EngineBeta, EngineFlush});
-  assign group_reads  = ReadWidth'({count, 1'b0});
+  // A group that uses the kept rows takes rows 0 to 6 from them, and reads
+  // 9 row chunks for H~ at N = 16
+  assign tilde_reads  = u_whiten.kept_q ? ReadWidth'(9) : ReadWidth'(count);
+  assign group_reads  = tilde_reads + ReadWidth'(count);
+  assign kept_now     = u_whiten.kept_valid_q && u_whiten.kept_span_q == u_whiten.span_q;
   assign span_buffer  = LinvBufferWidth'(span);
   assign engine_buffer = LinvBufferWidth'(u_whiten.span_q);
   assign span_failed  = linv_info_i[span_buffer].failed;
@@ -307,9 +317,11 @@ module mtn_whiten_formal
   // Reads the engine has issued for its group
   always_comb begin
     unique case (state)
-      EngineTilde: engine_reads = u_whiten.pass_q ? '0 : ReadWidth'(u_whiten.row_q);
-      EngineHold:  engine_reads = u_whiten.pass_q ? '0 : ReadWidth'(count);
-      EngineBeta:  engine_reads = ReadWidth'(count) + ReadWidth'(count) - 1'b1 -
+      EngineTilde: engine_reads = u_whiten.pass_q ? '0 :
+                                  !u_whiten.kept_q ? ReadWidth'(u_whiten.row_q) :
+                                  (u_whiten.row_q > 7) ? ReadWidth'(u_whiten.row_q - 7) : '0;
+      EngineHold:  engine_reads = u_whiten.pass_q ? '0 : tilde_reads;
+      EngineBeta:  engine_reads = tilde_reads + ReadWidth'(count) - 1'b1 -
                                   ReadWidth'(u_whiten.row_q);
       default:     engine_reads = '0;
     endcase
@@ -392,7 +404,27 @@ module mtn_whiten_formal
         (u_whiten.rows_in_q == (AntennaIndexWidth + 1)'(row_q) &&
          (AntennaIndexWidth + 1)'(row_q) < count)));
 
+  // The kept rows belong to the open span once its first group has begun,
+  // and every later group of a whitened span uses them. At N = 16 the
+  // program issues the rows in order either way, one row chunk each.
+  assign inv_kept =
+      !irc ||
+      (u_whiten.span_q <= u_whiten.seq_q &&
+       (!u_whiten.kept_valid_q || u_whiten.kept_span_q <= u_whiten.span_q) &&
+       (span_open ?
+        (kept_now == (!linv_info_i[engine_buffer].failed &&
+                      (state != EngineWait || position != '0))) :
+        (!kept_now || seq == groups)) &&
+       (!(state inside {EngineTilde, EngineHold, EngineBeta}) ||
+        (u_whiten.kept_q == (!u_whiten.pass_q && position != '0 && count[3:0] == '0))) &&
+       (state != EngineFlush || !u_whiten.kept_q) &&
+       (state != EngineTilde || u_whiten.pass_q ||
+        (u_whiten.u_program.step_q == '0 && u_whiten.u_program.block_q == '0 &&
+         32'(u_whiten.u_program.item_q) == 32'(u_whiten.row_q) &&
+         !u_whiten.u_program.paired_q)));
+
   plain : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_plain);
+  kept : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_kept);
   groups_spans : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_groups);
   buffers : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_buffers);
   issue : assert property (@(posedge clk_i) disable iff (!rst_ni) inv_issue);

@@ -47,6 +47,7 @@ module mtn_whiten
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned BdoneCountWidth = $clog2(BdoneDepth + 1);
   localparam int unsigned RowCountWidth = AntennaIndexWidth + 1;
+  localparam int unsigned TagStages = 5;
 
   if ((MaxN % Terms) != 0 || MaxN < Terms || MaxN > MaxAntennas) begin : g_size_check
     $error("MaxN must be a multiple of 16 from 16 to MaxAntennas");
@@ -68,6 +69,11 @@ module mtn_whiten
   assign last_row   = AntennaIndexWidth'(antennas - 1'b1);
   assign last_chunk = LinvChunkWidth'(last_row >> TermIndexWidth);
   assign layers     = job_ctx_i.tmpl.layers;
+
+  // The kept rows cover whole blocks of 16 rows only
+  logic whole_blocks;
+
+  assign whole_blocks = (TermIndexWidth'(antennas) == '0);
 
   // ===========================================================================
   // Copy of H
@@ -142,6 +148,11 @@ module mtn_whiten
   logic signed   [      AmountWidth-1:0] tilde_shift_q;
   logic          [AntennaIndexWidth-1:0] row_q;
   logic          [   LinvChunkWidth-1:0] chunk_q;
+  logic                                  kept_q;
+  logic                                  kept_valid_q;
+  logic          [         SeqWidth-1:0] kept_span_q;
+  logic                                  program_ready;
+  issue_t                                program_issue;
   logic          [  LinvBufferWidth-1:0] buffer;
   linv_info_t                            info;
   logic                                  span_end;
@@ -151,6 +162,7 @@ module mtn_whiten
   logic                                  group_advance;
   issue_t                                issue_d;
   issue_t                                issue_q;
+  issue_t                                tag_q             [TagStages];
   logic          [  BdoneCountWidth-1:0] bdone_count;
   logic                                  closing_pending_q;
   bdone_t                                closing_q;
@@ -171,18 +183,37 @@ module mtn_whiten
   assign tilde_ready = (rows_in_q > RowCountWidth'(row_q));
   assign reader_done = (reader_ptr_q == antennas);
 
+  // H~ rows of a whitened group follow the program. A failed span passes
+  // its rows in order, one issue each.
+  mtn_whiten_program u_program (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (job_clear_i),
+      .start_i   ((state_q == ENG_WAIT) && start),
+      .kept_i    (kept_q),
+      .last_row_i(last_row),
+      .rows_in_i (rows_in_q),
+      .take_i    ((state_q == ENG_TILDE) && !pass_q && program_ready),
+      .ready_o   (program_ready),
+      .issue_o   (program_issue)
+  );
+
   // Next issue
   always_comb begin
     issue_d = '0;
-    if (state_q == ENG_TILDE && tilde_ready) begin
+    if (state_q == ENG_TILDE && !pass_q) begin
+      if (program_ready) begin
+        issue_d = program_issue;
+      end
+    end else if (state_q == ENG_TILDE && tilde_ready) begin
       issue_d.valid       = 1'b1;
-      issue_d.mode        = pass_q ? ISSUE_PASS : ISSUE_TILDE;
+      issue_d.mode        = ISSUE_PASS;
       issue_d.row         = row_q;
-      issue_d.chunk       = pass_q ? LinvChunkWidth'(row_q >> TermIndexWidth) : chunk_q;
-      issue_d.first       = pass_q || (chunk_q == '0);
-      issue_d.done        = pass_q || (chunk_q == LinvChunkWidth'(row_q >> TermIndexWidth));
-      issue_d.group_first = (row_q == '0) && issue_d.first;
-      issue_d.group_last  = (row_q == last_row) && issue_d.done;
+      issue_d.chunk       = LinvChunkWidth'(row_q >> TermIndexWidth);
+      issue_d.first       = 1'b1;
+      issue_d.done        = 1'b1;
+      issue_d.group_first = (row_q == '0);
+      issue_d.group_last  = (row_q == last_row);
     end else if (state_q == ENG_BETA) begin
       issue_d.valid = 1'b1;
       issue_d.mode = ISSUE_BETA;
@@ -196,9 +227,9 @@ module mtn_whiten
     end
   end
 
-  // The last issue reads the copy in the cycle after it, the same edge that
-  // writes the next group's first beat at the earliest
-  assign copy_release = issue_q.valid && issue_q.group_last && (issue_q.mode != ISSUE_BETA);
+  // The last issue reads the copy two cycles after it, on the same edge
+  // that writes the next group's first beat at the earliest
+  assign copy_release = tag_q[0].valid && tag_q[0].group_last && (tag_q[0].mode != ISSUE_BETA);
   assign group_advance = ((state_q == ENG_BETA) && issue_d.group_last) ||
                          ((state_q == ENG_FLUSH) && reader_done);
 
@@ -212,6 +243,7 @@ module mtn_whiten
       row_q      <= '0;
       chunk_q    <= '0;
       pass_q     <= 1'b0;
+      kept_q     <= 1'b0;
       issue_q    <= '0;
     end else if (job_clear_i) begin
       state_q    <= ENG_WAIT;
@@ -222,6 +254,7 @@ module mtn_whiten
       row_q      <= '0;
       chunk_q    <= '0;
       pass_q     <= 1'b0;
+      kept_q     <= 1'b0;
       issue_q    <= '0;
     end else begin
       issue_q <= issue_d;
@@ -230,18 +263,14 @@ module mtn_whiten
           if (start) begin
             state_q <= ENG_TILDE;
             pass_q  <= info.failed;
+            kept_q  <= !info.failed && kept_valid_q && (kept_span_q == span_q) && whole_blocks;
             row_q   <= '0;
             chunk_q <= '0;
           end
         end
         ENG_TILDE: begin
           if (issue_d.valid) begin
-            if (issue_d.done) begin
-              row_q   <= row_q + 1'b1;
-              chunk_q <= '0;
-            end else begin
-              chunk_q <= chunk_q + 1'b1;
-            end
+            row_q <= row_q + 1'b1;
             if (issue_d.group_last) begin
               state_q <= pass_q ? ENG_FLUSH : ENG_HOLD;
             end
@@ -283,6 +312,22 @@ module mtn_whiten
 
   assign tilde_amount = -(ExpSumWidth'(info.exponent) + ExpSumWidth'(TildeScale));
 
+  // The kept rows and the L^-1 norms belong to the span of the last group
+  // that read every diagonal chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_valid_q <= 1'b0;
+      kept_span_q  <= '0;
+    end else if (job_clear_i) begin
+      kept_valid_q <= 1'b0;
+      kept_span_q  <= '0;
+    end else if ((state_q == ENG_WAIT) && start && !info.failed &&
+                 !(kept_valid_q && (kept_span_q == span_q))) begin
+      kept_valid_q <= 1'b1;
+      kept_span_q  <= span_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if ((state_q == ENG_WAIT) && start) begin
       retries_q       <= info.retries;
@@ -307,7 +352,7 @@ module mtn_whiten
     end
   end
 
-  assign linv_read_en_o    = issue_q.valid && (issue_q.mode != ISSUE_PASS);
+  assign linv_read_en_o    = issue_q.valid && (issue_q.mode != ISSUE_PASS) && !issue_q.kept_diag;
   assign linv_read_buf_o   = read_buffer_q;
   assign linv_read_row_o   = issue_q.row;
   assign linv_read_chunk_o = issue_q.chunk;
@@ -341,50 +386,72 @@ module mtn_whiten
   // Issue pipeline up to the cells
   // ===========================================================================
 
-  issue_t tag_q[4];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < TagStages; s++) begin
         tag_q[s] <= '0;
       end
     end else if (job_clear_i) begin
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < TagStages; s++) begin
         tag_q[s] <= '0;
       end
     end else begin
       tag_q[0] <= issue_q;
-      tag_q[1] <= tag_q[0];
-      tag_q[2] <= tag_q[1];
-      tag_q[3] <= tag_q[2];
+      for (int s = 1; s < TagStages; s++) begin
+        tag_q[s] <= tag_q[s-1];
+      end
     end
   end
 
   // ===========================================================================
-  // Operand select, the cycle after the issue
+  // Operands, the cycle after the reads
   // ===========================================================================
 
-  logic    [    Terms-1:0] term_mask;
-  logic    [MaxLayers-1:0] layer_mask;
-  beat16_t [    Terms-1:0] window;
-  beat16_t                 tilde_read;
+  // The reads return in the cycle after the issue and are registered before
+  // the operand select, so that the select adds no delay to the path from
+  // the L^-1 buffer
+  logic    [Terms-1:0] term_mask;
+  beat16_t             tilde_read;
 
   always_comb begin
     for (int t = 0; t < Terms; t++) begin
-      if (tag_q[0].mode == ISSUE_PASS) begin
-        term_mask[t] = (TermIndexWidth'(tag_q[0].row) == TermIndexWidth'(t));
-      end else begin
-        term_mask[t] = ({tag_q[0].chunk, TermIndexWidth'(t)} <= tag_q[0].row);
-      end
-      window[t] = copy_q[CopyRowWidth'({tag_q[0].chunk, TermIndexWidth'(t)})];
-    end
-    for (int l = 0; l < MaxLayers; l++) begin
-      layer_mask[l] = (tag_q[0].mode != ISSUE_TILDE) || (LayerCountWidth'(l) < layers);
+      term_mask[t] = ({tag_q[0].chunk, TermIndexWidth'(t)} <= tag_q[0].row);
     end
   end
 
-  cplx_combine_t [Terms-1:0][MaxLayers-1:0] combine;
-  linv_mark_t                               linv_mark;
+  logic                                         cells_load;
+  logic                                         cells_conj;
+  logic                                         cells_unit;
+  logic                                         cells_from_window;
+  logic          [    Terms-1:0]                cells_term_mask;
+  logic          [MaxLayers-1:0]                cells_layer_mask;
+  row18_t                                       cells_linv;
+  beat16_t       [    Terms-1:0]                cells_window;
+  beat16_t                                      cells_row;
+  cplx_combine_t [    Terms-1:0][MaxLayers-1:0] combine;
+  linv_mark_t                                   linv_mark;
+
+  mtn_whiten_operands #(
+      .MaxN(MaxN)
+  ) u_operands (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (job_clear_i),
+      .tag_i        (tag_q[0]),
+      .linv_i       (linv_read_data_i),
+      .tilde_i      (tilde_read),
+      .copy_i       (copy_q),
+      .layers_i     (layers),
+      .load_o       (cells_load),
+      .conj_o       (cells_conj),
+      .unit_o       (cells_unit),
+      .from_window_o(cells_from_window),
+      .term_mask_o  (cells_term_mask),
+      .layer_mask_o (cells_layer_mask),
+      .linv_o       (cells_linv),
+      .window_o     (cells_window),
+      .row_o        (cells_row)
+  );
 
   assign linv_mark = '{
           chunk: tag_q[0].chunk,
@@ -396,15 +463,15 @@ module mtn_whiten
   mtn_whiten_cells u_cells (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .load_i       (tag_q[0].valid),
-      .conj_i       (tag_q[0].mode == ISSUE_BETA),
-      .unit_i       (tag_q[0].mode == ISSUE_PASS),
-      .from_window_i(tag_q[0].mode != ISSUE_BETA),
-      .term_mask_i  (term_mask),
-      .layer_mask_i (layer_mask),
-      .linv_i       (linv_read_data_i),
-      .window_i     (window),
-      .row_i        (tilde_read),
+      .load_i       (cells_load),
+      .conj_i       (cells_conj),
+      .unit_i       (cells_unit),
+      .from_window_i(cells_from_window),
+      .term_mask_i  (cells_term_mask),
+      .layer_mask_i (cells_layer_mask),
+      .linv_i       (cells_linv),
+      .window_i     (cells_window),
+      .row_i        (cells_row),
       .combine_o    (combine)
   );
 
@@ -423,7 +490,7 @@ module mtn_whiten
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (job_clear_i),
-      .tag_i    (tag_q[3]),
+      .tag_i    (tag_q[4]),
       .combine_i(combine),
       .shift_i  (tilde_shift_q),
       .valid_o  (tree_valid),
@@ -435,7 +502,7 @@ module mtn_whiten
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (job_clear_i),
-      .tag_i    (tag_q[3]),
+      .tag_i    (tag_q[4]),
       .combine_i(combine),
       .shift_i  (norms_shift),
       .valid_o  (acc_valid),
@@ -449,7 +516,7 @@ module mtn_whiten
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (job_clear_i),
-      .linv_valid_i   (tag_q[0].valid && (tag_q[0].mode == ISSUE_TILDE)),
+      .linv_valid_i   (tag_q[0].valid && (tag_q[0].mode == ISSUE_TILDE) && !tag_q[0].kept),
       .linv_mark_i    (linv_mark),
       .linv_mask_i    (term_mask),
       .linv_i         (linv_read_data_i),
@@ -470,7 +537,7 @@ module mtn_whiten
 
   logic                                tilde_read_en;
   logic        [     CopyRowWidth-1:0] tilde_read_row;
-  logic        [    RowCountWidth-1:0] written_q;
+  logic        [             MaxN-1:0] written_q;
   logic                                reader_issue;
   logic                                reader_inflight_q;
   logic        [         SeqWidth-1:0] reader_seq_q;
@@ -484,7 +551,7 @@ module mtn_whiten
   logic                                beta_read;
 
   assign beta_read = issue_q.valid && (issue_q.mode == ISSUE_BETA);
-  assign reader_issue = irc && !beta_read && (reader_ptr_q < written_q) &&
+  assign reader_issue = irc && !beta_read && !reader_done && written_q[CopyRowWidth'(reader_ptr_q)] &&
                         ((OutCountWidth + 1)'(out_count) + (OutCountWidth + 1)'(reader_inflight_q) <
                          (OutCountWidth + 1)'(OutDepth));
   assign tilde_read_en = beta_read || reader_issue;
@@ -523,7 +590,9 @@ module mtn_whiten
         written_q    <= '0;
         reader_ptr_q <= '0;
       end else begin
-        written_q    <= written_q + RowCountWidth'(tree_valid);
+        if (tree_valid) begin
+          written_q[CopyRowWidth'(tree_tag.row)] <= 1'b1;
+        end
         reader_ptr_q <= reader_ptr_q + RowCountWidth'(reader_issue);
       end
     end
@@ -683,12 +752,18 @@ module mtn_whiten
       whiten_bdone_slot,
       bdone_push |-> (closing_q.slot == write_slot_q) && (32'(closing_q.slot) == 32'(closing_q.seq) % HSlots))
   `MTN_ASSERT(whiten_exponent_ready,
-              (tag_q[3].valid && (tag_q[3].mode == ISSUE_BETA)) |-> norms_ready)
-  `MTN_ASSERT(whiten_beta_after_stream, beta_read |-> (reader_ptr_q == written_q))
-  `MTN_ASSERT(whiten_tilde_rows_in_order,
-              tree_valid |-> (RowCountWidth'(tree_tag.row) == written_q))
+              (tag_q[4].valid && (tag_q[4].mode == ISSUE_BETA)) |-> norms_ready)
+  `MTN_ASSERT(
+      whiten_kept_span,
+      (issue_d.valid && issue_d.kept) |-> kept_valid_q && (kept_span_q == span_q) && !pass_q)
+  `MTN_ASSERT(whiten_beta_after_stream, beta_read |-> reader_done || (written_q == '0))
+  `MTN_ASSERT(
+      whiten_tilde_row_once,
+      tree_valid |-> !written_q[CopyRowWidth'(tree_tag.row)] && (RowCountWidth'(tree_tag.row) < antennas))
 
   `MTN_COVER(whiten_cover_pass_group, closing_set && pass_q)
+  `MTN_COVER(whiten_cover_kept_group, closing_set && kept_q)
+  `MTN_COVER(whiten_cover_pair_issue, issue_d.valid && issue_d.pair)
   `MTN_COVER(whiten_cover_release, linv_release_o)
   `MTN_COVER(whiten_cover_bdone_held, bdone_valid_o && !bdone_ready_i)
   `MTN_COVER(whiten_cover_wait_linv, (state_q == ENG_WAIT) && irc && !start && (rows_in_q != '0))

@@ -55,6 +55,15 @@ package mtn_whiten_pkg;
   // Issue tag
   // ===========================================================================
 
+  // Rows 0 to PairRows - 1 of each diagonal block of L^-1 are kept, so that
+  // row p of a block can share an issue with row 14 - p
+  localparam int unsigned PairRows = 7;
+  localparam int unsigned PairSplitWidth = $clog2(PairRows);
+  localparam int unsigned BlockItems = 9;
+  localparam int unsigned ItemWidth = $clog2(BlockItems);
+  localparam int unsigned ItemStepWidth = LinvChunkWidth + 2;
+  localparam int unsigned Slots = 2;
+
   // TILDE forms H~ rows from L^-1 and H, PASS moves an H row of a failed span
   // through the cells unchanged, BETA forms B from L^-1 and H~
   typedef enum logic [1:0] {
@@ -65,7 +74,13 @@ package mtn_whiten_pkg;
 
   // row is n for TILDE and PASS, k for BETA. first loads the accumulators
   // (chunk 0 of a TILDE row, k = N - 1 of a BETA chunk). done marks the
-  // issue that completes row n of H~ or row k of B.
+  // issue that completes row n of H~ or row k of B. slot names the row sum
+  // of a TILDE issue. A pair issue completes row pair_row from the kept
+  // entries in terms 0 to split and row n from the read in the other terms,
+  // mirrored, and both slots. kept_diag takes the diagonal chunk of row n
+  // from the kept entries without a read. kept marks every TILDE issue of a
+  // group that uses the kept rows, whose L^-1 norms are those of the span's
+  // first group.
   typedef struct packed {
     logic                         valid;
     issue_mode_e                  mode;
@@ -75,6 +90,12 @@ package mtn_whiten_pkg;
     logic                         done;
     logic                         group_first;
     logic                         group_last;
+    logic                         slot;
+    logic                         pair;
+    logic [PairSplitWidth-1:0]    split;
+    logic [AntennaIndexWidth-1:0] pair_row;
+    logic                         kept_diag;
+    logic                         kept;
   } issue_t;
 
   // Place of an L^-1 read in its group. row_done marks the last chunk of a

@@ -5,6 +5,7 @@
 
 module tb_whiten
   import mtn_pkg::*;
+  import mtn_whiten_pkg::*;
 #(
     parameter int MaxN = MaxAntennas
 );
@@ -17,11 +18,6 @@ module tb_whiten
   localparam int MaxSpans = 48;
   localparam int JobTimeout = 400000;
   localparam int ResetReadWindow = 6;
-
-  // Latencies of the arithmetic document at N = 64 and M = 16, printed
-  // beside the measured ones
-  localparam int DocLastBeatLatency = 111;
-  localparam int DocBdoneLatency = 280;
 
   // Span kinds of the generator
   localparam int SpanWell = 0;
@@ -170,6 +166,7 @@ module tb_whiten
   int     bdone_ready_percent;
   int     present_delay;
   int     lead_cycles;
+  bit     one_at_a_time;
 
   int     span_case           [ MaxSpans];
   bit     span_shown          [ MaxSpans];
@@ -184,6 +181,8 @@ module tb_whiten
   bit     row_written         [MaxGroups] [MaxAntennas];
   bit     bdone_sent          [MaxGroups];
   bit     mismatch_shown      [MaxGroups];
+  int     tilde_issues        [MaxGroups];
+  int     beta_issues         [MaxGroups];
 
   // Totals over the run
   int     groups_checked;
@@ -340,6 +339,13 @@ module tb_whiten
     est_beat_t next;
     repeat (lead_cycles) @(posedge clk);
     for (int g = 0; g < group_count; g++) begin
+      if (one_at_a_time && g > 0) begin
+        est_valid <= 1'b0;
+        while (!bdone_sent[g-1]) begin
+          @(posedge clk);
+        end
+        repeat (lead_cycles) @(posedge clk);
+      end
       for (int n = 0; n < antennas; n++) begin
         if (wh_rand(100) < gap_percent) begin
           est_valid <= 1'b0;
@@ -611,6 +617,8 @@ module tb_whiten
       writes_made[g]    = 0;
       bdone_sent[g]     = 1'b0;
       mismatch_shown[g] = 1'b0;
+      tilde_issues[g]   = 0;
+      beta_issues[g]    = 0;
       for (int n = 0; n < MaxAntennas; n++) begin
         row_written[g][n] = 1'b0;
       end
@@ -804,24 +812,63 @@ module tb_whiten
     clear_job(name);
   endtask
 
-  // Latency at N = 64, M = 16 with the buffer shown before the first beat
-  task automatic measure_latency(string name);
-    longint worst_h;
-    longint worst_bdone;
-    worst_h     = 0;
-    worst_bdone = 0;
-    for (int g = 0; g < group_count; g++) begin
-      if (last_h_cycle[g] - last_in_cycle[g] > worst_h) begin
-        worst_h = last_h_cycle[g] - last_in_cycle[g];
-      end
-      if (bdone_cycle[g] - last_in_cycle[g] > worst_bdone) begin
-        worst_bdone = bdone_cycle[g] - last_in_cycle[g];
+  // Issues of each group, by pass
+  always @(posedge clk) begin
+    if (rst_n && !job_clear && job_active && u_dut.issue_d.valid &&
+        int'(u_dut.seq_q) < MaxGroups) begin
+      if (u_dut.issue_d.mode == ISSUE_BETA) begin
+        beta_issues[u_dut.seq_q]++;
+      end else begin
+        tilde_issues[u_dut.seq_q]++;
       end
     end
-    $display("MEASURE whiten %s N=%0d M=%0d last H beat to last H~ beat %0d cycles (document %0d)",
-             name, antennas, layers, worst_h, DocLastBeatLatency);
-    $display("MEASURE whiten %s N=%0d M=%0d last H beat to bdone %0d cycles (document %0d)", name,
-             antennas, layers, worst_bdone, DocBdoneLatency);
+  end
+
+  // Worst latency over groups first to last, from the last H beat
+  function automatic void group_latency(int first, int last, output longint tilde,
+                                        output longint slot);
+    tilde = 0;
+    slot  = 0;
+    for (int g = first; g <= last; g++) begin
+      if (last_h_cycle[g] - last_in_cycle[g] > tilde) begin
+        tilde = last_h_cycle[g] - last_in_cycle[g];
+      end
+      if (bdone_cycle[g] - last_in_cycle[g] > slot) begin
+        slot = bdone_cycle[g] - last_in_cycle[g];
+      end
+    end
+  endfunction
+
+  // Schedule figures of one span: each group on an idle array with its L^-1
+  // shown before the first beat, then back to back
+  task automatic measure_schedule(int n, int m);
+    longint tilde;
+    longint slot;
+    int     span_groups;
+    span_groups = 6;
+    set_pace(0, 100, 100, 0);
+    lead_cycles   = 4;
+    one_at_a_time = 1'b1;
+    build_job(n, m, span_groups, span_groups, 1'b1, SpanWell, 0, GroupRandom);
+    run_job("one at a time");
+    group_latency(0, 0, tilde, slot);
+    $display("MEASURE whiten N=%0d M=%0d first group of a span: last H beat to last H~ beat %0d, to bdone %0d cycles, %0d H~ and %0d B issues",
+             antennas, layers, tilde, slot, tilde_issues[0], beta_issues[0]);
+    group_latency(1, span_groups - 1, tilde, slot);
+    $display("MEASURE whiten N=%0d M=%0d later groups: last H beat to last H~ beat %0d, to bdone %0d cycles, %0d H~ and %0d B issues",
+             antennas, layers, tilde, slot, tilde_issues[1], beta_issues[1]);
+    one_at_a_time = 1'b0;
+    lead_cycles   = 0;
+    build_job(n, m, span_groups, span_groups, 1'b1, SpanWell, 0, GroupRandom);
+    run_job("back to back");
+    $display("MEASURE whiten N=%0d M=%0d group interval back to back %0.1f cycles",
+             antennas, layers,
+             real'(bdone_cycle[span_groups-1] - bdone_cycle[1]) / real'(span_groups - 2));
+    build_job(n, m, span_groups, 1, 1'b1, SpanWell, 0, GroupRandom);
+    run_job("one per span");
+    $display("MEASURE whiten N=%0d M=%0d group interval back to back, one group per span %0.1f cycles",
+             antennas, layers,
+             real'(bdone_cycle[span_groups-1] - bdone_cycle[1]) / real'(span_groups - 2));
   endtask
 
   task automatic set_pace(int gaps, int h_ready_in, int bdone_ready_in, int delay);
@@ -863,6 +910,7 @@ module tb_whiten
     irc_job          = 1'b0;
     job_ctx          = '0;
     job_clear        = 1'b0;
+    one_at_a_time    = 1'b0;
     est_valid        = 1'b0;
     est              = '0;
     h_held           = 1'b0;
@@ -886,18 +934,13 @@ module tb_whiten
       run_job("plain");
     end
 
-    // One group at a time on an idle array, then back to back
-    n = MaxN;
-    m = 16;
-    set_pace(0, 100, 100, 0);
-    lead_cycles = 4;
-    build_job(n, m, 1, 1, 1'b1, SpanWell, 0, GroupRandom);
-    run_job("latency");
-    measure_latency("idle");
-    build_job(n, m, 12, 6, 1'b1, SpanWell, 0, GroupRandom);
-    run_job("stream");
-    measure_latency("stream");
-    lead_cycles = 0;
+    // Latency and interval at 1, 8 and 16 layers, and at 16 layers for the
+    // smaller antenna counts
+    measure_schedule(MaxN, 1);
+    measure_schedule(MaxN, 8);
+    for (int size = SizeChoices - 1; size >= 0; size--) begin
+      measure_schedule(Lanes << size, 16);
+    end
 
     // Every size and layer count, back-pressure on every side
     for (int size = 0; size < SizeChoices; size++) begin
