@@ -688,8 +688,9 @@ copy-out writes into a buffer.
 
 The whitening side counts the releases since the clear, which gives the
 span in use, and the H beats taken and the L^-1 reads of every group. At
-MaxN = 16 a whitened group makes 2N reads, N for H~ and N for B. Its
-properties are listed below.
+MaxN = 16 the first whitened group of a span makes 2N reads, N for H~ and
+N for B. The later groups of the span take rows 0 to 6 from the array's
+kept copy and make N + 9. Its properties are listed below.
 
 .. table:: Whitening-side properties (mtn_linv_user_check)
 
@@ -887,9 +888,10 @@ property fails.
 -----------
 
 The results hold at MaxN = 16 only, where a row of L^-1 is one chunk. The
-chunk loops of larger N and the read count of 2 sum (N - 16c) per group are
-exercised only by the simulations, which check the same flags at the full
-size. The proofs cover ownership, not the values read, since the buffer
+chunk loops of larger N, the pair issues of the later groups of a span and
+the read counts of 2 sum (N - 16c) for the first group and
+(N / 16)(N + 9) for the later ones are exercised only by the simulations,
+which check the same flags at the full size. The proofs cover ownership, not the values read, since the buffer
 contents are free. The release is proved to follow the span's last read,
 not its last bdone message. linv_read_in_span also requires that span s + 1
 is read only after the release of span s, which the array meets but the

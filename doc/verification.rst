@@ -982,9 +982,11 @@ The sequences are listed below.
    Sequence     Stimulus
    ============ ================================================================
    plain        20 groups at every N without IRC, with gaps and back-pressure
-   latency      one group at N = MaxN and M = 16, L^-1 valid before the first
-                beat, no back-pressure
-   stream       12 such groups back to back
+   schedule     at N = MaxN and M of 1, 8 and 16, and at M = 16 for every
+                smaller N: a span of six groups, each sent once the one
+                before has its message, then six groups back to back in one
+                span and in spans of one, L^-1 valid before the first beat,
+                no back-pressure
    random       two jobs at every N with random M, span length and span kinds,
                 gaps on the beats, back-pressure on both outputs and L^-1 up
                 to 400 cycles late
@@ -999,11 +1001,12 @@ The sequences are listed below.
                 with a failed span, each followed by a clean job
    ============ ================================================================
 
-The run prints the latencies from the last H beat to the last H~ beat and
-to the message, at N = 64 and M = 16 for one group and for back-to-back
-groups, as MEASURE lines beside the figures of the Whitening Array
-Arithmetic, section 10.3. It fails if no group arrived before its L^-1, no
-buffer was released or no message carried a negative norm_shift.
+The schedule sequence prints, as MEASURE lines, the latencies from the last
+H beat to the last H~ beat and to the message of the first group of the
+span and the worst of the later ones, their H~ and B issues, and the group
+intervals back to back, which are the figures of the Whitening Array
+Arithmetic, section 10.3. The run fails if no group arrived before its
+L^-1, no buffer was released or no message carried a negative norm_shift.
 
 7. Reference Model Tests
 ========================

@@ -413,25 +413,48 @@ covariance factor unit.
 
 The array has 256 complex multiply-accumulate cells, 16 terms by 16
 layers. Every multiply has its own stage, and every adder-tree level its
-own register. H~ row n is formed in floor(n/16) + 1 issues, one L^-1 read
-of row n and one chunk of 16 columns each, summed over the 16 terms by
-an adder tree and over the chunks by one accumulator per layer. Row n is
-issued as soon as H row n is in the array's copy of H. B is formed 16
-rows at a time. For rows 16c to 16c + 15 the array reads L^-1 row k,
-chunk c, and H~ row k for k = N - 1 down to 16c, and each cell keeps one
-entry of P. Row 16c + j is complete at k = 16c + j, so the rows of a
-chunk leave one per cycle without stalling the next chunk. A group of a
-failed span passes through the same cells with a unit coefficient and a
+own register. The L^-1 entries and the H~ row of an issue are registered
+as they return from their buffers, and the operands are selected from
+these registers in the next cycle.
+
+H~ row n is formed in floor(n/16) + 1 issues, one for each chunk of 16
+columns, with one L^-1 read of row n and that chunk. An adder tree sums
+the 16 terms, and one of two row sums per layer adds the chunks. An issue
+is made as soon as the H rows that it multiplies are in the array's copy
+of H, so H~ starts with the first H beat of a group. The first whitened
+group of a span issues the rows in order, each row's chunks one after the
+other. It also keeps rows 0 to 6 of every diagonal block of L^-1, entries
+0 to the row, in registers. The later groups of the span take the
+diagonal chunks of these rows from the kept entries and make no read for
+them. In these groups a block c > 0 whose H rows are all in when the
+block begins is issued in nine items: the rows 16c + p and 16c + 14 - p
+for p = 0 to 6, then rows 16c + 7 and 16c + 15. Each row of an item first
+takes its c chunks left of the block. The diagonal chunks of a pair then
+share one issue. Terms 0 to p take the kept row 16c + p with H rows 16c
+to 16c + p, and terms p + 1 to 15 take the read row 16c + 14 - p in
+reverse, entry 15 - t with H row 16c + 15 - t. A second adder tree over
+terms 0 to 6 gives the sum of the shorter row, and the longer row takes
+the rest. A block then takes 16c + 9 issues in place of 16c + 16. The
+second row of a pair leaves the row sums one cycle after the first, so
+the issue after a pair completes no row. H~ rows are written to the H~
+store in any order and leave for the Gram array in row order.
+
+B is formed 16 rows at a time. For rows 16c to 16c + 15 the array reads
+L^-1 row k, chunk c, and H~ row k for k = N - 1 down to 16c, and each cell
+keeps one entry of P. Row 16c + j is complete at k = 16c + j, so the rows
+of a chunk leave one per cycle without stalling the next chunk. A group of
+a failed span passes through the same cells with a unit coefficient and a
 shift of zero.
 
-The norms and the bound of section 5.3 are formed again for every group
-from the L^-1 reads of its H~ issues, so nothing is kept across the
-groups of a span. The column sums U are held in registers, and the row
-sum V_n in one accumulator whose largest value is kept as the rows
-complete. The largest U is found by a tree of four-input comparisons, one
-level per stage. G is formed by two multiplies of 25 x 13 and 25 x 12
-bits in one stage, and G - 1 by their sum in the next. The bound is ready
-before the exponent of section 5.2, so it adds no cycle to bdone.
+The norms C and F and the bound G of sections 5.2 and 5.3 depend on L^-1
+alone. They are formed from the L^-1 reads of the first whitened group of
+each span and kept for its later groups, while D is formed for every
+group. The column sums U are held in registers, and the row sum V_n in
+one accumulator whose largest value is kept as the rows complete. The
+largest U is found by a tree of four-input comparisons, one level per
+stage. G is formed by two multiplies of 25 x 13 and 25 x 12 bits in one
+stage, and G - 1 by their sum in the next. The bound is ready before the
+exponent of section 5.2, so it adds no cycle to bdone.
 
 The storage of the array is listed below.
 
@@ -444,6 +467,8 @@ The storage of the array is listed below.
    H~ rows          64 x 512       RAM, 8 macros of 64 x 64     stream to the Gram array, B reads
    Column norms C   64 x 42        registers                    bound of section 5.2
    Column sums U    64 x 25        registers                    bound of section 5.3
+   Kept L^-1 rows   4 x 28 x 36    registers                    diagonal chunks of rows 0 to 6
+   Issue operands   576 + 512      registers                    L^-1 entries and H~ row of an issue
    Output FIFO      4 x 535        registers                    h_o
    ================ ============== ============================ ====================================
 
@@ -451,19 +476,35 @@ The storage of the array is listed below.
 -----------
 
 The next group's H beats are taken while B of the current group is formed,
-and its H~ starts after the last B issue. At N = 64 a group takes 160
-issues for H~ and 160 for B, so the array sustains one group in 333
-cycles. The latencies below were measured at N = 64 and M = 16 with the H
-beats arriving one per cycle, the L^-1 ready, the outputs always ready and
-the array idle.
+and its H~ starts after the last B issue. At N = 64 the first group of a
+span takes 160 issues for H~ and 160 for B. A later group takes 146 H~
+issues when its H beats arrive one per cycle as H~ proceeds, because the
+second block then begins before its rows are in, and 139 when they are
+all in, as in a group that waits behind the one before. B keeps one sum
+per cell and a cell adds one product per cycle, so chunk c of B takes
+N - 16c issues at every layer count. The L^-1 buffer gives one row chunk
+per cycle, so no part of the schedule shortens with fewer layers.
 
-.. table:: Whitening latency, N = 64, M = 16
+The figures below were measured by make unit-whiten with the L^-1 ready
+before the first beat and the outputs always ready. The latencies are
+those of a group on an idle array with its H beats arriving one per
+cycle. The interval is that of groups back to back with every input
+ready, for the later groups of a span of six and for spans of one group.
+The figures are the same at M = 1, 8 and 16.
 
-   ====================================================== ==========
-   Event                                                  Cycles
-   ====================================================== ==========
-   Last H beat taken to last H~ beat valid                111
-   Last H beat taken to bdone valid                       280
-   Group interval with every input ready                  333
-   H beat to h_o in a plain job                           1
-   ====================================================== ==========
+.. table:: Whitening latency and interval
+
+   ===== ============== ==================== ==================== =========== ==========
+   N     Group          Last H beat to last  Last H beat to bdone Issues, H~  Interval
+                        H~ beat valid                             and B
+   ===== ============== ==================== ==================== =========== ==========
+   64    first of span  111                  281                  160 and 160 334
+   64    later          101                  271                  146 and 160 317
+   32    every          31                   89                   48 and 48   109, 110
+   16    every          15                   41                   16 and 16   46
+   ===== ============== ==================== ==================== =========== ==========
+
+At N = 32 the second block goes in order when its H rows arrive while it
+runs, and at N = 16 the one block always does, so the kept rows change the
+latencies there by nothing and the interval by one cycle at most. An H
+beat of a plain job reaches h_o one cycle after it is taken.
