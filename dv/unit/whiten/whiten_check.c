@@ -226,7 +226,7 @@ int wh_add_span(int n, int kind, int retries)
     break;
   case SPAN_FULL:
     /* Any words of the range, -2^17 included, and any exponent of the
-     * covariance factor */
+     * covariance factor, -91 to 69, with both ends drawn often */
     for (int i = 0; i < n; i++) {
       for (int j = 0; j <= i; j++) {
         int pick = (int)(uniform() * 4);
@@ -235,7 +235,17 @@ int wh_add_span(int n, int kind, int retries)
       }
       sp->linv_im[i][i] = 0;
     }
-    sp->exponent = (int)(uniform() * 153) - 91;
+    switch ((int)(uniform() * 4)) {
+    case 0:
+      sp->exponent = -91;
+      break;
+    case 1:
+      sp->exponent = 69;
+      break;
+    default:
+      sp->exponent = (int)(uniform() * 161) - 91;
+      break;
+    }
     break;
   case SPAN_UNIT:
     for (int i = 0; i < n; i++) {
