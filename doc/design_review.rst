@@ -401,3 +401,30 @@ were worked through without a fault. The findings are below.
      - low
      - The figure is corrected.
      - irc_slot (job cycles)
+
+8. Review of the Whitening Array
+================================
+
+Two findings were filed against the whitening array after its layout. Each
+was reworked or probed, and the figures below come from the make targets
+named with them.
+
+.. list-table:: Review of the whitening array
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - At N = 64 the array took 160 issues for H~ and 160 for B whatever M, 333 cycles a group with its message 281 cycles after the last H beat, because the diagonal chunks of the triangle fill half the cells. The finding named this the cause of the IRC Neumann filter-ready miss (476 cycles against 450) and of the span-8 slot interval (348.4 against 336).
+     - medium
+     - The later groups of a span take the diagonal chunks of rows 0 to 6 of each block from kept L^-1 rows and pair rows p and 14 - p of a block in one issue (Whitening Array Arithmetic, section 10.2). A later group takes 146 H~ issues (139 back to back), its message comes 271 cycles after the last H beat and the interval is 317 cycles. B keeps 160 issues, because a cell adds one product per cycle, and no figure shortens with M, because the L^-1 buffer gives one row chunk per cycle. irc_neumann now reaches 457 cycles (mean 438.3) and the span-8 interval 347.3, so both stay known issues. A span-8 run with the estimate walker's waits printed showed it held about 190 cycles once per span behind the span's covariance bursts, and the group spacing of 336 cycles lets it make up none of them. With a spacing of 320 cycles, tried on a copy, the interval was 345.7 and irc_neumann rose to 473, because the first group of a span still takes 334 cycles.
+     - unit-whiten, formal whiten_linv, irc_neumann, throughput.cholesky.s6.m16.span8 of make test-throughput
+   * - 56
+     - The bit-true IRC-against-plain agreement at R = N0 I misses its LLR figure at N = 16, M = 8 and 30 dB (an excess of 1.50), which the finding put down to the norm shift rounding a growth of 2^-0.52 up to zero.
+     - low
+     - Not the cause. Rounding the norm shift to the nearest bit, and joining its fraction to the row energy, were tried on a copy of the reference model and left the excess at 1.50. The IRC and plain paths round A~ and A differently, so their filters carry independent errors of the Gram array and the inverse, and those set the difference. The norm shift is unchanged (Whitening Array Arithmetic, section 9).
+     - irc_identity_llr_excess of make test-accuracy (known issue)

@@ -219,13 +219,13 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC slot job cycles from the descriptor read (irc_slot) | at most 230,000 | 194,067 | `make test-top` | a385f73 |
 | IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
 | IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
-| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 476 (3 of 546 groups above 450, all at the start of the job), mean 445.1 | `make test-top` | a385f73 |
+| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 457 (1 of 546 groups above 450, group 2 at the start of the job), mean 438.3 (known issue) | `make test-top` | 2b8349e |
 | L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,744 (worst 1,745) | `make unit-cov` | 7db5c96 |
 | IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | a385f73 |
 | IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 504f3c9 |
 | Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 20 dB INR, SNR up to 30 dB | within 0.2 dB | within 0.066 dB | `make test-accuracy` | 504f3c9 |
 | Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 504f3c9 |
-| Whitening array, last H beat to last H~ beat and to its slot message, N = 64, M = 16 | reported | 110 and 279 cycles | `make unit-whiten` | cfafd78 |
+| Whitening array, N = 64, M = 1, 8 and 16: last H beat to last H~ beat and to its slot message, and group interval | reported | first group of a span 111 and 281 cycles, interval 334; later groups 101 and 271, interval 317; the same at every M | `make unit-whiten` | 2b8349e |
 | Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
 | L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
 | Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,187,727 cells, +47.5 ps WC, +8.1 ps hold BC, equivalence pass, 34 minutes, 12.9 GB | `make pnr-mtn_whiten` | daf2c13 |
@@ -299,7 +299,7 @@ The slot bound of 230,000 cycles applies from spans of 8 groups.
 | 1 | 2,105 | 2,115.0 | 1,156,914 |
 | 2 | 1,053 | 1,057.5 | 579,884 |
 | 4 | 527 | 528.0 | 292,244 |
-| 8 | 336 | 348.4 (above the 2% margin, known issue) | 194,067 |
+| 8 | 336 | 347.3 at 2b8349e, 348.4 at 504f3c9 (above the 2% margin, known issue) | 193,478 at 2b8349e |
 
 ## Known issues
 
@@ -315,13 +315,13 @@ check, with its reason. None of them fails `make ci`.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
-- The IRC slot with spans of 8 groups sustains one group every 348.4 cycles against the 336 of its target, 3.7% above, in one run of `make test-throughput` (listed in TOP_KNOWN_FAILING). Its job of 194,067 cycles meets the slot bound. The cause was not measured. The covariance of each span takes read master 1 for its 160 beats ahead of the estimates, which is the likely share.
-- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
-- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
-- The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
+- The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, listed in TOP_KNOWN_FAILING). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 55).
+- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 2b8349e group 2 takes 457 cycles, while the mean is 438.3 (476 and 445.1 before the schedule of 2b8349e). The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). irc_neumann is in TOP_KNOWN_FAILING.
+- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The two paths round A~ and A differently and carry independent errors of the Gram array and the inverse. The norm shift's rounding is not the cause: rounding it to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 56). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The whitening array takes 334 cycles for the first group of a span and 317 for the later ones at N = 64 whatever M, because the L^-1 buffer gives one row chunk per cycle and B takes N - 16c issues for chunk c, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
 - A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
-- The L^-1 buffer ownership is proved at 16 antennas only, and the whitening array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
+- The L^-1 buffer ownership is proved at 16 antennas only, where the whitening array makes no pair issue, and the array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
 - A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
 - Release 1.0 counts mutant 22 (the reset value of the former's drain_sel_q) as killed by unit-former, but the unmodified design failed that run as well. With seed 2 the simulator placed a bank claim of the product stage in the cycle of a job clear, and the testbench's bank model counted the claim, which the former and the filter banks both drop, so the next job was checked against the wrong banks. Every former row that seed 1 did not kill was therefore counted as killed by seed 2, and the mutant figures of release 1.0 for the former are not reliable. The bank model now drops such a claim. Mutant 22 cannot reach a port, because drain_sel_q is read only by a drain write, which always follows the block that loads it, and the row is proved equivalent from reset (dv/mutants/proved.tsv). After that change row 21 is killed by unit-former and row 22 survives it, as expected.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
