@@ -273,6 +273,12 @@ an operand that synthesis merged across lanes. Both were pipelined, and
 f489256 met the clock. A further wide add was split in 7db5c96, which has
 not been synthesized. Its area was not recorded.
 
+After the paired schedule of the whitening array, mtn_whiten was
+synthesized alone again at 16 antennas, the size of its layout, at
+2b8349e (make build/pnr/mtn_whiten/synth.done). It has 1,100,440 cells,
+131,104 registers and 144,022 um^2, and meets 2,083 ps by 14 ps by the
+estimate, with its worst register path from u_cells.a_q to qr_q (multiply).
+
 The demapper figure above is from a timing of the unit without buffers on
 nets of 16 or more register pins, in which its single RE stall enable
 (advance) reached every register of the 16 LLR units. The enable is now
