@@ -18,6 +18,7 @@ Matane-MIMO
    arithmetic/apply
    arithmetic/demapper
    arithmetic/normalizer
+   arithmetic/soft_mapper
 
 .. toctree::
    :maxdepth: 1
