@@ -179,6 +179,8 @@ package mtn_pkg;
     logic                        irc_enable;
     logic [SpanLengthWidth-1:0]  span_length;
     logic [15:0]                 cov_load_step;
+    logic                        pic_enable;
+    logic [15:0]                 prior_scale;
   } template_t;
 
   // ===========================================================================

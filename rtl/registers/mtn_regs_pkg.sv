@@ -147,6 +147,8 @@ package mtn_regs_pkg;
     tmpl.irc_enable    = words[8][0];
     tmpl.span_length   = words[8][12:8];
     tmpl.cov_load_step = words[8][31:16];
+    tmpl.pic_enable    = words[8][1];
+    tmpl.prior_scale   = words[6][31:16];
     return tmpl;
   endfunction
 
