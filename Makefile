@@ -33,7 +33,7 @@ VERILATOR_TB = --binary --timing --assert --timescale 1ns/1ps \
                -CFLAGS "-O1 -I$(CURDIR)/dv/model" -LDFLAGS -lm
 
 .PHONY: ci lint test elab synth pnr equiv gls coverage formal formal-prove mutants mutants-draw clean
-.PHONY: lint-verilator lint-slang lint-format lint-sizes test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
+.PHONY: lint-verilator lint-slang lint-format lint-sizes lint-units test-model test-accuracy test-units test-units-sim test-top test-top-verilator use-case-1
 .PHONY: test-throughput
 
 ci: tools-check lint test elab coverage formal mutants
@@ -42,7 +42,7 @@ ci: tools-check lint test elab coverage formal mutants
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang lint-format lint-sizes
+lint: lint-verilator lint-slang lint-format lint-sizes lint-units
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module mtn_mimo
@@ -81,6 +81,20 @@ lint-sizes:
 	  $(VERILATOR) --lint-only -Wall -DMTN_RAM_MACROS $(LINT_VLT) $(MACROS) -f $$list --top-module $$top $$params && \
 	  $(SLANG) -f $$list --top $$top $$params && \
 	  $(SLANG) -DMTN_RAM_MACROS $(MACROS) -f $$list --top $$top $$params)
+
+# Units that mtn_mimo does not instantiate yet, linted alone from their own
+# file lists (rtl/soft_mapper/soft_mapper_lint.f for mtn_soft_mapper)
+LINT_UNITS ?= mtn_soft_mapper
+
+lint-units:
+	for top in $(LINT_UNITS); do \
+	  unit=$${top#mtn_}; list=rtl/$$unit/$${unit}_lint.f; \
+	  echo "$$top"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $$list --top-module $$top && \
+	  $(VERILATOR) --lint-only -Wall -DMTN_RAM_MACROS $(LINT_VLT) $(MACROS) -f $$list --top-module $$top && \
+	  $(SLANG) -f $$list --top $$top && \
+	  $(SLANG) -DMTN_RAM_MACROS $(MACROS) -f $$list --top $$top || exit 1; \
+	done
 
 # =============================================================================
 # Elaboration for synthesis
