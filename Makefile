@@ -142,8 +142,11 @@ cov_C          := dv/unit/covariance/cov_check.c
 whiten_F       := dv/unit/whiten/tb.f
 whiten_TOP     := tb_whiten
 whiten_C       := dv/unit/whiten/whiten_check.c
+soft_F         := dv/unit/soft_mapper/tb.f
+soft_TOP       := tb_soft_mapper
+soft_C         := dv/unit/soft_mapper/soft_check.c
 
-UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops cov whiten
+UNITS      := regs dma gram chol former apply demap neumann normalizer ram_macros ram_flops cov whiten soft
 UNIT_SEEDS ?= 1 2
 
 # The units with a MaxM of their own also run at the reduced sizes of the
