@@ -532,14 +532,34 @@ M cycles per group.
 -----------
 
 prior_ready_o is low from job start until the job table is filled, which
-takes about 140 cycles and ends before the first prior beat can arrive
-behind the descriptor fetch and the memory latency. It is also low at
-the first record of a group while the sums of two earlier groups wait for
-the constant path, which happens only for groups of fewer than M REs
-arriving back to back. The mapper never waits for FIFO space or for the
-store.
+ends before the first prior beat can arrive behind the descriptor fetch
+and the memory latency. It is also low at the first record of a group
+while the sums of two earlier groups wait for the constant path, which
+happens only for groups of fewer than M REs arriving back to back. The
+mapper never waits for FIFO space or for the store.
 
-11.3 Job Start and Clear
+11.3 Measured Timing
+--------------------
+
+The figures below were measured by the unit testbench (make unit-soft)
+with M = 16, 256-QAM, S = 6 and T = 14, beats offered in every cycle and
+the FIFO read as soon as an entry is at its head. The worst latency to the
+constants is taken over every group of the testbench's jobs at both
+seeds, whatever their pace.
+
+.. table:: Measured timing
+
+   ==================================================== ==========
+   Path                                                 Cycles
+   ==================================================== ==========
+   Job start to the job table filled                    138
+   1,176 prior beats of groups 1 to 7                   1,176
+   Last prior beat of a group to const_done_o           54
+   Last prior beat of a group to its last RE read       23
+   Last prior beat to const_done_o, worst of the run    72
+   ==================================================== ==========
+
+11.4 Job Start and Clear
 ------------------------
 
 job_start_i latches the job's fields and starts the job table fill. In a

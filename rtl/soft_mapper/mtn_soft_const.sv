@@ -36,6 +36,20 @@ module mtn_soft_const
   localparam int unsigned ExpWidth = 8;
   localparam int unsigned CountMsbWidth = $clog2(ReCountWidth);
 
+  // Table padded to a power of two, so no read can pass the end
+  localparam int unsigned CountIndexWidth = ReCountWidth;
+  typedef logic [CountWidth-1:0] count_table_t[2**CountIndexWidth];
+
+  function automatic count_table_t pad_table();
+    count_table_t padded;
+    for (int e = 0; e < 2 ** CountIndexWidth; e++) begin
+      padded[e] = (e < CountEntries) ? CountRecip[e] : '0;
+    end
+    return padded;
+  endfunction
+
+  localparam count_table_t CountTable = pad_table();
+
   // Layer, group and flags carried beside the arithmetic
   typedef struct packed {
     logic [SeqWidth-1:0]        seq;
@@ -89,7 +103,7 @@ module mtn_soft_const
     if (sums_valid_i && sums_ready_o) begin
       seq_q   <= sums_i.seq;
       sums_q  <= sums_i.sums;
-      recip_q <= CountRecip[sums_i.count];
+      recip_q <= CountTable[sums_i.count];
       shift_q <= RecipShiftWidth'(17 + count_msb);
     end
   end

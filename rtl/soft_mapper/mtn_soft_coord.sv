@@ -36,7 +36,7 @@ module mtn_soft_coord
 
   always_ff @(posedge clk_i) begin
     bits_q   <= bits_i;
-    mean_q   <= MeanWidth'($signed(t_i[bits_i-1'b1]));
+    mean_q   <= MeanWidth'($signed(t_i[2'(bits_i-1'b1)]));
     moment_q <= MomentWidth'(1) <<< TFrac;
     t_q      <= t_i[Levels-2:0];
   end

@@ -58,21 +58,24 @@ module mtn_soft_store
   // Slot of a group: groups are reserved in order from the oldest
   // ===========================================================================
 
-  function automatic logic [StoreSlotWidth-1:0] slot_of(logic [SeqWidth-1:0] seq);
+  function automatic logic [StoreSlotWidth-1:0] slot_of(logic [SeqWidth-1:0] seq,
+                                                        logic [SeqWidth-1:0] oldest_seq,
+                                                        logic [StoreSlotWidth-1:0] oldest_slot);
     logic [StoreSlotWidth-1:0] distance;
     logic [  SlotSumWidth-1:0] slot;
-    distance = StoreSlotWidth'(seq - oldest_seq_q);
-    slot     = SlotSumWidth'(oldest_slot_q) + SlotSumWidth'(distance);
+    distance = StoreSlotWidth'(seq - oldest_seq);
+    slot     = SlotSumWidth'(oldest_slot) + SlotSumWidth'(distance);
     if (slot >= SlotSumWidth'(StoreEntries)) begin
       slot = slot - SlotSumWidth'(StoreEntries);
     end
     return StoreSlotWidth'(slot);
   endfunction
 
-  function automatic logic reserved(logic [SeqWidth-1:0] seq);
+  function automatic logic reserved(logic [SeqWidth-1:0] seq, logic [SeqWidth-1:0] oldest_seq,
+                                    logic [StoreCountWidth-1:0] count);
     logic [SeqWidth-1:0] distance;
-    distance = seq - oldest_seq_q;
-    return distance < SeqWidth'(count_q);
+    distance = seq - oldest_seq;
+    return distance < SeqWidth'(count);
   endfunction
 
   assign reserve_seq_o = oldest_seq_q + SeqWidth'(count_q);
@@ -86,7 +89,7 @@ module mtn_soft_store
   logic [StoreSlotWidth-1:0] write_slot;
   logic [StoreSlotWidth-1:0] next_oldest;
 
-  assign write_slot = slot_of(write_seq_i);
+  assign write_slot = slot_of(write_seq_i, oldest_seq_q, oldest_slot_q);
   assign next_oldest = (oldest_slot_q == StoreSlotWidth'(StoreEntries - 1)) ? '0 :
       oldest_slot_q + 1'b1;
 
@@ -136,9 +139,40 @@ module mtn_soft_store
   logic [StoreSlotWidth-1:0] inv_slot;
   logic [StoreSlotWidth-1:0] ratio_slot;
 
-  assign scale_slot = slot_of(scale_read_seq_i);
-  assign inv_slot   = slot_of(inv_read_seq_i);
-  assign ratio_slot = slot_of(ratio_read_seq_i);
+  assign scale_slot = slot_of(scale_read_seq_i, oldest_seq_q, oldest_slot_q);
+  assign inv_slot   = slot_of(inv_read_seq_i, oldest_seq_q, oldest_slot_q);
+  assign ratio_slot = slot_of(ratio_read_seq_i, oldest_seq_q, oldest_slot_q);
+
+  logic          scale_complete;
+  logic          inv_complete;
+  logic          ratio_complete;
+  scale_consts_t scale_entry;
+  inv_consts_t   inv_entry;
+  ratio_consts_t ratio_entry;
+
+  // Ten-way selects, so that no read indexes past the last slot
+  always_comb begin
+    scale_complete = 1'b0;
+    inv_complete   = 1'b0;
+    ratio_complete = 1'b0;
+    scale_entry    = '0;
+    inv_entry      = '0;
+    ratio_entry    = '0;
+    for (int e = 0; e < StoreEntries; e++) begin
+      if (scale_slot == StoreSlotWidth'(e)) begin
+        scale_complete = complete_q[e];
+        scale_entry    = scale_q[e];
+      end
+      if (inv_slot == StoreSlotWidth'(e)) begin
+        inv_complete = complete_q[e];
+        inv_entry    = inv_q[e];
+      end
+      if (ratio_slot == StoreSlotWidth'(e)) begin
+        ratio_complete = complete_q[e];
+        ratio_entry    = ratio_q[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,9 +184,15 @@ module mtn_soft_store
       inv_valid_o   <= 1'b0;
       ratio_valid_o <= 1'b0;
     end else begin
-      scale_valid_o <= scale_read_en_i && reserved(scale_read_seq_i) && complete_q[scale_slot];
-      inv_valid_o   <= inv_read_en_i && reserved(inv_read_seq_i) && complete_q[inv_slot];
-      ratio_valid_o <= ratio_read_en_i && reserved(ratio_read_seq_i) && complete_q[ratio_slot];
+      scale_valid_o <= scale_read_en_i && reserved(
+          scale_read_seq_i, oldest_seq_q, count_q
+      ) && scale_complete;
+      inv_valid_o <= inv_read_en_i && reserved(
+          inv_read_seq_i, oldest_seq_q, count_q
+      ) && inv_complete;
+      ratio_valid_o <= ratio_read_en_i && reserved(
+          ratio_read_seq_i, oldest_seq_q, count_q
+      ) && ratio_complete;
     end
   end
 
@@ -160,13 +200,13 @@ module mtn_soft_store
     for (int m = 0; m < MaxLayers; m++) begin
       if (LayerCountWidth'(m) < layers_i) begin
         if (scale_read_en_i) begin
-          scale_o[m] <= scale_q[scale_slot][m];
+          scale_o[m] <= scale_entry[m];
         end
         if (inv_read_en_i) begin
-          inv_o[m] <= inv_q[inv_slot][m];
+          inv_o[m] <= inv_entry[m];
         end
         if (ratio_read_en_i) begin
-          ratio_o[m] <= ratio_q[ratio_slot][m];
+          ratio_o[m] <= ratio_entry[m];
         end
       end else begin
         scale_o[m] <= ConstOne;
@@ -184,12 +224,14 @@ module mtn_soft_store
   `MTN_ASSERT(store_count_range, count_q <= StoreCountWidth'(StoreEntries))
   `MTN_ASSERT(store_free_oldest, free_i |-> (count_q != '0) && (free_seq_i == oldest_seq_q))
   `MTN_ASSERT(store_free_complete, free_i |-> complete_q[oldest_slot_q])
-  `MTN_ASSERT(store_write_reserved, write_valid_i |-> reserved(write_seq_i
+  `MTN_ASSERT(store_write_reserved, write_valid_i |-> reserved(write_seq_i, oldest_seq_q, count_q
                                     ) && (LayerCountWidth'(write_layer_i) < layers_i))
   `MTN_ASSERT(store_write_once, write_valid_i |-> !complete_q[write_slot])
-  `MTN_ASSERT(store_scale_reserved, scale_read_en_i |-> reserved(scale_read_seq_i))
-  `MTN_ASSERT(store_inv_reserved, inv_read_en_i |-> reserved(inv_read_seq_i))
-  `MTN_ASSERT(store_ratio_reserved, ratio_read_en_i |-> reserved(ratio_read_seq_i))
+  `MTN_ASSERT(store_scale_reserved, scale_read_en_i |-> reserved(scale_read_seq_i, oldest_seq_q,
+                                                                 count_q))
+  `MTN_ASSERT(store_inv_reserved, inv_read_en_i |-> reserved(inv_read_seq_i, oldest_seq_q, count_q))
+  `MTN_ASSERT(store_ratio_reserved, ratio_read_en_i |-> reserved(ratio_read_seq_i, oldest_seq_q,
+                                                                 count_q))
   `MTN_ASSERT_KNOWN(store_reserve_known, reserve_i)
   `MTN_ASSERT_KNOWN(store_free_known, free_i)
 

@@ -332,7 +332,7 @@ module tb_soft_mapper;
       if (int'(soft_head[m].i) != want_i || int'(soft_head[m].q) != want_q) begin
         if (errors < 40) begin
           $display("ERROR: group %0d RE %0d layer %0d xbar (%0d, %0d), expected (%0d, %0d)", g,
-                   consume_re, m, soft_head[m].i, soft_head[m].q, want_i, want_q);
+                   consume_re, m, int'(soft_head[m].i), int'(soft_head[m].q), want_i, want_q);
         end
         errors++;
       end
