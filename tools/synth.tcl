@@ -5,8 +5,9 @@
 
 # Usage: gatesyn tools/synth.tcl [top [output folder]]
 # SYNTH_SDC replaces the block constraints, SYNTH_PARAMS (name=value ..) sets
-# parameters of the top module and SYNTH_STAGES keeps the stages for the
-# equivalence checker.
+# parameters of the top module, SYNTH_STAGES keeps the stages for the
+# equivalence checker and SYNTH_FILE_LIST reads a unit that mtn_mimo does not
+# instantiate yet from its own file list.
 set top    [expr {[llength $argv] > 0 ? [lindex $argv 0] : "mtn_mimo"}]
 set outdir [expr {[llength $argv] > 1 ? [lindex $argv 1] : "build/syn"}]
 if {$top ne "mtn_mimo"} {
@@ -24,6 +25,7 @@ proc env_or {name default} {
 set sdc_file [env_or SYNTH_SDC syn/mtn_mimo.sdc]
 set params   [env_or SYNTH_PARAMS ""]
 set stages   [env_or SYNTH_STAGES ""]
+set filelist [env_or SYNTH_FILE_LIST rtl/mtn_mimo.f]
 
 # =============================================================================
 # Libraries
@@ -82,7 +84,7 @@ foreach param $params {
   lappend param_args -parameter $param
 }
 read_rtl -define MTN_RAM_MACROS -define SYNTHESIS -top $top {*}$param_args
-read_file_list rtl/mtn_mimo.f
+read_file_list $filelist
 
 set_design_rules -same_polarity
 
