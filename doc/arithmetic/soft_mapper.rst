@@ -545,7 +545,8 @@ The figures below were measured by the unit testbench (make unit-soft)
 with M = 16, 256-QAM, S = 6 and T = 14, beats offered in every cycle and
 the FIFO read as soon as an entry is at its head. The worst latency to the
 constants is taken over every group of the testbench's jobs at both
-seeds, whatever their pace.
+seeds, whatever their pace. The simulator's run (make unit-sim-soft, one
+seed) gives the same figures and a worst of 69 cycles.
 
 .. table:: Measured timing
 
@@ -554,7 +555,7 @@ seeds, whatever their pace.
    ==================================================== ==========
    Job start to the job table filled                    138
    1,176 prior beats of groups 1 to 7                   1,176
-   Last prior beat of a group to const_done_o           54
+   Last prior beat of a group to const_done_o           56
    Last prior beat of a group to its last RE read       23
    Last prior beat to const_done_o, worst of the run    72
    ==================================================== ==========

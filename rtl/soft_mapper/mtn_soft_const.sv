@@ -32,6 +32,7 @@ module mtn_soft_const
   localparam int unsigned LowWidth = 9;
   localparam int unsigned RecipShiftWidth = 5;
   localparam int unsigned AverageWidth = 26;
+  localparam int unsigned SumAllWidth = 44;
   localparam int unsigned SquareWidth = 2 * ScaleWidth;
   localparam int unsigned ExpWidth = 8;
   localparam int unsigned CountMsbWidth = $clog2(ReCountWidth);
@@ -140,7 +141,10 @@ module mtn_soft_const
     shift_1_q <= shift_0_q;
   end
 
+  // The sum of the parts fits 44 bits by range
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SelectWidth-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign product = select_add4(
       SelectWidth'(high_1_q) << LowWidth,
@@ -150,13 +154,30 @@ module mtn_soft_const
       2'b00
   );
 
+  logic                        valid_sum_q;
+  slot_t                       slot_sum_q;
+  logic  [    SumAllWidth-1:0] sum_q;
+  logic  [RecipShiftWidth-1:0] shift_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    slot_sum_q  <= slot_1_q;
+    sum_q       <= SumAllWidth'(product);
+    shift_sum_q <= shift_1_q;
+  end
+
   logic                     valid_2_q;
   slot_t                    slot_2_q;
   logic  [AverageWidth-1:0] average_2_q;
+  // The average lies below 2^26 by range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [ SumAllWidth-1:0] shifted_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign shifted_sum = sum_q >> shift_sum_q;
 
   always_ff @(posedge clk_i) begin
-    slot_2_q    <= slot_1_q;
-    average_2_q <= AverageWidth'(product >> shift_1_q);
+    slot_2_q    <= slot_sum_q;
+    average_2_q <= AverageWidth'(shifted_sum);
   end
 
   // ===========================================================================
@@ -182,20 +203,23 @@ module mtn_soft_const
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_0_q <= 1'b0;
-      valid_1_q <= 1'b0;
-      valid_2_q <= 1'b0;
-      valid_3_q <= 1'b0;
+      valid_0_q   <= 1'b0;
+      valid_1_q   <= 1'b0;
+      valid_sum_q <= 1'b0;
+      valid_2_q   <= 1'b0;
+      valid_3_q   <= 1'b0;
     end else if (clear_i) begin
-      valid_0_q <= 1'b0;
-      valid_1_q <= 1'b0;
-      valid_2_q <= 1'b0;
-      valid_3_q <= 1'b0;
+      valid_0_q   <= 1'b0;
+      valid_1_q   <= 1'b0;
+      valid_sum_q <= 1'b0;
+      valid_2_q   <= 1'b0;
+      valid_3_q   <= 1'b0;
     end else begin
-      valid_0_q <= busy_q;
-      valid_1_q <= valid_0_q;
-      valid_2_q <= valid_1_q;
-      valid_3_q <= valid_2_q;
+      valid_0_q   <= busy_q;
+      valid_1_q   <= valid_0_q;
+      valid_sum_q <= valid_1_q;
+      valid_2_q   <= valid_sum_q;
+      valid_3_q   <= valid_2_q;
     end
   end
 
@@ -271,6 +295,27 @@ module mtn_soft_const
   // Es / Ebar as the square of 1/s
   // ===========================================================================
 
+  localparam int unsigned SquarePartWidth = ScaleWidth + SplitBit;
+
+  logic                              valid_p_q;
+  slot_t                             slot_p_q;
+  logic                              one_p_q;
+  logic        [     ScaleWidth-1:0] scale_p_q;
+  logic        [     ScaleWidth-1:0] inv_mant_p_q;
+  logic signed [       ExpWidth-1:0] inv_exp_p_q;
+  logic        [SquarePartWidth-1:0] square_high_p_q;
+  logic        [SquarePartWidth-1:0] square_low_p_q;
+
+  always_ff @(posedge clk_i) begin
+    slot_p_q        <= slot_4_q;
+    one_p_q         <= one_4_q;
+    scale_p_q       <= scale_4_q;
+    inv_mant_p_q    <= inv_mant_4_q;
+    inv_exp_p_q     <= inv_exp_4_q;
+    square_high_p_q <= inv_mant_4_q * inv_mant_4_q[ScaleWidth-1:SplitBit];
+    square_low_p_q  <= inv_mant_4_q * inv_mant_4_q[SplitBit-1:0];
+  end
+
   logic                          valid_5_q;
   slot_t                         slot_5_q;
   logic                          one_5_q;
@@ -278,14 +323,22 @@ module mtn_soft_const
   logic        [ ScaleWidth-1:0] inv_mant_5_q;
   logic signed [   ExpWidth-1:0] inv_exp_5_q;
   logic        [SquareWidth-1:0] square_5_q;
+  // The square of an 18-bit mantissa fits 36 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [SelectWidth-1:0] square_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign square_sum = select_add(
+      SelectWidth'(square_high_p_q) << SplitBit, SelectWidth'(square_low_p_q), 1'b0
+  );
 
   always_ff @(posedge clk_i) begin
-    slot_5_q     <= slot_4_q;
-    one_5_q      <= one_4_q;
-    scale_5_q    <= scale_4_q;
-    inv_mant_5_q <= inv_mant_4_q;
-    inv_exp_5_q  <= inv_exp_4_q;
-    square_5_q   <= inv_mant_4_q * inv_mant_4_q;
+    slot_5_q     <= slot_p_q;
+    one_5_q      <= one_p_q;
+    scale_5_q    <= scale_p_q;
+    inv_mant_5_q <= inv_mant_p_q;
+    inv_exp_5_q  <= inv_exp_p_q;
+    square_5_q   <= SquareWidth'(square_sum);
   end
 
   logic        [ScaleWidth-1:0] ratio_mant;
@@ -309,15 +362,18 @@ module mtn_soft_const
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_4_q     <= 1'b0;
+      valid_p_q     <= 1'b0;
       valid_5_q     <= 1'b0;
       write_valid_o <= 1'b0;
     end else if (clear_i) begin
       valid_4_q     <= 1'b0;
+      valid_p_q     <= 1'b0;
       valid_5_q     <= 1'b0;
       write_valid_o <= 1'b0;
     end else begin
       valid_4_q     <= root_valid;
-      valid_5_q     <= valid_4_q;
+      valid_p_q     <= valid_4_q;
+      valid_5_q     <= valid_p_q;
       write_valid_o <= valid_5_q;
     end
   end

@@ -106,16 +106,32 @@ module mtn_soft_coord
   // Rounded mean and shifted second moment
   // ===========================================================================
 
+  // Two copies of ur, one for the square and one for the grid mean, to halve
+  // the load on each
   logic signed [     UrWidth-1:0] ur_q;
+  logic signed [     UrWidth-1:0] ur_grid_q;
   logic signed [ShiftedWidth-1:0] shifted_q;
   logic        [             1:0] index_q;
   logic                           valid_v_q;
+  // The rounded mean fits 18 bits by range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [   MeanWidth-1:0] ur;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    case (bits_line[0])
+      3'd2:    ur = (mean_level[0] + MeanWidth'(1)) >>> 1;
+      3'd3:    ur = (mean_level[0] + MeanWidth'(2)) >>> 2;
+      3'd4:    ur = (mean_level[0] + MeanWidth'(4)) >>> 3;
+      default: ur = mean_level[0];
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
-    ur_q      <= UrWidth'((mean_level[0] + ((MeanWidth'(1) <<< bits_line[0]) >>> 2)) >>>
-                          (bits_line[0] - 1'b1));
+    ur_q      <= UrWidth'(ur);
+    ur_grid_q <= UrWidth'(ur);
     shifted_q <= ShiftedWidth'(moment_level[0]) <<< (5'd18 - {bits_line[0], 1'b0});
-    index_q <= 2'(bits_line[0] - 1'b1);
+    index_q   <= 2'(bits_line[0] - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,34 +143,59 @@ module mtn_soft_coord
   end
 
   // ===========================================================================
-  // Square and grid mean
+  // Square and grid mean, each in two parts
   // ===========================================================================
 
-  logic signed [ProductWidth-1:0] square_q;
-  logic signed [ProductWidth-1:0] grid_q;
+  logic signed [   PartWidth-1:0] square_high_q;
+  logic signed [   PartWidth-1:0] square_low_q;
+  logic signed [   PartWidth-1:0] grid_high_q;
+  logic signed [   PartWidth-1:0] grid_low_q;
   logic signed [ShiftedWidth-1:0] shifted_2_q;
+  logic        [     UrWidth-1:0] scale;
+
+  assign scale = MeanScale[index_q];
 
   always_ff @(posedge clk_i) begin
-    square_q    <= ur_q * ur_q;
-    grid_q      <= ur_q * $signed({1'b0, MeanScale[index_q][UrWidth-2:0]});
-    shifted_2_q <= shifted_q;
+    square_high_q <= ur_q * $signed(ur_q[UrWidth-1:SplitBit]);
+    square_low_q  <= ur_q * $signed({1'b0, ur_q[SplitBit-1:0]});
+    grid_high_q   <= ur_grid_q * $signed({1'b0, scale[UrWidth-1:SplitBit]});
+    grid_low_q    <= ur_grid_q * $signed({1'b0, scale[SplitBit-1:0]});
+    shifted_2_q   <= shifted_q;
   end
 
   // ===========================================================================
   // Variance and soft coordinate
   // ===========================================================================
 
-  logic [SelectWidth-1:0] difference;
-  logic signed [ProductWidth-1:0] grid_rounded;
+  logic        [SelectWidth-1:0] difference;
+  logic        [SelectWidth-1:0] grid_sum;
+  // The rounded mean is clamped to 12 bits, and its upper bits are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [SelectWidth-1:0] grid_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign difference   = select_add(SelectWidth'(shifted_2_q), ~SelectWidth'(square_q), 1'b1);
-  assign grid_rounded = (grid_q + (ProductWidth'(1) <<< 22)) >>> 23;
+  // pm 2^(18 - 2q) - ur^2, with the two parts of the square negated
+  assign difference = select_add4(
+      SelectWidth'(shifted_2_q),
+      ~(SelectWidth'(square_high_q) << SplitBit),
+      ~SelectWidth'(square_low_q),
+      '0,
+      2'b11
+  );
+  assign grid_sum = select_add4(
+      SelectWidth'(grid_high_q) << SplitBit,
+      SelectWidth'(grid_low_q),
+      SelectWidth'(1) << 22,
+      '0,
+      2'b00
+  );
+  assign grid_rounded = $signed(grid_sum) >>> 23;
 
   always_ff @(posedge clk_i) begin
     var_o <= difference[SelectWidth-1] ? '0 : VarWidth'(difference);
-    if (grid_rounded > ProductWidth'(XbarMax)) begin
+    if (grid_rounded > SelectWidth'(XbarMax)) begin
       xbar_o <= XbarWidth'(XbarMax);
-    end else if (grid_rounded < -ProductWidth'(XbarMax)) begin
+    end else if (grid_rounded < -SelectWidth'(XbarMax)) begin
       xbar_o <= -XbarWidth'(XbarMax);
     end else begin
       xbar_o <= XbarWidth'(grid_rounded);

@@ -23,7 +23,6 @@ module mtn_soft_layer
 
   localparam int unsigned CoordStages = 13;
   localparam int unsigned ReducedWidth = 18;
-  localparam int unsigned ScaledWidth = 36;
 
   // ===========================================================================
   // Coordinates
@@ -97,23 +96,41 @@ module mtn_soft_layer
   // Unit-energy scale
   // ===========================================================================
 
-  logic    [ScaledWidth-1:0] scaled_q;
-  logic    [            1:0] index_2_q;
-  logic                      active_2_q;
-  cplx12_t                   xbar_2_q;
+  localparam int unsigned ScalePartWidth = ReducedWidth + SplitBit;
+
+  logic    [ScalePartWidth-1:0] scaled_high_q;
+  logic    [ScalePartWidth-1:0] scaled_low_q;
+  logic    [               1:0] index_2_q;
+  logic                         active_2_q;
+  cplx12_t                      xbar_2_q;
+  logic    [    ConstWidth-1:0] energy_scale;
+
+  assign energy_scale = EnergyScale[index_q];
 
   always_ff @(posedge clk_i) begin
-    scaled_q   <= reduced_q * EnergyScale[index_q];
-    index_2_q  <= index_q;
-    active_2_q <= active_1_q;
-    xbar_2_q   <= xbar_1_q;
+    scaled_high_q <= reduced_q * energy_scale[ConstWidth-1:SplitBit];
+    scaled_low_q  <= reduced_q * energy_scale[SplitBit-1:0];
+    index_2_q     <= index_q;
+    active_2_q    <= active_1_q;
+    xbar_2_q      <= xbar_1_q;
   end
 
-  logic        [ScaledWidth-1:0] unit_rounded;
+  logic        [SelectWidth-1:0] scaled;
+  // The unit variance lies below 2^18 by range
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [SelectWidth-1:0] unit_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
   int unsigned                   unit_shift;
 
-  assign unit_shift   = EnergyShift[index_2_q];
-  assign unit_rounded = (scaled_q + (ScaledWidth'(1) << (unit_shift - 1))) >> unit_shift;
+  assign unit_shift = EnergyShift[index_2_q];
+  assign scaled = select_add4(
+      SelectWidth'(scaled_high_q) << SplitBit,
+      SelectWidth'(scaled_low_q),
+      SelectWidth'(1) << (unit_shift - 1),
+      '0,
+      2'b00
+  );
+  assign unit_rounded = scaled >> unit_shift;
 
   always_ff @(posedge clk_i) begin
     unit_o <= active_2_q ? UnitWidth'(unit_rounded) : '0;
@@ -135,6 +152,6 @@ module mtn_soft_layer
   end
 
   `MTN_ASSERT(layer_reduced_range, valid_d[CoordStages-1] |-> (sum < (SelectWidth'(1) << 35)))
-  `MTN_ASSERT(layer_unit_range, valid_d[CoordStages+1] |-> (unit_rounded < ScaledWidth'(173479)))
+  `MTN_ASSERT(layer_unit_range, valid_d[CoordStages+1] |-> (unit_rounded < SelectWidth'(173479)))
 
 endmodule

@@ -52,46 +52,69 @@ module mtn_soft_mapper
   // Job
   // ===========================================================================
 
-  soft_job_t                                       job_q;
-  logic                                            running_q;
-  logic      [  MaxLayers-1:0][               2:0] bits;
-  logic      [  MaxLayers-1:0][FirstByteWidth-1:0] first_byte;
-  logic      [RecordWidth-1:0]                     record_total;
+  soft_job_t                            job_q;
+  logic                                 running_q;
+  logic      [      MaxLayers-1:0][2:0] bits;
+  logic      [LayerIndexWidth-1:0]      prefix_layer_q;
+  logic                                 prefix_done_q;
 
   always_comb begin
-    record_total = '0;
     for (int m = 0; m < MaxLayers; m++) begin
-      bits[m]       = coord_bits(job_ctx_i.tmpl.modulation[m]);
-      first_byte[m] = FirstByteWidth'(record_total);
-      if (LayerCountWidth'(m) < job_ctx_i.tmpl.layers) begin
-        record_total = record_total + RecordWidth'({bits[m], 1'b0});
-      end
+      bits[m] = coord_bits(job_ctx_i.tmpl.modulation[m]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
+      running_q      <= 1'b0;
+      prefix_layer_q <= '0;
+      prefix_done_q  <= 1'b0;
     end else if (job_clear_i) begin
-      running_q <= 1'b0;
+      running_q      <= 1'b0;
+      prefix_layer_q <= '0;
+      prefix_done_q  <= 1'b0;
     end else if (job_start_i) begin
-      running_q <= job_ctx_i.tmpl.pic_enable;
+      running_q      <= job_ctx_i.tmpl.pic_enable;
+      prefix_layer_q <= '0;
+      prefix_done_q  <= 1'b0;
+    end else if (running_q && !prefix_done_q) begin
+      prefix_layer_q <= prefix_layer_q + 1'b1;
+      prefix_done_q  <= (prefix_layer_q == LayerIndexWidth'(MaxLayers - 2));
     end
   end
 
+  // The first record byte of every layer, one layer a cycle after job start,
+  // well before the job table is filled
   always_ff @(posedge clk_i) begin
     if (job_start_i) begin
       job_q.pic             <= job_ctx_i.tmpl.pic_enable;
       job_q.layers          <= job_ctx_i.tmpl.layers;
       job_q.bits            <= bits;
-      job_q.first_byte      <= first_byte;
+      job_q.first_byte[0]   <= '0;
       job_q.record_bytes    <= RecordWidth'(job_ctx_i.record_bytes);
       job_q.group_size      <= job_ctx_i.tmpl.group_size;
       job_q.last_group_size <= job_ctx_i.last_group_size;
       job_q.symbols         <= job_ctx_i.desc.symbol_count;
       job_q.last_group      <= job_ctx_i.group_count - 1'b1;
+    end else if (running_q && !prefix_done_q) begin
+      job_q.first_byte[prefix_layer_q+1'b1] <= job_q.first_byte[prefix_layer_q] +
+          ((LayerCountWidth'(prefix_layer_q) < job_q.layers) ?
+           FirstByteWidth'({job_q.bits[prefix_layer_q], 1'b0}) : '0);
     end
   end
+
+`ifndef SYNTHESIS
+  logic [RecordWidth-1:0] record_total;
+
+  always_comb begin
+    record_total = '0;
+    for (int m = 0; m < MaxLayers; m++) begin
+      if (LayerCountWidth'(m) < job_ctx_i.tmpl.layers) begin
+        record_total = record_total + RecordWidth'({bits[m], 1'b0});
+      end
+    end
+  end
+`endif
 
   // ===========================================================================
   // Job table
@@ -126,7 +149,7 @@ module mtn_soft_mapper
       .rst_ni         (rst_ni),
       .clear_i        (job_clear_i),
       .job_i          (job_q),
-      .enable_i       (running_q && table_ready),
+      .enable_i       (running_q && table_ready && prefix_done_q),
       .reserve_seq_i  (reserve_seq_o),
       .prior_valid_i  (prior_valid_i),
       .prior_i        (prior_i),
@@ -304,7 +327,7 @@ module mtn_soft_mapper
   `MTN_ASSERT(mapper_prior_running, prior_valid_i |-> running_q)
   `MTN_ASSERT(mapper_start_idle, job_start_i |-> !running_q)
   `MTN_ASSERT(mapper_record_size, running_q |-> (job_q.record_bytes == record_total))
-  `MTN_ASSERT(mapper_job_known, running_q |-> !$isunknown(job_q))
+  `MTN_ASSERT(mapper_job_known, running_q && prefix_done_q |-> !$isunknown(job_q))
   `MTN_ASSERT_KNOWN(mapper_prior_valid_known, prior_valid_i)
   `MTN_ASSERT_KNOWN(mapper_soft_ready_known, soft_ready_i)
 

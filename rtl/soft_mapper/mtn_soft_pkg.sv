@@ -43,7 +43,11 @@ package mtn_soft_pkg;
   localparam int unsigned MeanWidth = 22;
   localparam int unsigned MomentWidth = 26;
   localparam int unsigned StepWidth = 18;
-  localparam int unsigned ProductWidth = 36;
+
+  // Products split at this bit of one operand, each part in a stage of its own
+  // before the parts are added with the rounding
+  localparam int unsigned SplitBit = 9;
+  localparam int unsigned PartWidth = 28;
 
   // Variance of a coordinate with 34 - 2q fraction bits
   localparam int unsigned VarWidth = 36;
