@@ -431,6 +431,11 @@ copy and read back as written. A write to word 15 (COMMIT) copies the staging
 copy to the live copy. Word 8 holds the fields of interference-rejection
 combining (section 11.2), and words 9 to 14 are unmapped.
 
+Word 8 bit 1 (pic_enable) and word 6 bits 31:16 (prior_scale) are the
+template fields of soft-input parallel interference cancellation (PIC),
+which this release does not yet contain. They read back as written, and no
+unit of the block acts on them, so software must write them as zero.
+
 .. table:: Template words
 
    ====== ====== =================== ========================================
@@ -456,6 +461,8 @@ combining (section 11.2), and words 9 to 14 are unmapped.
    5      15:0   neumann_level       a, unsigned Q8.8
    5      31:16  neumann_tau         tau, unsigned Q0.16
    6      15:0   llr_scale           unsigned Q8.8
+   6      31:16  prior_scale         prior LLR scale of PIC in codes per
+                                     nat, unsigned Q8.8 (not in effect)
    7      31:0   power_target        downlink power target T, unsigned
                                      integer in squared output units
    15            COMMIT              write only
