@@ -39,6 +39,7 @@ void mtn_job_decode(const uint32_t template_words[8], const uint32_t descriptor_
   job->load_step          = template_words[4] & 0xFFFFu;
   job->mu_min             = template_words[4] >> 16;
   job->llr_scale          = template_words[6] & 0xFFFFu;
+  job->prior_scale        = template_words[6] >> 16;
   job->neumann_level      = template_words[5] & 0xFFFFu;
   job->neumann_tau        = template_words[5] >> 16;
   job->power_target       = template_words[7];
@@ -97,6 +98,7 @@ void mtn_job_decode_irc(uint32_t template_word8, const uint32_t descriptor_words
                         mtn_job_t *job)
 {
   job->irc_enable      = (int)(template_word8 & 1u);
+  job->pic_enable      = (int)((template_word8 >> 1) & 1u);
   job->span_length     = (int)((template_word8 >> 8) & 31u);
   job->cov_load_step   = template_word8 >> 16;
   job->covariance_base = descriptor_words[9];

@@ -57,6 +57,7 @@ typedef struct {
   uint32_t load_step;
   uint32_t mu_min;
   uint32_t llr_scale;
+  uint32_t prior_scale;
   uint32_t neumann_level;
   uint32_t neumann_tau;
   uint32_t power_target;
@@ -79,6 +80,9 @@ typedef struct {
   uint32_t cov_load_step;
   uint32_t covariance_base;
   uint32_t span_stride;
+
+  /* soft-input parallel interference cancellation */
+  int      pic_enable;
 
   /* geometry */
   int N;
@@ -357,6 +361,104 @@ void   mtn_precoder_fit_add(mtn_precoder_fit_t *fit, const mtn_c32_t s[MTN_MAX_L
 int    mtn_precoder_fit_figures(mtn_precoder_fit_t *fit,
                                 const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
                                 double *leakage_db, double *power, double *spread_db);
+
+/* ---------------------------------------------------------------------------
+ * Soft mapper of PIC
+ * ------------------------------------------------------------------------- */
+
+#define MTN_SOFT_CODES       128
+#define MTN_SOFT_MAX_RES     (12 * MTN_MAX_SYMBOLS)
+#define MTN_SOFT_FIFO_WORDS  12
+#define MTN_SOFT_RHO_MIN     64
+#define MTN_PRIOR_CHUNK_BEATS 26
+
+typedef struct {
+  int      seq;
+  int      first;
+  int      last;
+  int      offset;
+  uint8_t  data[64];
+} mtn_prior_beat_t;
+
+typedef struct {
+  uint32_t scale;              /* s_j, unsigned Q1.17 */
+  uint32_t inv_mant;
+  int      inv_exp;
+  uint32_t ratio_mant;
+  int      ratio_exp;
+} mtn_soft_const_t;
+
+typedef struct {
+  int              M;
+  int              count;      /* n_g */
+  uint32_t         fifo[MTN_SOFT_MAX_RES][MTN_SOFT_FIFO_WORDS];
+  int32_t          xb_i[MTN_SOFT_MAX_RES][MTN_MAX_LAYERS];
+  int32_t          xb_q[MTN_SOFT_MAX_RES][MTN_MAX_LAYERS];
+  uint32_t         e[MTN_SOFT_MAX_RES][MTN_MAX_LAYERS];
+  uint64_t         sum[MTN_MAX_LAYERS];
+  uint32_t         average[MTN_MAX_LAYERS];
+  uint32_t         rho[MTN_MAX_LAYERS];
+  mtn_soft_const_t constants[MTN_MAX_LAYERS];
+} mtn_soft_group_t;
+
+/* Unit-energy e_j = E_j / Es, rho_j = Ebar_j / Es after the clamp */
+typedef struct {
+  int      M;
+  int      count;
+  mtn_cd_t xbar[MTN_SOFT_MAX_RES][MTN_MAX_LAYERS];
+  double   e[MTN_SOFT_MAX_RES][MTN_MAX_LAYERS];
+  double   average[MTN_MAX_LAYERS];
+  double   rho[MTN_MAX_LAYERS];
+  double   scale[MTN_MAX_LAYERS];
+  double   inverse[MTN_MAX_LAYERS];
+  double   ratio[MTN_MAX_LAYERS];
+} mtn_soft_group_double_t;
+
+/* Records and beats */
+uint32_t mtn_prior_record_addr(const mtn_job_t *job, uint32_t base, uint32_t stride, int symbol,
+                               int subcarrier);
+int  mtn_soft_chunk_beats(const mtn_job_t *job, uint32_t base, uint32_t stride, int group,
+                          int symbol, mtn_prior_beat_t beats[MTN_PRIOR_CHUNK_BEATS]);
+int  mtn_soft_unpack(const mtn_job_t *job, int group, const mtn_prior_beat_t *beats, int count,
+                     uint8_t *records);
+
+/* Bit-true mapping */
+void     mtn_soft_job_table(uint32_t prior_scale, uint32_t table[MTN_SOFT_CODES]);
+int32_t  mtn_soft_t(const uint32_t table[MTN_SOFT_CODES], int8_t code);
+void     mtn_fixed_soft_coordinate(int q, const int32_t t[4], int64_t *mean, int64_t *second,
+                                   int64_t *variance, int32_t *xb);
+void     mtn_fixed_soft_layer(int q, const int32_t t[8], int32_t *xb_i, int32_t *xb_q,
+                              uint32_t *e);
+void     mtn_fixed_soft_re(const mtn_job_t *job, const uint32_t table[MTN_SOFT_CODES],
+                           const uint8_t *record, int32_t xb_i[MTN_MAX_LAYERS],
+                           int32_t xb_q[MTN_MAX_LAYERS], uint32_t e[MTN_MAX_LAYERS]);
+void     mtn_soft_fifo_word(const int32_t xb_i[MTN_MAX_LAYERS], const int32_t xb_q[MTN_MAX_LAYERS],
+                            uint32_t word[MTN_SOFT_FIFO_WORDS]);
+uint32_t mtn_fixed_soft_average(uint64_t sum, int count);
+uint32_t mtn_fixed_soft_clamp(uint32_t average);
+void     mtn_fixed_soft_constants(uint32_t rho, mtn_soft_const_t *constants);
+int      mtn_fixed_soft_group(const mtn_job_t *job, uint32_t base, uint32_t stride, int group,
+                              mtn_soft_group_t *out);
+
+/* Double mapping, LLRs in nats */
+double mtn_soft_prior_nats(int code, uint32_t prior_scale);
+double mtn_soft_grid_energy(int q);
+void   mtn_double_soft_coordinate(int q, const double llr[4], double *mean, double *second);
+void   mtn_double_soft_layer(int q, const double llr[8], mtn_cd_t *xbar, double *e);
+double mtn_double_soft_clamp(double average);
+int    mtn_double_soft_group(const mtn_job_t *job, uint32_t base, uint32_t stride, int group,
+                             mtn_soft_group_double_t *out);
+
+/* Decoder priors */
+int8_t mtn_prior_code(double llr_nats, uint32_t prior_scale);
+int8_t mtn_prior_rescale(int8_t code, uint32_t llr_scale, uint32_t prior_scale);
+void   mtn_prior_gaussian_record(const mtn_job_t *job, mtn_rng_t *rng,
+                                 const int labels[MTN_MAX_LAYERS], double sigma_a,
+                                 uint8_t *record);
+int    mtn_prior_write_gaussian(int handle, uint32_t seed, double sigma_a, uint32_t base,
+                                uint32_t stride);
+int    mtn_prior_write_from_output(const mtn_job_t *earlier, const mtn_job_t *job, uint32_t base,
+                                   uint32_t stride);
 
 /* ---------------------------------------------------------------------------
  * Integer helpers
