@@ -251,6 +251,10 @@ test-model:
 	$(BUILD)/model/model_test > $(BUILD)/model/model_test.log 2>&1 \
 	  || { tail -30 $(BUILD)/model/model_test.log; echo "FAIL model self-test"; exit 1; }
 	echo "PASS model self-test"
+	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/soft_test dv/model/test/mtn_soft_test.c $(MODEL_C) -lm
+	$(BUILD)/model/soft_test > $(BUILD)/model/soft_test.log 2>&1 \
+	  || { grep -E '^FAIL' $(BUILD)/model/soft_test.log | head -8; echo "FAIL model soft mapper"; exit 1; }
+	echo "PASS model soft mapper"
 	BUILD=$(BUILD) $(PYTHON) dv/model/test_double.py
 	$(MAKE) --no-print-directory test-accuracy
 
