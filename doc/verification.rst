@@ -1009,8 +1009,9 @@ buffer was released or no message carried a negative norm_shift.
 ========================
 
 make test-model builds the model on its own and runs its self-test, the
-check of its double path against NumPy, and the accuracy test, which make
-test-accuracy also runs alone. Their parts are listed below.
+soft mapper's self-test, the check of its double path against NumPy, and
+the accuracy test, which make test-accuracy also runs alone. Their parts
+are listed below.
 
 .. table:: Reference model tests
 
@@ -1050,6 +1051,33 @@ test-accuracy also runs alone. Their parts are listed below.
                          80 random jobs in every mode and both directions, and a
                          full slot, check clean against the model's own expected
                          image
+   soft mapper           the PIC soft mapper and the decoder priors. TanhTable,
+   (mtn_soft_test.c)     CountRecip, K_q and R_q follow their definitions. recip
+                         lies within 2^-15 of 2^34 / xm for every xm, and every t
+                         of every prior_scale and code lies within
+                         128 sech^2(x_low / 512) dx + 0.5 LSB of 2^16 tanh(L / 2),
+                         with dx = 0.5 + 2^-15 x. At the same t as the expectation
+                         over every point of the constellation, xb lies within
+                         2^10 (d + (2^q - 1 + d) / 2R_q) / sqrt(N_q) + 0.5 LSB and
+                         e within 2^16 (2v + 2^(2q - 18)) / N_q + 0.5 E / K_q + 0.5
+                         LSB, where d = (2^q + q - 3) 2^-17 + 2^(q - 18) bounds
+                         the mean, v = p + 2 (2^q - 1) d + d^2 the variance of a
+                         coordinate and p the second moment (E = 173,478).
+                         Zero priors and a zero scale give e = 2^16, xbar = 0 and
+                         constants of exactly one. Saturated priors give the
+                         point, e = 0 and the constants of RhoMin, and -128 maps
+                         as -127. 256-QAM priors favouring the outer points give
+                         e above 2^16 and constants of exactly one. Over every r
+                         the constants keep their formats and the relative
+                         errors of the Soft Mapper Arithmetic, section 7.1. In 16
+                         jobs of decoder priors the bit-true xbar, e, rho and
+                         constants follow the double path within these bounds
+                         carried through the t errors. The double mean and
+                         variance match the expectation over every point within
+                         10^-12. Decoder priors are zero at sigma_A = 0, agree in
+                         sign with the sent bits at the Gaussian rate within five
+                         standard errors, and priors from an earlier job follow
+                         the ratio of the two scales
    double path           A, the Cholesky factor and the inverse, the series inverses,
    (test_double.py)      the routes of every mode and the downlink precoder and beta
                          against NumPy, within a relative error of 10^-9
