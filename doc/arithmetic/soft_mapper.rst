@@ -218,8 +218,12 @@ fraction bits:
        pm = 2^(16 + 2l) - 2^(l + 1) mu + pm      (mu before this step)
        mu = rnd( t_i * d, 16 - l )
 
-so that mu ~= 2^16 E[u] and pm = 2^16 E[u^2]. pm takes the mu of the step
-before, so it is exact, and it does not depend on t_0. d lies in
+so that mu ~= 2^16 E[u] and pm ~= 2^16 E[u^2]. pm takes the mu of the
+step before, which has been rounded from the third level on, so pm is exact
+for QPSK and 16-QAM only. For 64- and 256-QAM it carries that rounding,
+below 2^-9 in units of u^2, which moves the variance by less than half an
+LSB. pm does not depend
+on t_0. d lies in
 [1, 2^17) and every product is 18 x 18 bits. For QPSK the loop is empty,
 mu = t_0 and pm = 2^16.
 
