@@ -7,7 +7,6 @@
 
 module mtn_soft_step
   import mtn_pkg::*;
-  import mtn_round_pkg::*;
   import mtn_soft_pkg::*;
 #(
     parameter int unsigned Level = 0
@@ -24,16 +23,17 @@ module mtn_soft_step
 );
 
   localparam int unsigned LevelShiftWidth = 3;
+  localparam int unsigned MaxShift = 3;
   localparam int unsigned StepWideWidth = MeanWidth + 2;
+  localparam int unsigned HalfWidth = TFrac - SplitBit;
+  localparam int unsigned TotalWidth = PartWidth + 1;
 
   // ===========================================================================
   // Step and moment (stage a)
   // ===========================================================================
 
-  logic                              active;
-  logic        [LevelShiftWidth-1:0] shift;
-  logic signed [  StepWideWidth-1:0] step_wide;
-  logic signed [    MomentWidth-1:0] moment_next;
+  logic                       active;
+  logic [LevelShiftWidth-1:0] shift;
 
   // Level j is computed for q >= j + 2, with c = 2^l and l = q - 1 - j
   assign active = (bits_i >= 3'(Level + 2));
@@ -41,48 +41,40 @@ module mtn_soft_step
 
   // Operands for c = 2^l: c 2^16 + 2^(l-1) for the rounded step, c^2 2^16 and
   // 2c times the mean for the moment
-  logic [SelectWidth-1:0] step_const;
-  logic [SelectWidth-1:0] moment_const;
-  logic [SelectWidth-1:0] mean_scaled;
-  logic [SelectWidth-1:0] step_sum;
-  // The moment fits its width by range
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SelectWidth-1:0] moment_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [StepWideWidth-1:0] step_const;
+  logic        [  MomentWidth-1:0] moment_const;
+  logic        [  MomentWidth-1:0] mean_scaled;
+  logic signed [StepWideWidth-1:0] step_sum;
+  logic signed [StepWideWidth-1:0] step_wide;
+  logic signed [  MomentWidth-1:0] moment_next;
 
   always_comb begin
     step_const   = '0;
     moment_const = '0;
     mean_scaled  = '0;
-    for (int l = 1; l <= 3; l++) begin
+    for (int l = 1; l <= MaxShift; l++) begin
       if (shift == LevelShiftWidth'(l)) begin
-        step_const   = (SelectWidth'(1) << (TFrac + l)) + (SelectWidth'(1) << (l - 1));
-        moment_const = SelectWidth'(1) << (TFrac + 2 * l);
-        mean_scaled  = SelectWidth'(mean_i) << (l + 1);
+        step_const   = (StepWideWidth'(1) << (TFrac + l)) + (StepWideWidth'(1) << (l - 1));
+        moment_const = MomentWidth'(1) << (TFrac + 2 * l);
+        mean_scaled  = MomentWidth'(mean_i) << (l + 1);
       end
     end
   end
 
-  // E[(c - v)^2] = c^2 - 2c E[v] + E[v^2], with the mean before this level
-  assign step_sum   = select_add(step_const, ~SelectWidth'(mean_i), 1'b1);
-  assign moment_sum = select_add4(moment_const, ~mean_scaled, SelectWidth'(moment_i), '0, 2'b01);
-
-  // The step fits its width by range
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [SelectWidth-1:0] step_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // E[(c - v)^2] = c^2 - 2c E[v] + E[v^2], with the mean before this level.
+  // Both sums are exact in their own widths, the step because the mean has
+  // 22 bits and the moment because it fits 26 bits by range.
+  assign step_sum    = step_const - StepWideWidth'(mean_i);
+  assign moment_next = moment_const - mean_scaled + moment_i;
 
   always_comb begin
-    step_shifted = '0;
-    for (int l = 1; l <= 3; l++) begin
+    step_wide = '0;
+    for (int l = 1; l <= MaxShift; l++) begin
       if (shift == LevelShiftWidth'(l)) begin
-        step_shifted = $signed(step_sum) >>> l;
+        step_wide = step_sum >>> l;
       end
     end
   end
-
-  assign step_wide   = StepWideWidth'(step_shifted);
-  assign moment_next = MomentWidth'(moment_sum);
 
   logic                              active_a_q;
   logic        [LevelShiftWidth-1:0] shift_a_q;
@@ -104,57 +96,58 @@ module mtn_soft_step
   // Product in two parts of the step (stage b)
   // ===========================================================================
 
-  logic                              active_b_q;
-  logic        [LevelShiftWidth-1:0] shift_b_q;
-  logic signed [      PartWidth-1:0] high_b_q;
-  logic signed [      PartWidth-1:0] low_b_q;
-  logic signed [      MeanWidth-1:0] mean_b_q;
-  logic signed [    MomentWidth-1:0] moment_b_q;
+  logic signed [  PartWidth-1:0] high_b_q;
+  logic signed [  PartWidth-1:0] low_b_q;
+  logic        [   MaxShift-1:0] pick_b_q;
+  logic                          keep_b_q;
+  logic        [  HalfWidth-1:0] half_b_q;
+  logic signed [  MeanWidth-1:0] mean_b_q;
+  logic signed [MomentWidth-1:0] moment_b_q;
+
+  // Rounding bit 2^(15 - l) of the product, above the split
+  logic        [  HalfWidth-1:0] half;
+
+  always_comb begin
+    half = '0;
+    for (int l = 1; l <= MaxShift; l++) begin
+      if (shift_a_q == LevelShiftWidth'(l)) begin
+        half = HalfWidth'(1) << (TFrac - SplitBit - l - 1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    active_b_q <= active_a_q;
-    shift_b_q  <= shift_a_q;
     high_b_q   <= t_a_q * $signed({1'b0, step_a_q[StepWidth-1:SplitBit]});
     low_b_q    <= t_a_q * $signed({1'b0, step_a_q[SplitBit-1:0]});
+    keep_b_q   <= !active_a_q;
+    half_b_q   <= half;
     mean_b_q   <= mean_a_q;
     moment_b_q <= moment_a_q;
+    for (int l = 1; l <= MaxShift; l++) begin
+      pick_b_q[l-1] <= active_a_q && (shift_a_q == LevelShiftWidth'(l));
+    end
   end
 
   // ===========================================================================
   // Rounded mean (stage c)
   // ===========================================================================
 
-  logic        [SelectWidth-1:0] half;
-  logic        [SelectWidth-1:0] sum;
-  // The rounded product fits the mean by range
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [SelectWidth-1:0] rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The low part adds no carry below the split, so the sum starts there
+  logic signed [TotalWidth-1:0] total;
+  logic signed [ MeanWidth-1:0] mean_next;
+
+  assign total = TotalWidth'(high_b_q) + TotalWidth'(low_b_q >>> SplitBit) + TotalWidth'(half_b_q);
 
   always_comb begin
-    half = '0;
-    for (int l = 1; l <= 3; l++) begin
-      if (shift_b_q == LevelShiftWidth'(l)) begin
-        half = SelectWidth'(1) << (TFrac - l - 1);
-      end
-    end
-  end
-
-  assign sum = select_add4(
-      SelectWidth'(high_b_q) << SplitBit, SelectWidth'(low_b_q), half, '0, 2'b00
-  );
-
-  always_comb begin
-    rounded = $signed(sum);
-    for (int l = 1; l <= 3; l++) begin
-      if (shift_b_q == LevelShiftWidth'(l)) begin
-        rounded = $signed(sum) >>> (TFrac - l);
-      end
+    mean_next = {MeanWidth{keep_b_q}} & mean_b_q;
+    for (int l = 1; l <= MaxShift; l++) begin
+      mean_next = mean_next |
+          ({MeanWidth{pick_b_q[l-1]}} & MeanWidth'(total >>> (TFrac - SplitBit - l)));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mean_o   <= active_b_q ? MeanWidth'(rounded) : mean_b_q;
+    mean_o   <= mean_next;
     moment_o <= moment_b_q;
   end
 
