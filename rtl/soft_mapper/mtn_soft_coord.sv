@@ -106,9 +106,10 @@ module mtn_soft_coord
   // Rounded mean and shifted second moment
   // ===========================================================================
 
-  // Two copies of ur, one for the square and one for the grid mean, to halve
-  // the load on each
+  // Three copies of ur, the square's two operands and the grid mean's, to
+  // cut the load on each
   logic signed [     UrWidth-1:0] ur_q;
+  logic signed [     UrWidth-1:0] ur_square_q;
   logic signed [     UrWidth-1:0] ur_grid_q;
   logic signed [ShiftedWidth-1:0] shifted_q;
   logic        [             1:0] index_q;
@@ -128,10 +129,11 @@ module mtn_soft_coord
   end
 
   always_ff @(posedge clk_i) begin
-    ur_q      <= UrWidth'(ur);
-    ur_grid_q <= UrWidth'(ur);
-    shifted_q <= ShiftedWidth'(moment_level[0]) <<< (5'd18 - {bits_line[0], 1'b0});
-    index_q   <= 2'(bits_line[0] - 1'b1);
+    ur_q        <= UrWidth'(ur);
+    ur_square_q <= UrWidth'(ur);
+    ur_grid_q   <= UrWidth'(ur);
+    shifted_q   <= ShiftedWidth'(moment_level[0]) <<< (5'd18 - {bits_line[0], 1'b0});
+    index_q     <= 2'(bits_line[0] - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,8 +158,8 @@ module mtn_soft_coord
   assign scale = MeanScale[index_q];
 
   always_ff @(posedge clk_i) begin
-    square_high_q <= ur_q * $signed(ur_q[UrWidth-1:SplitBit]);
-    square_low_q  <= ur_q * $signed({1'b0, ur_q[SplitBit-1:0]});
+    square_high_q <= ur_q * $signed(ur_square_q[UrWidth-1:SplitBit]);
+    square_low_q  <= ur_q * $signed({1'b0, ur_square_q[SplitBit-1:0]});
     grid_high_q   <= ur_grid_q * $signed({1'b0, scale[UrWidth-1:SplitBit]});
     grid_low_q    <= ur_grid_q * $signed({1'b0, scale[SplitBit-1:0]});
     shifted_2_q   <= shifted_q;

@@ -39,33 +39,22 @@ module mtn_soft_step
   assign active = (bits_i >= 3'(Level + 2));
   assign shift  = LevelShiftWidth'(bits_i - 3'(Level + 1));
 
-  // Operands for c = 2^l: c 2^16 + 2^(l-1) for the rounded step, c^2 2^16 and
-  // 2c times the mean for the moment
+  // Step operand for c = 2^l: c 2^16 + 2^(l-1)
   logic        [StepWideWidth-1:0] step_const;
-  logic        [  MomentWidth-1:0] moment_const;
-  logic        [  MomentWidth-1:0] mean_scaled;
   logic signed [StepWideWidth-1:0] step_sum;
   logic signed [StepWideWidth-1:0] step_wide;
-  logic signed [  MomentWidth-1:0] moment_next;
 
   always_comb begin
-    step_const   = '0;
-    moment_const = '0;
-    mean_scaled  = '0;
+    step_const = '0;
     for (int l = 1; l <= MaxShift; l++) begin
       if (shift == LevelShiftWidth'(l)) begin
-        step_const   = (StepWideWidth'(1) << (TFrac + l)) + (StepWideWidth'(1) << (l - 1));
-        moment_const = MomentWidth'(1) << (TFrac + 2 * l);
-        mean_scaled  = MomentWidth'(mean_i) << (l + 1);
+        step_const = (StepWideWidth'(1) << (TFrac + l)) + (StepWideWidth'(1) << (l - 1));
       end
     end
   end
 
-  // E[(c - v)^2] = c^2 - 2c E[v] + E[v^2], with the mean before this level.
-  // Both sums are exact in their own widths, the step because the mean has
-  // 22 bits and the moment because it fits 26 bits by range.
-  assign step_sum    = step_const - StepWideWidth'(mean_i);
-  assign moment_next = moment_const - mean_scaled + moment_i;
+  // The sum is exact in its width because the mean has 22 bits
+  assign step_sum = step_const - StepWideWidth'(mean_i);
 
   always_comb begin
     step_wide = '0;
@@ -89,7 +78,17 @@ module mtn_soft_step
     t_a_q      <= t_i;
     step_a_q   <= StepWidth'(step_wide);
     mean_a_q   <= mean_i;
-    moment_a_q <= active ? moment_next : moment_i;
+    moment_a_q <= moment_i;
+  end
+
+  logic valid_a_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_a_q <= 1'b0;
+    end else begin
+      valid_a_q <= valid_i;
+    end
   end
 
   // ===========================================================================
@@ -104,8 +103,28 @@ module mtn_soft_step
   logic signed [  MeanWidth-1:0] mean_b_q;
   logic signed [MomentWidth-1:0] moment_b_q;
 
+  // The moment is formed here, away from the load of the mean on the step.
+  // E[(c - v)^2] = c^2 - 2c E[v] + E[v^2], with the mean before this level,
+  // is exact in 26 bits because the moment fits them by range.
+  logic        [MomentWidth-1:0] moment_const;
+  logic        [MomentWidth-1:0] mean_scaled;
+  logic signed [MomentWidth-1:0] moment_next;
+
+  always_comb begin
+    moment_const = '0;
+    mean_scaled  = '0;
+    for (int l = 1; l <= MaxShift; l++) begin
+      if (shift_a_q == LevelShiftWidth'(l)) begin
+        moment_const = MomentWidth'(1) << (TFrac + 2 * l);
+        mean_scaled  = MomentWidth'(mean_a_q) << (l + 1);
+      end
+    end
+  end
+
+  assign moment_next = moment_const - mean_scaled + moment_a_q;
+
   // Rounding bit 2^(15 - l) of the product, above the split
-  logic        [  HalfWidth-1:0] half;
+  logic [HalfWidth-1:0] half;
 
   always_comb begin
     half = '0;
@@ -122,7 +141,7 @@ module mtn_soft_step
     keep_b_q   <= !active_a_q;
     half_b_q   <= half;
     mean_b_q   <= mean_a_q;
-    moment_b_q <= moment_a_q;
+    moment_b_q <= active_a_q ? moment_next : moment_a_q;
     for (int l = 1; l <= MaxShift; l++) begin
       pick_b_q[l-1] <= active_a_q && (shift_a_q == LevelShiftWidth'(l));
     end
@@ -159,6 +178,6 @@ module mtn_soft_step
   `MTN_ASSERT(
       step_positive,
       valid_i && active |-> (step_wide > 0) && (step_wide < StepWideWidth'(1 << (StepWidth - 1))))
-  `MTN_ASSERT(step_moment_positive, valid_i && active |-> (moment_next > 0))
+  `MTN_ASSERT(step_moment_positive, valid_a_q && active_a_q |-> (moment_next > 0))
 
 endmodule
