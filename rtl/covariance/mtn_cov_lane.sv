@@ -12,56 +12,58 @@ module mtn_cov_lane
 #(
     parameter int unsigned Index = 0
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           active_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            active_i,
     // Window of 16 covariance words of the lane's row
-    input  logic                           win_write_i,
-    input  beat16_t                        win_data_i,
+    input  logic                            win_write_i,
+    input  beat16_t                         win_data_i,
     // Attempt constants
-    input  logic      [NormShiftWidth-1:0] norm_shift_i,
-    input  logic      [InitShiftWidth-1:0] init_shift_i,
-    input  logic      [     LoadWidth-1:0] load_i,
+    input  logic       [NormShiftWidth-1:0] norm_shift_i,
+    input  logic       [InitShiftWidth-1:0] init_shift_i,
+    input  logic       [     LoadWidth-1:0] load_i,
     // Term pipeline, of which stages 1, 3, 6 and 7 need the step
     /* verilator lint_off UNUSEDSIGNAL */
-    input  issue_t                         st1_i,
-    input  issue_t                         st3_i,
-    input  issue_t                         st6_i,
-    input  issue_t                         st7_i,
+    input  issue_t                          st1_i,
+    input  issue_t                          st3_i,
+    input  issue_t                          st6_i,
+    input  issue_t                          st7_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           st2_valid_i,
-    input  logic                           st4_valid_i,
-    input  logic                           st5_valid_i,
-    input  logic                           st8_valid_i,
-    input  logic                           st8_first_i,
-    input  logic                           st8_last_i,
-    input  cplx24_t                        even_i,
-    input  cplx24_t                        odd_i,
-    input  cplx18_t                        bcast0_i,
-    input  cplx18_t                        bcast1_i,
-    output cplx_sum_t                      hold_o,
+    input  logic                            st2_valid_i,
+    input  logic                            st4_valid_i,
+    input  logic                            st5_valid_i,
+    input  logic                            st8_valid_i,
+    input  logic                            st8_first_i,
+    input  logic                            st8_last_i,
+    input  cplx_wide_t                      even_i,
+    input  cplx_wide_t                      odd_i,
+    input  cplx18_t                         bcast0_i,
+    input  cplx18_t                         bcast1_i,
+    output cplx_sum_t                       hold_o,
     // Scaling
-    input  logic      [     StepWidth-1:0] scale_step_i,
-    input  logic                           shift_en_i,
-    input  logic                           m_en_i,
-    input  logic                           root_en_i,
-    input  logic                           prod_en_i,
-    input  logic                           lower_en_i,
-    input  logic                           combine_en_i,
-    input  logic                           out_en_i,
-    input  logic                           write_i,
-    input  logic      [RootShiftWidth-1:0] root_shift_i,
-    input  logic      [     RinvWidth-1:0] rsqrt_i,
-    output cplx24_t                        out_o,
+    input  logic       [     StepWidth-1:0] scale_step_i,
+    input  logic                            shift_en_i,
+    input  logic                            m_en_i,
+    input  logic                            root_en_i,
+    input  logic                            prod_en_i,
+    input  logic                            lower_en_i,
+    input  logic                            combine_en_i,
+    input  logic                            out_en_i,
+    input  logic                            write_i,
+    input  logic       [RootShiftWidth-1:0] root_shift_i,
+    input  logic       [     RinvWidth-1:0] rsqrt_i,
+    output cplx_wide_t                      out_o,
+    output logic                            saturated_o,
     // Normalization and copy-out
-    input  logic                           norm_clear_i,
-    output logic      [    ValueWidth-1:0] value_o,
-    input  logic                           shift_load_i,
-    input  logic      [    ValueWidth-1:0] span_max_i,
-    input  logic                           pass_i,
-    input  logic                           pass_odd_i,
-    input  logic      [     StepWidth-1:0] pass_row_i,
-    output cplx18_t                        linv_o
+    input  logic                            norm_clear_i,
+    input  logic                            value_en_i,
+    output logic       [    ValueWidth-1:0] value_o,
+    input  logic                            shift_load_i,
+    input  logic       [    ValueWidth-1:0] span_max_i,
+    input  logic                            pass_i,
+    input  logic                            pass_odd_i,
+    input  logic       [     StepWidth-1:0] pass_row_i,
+    output cplx18_t                         linv_o
 );
 
   localparam int unsigned ProductsPerMac = 4;
@@ -74,6 +76,9 @@ module mtn_cov_lane
   localparam int unsigned RawWidth = SampleWidth + 16;
   localparam int unsigned LoadedWidth = LoadWidth + 1;
   localparam int unsigned MagWidth = WideWidth;
+  localparam int unsigned CarryBits = MantWidth;
+  localparam int unsigned MinShift = 10;
+  localparam int unsigned ShiftedWidth = SumWidth - MinShift;
   localparam int PassShift = 2;
   localparam int unsigned PassWidth = WideWidth + PassShift + 1;
   localparam int unsigned ShiftWideWidth = 8;
@@ -81,34 +86,36 @@ module mtn_cov_lane
   localparam logic signed [MantWidth-1:0] MantMin = -MantWidth'(131072);
   localparam logic signed [SumWidth-1:0] NarrowMax = SumWidth'(131071);
   localparam logic signed [SumWidth-1:0] NarrowMin = -SumWidth'(131072);
-  localparam logic signed [SumWidth-1:0] WideMax = SumWidth'(8388607);
-  localparam logic signed [SumWidth-1:0] WideMin = -SumWidth'(8388608);
+  localparam logic signed [SumWidth-1:0] WorkMax = SumWidth'((64'(1) << (WorkLimitWidth - 1)) - 1);
+  localparam logic signed [SumWidth-1:0] WorkMin = -SumWidth'(64'(1) << (WorkLimitWidth - 1));
+  localparam logic signed [ScaledWidth-1:0] WideMax = ScaledWidth'((64'(1) << (WideWidth - 1)) - 1);
+  localparam logic signed [ScaledWidth-1:0] WideMin = -ScaledWidth'(64'(1) << (WideWidth - 1));
   localparam logic signed [PassWidth-1:0] LinvMax = PassWidth'(131071);
   localparam logic [StepWidth-1:0] Lane = StepWidth'(Index);
 
-  // sat18 for entries of L, sat24 for entries of L^-1
-  function automatic logic signed [WideWidth-1:0] limit(logic signed [SumWidth-1:0] value,
-                                                        logic narrow);
-    logic signed [SumWidth-1:0] high;
-    logic signed [SumWidth-1:0] low;
-    high = narrow ? NarrowMax : WideMax;
-    low  = narrow ? NarrowMin : WideMin;
-    if (value > high) begin
-      return WideWidth'(high);
-    end else if (value < low) begin
-      return WideWidth'(low);
+  // sat18 for entries of L
+  function automatic logic signed [WideWidth-1:0] limit_narrow(logic signed [SumWidth-1:0] value);
+    if (value > NarrowMax) begin
+      return WideWidth'(NarrowMax);
+    end else if (value < NarrowMin) begin
+      return WideWidth'(NarrowMin);
     end
     return WideWidth'(value);
   endfunction
 
-  // Output parts stop at 2^17 - 1 on both sides
-  function automatic logic signed [MantWidth-1:0] limit_linv(logic signed [PassWidth-1:0] value);
-    if (value > LinvMax) begin
-      return MantWidth'(LinvMax);
-    end else if (value < -LinvMax) begin
-      return MantWidth'(-LinvMax);
+  // n of L^-1 outside its range saturates the attempt, and is then held at
+  // the range only to keep the rest of the attempt defined
+  function automatic logic outside_work(logic signed [SumWidth-1:0] value);
+    return (value > WorkMax) || (value < WorkMin);
+  endfunction
+
+  function automatic logic signed [WideWidth-1:0] limit_work(logic signed [SumWidth-1:0] value);
+    if (value > WorkMax) begin
+      return WideWidth'(WorkMax);
+    end else if (value < WorkMin) begin
+      return WideWidth'(WorkMin);
     end
-    return MantWidth'(value);
+    return WideWidth'(value);
   endfunction
 
   function automatic logic signed [MantWidth-1:0] sat_raw(logic signed [RawWidth-1:0] value);
@@ -118,6 +125,10 @@ module mtn_cov_lane
       return MantMin;
     end
     return MantWidth'(value);
+  endfunction
+
+  function automatic logic outside_raw(logic signed [RawWidth-1:0] value);
+    return (value > RawWidth'(MantMax)) || (value < RawWidth'(MantMin));
   endfunction
 
   function automatic logic [MagWidth-1:0] magnitude(logic signed [WideWidth-1:0] value);
@@ -160,15 +171,15 @@ module mtn_cov_lane
   // ===========================================================================
 
   // A lane left of the step holds L^-1 from word Index on, and L before it
-  logic      [StepWidth-1:0] term0;
-  logic      [StepWidth-1:0] term1;
-  logic                      own0;
-  logic                      own1;
-  cplx24_t                   own_q       [Macs];
-  logic      [     Macs-1:0] own_valid_q;
-  cplx18_t                   high_q      [Macs];
-  cplx_low_t                 low_q       [Macs];
-  cplx18_t                   opnd_b_q    [Macs];
+  logic       [StepWidth-1:0] term0;
+  logic       [StepWidth-1:0] term1;
+  logic                       own0;
+  logic                       own1;
+  cplx_wide_t                 own_q       [Macs];
+  logic       [     Macs-1:0] own_valid_q;
+  cplx18_t                    high_q      [Macs];
+  cplx_low_t                  low_q       [Macs];
+  cplx18_t                    opnd_b_q    [Macs];
 
   assign term0 = {st1_i.term[StepWidth-2:0], 1'b0};
   assign term1 = {st1_i.term[StepWidth-2:0], 1'b1};
@@ -290,6 +301,18 @@ module mtn_cov_lane
     end
   end
 
+  // A clamped word of the lower triangle is an input saturation
+  logic input_sat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_sat_q <= 1'b0;
+    end else begin
+      input_sat_q <= st6_i.valid && st6_i.first && active_i && (Lane >= st6_i.step) &&
+          (outside_raw(raw_i) || (!diag6 && outside_raw(raw_q)));
+    end
+  end
+
   assign loaded = LoadedWidth'(r_q.i) + (diag7 ? LoadedWidth'({1'b0, load_i}) : '0);
 
   always_ff @(posedge clk_i) begin
@@ -332,12 +355,16 @@ module mtn_cov_lane
   // Scaling
   // ===========================================================================
 
-  // m = sat(rnd(sum, 9 + k)), then sat(rnd(m * rr, 16)), at 18 bits for L
-  // and 24 bits for L^-1. The product m * rr is formed from m's high 18 bits
-  // and its low 6 bits and added in two stages, the lower 23 bits and their
-  // carry first.
-  cplx_sum_t                          shifted_q;
-  cplx24_t                            m_q;
+  // m = sat18(rnd(sum, 9 + k)) and sat18(rnd(m * rr, 16)) for L, the
+  // checked n = rnd(sum, 9 + k) and rnd(n * rr, 16) for L^-1. The product is
+  // formed from m's high 18 bits and its low 14 bits and added in two
+  // stages, the lower 31 bits and their carry first.
+  logic signed [    ShiftedWidth-1:0] shifted_i_q;
+  logic signed [    ShiftedWidth-1:0] shifted_q_q;
+  logic signed [        SumWidth-1:0] m_i;
+  logic signed [        SumWidth-1:0] m_q_wide;
+  logic                               work_sat_q;
+  cplx_wide_t                         m_q;
   logic        [       RinvWidth-1:0] rsqrt_q;
   logic signed [ ScaledHighWidth-1:0] scaled_high_i_q;
   logic signed [ ScaledHighWidth-1:0] scaled_high_q_q;
@@ -349,7 +376,7 @@ module mtn_cov_lane
   logic signed [ScaledUpperWidth-1:0] upper_q_q;
   logic signed [     ScaledWidth-1:0] scaled_i_q;
   logic signed [     ScaledWidth-1:0] scaled_q_q;
-  cplx24_t                            out_q;
+  cplx_wide_t                         out_q;
   logic        [  RootShiftWidth-1:0] column_shift_q;
   logic        [        MagWidth-1:0] mag_q;
   logic signed [     ScaledWidth-1:0] rounded_i;
@@ -369,14 +396,27 @@ module mtn_cov_lane
   assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_q) + (RinvWidth + 1)'(1 << (DiagShift - 1)))
                                  >> DiagShift);
 
+  // The shift is at least 10, because k >= 2
+  assign m_i = (SumWidth'(shifted_i_q) + SumWidth'(1)) >>> 1;
+  assign m_q_wide = (SumWidth'(shifted_q_q) + SumWidth'(1)) >>> 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_sat_q <= 1'b0;
+    end else begin
+      work_sat_q <= m_en_i && active_i && !scale_narrow &&
+          (outside_work(m_i) || outside_work(m_q_wide));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (shift_en_i) begin
-      shifted_q.i <= hold_q.i >>> ({1'b0, root_shift_i} + 5'd8);
-      shifted_q.q <= hold_q.q >>> ({1'b0, root_shift_i} + 5'd8);
+      shifted_i_q <= ShiftedWidth'(hold_q.i >>> ({1'b0, root_shift_i} + 5'd8));
+      shifted_q_q <= ShiftedWidth'(hold_q.q >>> ({1'b0, root_shift_i} + 5'd8));
     end
     if (m_en_i) begin
-      m_q.i <= limit((shifted_q.i + SumWidth'(1)) >>> 1, scale_narrow);
-      m_q.q <= limit((shifted_q.q + SumWidth'(1)) >>> 1, scale_narrow);
+      m_q.i <= scale_narrow ? limit_narrow(m_i) : limit_work(m_i);
+      m_q.q <= scale_narrow ? limit_narrow(m_q_wide) : limit_work(m_q_wide);
     end
     // Every lane copies the inverse root before its products. An inactive
     // lane takes zero, which keeps synthesis from merging the copies.
@@ -414,29 +454,54 @@ module mtn_cov_lane
       end else if (scale_diag) begin
         out_q.i <= WideWidth'(diag_entry);
         out_q.q <= '0;
+      end else if (scale_narrow) begin
+        out_q.i <= limit_narrow(SumWidth'(rounded_i));
+        out_q.q <= limit_narrow(SumWidth'(rounded_q));
       end else begin
-        out_q.i <= limit(SumWidth'(rounded_i), scale_narrow);
-        out_q.q <= limit(SumWidth'(rounded_q), scale_narrow);
+        out_q.i <= WideWidth'(rounded_i);
+        out_q.q <= WideWidth'(rounded_q);
       end
     end
   end
 
-  assign out_o = out_q;
+  assign out_o       = out_q;
+  assign saturated_o = input_sat_q || work_sat_q;
 
-  // Column exponent and magnitude of this lane's column of L^-1
+  // Column exponent and largest part of this lane's column of L^-1
+  logic [MagWidth-1:0] part_i_q;
+  logic [MagWidth-1:0] part_q_q;
+  logic                part_valid_q;
+  logic                take_i;
+  logic                take_q;
+
+  always_ff @(posedge clk_i) begin
+    if (write_i) begin
+      part_i_q <= magnitude(out_q.i);
+      part_q_q <= magnitude(out_q.q);
+    end
+  end
+
+  assign take_i = (part_i_q >= part_q_q) && (part_i_q > mag_q);
+  assign take_q = (part_q_q > part_i_q) && (part_q_q > mag_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       column_shift_q <= '0;
       mag_q          <= '0;
+      part_valid_q   <= 1'b0;
     end else if (norm_clear_i) begin
       column_shift_q <= '0;
       mag_q          <= '0;
+      part_valid_q   <= 1'b0;
     end else begin
       if (out_en_i && scale_diag) begin
         column_shift_q <= root_shift_i;
       end
-      if (write_i && active_i && scale_left) begin
-        mag_q <= mag_q | magnitude(out_q.i) | magnitude(out_q.q);
+      part_valid_q <= write_i && active_i && scale_left;
+      if (part_valid_q && take_i) begin
+        mag_q <= part_i_q;
+      end else if (part_valid_q && take_q) begin
+        mag_q <= part_q_q;
       end
     end
   end
@@ -446,8 +511,11 @@ module mtn_cov_lane
   // ===========================================================================
 
   logic        [     MsbWidth-1:0] mag_msb;
+  logic        [    CarryBits-1:0] mag_top;
+  logic                            carry;
+  logic        [   ValueWidth-1:0] value_q;
   logic signed [OutShiftWidth-1:0] out_shift_q;
-  cplx24_t                         pass_word;
+  cplx_wide_t                      pass_word;
   logic signed [    PassWidth-1:0] pass_i_wide;
   logic signed [    PassWidth-1:0] pass_q_wide;
   logic        [  OutShiftWidth:0] pass_shift;
@@ -462,8 +530,18 @@ module mtn_cov_lane
     end
   end
 
-  // msb(z) - k, at least 2 for a lane with a column
-  assign value_o = ValueWidth'(mag_msb - MsbWidth'(column_shift_q));
+  // q - k, where q is msb(z) raised by one when rounding z to 17
+  // significant bits would carry into the next bit
+  assign mag_top = CarryBits'(mag_q >> (mag_msb - MsbWidth'(CarryBits - 1)));
+  assign carry   = (mag_msb >= MsbWidth'(CarryBits - 1)) && (&mag_top);
+
+  always_ff @(posedge clk_i) begin
+    if (value_en_i) begin
+      value_q <= ValueWidth'(mag_msb + MsbWidth'(carry) - MsbWidth'(column_shift_q));
+    end
+  end
+
+  assign value_o = value_q;
 
   always_ff @(posedge clk_i) begin
     if (shift_load_i) begin
@@ -472,7 +550,7 @@ module mtn_cov_lane
     end
   end
 
-  // rnd(x, s) for s in [-1, 13] as one rounding shift of x * 2^2
+  // rnd(x, s) for s in [-1, 21] as one rounding shift of x * 2^2
   assign pass_word = pass_odd_i ? odd_i : even_i;
   assign pass_shift = (OutShiftWidth + 1)'(out_shift_q + OutShiftWidth'(PassShift));
   assign pass_i_wide = ((PassWidth'(pass_word.i) <<< PassShift) +
@@ -483,8 +561,8 @@ module mtn_cov_lane
   always_ff @(posedge clk_i) begin
     if (pass_i) begin
       if (active_i && (Lane <= pass_row_i)) begin
-        linv_q.i <= limit_linv(pass_i_wide);
-        linv_q.q <= limit_linv(pass_q_wide);
+        linv_q.i <= MantWidth'(pass_i_wide);
+        linv_q.q <= MantWidth'(pass_q_wide);
       end else begin
         linv_q <= '0;
       end
@@ -502,10 +580,16 @@ module mtn_cov_lane
       shift_load_i |-> (!active_i || ((mag_msb >= MsbWidth'(15)) && (column_shift_q >= RootShiftWidth'(2)))))
   `MTN_ASSERT(
       lane_out_shift_range,
-      pass_i |-> (!active_i || ((out_shift_q >= -OutShiftWidth'(1)) && (out_shift_q <= OutShiftWidth'(13)))))
+      pass_i |-> (!active_i || ((out_shift_q >= -OutShiftWidth'(1)) && (out_shift_q <= OutShiftWidth'(21)))))
+  // Every output part fits without a clamp
   `MTN_ASSERT(
       lane_linv_fits,
-      pass_i |-> (!active_i || (Lane > pass_row_i) || ((pass_i_wide <= PassWidth'(131072)) && (pass_i_wide >= -PassWidth'(131072)) && (pass_q_wide <= PassWidth'(131072)) && (pass_q_wide >= -PassWidth'(131072)))))
+      pass_i |-> (!active_i || (Lane > pass_row_i) || ((pass_i_wide <= LinvMax) && (pass_i_wide >= -LinvMax) && (pass_q_wide <= LinvMax) && (pass_q_wide >= -LinvMax))))
+  // n within its range keeps x within the word
+  `MTN_ASSERT(
+      lane_wide_fits,
+      (out_en_i && active_i && !scale_narrow) |-> ((rounded_i <= WideMax) && (rounded_i >= WideMin) && (rounded_q <= WideMax) && (rounded_q >= WideMin)))
+  `MTN_ASSERT(lane_shift_fits, shift_en_i |-> (!active_i || (root_shift_i >= RootShiftWidth'(2))))
   `MTN_ASSERT(lane_diag_entry,
               (out_en_i && active_i && scale_diag) |-> (diag_entry[RinvWidth-1:15] != '0))
 

@@ -16,11 +16,13 @@ package mtn_cov_pkg;
   localparam int unsigned NormShiftWidth = 5;
   localparam int unsigned InitShiftWidth = 5;
   localparam int unsigned ValueWidth = 5;
-  localparam int unsigned OutShiftWidth = 5;
+  localparam int unsigned OutShiftWidth = 6;
   localparam int unsigned ExpWideWidth = 10;
 
-  // Working word of L^-1, whose diagonal is the inverse root shifted by one
-  localparam int unsigned WideWidth = 24;
+  // Working word of L^-1, whose diagonal is the inverse root shifted by one.
+  // A column may grow to 2^14 times its diagonal before it saturates.
+  localparam int unsigned WideWidth = 32;
+  localparam int unsigned WorkLimitWidth = WideWidth - 1;
   localparam int unsigned LowWidth = WideWidth - MantWidth;
   localparam int unsigned DiagShift = 1;
 
@@ -33,7 +35,7 @@ package mtn_cov_pkg;
   localparam int unsigned HighTermWidth = HighPairWidth + 1;
   localparam int unsigned LowTermWidth = LowPairWidth + 1;
   localparam int unsigned TermWidth = HighProductWidth + LowWidth + 2;
-  localparam int unsigned SumWidth = 48;
+  localparam int unsigned SumWidth = 56;
 
   // The term sum is added in two halves with the carry registered between
   // them, the lower half taking the low term and half of the high term
@@ -64,7 +66,7 @@ package mtn_cov_pkg;
   typedef struct packed {
     logic signed [WideWidth-1:0] q;
     logic signed [WideWidth-1:0] i;
-  } cplx24_t;
+  } cplx_wide_t;
 
   typedef struct packed {
     logic [LowWidth-1:0] q;

@@ -13,22 +13,22 @@ module mtn_cov_store
     localparam int unsigned Depth     = MaxN / 2,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    read_even_i,
-    input  logic                    read_odd_i,
-    input  logic    [AddrWidth-1:0] read_addr_i,
-    input  logic                    write_i,
-    input  logic    [StepWidth-1:0] write_word_i,
-    input  cplx24_t [     MaxN-1:0] write_data_i,
-    input  logic                    bcast_i,
-    input  logic    [StepWidth-1:0] bcast_step_i,
-    input  logic                    bcast_term0_i,
-    input  logic                    bcast_term1_i,
-    output cplx24_t [     MaxN-1:0] even_o,
-    output cplx24_t [     MaxN-1:0] odd_o,
-    output cplx18_t                 bcast0_o,
-    output cplx18_t                 bcast1_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       read_even_i,
+    input  logic                       read_odd_i,
+    input  logic       [AddrWidth-1:0] read_addr_i,
+    input  logic                       write_i,
+    input  logic       [StepWidth-1:0] write_word_i,
+    input  cplx_wide_t [     MaxN-1:0] write_data_i,
+    input  logic                       bcast_i,
+    input  logic       [StepWidth-1:0] bcast_step_i,
+    input  logic                       bcast_term0_i,
+    input  logic                       bcast_term1_i,
+    output cplx_wide_t [     MaxN-1:0] even_o,
+    output cplx_wide_t [     MaxN-1:0] odd_o,
+    output cplx18_t                    bcast0_o,
+    output cplx18_t                    bcast1_o
 );
 
   localparam int unsigned LaneWidth = $clog2(MaxN);
@@ -41,7 +41,7 @@ module mtn_cov_store
   assign write_addr = AddrWidth'(write_word_i >> 1);
 
   mtn_ram_1r1w #(
-      .Width($bits(cplx24_t) * MaxN),
+      .Width($bits(cplx_wide_t) * MaxN),
       .Depth(Depth)
   ) u_even (
       .clk_i       (clk_i),
@@ -55,7 +55,7 @@ module mtn_cov_store
   );
 
   mtn_ram_1r1w #(
-      .Width($bits(cplx24_t) * MaxN),
+      .Width($bits(cplx_wide_t) * MaxN),
       .Depth(Depth)
   ) u_odd (
       .clk_i       (clk_i),
@@ -70,8 +70,8 @@ module mtn_cov_store
 
   // The broadcast entry L_ck is lane c's own entry of the same word, an
   // entry of L that fits 18 bits
-  cplx24_t bcast0_word;
-  cplx24_t bcast1_word;
+  cplx_wide_t bcast0_word;
+  cplx_wide_t bcast1_word;
   cplx18_t bcast0_q;
   cplx18_t bcast1_q;
 

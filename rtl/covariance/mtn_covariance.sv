@@ -128,6 +128,7 @@ module mtn_covariance
   logic        [LinvChunkWidth-1:0] win_chunk_q;
   logic        [     StepWidth-1:0] copy_row_q;
   logic                             copy_done_q;
+  logic                             saturated_q;
 
   logic                             start;
   logic                             pivot_check;
@@ -251,6 +252,9 @@ module mtn_covariance
           end else if (fail) begin
             state_q  <= SeqPublish;
             failed_q <= 1'b1;
+          end else if ((words_q == count) && saturated_q) begin
+            state_q  <= SeqPublish;
+            failed_q <= 1'b1;
           end else if (words_q == count) begin
             state_q <= SeqReduce;
             phase_q <= '0;
@@ -273,7 +277,7 @@ module mtn_covariance
         end
         SeqReduce: begin
           phase_q <= phase_q + 1'b1;
-          if (phase_q == 2'd2) begin
+          if (phase_q == 2'd3) begin
             state_q     <= SeqCopy;
             copy_row_q  <= '0;
             copy_done_q <= 1'b0;
@@ -351,15 +355,15 @@ module mtn_covariance
   // Working store
   // ===========================================================================
 
-  logic                    copy_read;
-  logic                    copy_pass_q;
-  logic                    copy_odd_q;
-  logic    [StepWidth-1:0] copy_pass_row_q;
-  cplx24_t [     MaxN-1:0] store_even;
-  cplx24_t [     MaxN-1:0] store_odd;
-  cplx24_t [     MaxN-1:0] write_word;
-  cplx18_t                 bcast0;
-  cplx18_t                 bcast1;
+  logic                       copy_read;
+  logic                       copy_pass_q;
+  logic                       copy_odd_q;
+  logic       [StepWidth-1:0] copy_pass_row_q;
+  cplx_wide_t [     MaxN-1:0] store_even;
+  cplx_wide_t [     MaxN-1:0] store_odd;
+  cplx_wide_t [     MaxN-1:0] write_word;
+  cplx18_t                    bcast0;
+  cplx18_t                    bcast1;
 
   assign copy_read = (state_q == SeqCopy) && !copy_done_q;
 
@@ -388,8 +392,9 @@ module mtn_covariance
   // Lanes
   // ===========================================================================
 
-  cplx_sum_t                      hold         [MaxN];
-  logic      [    ValueWidth-1:0] value        [MaxN];
+  cplx_sum_t                      hold           [MaxN];
+  logic      [    ValueWidth-1:0] value          [MaxN];
+  logic      [          MaxN-1:0] lane_saturated;
   logic      [          MaxN-1:0] lane_active;
   logic      [RootShiftWidth-1:0] root_shift;
   logic      [     RinvWidth-1:0] root_rsqrt;
@@ -405,7 +410,7 @@ module mtn_covariance
   row18_t    [         Banks-1:0] copy_data;
 
   assign norm_clear = (state_q == SeqFill);
-  assign shift_load = (state_q == SeqReduce) && (phase_q == 2'd2);
+  assign shift_load = (state_q == SeqReduce) && (phase_q == 2'd3);
 
   for (genvar lane = 0; lane < MaxN; lane++) begin : g_lane
     assign lane_active[lane] = (CountWidth'(lane) < count);
@@ -449,7 +454,9 @@ module mtn_covariance
         .root_shift_i(root_shift),
         .rsqrt_i     (root_rsqrt),
         .out_o       (write_word[lane]),
+        .saturated_o (lane_saturated[lane]),
         .norm_clear_i(norm_clear),
+        .value_en_i  ((state_q == SeqReduce) && (phase_q == 2'd0)),
         .value_o     (value[lane]),
         .shift_load_i(shift_load),
         .span_max_i  (span_max_q),
@@ -458,6 +465,22 @@ module mtn_covariance
         .pass_row_i  (copy_pass_row_q),
         .linv_o      (copy_data[lane/Lanes][lane%Lanes])
     );
+  end
+
+  // ===========================================================================
+  // Saturation
+  // ===========================================================================
+
+  // Held for the attempt and read once its last word is written, so that an
+  // underflow later in the attempt still retries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturated_q <= 1'b0;
+    end else if (job_clear_i || norm_clear) begin
+      saturated_q <= 1'b0;
+    end else if (|lane_saturated) begin
+      saturated_q <= 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -543,7 +566,7 @@ module mtn_covariance
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == SeqReduce) && (phase_q == 2'd0)) begin
+    if ((state_q == SeqReduce) && (phase_q == 2'd1)) begin
       therm_q <= '0;
       for (int lane = 0; lane < MaxN; lane++) begin
         if (lane_active[lane]) begin
@@ -551,7 +574,7 @@ module mtn_covariance
         end
       end
     end
-    if ((state_q == SeqReduce) && (phase_q == 2'd1)) begin
+    if ((state_q == SeqReduce) && (phase_q == 2'd2)) begin
       span_max_q <= therm_msb;
     end
   end
@@ -705,11 +728,18 @@ module mtn_covariance
               ((state_q != SeqIdle) && (state_q != SeqPublish)) |-> (remaining_q != '0))
   `MTN_ASSERT(
       cov_exponent_range,
-      (publish && !failed_q) |-> ((exponent >= -ExpWideWidth'(91)) && (exponent <= ExpWideWidth'(61))))
+      (publish && !failed_q) |-> ((exponent >= -ExpWideWidth'(91)) && (exponent <= ExpWideWidth'(69))))
+  `MTN_ASSERT(cov_saturation_settled,
+              ((state_q == SeqRun) && (words_q == count)) |-> !(|lane_saturated))
+  `MTN_ASSERT(
+      cov_saturation_fails,
+      ((state_q == SeqRun) && (words_q == count) && saturated_q) |=> ((state_q == SeqPublish) && failed_q))
+  `MTN_ASSERT(cov_published_clean, (publish && !failed_q) |-> !saturated_q)
   `MTN_ASSERT(cov_lanes_fit, active_q |-> (count <= CountWidth'(MaxN)))
   `MTN_ASSERT(cov_retry_counted, retry |-> (attempt_q < AttemptWidth'(MaxAttempt)))
   `MTN_COVER(cov_retried, retry)
   `MTN_COVER(cov_failed, fail)
+  `MTN_COVER(cov_saturated, (state_q == SeqRun) && (words_q == count) && saturated_q)
   `MTN_COVER(cov_refilled, refill)
 
 endmodule
