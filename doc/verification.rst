@@ -875,7 +875,7 @@ hundred cycles, must return zero. The other checks are listed below.
    cov_taken_o        never decreases, at least linv_ready_o, counts a span
                       only after its last beat
    cov_retry_o        as many pulses for the span in the R buffer as the
-                      reference has retries, two for a failed span
+                      reference has retries
    factor_remaining_o all ones until the span has all its beats and a free
                       buffer, then F(N) counted down by one per cycle to zero,
                       reloaded with F(N) at each attempt. The span must be
@@ -912,6 +912,13 @@ unit does not use.
                 at every N
    retry        spans that retry once, retry twice and fail among spans that
                 do not, at every N
+   inr-growth   at every N, two spans each of 1, 2 or 4 interferers at 30, 40
+                and 50 dB INR, and two spans whose L^-1 grows 2^9 to 2^10 over
+                its diagonal without retry, none of which may saturate
+   saturation   at every N and a load step of 65,535, spans whose L^-1 grows
+                past the range of n_cj in attempt 0 and a span with a word
+                beyond its largest diagonal, which must fail by saturation
+                with retries 0 and below 2, among spans that do not
    large-load   load steps of 4,096 to 65,535, which scale the loaded matrix
                 down, with a zero covariance
    no-load      load step 0, where every underflow fails the span
@@ -924,10 +931,15 @@ unit does not use.
    mixed        four random jobs
    ============ ================================================================
 
-The run prints the latency of the first span and the worst latency at
-N = 64 as MEASURE lines, and fails if no span retried or failed, no buffer
-was released before the one of the previous span, no remaining count was
-seen or no read of zeros was made.
+The spans of the growth and saturation sequences are built as L L^H with
+an integer L, in which a chain of rows with a diagonal of 4 each leans on
+the row before by about 110. The pivots of the chain stay at 2^-10 of the
+largest diagonal and are exact, and every link grows the column by about
+2^4.8. The run prints the latency of the first span, the worst latency at
+N = 64 and the largest L^-1 growth of the INR spans as MEASURE lines, and
+fails if no span retried, failed or saturated, no chain was built, no
+buffer was released before the one of the previous span, no remaining
+count was seen or no read of zeros was made.
 
 6.4 Whitening Array
 -------------------

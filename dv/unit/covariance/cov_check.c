@@ -20,6 +20,16 @@
 #define KIND_FAIL     4
 #define KIND_DIAGONAL 5
 #define KIND_FULL     6
+#define KIND_INR30    8
+#define KIND_INR40    9
+#define KIND_INR50    10
+#define KIND_GROWTH   11
+#define KIND_CLAMP    12
+#define KIND_INPUT    13
+
+/* n of L^-1 lies in [-2^30, 2^30 - 1], x fits 32 bits */
+#define WORK_LIMIT ((int64_t)1 << 30)
+#define WIDE_LIMIT ((int64_t)1 << 31)
 
 #ifdef __cplusplus
 extern "C" {
@@ -37,14 +47,9 @@ static int64_t rnd(int64_t x, int s)
   return x * ((int64_t)1 << -s);
 }
 
-static int64_t sat24(int64_t x)
+static int64_t abs64(int64_t x)
 {
-  return clamp64(x, -8388608, 8388607);
-}
-
-static int64_t sym18(int64_t x)
-{
-  return clamp64(x, -131071, 131071);
+  return (x < 0) ? -x : x;
 }
 
 /* =============================================================================
@@ -67,6 +72,9 @@ typedef struct {
   int seen_exponent;
   int retries;
   int failed;
+  /* Saturation of the finished attempt, and the growth of its L^-1 */
+  int saturated;
+  double growth;
   /* Loading of the finished attempt, 2^-16 of r_hat, and e_R + p */
   int64_t loaded;
   int scale;
@@ -235,11 +243,13 @@ static void fault(int cond)
   }
 }
 
-/* One attempt, 1 on success. x holds L^-1 in 24-bit words with one
- * exponent per column. */
+/* One attempt, 1 when every pivot passes. x holds L^-1 in 32-bit words
+ * with one exponent per column, and *saturated is set when n leaves its
+ * range. */
 static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], int64_t d, int g,
-                   cint_t (*l)[MAXN], cint_t (*x)[MAXN], int *shift)
+                   cint_t (*l)[MAXN], cint_t (*x)[MAXN], int *shift, int *saturated)
 {
+  *saturated = 0;
   for (int c = 0; c < n; c++) {
     int64_t s = (rr[c][c] + d) * ((int64_t)1 << g);
     for (int k = 0; k < c; k++) {
@@ -277,10 +287,19 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
         tr -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         ti -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      int64_t nr = sat24(rnd(tr, 9 + kc));
-      int64_t ni = sat24(rnd(ti, 9 + kc));
-      x[c][j].re = sat24(rnd(nr * rinv, 16));
-      x[c][j].im = sat24(rnd(ni * rinv, 16));
+      int64_t nr = rnd(tr, 9 + kc);
+      int64_t ni = rnd(ti, 9 + kc);
+      if (nr < -WORK_LIMIT || nr >= WORK_LIMIT || ni < -WORK_LIMIT || ni >= WORK_LIMIT) {
+        *saturated = 1;
+      }
+      /* Later values of a saturated attempt are not defined, the clamp only
+       * keeps them finite */
+      nr = clamp64(nr, -WORK_LIMIT, WORK_LIMIT - 1);
+      ni = clamp64(ni, -WORK_LIMIT, WORK_LIMIT - 1);
+      x[c][j].re = rnd(nr * rinv, 16);
+      x[c][j].im = rnd(ni * rinv, 16);
+      fault(x[c][j].re >= -WIDE_LIMIT && x[c][j].re < WIDE_LIMIT);
+      fault(x[c][j].im >= -WIDE_LIMIT && x[c][j].im < WIDE_LIMIT);
     }
   }
   return 1;
@@ -304,10 +323,13 @@ static void factor(cov_case_t *cs)
     top = (wr[i][i] > top) ? wr[i][i] : top;
   }
   int p = (top > 0) ? msb64(top) : 0;
+  int input_saturated = 0;
   for (int i = 0; i < n; i++) {
     for (int j = 0; j <= i; j++) {
       rr[i][j] = sat18(wr[i][j] * ((int64_t)1 << (16 - p)));
       ri[i][j] = sat18(wi[i][j] * ((int64_t)1 << (16 - p)));
+      input_saturated |= rr[i][j] != wr[i][j] * ((int64_t)1 << (16 - p));
+      input_saturated |= ri[i][j] != wi[i][j] * ((int64_t)1 << (16 - p));
     }
   }
   int er = cs->exponent_r;
@@ -327,52 +349,73 @@ static void factor(cov_case_t *cs)
     int g = 16 + o - 2 * t;
     memset(l, 0, sizeof(l));
     memset(x, 0, sizeof(x));
-    if (!attempt(n, (const int64_t(*)[MAXN])rr, (const int64_t(*)[MAXN])ri, d, g, l, x, shift)) {
+    int saturated;
+    if (!attempt(n, (const int64_t(*)[MAXN])rr, (const int64_t(*)[MAXN])ri, d, g, l, x, shift,
+                 &saturated)) {
       continue;
     }
 
-    /* One exponent for the whole of L^-1 */
+    /* Largest part of each column and its growth over the diagonal */
+    int64_t z[MAXN];
+    cs->growth = 0.0;
+    for (int j = 0; j < n; j++) {
+      z[j] = 0;
+      for (int m = j; m < n; m++) {
+        z[j] = (abs64(x[m][j].re) > z[j]) ? abs64(x[m][j].re) : z[j];
+        z[j] = (abs64(x[m][j].im) > z[j]) ? abs64(x[m][j].im) : z[j];
+      }
+      double growth = (double)z[j] / (double)x[j][j].re;
+      cs->growth = (growth > cs->growth) ? growth : cs->growth;
+    }
+
+    /* A saturated attempt that passes its pivots fails the span */
+    cs->retries = r;
+    cs->loaded = d;
+    cs->scale = er + p;
+    cs->saturated = saturated || input_saturated;
+    if (cs->saturated) {
+      cs->linv_exponent = 0;
+      cs->failed = 1;
+      return;
+    }
+
+    /* One exponent for the whole of L^-1, with the bit position of a
+     * column raised where rounding its largest part would carry */
     int v = (er + p - o) / 2 + t;
     int big = -1000;
-    int z_msb[MAXN];
     for (int j = 0; j < n; j++) {
-      int64_t z = 0;
-      for (int m = j; m < n; m++) {
-        int64_t a = x[m][j].re < 0 ? -x[m][j].re : x[m][j].re;
-        int64_t b = x[m][j].im < 0 ? -x[m][j].im : x[m][j].im;
-        z = (a > z) ? a : z;
-        z = (b > z) ? b : z;
-      }
-      z_msb[j] = msb64(z);
-      big = (z_msb[j] - shift[j] > big) ? z_msb[j] - shift[j] : big;
+      int b = msb64(z[j]);
+      int q = (rnd(z[j], b - 16) == ((int64_t)1 << 17)) ? b + 1 : b;
+      int ones = (b >= 17) && (((z[j] >> (b - 17)) & 0x3ffff) == 0x3ffff);
+      fault((q == b + 1) == ones);
+      big = (q - shift[j] > big) ? q - shift[j] : big;
     }
+    fault(big >= 7 && big <= 29);
     int64_t largest = 0;
     for (int j = 0; j < n; j++) {
       int sj = big - 16 + shift[j];
-      fault(sj >= -1 && sj <= 13);
+      fault(sj >= -1 && sj <= 21);
       for (int m = j; m < n; m++) {
-        int64_t a = sym18(rnd(x[m][j].re, sj));
-        int64_t b = sym18(rnd(x[m][j].im, sj));
+        int64_t a = rnd(x[m][j].re, sj);
+        int64_t b = rnd(x[m][j].im, sj);
+        fault(a >= -131071 && a <= 131071 && b >= -131071 && b <= 131071);
         cs->linv_re[m * MAXN + j] = (int)a;
         cs->linv_im[m * MAXN + j] = (int)b;
-        a = (a < 0) ? -a : a;
-        b = (b < 0) ? -b : b;
-        largest = (a > largest) ? a : largest;
-        largest = (b > largest) ? b : largest;
+        largest = (abs64(a) > largest) ? abs64(a) : largest;
+        largest = (abs64(b) > largest) ? abs64(b) : largest;
       }
     }
     fault(largest >= 65536 && largest <= 131071);
     cs->linv_exponent = big - 24 - v;
-    fault(cs->linv_exponent >= -91 && cs->linv_exponent <= 61);
-    cs->retries = r;
+    fault(cs->linv_exponent >= -91 && cs->linv_exponent <= 69);
     cs->failed = 0;
-    cs->loaded = d;
-    cs->scale = er + p;
     return;
   }
   cs->linv_exponent = 0;
   cs->retries = 2;
   cs->failed = 1;
+  cs->saturated = 0;
+  cs->growth = 0.0;
   cs->loaded = 0;
   cs->scale = er + p;
 }
@@ -595,6 +638,111 @@ static void fill_full(cov_case_t *cs)
   cs->word[LANES - 1] = (cs->word[LANES - 1] & 0xffffff00u) | (uint8_t)cs->exponent_r;
 }
 
+/* Noise with 1, 2 or 4 interferers, each at the given INR */
+static void fill_inr(cov_case_t *cs, double inr_db)
+{
+  static matrix_t rr;
+  static matrix_t ri;
+  static double gr[4][MAXN];
+  static double gi[4][MAXN];
+  int count = 1 << (int)(uniform() * 3);
+  double power = pow(10.0, inr_db / 10.0);
+  for (int k = 0; k < count; k++) {
+    for (int r = 0; r < cs->n; r++) {
+      gr[k][r] = gauss() * 0.7071067811865476;
+      gi[k][r] = gauss() * 0.7071067811865476;
+    }
+  }
+  for (int i = 0; i < cs->n; i++) {
+    for (int j = 0; j < cs->n; j++) {
+      double sr = (i == j) ? 1.0 : 0.0;
+      double si = 0.0;
+      for (int k = 0; k < count; k++) {
+        sr += power * (gr[k][i] * gr[k][j] + gi[k][i] * gi[k][j]);
+        si += power * (gi[k][i] * gr[k][j] - gr[k][i] * gi[k][j]);
+      }
+      rr[i][j] = sr;
+      ri[i][j] = (i == j) ? 0.0 : si;
+    }
+  }
+  quantize(cs, rr, ri, 16384.0 + uniform() * 16000.0);
+}
+
+/* R = L L^H with a chain of links rows p_0 < p_1 < .. in which each later
+ * row has the small diagonal eps = 4 and leans on the one before by b.
+ * Column p_0 of L^-1 then grows by about (b / eps)^links while every pivot
+ * stays at 2^-10 of the largest diagonal, above the underflow limit. Any
+ * rounding along the chain grows as fast as the column, so L is integer,
+ * R = L L^H is stored exactly and e_R + p is even, which makes the pivots
+ * of the chain and their roots exact. */
+static void fill_chain(cov_case_t *cs, int links)
+{
+  static matrix_t rr;
+  static matrix_t ri;
+  static double lr[MAXN][MAXN];
+  static double li[MAXN][MAXN];
+  int n = cs->n;
+  int rows[8];
+  memset(lr, 0, sizeof(lr));
+  memset(li, 0, sizeof(li));
+  for (int i = 0; i < n; i++) {
+    lr[i][i] = 90 + (int)(uniform() * 39);
+  }
+  rows[0] = (int)(uniform() * (n / 2));
+  lr[rows[0]][rows[0]] = 128;
+  for (int k = 1; k <= links; k++) {
+    int room = n - rows[k - 1] - (links - k) - 1;
+    rows[k] = rows[k - 1] + 1 + (int)(uniform() * (room < 4 ? room : 4));
+  }
+  for (int k = 1; k <= links; k++) {
+    double re = 100 + (int)(uniform() * 21);
+    double im = (int)(uniform() * 41) - 20;
+    lr[rows[k]][rows[k]] = 4;
+    lr[rows[k]][rows[k - 1]] = (uniform() < 0.5) ? -re : re;
+    li[rows[k]][rows[k - 1]] = im;
+  }
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j <= i; j++) {
+      double sr = 0.0;
+      double si = 0.0;
+      for (int k = 0; k <= j; k++) {
+        sr += lr[i][k] * lr[j][k] + li[i][k] * li[j][k];
+        si += li[i][k] * lr[j][k] - lr[i][k] * li[j][k];
+      }
+      rr[i][j] = sr;
+      ri[i][j] = (i == j) ? 0.0 : si;
+      rr[j][i] = sr;
+      ri[j][i] = -ri[i][j];
+    }
+  }
+  quantize(cs, rr, ri, 16384.0);
+  cs->exponent_r = 2 * (int)(uniform() * 21) - 20;
+  cs->word[LANES - 1] = (cs->word[LANES - 1] & 0xffffff00u) | (uint8_t)cs->exponent_r;
+}
+
+/* A covariance of noise and mild interference with one part of the lower
+ * triangle at twice the largest diagonal or more, which the normalization
+ * must clamp */
+static void fill_input(cov_case_t *cs)
+{
+  static matrix_t rr;
+  static matrix_t ri;
+  interference(cs->n, 1.0, 1, 6.0, 0.0, rr, ri);
+  quantize(cs, rr, ri, 4096.0 + uniform() * 3000.0);
+  int64_t top = 1;
+  for (int i = 0; i < cs->n; i++) {
+    int64_t d = (int16_t)(cs->word[i * MAXN + i] & 0xffffu);
+    top = (d > top) ? d : top;
+  }
+  int64_t part = ((int64_t)2 << msb64(top)) + (int64_t)(uniform() * 4096.0);
+  part = (uniform() < 0.5) ? -part : part;
+  int i = 1 + (int)(uniform() * (cs->n - 1));
+  int j = (int)(uniform() * i);
+  uint32_t w = cs->word[i * MAXN + j];
+  cs->word[i * MAXN + j] = (uniform() < 0.5) ? ((w & 0xffff0000u) | (uint16_t)part)
+                                             : ((w & 0xffffu) | ((uint32_t)(uint16_t)part << 16));
+}
+
 static void fill_zero(cov_case_t *cs)
 {
   static matrix_t rr;
@@ -685,6 +833,38 @@ int cov_add(int n, int kind, int load_step)
     fill_full(cs);
     finish(cs);
     break;
+  case KIND_INR30:
+  case KIND_INR40:
+  case KIND_INR50:
+    fill_inr(cs, 30.0 + 10.0 * (kind - KIND_INR30));
+    finish(cs);
+    break;
+  case KIND_GROWTH:
+  case KIND_CLAMP:
+  case KIND_INPUT:
+    for (int redraw = 0; redraw < 12; redraw++) {
+      if (kind == KIND_INPUT) {
+        fill_input(cs);
+      } else {
+        fill_chain(cs, (kind == KIND_GROWTH) ? 2 : 4);
+      }
+      finish(cs);
+      if (kind == KIND_GROWTH && cs->retries == 0 && !cs->failed && cs->growth >= 256.0) {
+        break;
+      }
+      if (kind == KIND_CLAMP && cs->retries == 0 && cs->saturated) {
+        break;
+      }
+      if (kind == KIND_INPUT && cs->retries < 2 && cs->saturated) {
+        break;
+      }
+    }
+    if (kind == KIND_GROWTH ? (cs->retries != 0 || cs->failed || cs->growth < 256.0)
+                            : (!cs->saturated || cs->retries >= 2 ||
+                               (kind == KIND_CLAMP && cs->retries != 0))) {
+      return -1;
+    }
+    break;
   default:
     fill_zero(cs);
     finish(cs);
@@ -731,6 +911,16 @@ int cov_retries(int c)
 int cov_failed(int c)
 {
   return cases[c].failed;
+}
+
+int cov_saturated(int c)
+{
+  return cases[c].saturated;
+}
+
+double cov_growth(int c)
+{
+  return cases[c].growth;
 }
 
 int cov_faults(int c)

@@ -34,6 +34,12 @@ module tb_covariance
   localparam int KindDiagonal = 5;
   localparam int KindFull = 6;
   localparam int KindZero = 7;
+  localparam int KindInr30 = 8;
+  localparam int KindInr40 = 9;
+  localparam int KindInr50 = 10;
+  localparam int KindGrowth = 11;
+  localparam int KindClamp = 12;
+  localparam int KindInput = 13;
 
   // Unit size, N of 16 up to MaxN
   localparam int SizeChoices = $clog2(MaxN / Lanes) + 1;
@@ -61,6 +67,8 @@ module tb_covariance
   import "DPI-C" function int cov_retries(input int c);
   import "DPI-C" function int cov_failed(input int c);
   import "DPI-C" function int cov_faults(input int c);
+  import "DPI-C" function int cov_saturated(input int c);
+  import "DPI-C" function real cov_growth(input int c);
   import "DPI-C" function real cov_error(input int c);
   import "DPI-C" function real cov_error_limit(input int c);
   import "DPI-C" function void cov_seen(
@@ -172,6 +180,9 @@ module tb_covariance
   int         words_checked;
   int         retried_spans;
   int         failed_spans;
+  int         saturated_spans;
+  real        worst_inr_growth;
+  real        least_chain_growth;
   int         bounds_checked;
   int         reversed_releases;
   int         latency_spans;
@@ -689,6 +700,39 @@ module tb_covariance
     end
   endfunction
 
+  // Spans of interferers up to 50 dB INR and chains that grow past the
+  // former 24-bit word must not saturate, and the chains built to reach
+  // the range of n must fail by saturation
+  function automatic void check_kind(string name, int s);
+    bit ok;
+    case (span_kind[s])
+      KindInr30, KindInr40, KindInr50: begin
+        ok = !cov_saturated(s) && !cov_failed(s);
+        if (cov_growth(s) > worst_inr_growth) begin
+          worst_inr_growth = cov_growth(s);
+        end
+      end
+      KindGrowth: begin
+        ok = !cov_saturated(s) && !cov_failed(s) && cov_retries(s) == 0 && cov_growth(s) >= 256.0;
+        if (least_chain_growth == 0.0 || cov_growth(s) < least_chain_growth) begin
+          least_chain_growth = cov_growth(s);
+        end
+      end
+      KindClamp: ok = cov_saturated(s) && cov_failed(s) && cov_retries(s) == 0;
+      KindInput: ok = cov_saturated(s) && cov_failed(s) && cov_retries(s) < 2;
+      default:   ok = !cov_saturated(s);
+    endcase
+    if (cov_saturated(s)) begin
+      saturated_spans++;
+    end
+    if (!ok) begin
+      $display(
+          "ERROR: job %s span %0d (kind %0d): reference retries %0d failed %0d saturated %0d growth %g",
+          name, s, span_kind[s], cov_retries(s), cov_failed(s), cov_saturated(s), cov_growth(s));
+      errors++;
+    end
+  endfunction
+
   task automatic check_spans(string name);
     real error;
     for (int s = 0; s < span_total; s++) begin
@@ -700,6 +744,7 @@ module tb_covariance
       if (cov_retries(s) != 0) begin
         retried_spans++;
       end
+      check_kind(name, s);
       if (cov_failed(s) != 0) begin
         failed_spans++;
         continue;
@@ -887,6 +932,9 @@ module tb_covariance
     words_checked     = 0;
     retried_spans     = 0;
     failed_spans      = 0;
+    saturated_spans   = 0;
+    worst_inr_growth  = 0.0;
+    least_chain_growth = 0.0;
     bounds_checked    = 0;
     reversed_releases = 0;
     latency_spans     = 0;
@@ -962,13 +1010,47 @@ module tb_covariance
       run_job("retry");
     end
 
+    // Interferers at 30, 40 and 50 dB INR, and chains whose L^-1 grows
+    // 2^9 to 2^10 over its diagonal, at every size
+    for (int size = 0; size < SizeChoices; size++) begin
+      antennas  = Lanes << size;
+      load_step = 64;
+      set_pace(10, 60, 400, 20);
+      for (int t = 0; t < 2; t++) begin
+        add_span(antennas, KindInr30);
+        add_span(antennas, KindInr40);
+        add_span(antennas, KindInr50);
+      end
+      add_span(antennas, KindGrowth);
+      add_span(antennas, KindWell);
+      add_span(antennas, KindGrowth);
+      run_job("inr-growth");
+    end
+
+    // Saturation of the working word and of an input word. The input
+    // saturation needs a load that makes the clamped matrix factor.
+    for (int size = 0; size < SizeChoices; size++) begin
+      antennas  = Lanes << size;
+      load_step = 65535;
+      set_pace(10, 60, 400, 20);
+      add_span(antennas, KindWell);
+      add_span(antennas, KindClamp);
+      add_span(antennas, KindInput);
+      add_span(antennas, KindGrowth);
+      add_span(antennas, KindClamp);
+      add_span(antennas, KindWell);
+      run_job("saturation");
+    end
+
     // Load steps that scale the loaded matrix down. No covariance of
     // positive largest diagonal fails under such a load.
     antennas  = random_size();
     load_step = (cov_rand(2) == 0) ? 65535 : 4096 + cov_rand(8192);
     set_pace(10, 60, 200, 0);
     add_span(antennas, KindRetry1);
-    add_span(antennas, KindRetry2);
+    // At N = 16 a covariance that still underflows with the largest load has
+    // words beyond its largest diagonal, and fails by input saturation
+    add_span(antennas, (antennas == 16 && load_step == 65535) ? KindRetry1 : KindRetry2);
     add_span(antennas, KindWell);
     add_span(antennas, KindDiagonal);
     add_span(antennas, KindZero);
@@ -1040,15 +1122,17 @@ module tb_covariance
         reversed_releases, zero_reads, zero_mismatches, worst_bound_slack);
     $display("worst whitening error of the reference %g, of the L^-1 read from the unit %g",
              worst_error, worst_seen_error);
+    $display("MEASURE covariance largest L^-1 growth at 30 to 50 dB INR %.1f, least of the chains %.1f, %0d spans saturated",
+             worst_inr_growth, least_chain_growth, saturated_spans);
     if (MaxN == 64) begin
       $display(
           "MEASURE covariance N=64 worst last beat to L^-1 ready %0d cycles over %0d spans, limit %0d",
           worst_latency, latency_spans, LatencyLimit);
     end
     if (retried_spans == 0 || failed_spans == 0 || reversed_releases == 0 || bounds_checked == 0 ||
-        zero_reads == 0) begin
+        zero_reads == 0 || saturated_spans == 0 || least_chain_growth == 0.0) begin
       $display(
-          "ERROR: retry, failure, reversed release, remaining count or zero read not exercised");
+          "ERROR: retry, failure, saturation, growth, reversed release, remaining count or zero read not exercised");
       errors++;
     end
     if (errors != 0) begin
