@@ -27,7 +27,10 @@ module mtn_cov_attempt
   localparam int unsigned DiagWidth = SampleWidth + 16;
   localparam int unsigned LoadedWidth = LoadWidth + 2;
 
-  // p = msb(D), o = (e_R + p) mod 2, d_r, t_r and g = 16 + o - 2 t_r, over
+  // g = 28 + o - 2 t_r, the 44 fraction bits of a_hat
+  localparam int unsigned InitBase = 28;
+
+  // p = msb(D), o = (e_R + p) mod 2, d_r, t_r and g = 28 + o - 2 t_r, over
   // four phases
   logic        [      MsbWidth-1:0] diag_msb;
   logic        [      MsbWidth-1:0] p_q;
@@ -87,11 +90,11 @@ module mtn_cov_attempt
         end
         default: begin
           if (loaded_q < LoadedWidth'(1 << 18)) begin
-            init_shift_q <= InitShiftWidth'(MsbWidth'(16) + MsbWidth'(parity_q));
+            init_shift_q <= InitShiftWidth'(MsbWidth'(InitBase) + MsbWidth'(parity_q));
             v_q          <= v_base;
           end else begin
-            init_shift_q <= InitShiftWidth'(MsbWidth'(16) + MsbWidth'(parity_q) - {scale_t, 1'b0});
-            v_q          <= v_base + $signed(ExpWideWidth'(scale_t));
+            init_shift_q <= InitShiftWidth'(MsbWidth'(InitBase) + MsbWidth'(parity_q) - {scale_t, 1'b0});
+            v_q <= v_base + $signed(ExpWideWidth'(scale_t));
           end
         end
       endcase
@@ -107,7 +110,7 @@ module mtn_cov_attempt
   // Assertions
   // ===========================================================================
 
-  // t_r is at most 4, so g stays at or above 8 and the loading is exact
+  // t_r is at most 4, so g stays at or above 20 and the loading is exact
   `MTN_ASSERT(
       attempt_scale_range,
       (enable_i && (phase_i == 2'd3) && (loaded_q >= LoadedWidth'(1 << 18))) |-> (scale_t <= (MsbWidth - 1)'(4)))

@@ -12,58 +12,58 @@ module mtn_cov_lane
 #(
     parameter int unsigned Index = 0
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            active_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             active_i,
     // Window of 16 covariance words of the lane's row
-    input  logic                            win_write_i,
-    input  beat16_t                         win_data_i,
+    input  logic                             win_write_i,
+    input  beat16_t                          win_data_i,
     // Attempt constants
-    input  logic       [NormShiftWidth-1:0] norm_shift_i,
-    input  logic       [InitShiftWidth-1:0] init_shift_i,
-    input  logic       [     LoadWidth-1:0] load_i,
+    input  logic        [NormShiftWidth-1:0] norm_shift_i,
+    input  logic        [InitShiftWidth-1:0] init_shift_i,
+    input  logic        [     LoadWidth-1:0] load_i,
     // Term pipeline, of which stages 1, 3, 6 and 7 need the step
     /* verilator lint_off UNUSEDSIGNAL */
-    input  issue_t                          st1_i,
-    input  issue_t                          st3_i,
-    input  issue_t                          st6_i,
-    input  issue_t                          st7_i,
+    input  issue_t                           st1_i,
+    input  issue_t                           st3_i,
+    input  issue_t                           st6_i,
+    input  issue_t                           st7_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            st2_valid_i,
-    input  logic                            st4_valid_i,
-    input  logic                            st5_valid_i,
-    input  logic                            st8_valid_i,
-    input  logic                            st8_first_i,
-    input  logic                            st8_last_i,
-    input  cplx_wide_t                      even_i,
-    input  cplx_wide_t                      odd_i,
-    input  cplx18_t                         bcast0_i,
-    input  cplx18_t                         bcast1_i,
-    output cplx_sum_t                       hold_o,
+    input  logic                             st2_valid_i,
+    input  logic                             st4_valid_i,
+    input  logic                             st5_valid_i,
+    input  logic                             st8_valid_i,
+    input  logic                             st8_first_i,
+    input  logic                             st8_last_i,
+    input  cplx_wide_t                       even_i,
+    input  cplx_wide_t                       odd_i,
+    input  cplx_bcast_t                      bcast0_i,
+    input  cplx_bcast_t                      bcast1_i,
+    output cplx_sum_t                        hold_o,
     // Scaling
-    input  logic       [     StepWidth-1:0] scale_step_i,
-    input  logic                            shift_en_i,
-    input  logic                            m_en_i,
-    input  logic                            root_en_i,
-    input  logic                            prod_en_i,
-    input  logic                            lower_en_i,
-    input  logic                            combine_en_i,
-    input  logic                            out_en_i,
-    input  logic                            write_i,
-    input  logic       [RootShiftWidth-1:0] root_shift_i,
-    input  logic       [     RinvWidth-1:0] rsqrt_i,
-    output cplx_wide_t                      out_o,
-    output logic                            saturated_o,
+    input  logic        [     StepWidth-1:0] scale_step_i,
+    input  logic                             shift_en_i,
+    input  logic                             m_en_i,
+    input  logic                             root_en_i,
+    input  logic                             prod_en_i,
+    input  logic                             lower_en_i,
+    input  logic                             combine_en_i,
+    input  logic                             out_en_i,
+    input  logic                             write_i,
+    input  logic        [RootShiftWidth-1:0] root_shift_i,
+    input  logic        [     RinvWidth-1:0] rsqrt_i,
+    output cplx_wide_t                       out_o,
+    output logic                             saturated_o,
     // Normalization and copy-out
-    input  logic                            norm_clear_i,
-    input  logic                            value_en_i,
-    output logic       [    ValueWidth-1:0] value_o,
-    input  logic                            shift_load_i,
-    input  logic       [    ValueWidth-1:0] span_max_i,
-    input  logic                            pass_i,
-    input  logic                            pass_odd_i,
-    input  logic       [     StepWidth-1:0] pass_row_i,
-    output cplx18_t                         linv_o
+    input  logic                             norm_clear_i,
+    input  logic                             value_en_i,
+    output logic        [    ValueWidth-1:0] value_o,
+    input  logic                             shift_load_i,
+    input  logic        [    ValueWidth-1:0] span_max_i,
+    input  logic                             pass_i,
+    input  logic                             pass_odd_i,
+    input  logic        [     StepWidth-1:0] pass_row_i,
+    output cplx18_t                          linv_o
 );
 
   localparam int unsigned ProductsPerMac = 4;
@@ -77,15 +77,15 @@ module mtn_cov_lane
   localparam int unsigned LoadedWidth = LoadWidth + 1;
   localparam int unsigned MagWidth = WideWidth;
   localparam int unsigned CarryBits = MantWidth;
-  localparam int unsigned MinShift = 10;
+  localparam int unsigned MinShift = 16;
   localparam int unsigned ShiftedWidth = SumWidth - MinShift;
   localparam int PassShift = 2;
   localparam int unsigned PassWidth = WideWidth + PassShift + 1;
   localparam int unsigned ShiftWideWidth = 8;
   localparam logic signed [MantWidth-1:0] MantMax = MantWidth'(131071);
   localparam logic signed [MantWidth-1:0] MantMin = -MantWidth'(131072);
-  localparam logic signed [SumWidth-1:0] NarrowMax = SumWidth'(131071);
-  localparam logic signed [SumWidth-1:0] NarrowMin = -SumWidth'(131072);
+  localparam logic signed [SumWidth-1:0] NarrowMax = SumWidth'((64'(1) << (BcastWidth - 1)) - 1);
+  localparam logic signed [SumWidth-1:0] NarrowMin = -NarrowMax;
   localparam logic signed [SumWidth-1:0] WorkMax = SumWidth'((64'(1) << (WorkLimitWidth - 1)) - 1);
   localparam logic signed [SumWidth-1:0] WorkMin = -SumWidth'(64'(1) << (WorkLimitWidth - 1));
   localparam logic signed [ScaledWidth-1:0] WideMax = ScaledWidth'((64'(1) << (WideWidth - 1)) - 1);
@@ -93,7 +93,7 @@ module mtn_cov_lane
   localparam logic signed [PassWidth-1:0] LinvMax = PassWidth'(131071);
   localparam logic [StepWidth-1:0] Lane = StepWidth'(Index);
 
-  // sat18 for entries of L
+  // sym24 for entries of L
   function automatic logic signed [WideWidth-1:0] limit_narrow(logic signed [SumWidth-1:0] value);
     if (value > NarrowMax) begin
       return WideWidth'(NarrowMax);
@@ -137,20 +137,34 @@ module mtn_cov_lane
     return MagWidth'((wide < 0) ? -wide : wide);
   endfunction
 
-  // (high << LowWidth) + low, lower half with its carry
-  function automatic term_half_t split_term(logic signed [HighTermWidth-1:0] high,
-                                            logic signed [LowTermWidth-1:0] low);
-    term_half_t half;
-    half.low     = {1'b0, high[SplitWidth-1:0], LowWidth'(0)} + {1'b0, low[TermLowWidth-1:0]};
-    half.low_top = low[LowTermWidth-1:TermLowWidth];
-    half.high    = high[HighTermWidth-1:SplitWidth];
+  // hh << 20 + hl << 14 + lh << 6 + ll, lower bits with their carry
+  function automatic term_half_t split_term(
+      logic signed [HhTermWidth-1:0] hh, logic signed [HlTermWidth-1:0] hl,
+      logic signed [LhTermWidth-1:0] lh, logic signed [LlTermWidth-1:0] ll);
+    logic signed [TermWidth-1:0] hh_full;
+    logic signed [TermWidth-1:0] hl_full;
+    logic signed [TermWidth-1:0] lh_full;
+    logic signed [TermWidth-1:0] ll_full;
+    term_half_t                  half;
+    hh_full = TermWidth'(hh) <<< (LowWidth + BcastLowWidth);
+    hl_full = TermWidth'(hl) <<< LowWidth;
+    lh_full = TermWidth'(lh) <<< BcastLowWidth;
+    ll_full = TermWidth'(ll);
+    half.low   = (TermLowWidth + 2)'(hh_full[TermLowWidth-1:0]) +
+                 (TermLowWidth + 2)'(hl_full[TermLowWidth-1:0]) +
+                 (TermLowWidth + 2)'(lh_full[TermLowWidth-1:0]) +
+                 (TermLowWidth + 2)'(ll_full[TermLowWidth-1:0]);
+    half.high  = TermHighWidth'(hh_full >>> TermLowWidth) +
+                 TermHighWidth'(hl_full >>> TermLowWidth) +
+                 TermHighWidth'(lh_full >>> TermLowWidth) +
+                 TermHighWidth'(ll_full >>> TermLowWidth);
     return half;
   endfunction
 
-  // Upper half, taking the carry of the lower half
+  // Upper bits, taking the carry of the lower bits
   function automatic logic signed [TermWidth-1:0] join_term(term_half_t half);
     logic signed [TermHighWidth-1:0] high;
-    high = half.high + TermHighWidth'(half.low_top) + TermHighWidth'(half.low[TermLowWidth]);
+    high = half.high + TermHighWidth'(half.low[TermLowWidth+:2]);
     return {high, half.low[TermLowWidth-1:0]};
   endfunction
 
@@ -171,20 +185,39 @@ module mtn_cov_lane
   // ===========================================================================
 
   // A lane left of the step holds L^-1 from word Index on, and L before it
-  logic       [StepWidth-1:0] term0;
-  logic       [StepWidth-1:0] term1;
-  logic                       own0;
-  logic                       own1;
-  cplx_wide_t                 own_q       [Macs];
-  logic       [     Macs-1:0] own_valid_q;
-  cplx18_t                    high_q      [Macs];
-  cplx_low_t                  low_q       [Macs];
-  cplx18_t                    opnd_b_q    [Macs];
+  logic        [ StepWidth-1:0] term0;
+  logic        [ StepWidth-1:0] term1;
+  logic                         own0;
+  logic                         own1;
+  cplx_wide_t                   own_q       [Macs];
+  logic        [      Macs-1:0] own_valid_q;
+  cplx18_t                      high_q      [Macs];
+  cplx_low_t                    low_q       [Macs];
+  cplx_bcast_t                  opnd_b_q    [Macs];
+  logic signed [BcastWidth-1:0] opnd_nq_q   [Macs];
+  logic                         conjugate_q;
 
   assign term0 = {st1_i.term[StepWidth-2:0], 1'b0};
   assign term1 = {st1_i.term[StepWidth-2:0], 1'b1};
   assign own0  = active_i && st1_i.term0 && ((Lane >= st1_i.step) || (term0 >= Lane));
   assign own1  = active_i && st1_i.term1 && ((Lane >= st1_i.step) || (term1 >= Lane));
+
+  // Rows of L take own * conj(L_ck) and columns of L^-1 take L_ck * own, so
+  // the broadcast entry is conjugated for a row before its products. Its
+  // imaginary part is also kept negated, so that the real part of the
+  // product is a sum and no pair adder subtracts. The symmetric clamp of L
+  // keeps every negated part within 24 bits.
+  function automatic cplx_bcast_t operand(cplx_bcast_t bcast, logic conjugate);
+    cplx_bcast_t result;
+    result.i = bcast.i;
+    result.q = conjugate ? -bcast.q : bcast.q;
+    return result;
+  endfunction
+
+  function automatic logic signed [BcastWidth-1:0] negated(logic signed [BcastWidth-1:0] part,
+                                                           logic conjugate);
+    return conjugate ? part : -part;
+  endfunction
 
   // A lane that does not own the term takes a zero broadcast operand. The
   // product is the same, and the difference keeps synthesis from merging the
@@ -195,6 +228,7 @@ module mtn_cov_lane
       own_q[1]       <= own1 ? odd_i : '0;
       own_valid_q[0] <= own0;
       own_valid_q[1] <= own1;
+      conjugate_q    <= (Lane >= st1_i.step);
     end
     if (st2_valid_i) begin
       for (int m = 0; m < Macs; m++) begin
@@ -203,8 +237,10 @@ module mtn_cov_lane
         low_q[m].i  <= own_q[m].i[LowWidth-1:0];
         low_q[m].q  <= own_q[m].q[LowWidth-1:0];
       end
-      opnd_b_q[0] <= own_valid_q[0] ? bcast0_i : '0;
-      opnd_b_q[1] <= own_valid_q[1] ? bcast1_i : '0;
+      opnd_b_q[0]  <= own_valid_q[0] ? operand(bcast0_i, conjugate_q) : '0;
+      opnd_b_q[1]  <= own_valid_q[1] ? operand(bcast1_i, conjugate_q) : '0;
+      opnd_nq_q[0] <= own_valid_q[0] ? negated(bcast0_i.q, conjugate_q) : '0;
+      opnd_nq_q[1] <= own_valid_q[1] ? negated(bcast1_i.q, conjugate_q) : '0;
     end
   end
 
@@ -212,60 +248,72 @@ module mtn_cov_lane
   // Products and term sum
   // ===========================================================================
 
-  logic signed [HighProductWidth-1:0] high_prod_q [Macs] [ProductsPerMac];
-  logic signed [ LowProductWidth-1:0] low_prod_q  [Macs] [ProductsPerMac];
-  high_pair_t                         high_pair_q [Macs];
-  low_pair_t                          low_pair_q  [Macs];
-  high_term_t                         high_term_q;
-  low_term_t                          low_term_q;
-  cplx_half_t                         term_half_q;
-  cplx_term_t                         term_sum_q;
-  logic                               conjugate_q;
+  logic signed [    MantWidth-1:0] own_high    [Macs] [ProductsPerMac];
+  logic        [     LowWidth-1:0] own_low     [Macs] [ProductsPerMac];
+  logic signed [    MantWidth-1:0] bcast_high  [Macs] [ProductsPerMac];
+  logic        [BcastLowWidth-1:0] bcast_low   [Macs] [ProductsPerMac];
+  logic signed [      HhWidth-1:0] hh_prod_q   [Macs] [ProductsPerMac];
+  logic signed [      HlWidth-1:0] hl_prod_q   [Macs] [ProductsPerMac];
+  logic signed [      LhWidth-1:0] lh_prod_q   [Macs] [ProductsPerMac];
+  logic signed [      LlWidth-1:0] ll_prod_q   [Macs] [ProductsPerMac];
+  part_pair_t                      pair_q      [Macs];
+  part_term_t                      term_q;
+  cplx_half_t                      term_half_q;
+  cplx_term_t                      term_sum_q;
 
-  // Rows of L take own * conj(L_ck), columns of L^-1 take L_ck * own. The
-  // choice is made a stage ahead so that the step does not fan out to the
-  // pair adders of every lane in the cycle of the add.
-  always_ff @(posedge clk_i) begin
-    if (st3_i.valid) begin
-      conjugate_q <= (Lane >= st3_i.step);
+  // Products k = 0 to 3 are own.i b.i, -own.q b.q, own.q b.i and own.i b.q,
+  // each of own's upper 18 and lower 14 bits with b's upper 18 and lower 6
+  always_comb begin
+    for (int m = 0; m < Macs; m++) begin
+      for (int k = 0; k < ProductsPerMac; k++) begin
+        logic signed [BcastWidth-1:0] bcast;
+        bcast            = (k == 1) ? opnd_nq_q[m] : ((k == 3) ? opnd_b_q[m].q : opnd_b_q[m].i);
+        own_high[m][k]   = ((k == 0) || (k == 3)) ? high_q[m].i : high_q[m].q;
+        own_low[m][k]    = ((k == 0) || (k == 3)) ? low_q[m].i : low_q[m].q;
+        bcast_high[m][k] = MantWidth'(bcast >>> BcastLowWidth);
+        bcast_low[m][k]  = bcast[BcastLowWidth-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < Macs; m++) begin
       if (st3_i.valid) begin
-        high_prod_q[m][0] <= high_q[m].i * opnd_b_q[m].i;
-        high_prod_q[m][1] <= high_q[m].q * opnd_b_q[m].q;
-        high_prod_q[m][2] <= high_q[m].q * opnd_b_q[m].i;
-        high_prod_q[m][3] <= high_q[m].i * opnd_b_q[m].q;
-        low_prod_q[m][0]  <= $signed({1'b0, low_q[m].i}) * opnd_b_q[m].i;
-        low_prod_q[m][1]  <= $signed({1'b0, low_q[m].q}) * opnd_b_q[m].q;
-        low_prod_q[m][2]  <= $signed({1'b0, low_q[m].q}) * opnd_b_q[m].i;
-        low_prod_q[m][3]  <= $signed({1'b0, low_q[m].i}) * opnd_b_q[m].q;
+        for (int k = 0; k < ProductsPerMac; k++) begin
+          hh_prod_q[m][k] <= own_high[m][k] * bcast_high[m][k];
+          hl_prod_q[m][k] <= own_high[m][k] * $signed({1'b0, bcast_low[m][k]});
+          lh_prod_q[m][k] <= $signed({1'b0, own_low[m][k]}) * bcast_high[m][k];
+          ll_prod_q[m][k] <= LlWidth'($signed(
+              {1'b0, own_low[m][k]}
+          ) * $signed(
+              {1'b0, bcast_low[m][k]}
+          ));
+        end
       end
       if (st4_valid_i) begin
-        if (conjugate_q) begin
-          high_pair_q[m].i <= HighPairWidth'(high_prod_q[m][0]) + HighPairWidth'(high_prod_q[m][1]);
-          high_pair_q[m].q <= HighPairWidth'(high_prod_q[m][2]) - HighPairWidth'(high_prod_q[m][3]);
-          low_pair_q[m].i <= LowPairWidth'(low_prod_q[m][0]) + LowPairWidth'(low_prod_q[m][1]);
-          low_pair_q[m].q <= LowPairWidth'(low_prod_q[m][2]) - LowPairWidth'(low_prod_q[m][3]);
-        end else begin
-          high_pair_q[m].i <= HighPairWidth'(high_prod_q[m][0]) - HighPairWidth'(high_prod_q[m][1]);
-          high_pair_q[m].q <= HighPairWidth'(high_prod_q[m][2]) + HighPairWidth'(high_prod_q[m][3]);
-          low_pair_q[m].i <= LowPairWidth'(low_prod_q[m][0]) - LowPairWidth'(low_prod_q[m][1]);
-          low_pair_q[m].q <= LowPairWidth'(low_prod_q[m][2]) + LowPairWidth'(low_prod_q[m][3]);
-        end
+        pair_q[m].hh.i <= HhPairWidth'(hh_prod_q[m][0]) + HhPairWidth'(hh_prod_q[m][1]);
+        pair_q[m].hh.q <= HhPairWidth'(hh_prod_q[m][2]) + HhPairWidth'(hh_prod_q[m][3]);
+        pair_q[m].hl.i <= HlPairWidth'(hl_prod_q[m][0]) + HlPairWidth'(hl_prod_q[m][1]);
+        pair_q[m].hl.q <= HlPairWidth'(hl_prod_q[m][2]) + HlPairWidth'(hl_prod_q[m][3]);
+        pair_q[m].lh.i <= LhPairWidth'(lh_prod_q[m][0]) + LhPairWidth'(lh_prod_q[m][1]);
+        pair_q[m].lh.q <= LhPairWidth'(lh_prod_q[m][2]) + LhPairWidth'(lh_prod_q[m][3]);
+        pair_q[m].ll.i <= LlPairWidth'(ll_prod_q[m][0]) + LlPairWidth'(ll_prod_q[m][1]);
+        pair_q[m].ll.q <= LlPairWidth'(ll_prod_q[m][2]) + LlPairWidth'(ll_prod_q[m][3]);
       end
     end
     if (st5_valid_i) begin
-      high_term_q.i <= HighTermWidth'(high_pair_q[0].i) + HighTermWidth'(high_pair_q[1].i);
-      high_term_q.q <= HighTermWidth'(high_pair_q[0].q) + HighTermWidth'(high_pair_q[1].q);
-      low_term_q.i  <= LowTermWidth'(low_pair_q[0].i) + LowTermWidth'(low_pair_q[1].i);
-      low_term_q.q  <= LowTermWidth'(low_pair_q[0].q) + LowTermWidth'(low_pair_q[1].q);
+      term_q.hh.i <= HhTermWidth'(pair_q[0].hh.i) + HhTermWidth'(pair_q[1].hh.i);
+      term_q.hh.q <= HhTermWidth'(pair_q[0].hh.q) + HhTermWidth'(pair_q[1].hh.q);
+      term_q.hl.i <= HlTermWidth'(pair_q[0].hl.i) + HlTermWidth'(pair_q[1].hl.i);
+      term_q.hl.q <= HlTermWidth'(pair_q[0].hl.q) + HlTermWidth'(pair_q[1].hl.q);
+      term_q.lh.i <= LhTermWidth'(pair_q[0].lh.i) + LhTermWidth'(pair_q[1].lh.i);
+      term_q.lh.q <= LhTermWidth'(pair_q[0].lh.q) + LhTermWidth'(pair_q[1].lh.q);
+      term_q.ll.i <= LlTermWidth'(pair_q[0].ll.i) + LlTermWidth'(pair_q[1].ll.i);
+      term_q.ll.q <= LlTermWidth'(pair_q[0].ll.q) + LlTermWidth'(pair_q[1].ll.q);
     end
     if (st6_i.valid) begin
-      term_half_q.i <= split_term(high_term_q.i, low_term_q.i);
-      term_half_q.q <= split_term(high_term_q.q, low_term_q.q);
+      term_half_q.i <= split_term(term_q.hh.i, term_q.hl.i, term_q.lh.i, term_q.ll.i);
+      term_half_q.q <= split_term(term_q.hh.q, term_q.hl.q, term_q.lh.q, term_q.ll.q);
     end
     if (st7_i.valid) begin
       term_sum_q.i <= join_term(term_half_q.i);
@@ -355,8 +403,8 @@ module mtn_cov_lane
   // Scaling
   // ===========================================================================
 
-  // m = sat18(rnd(sum, 9 + k)) and sat18(rnd(m * rr, 16)) for L, the
-  // checked n = rnd(sum, 9 + k) and rnd(n * rr, 16) for L^-1. The product is
+  // m = sat24(rnd(sum, 15 + k)) and sat24(rnd(m * rr, 16)) for L, the
+  // checked n = rnd(sum, 15 + k) and rnd(n * rr, 16) for L^-1. The product is
   // formed from m's high 18 bits and its low 14 bits and added in two
   // stages, the lower 31 bits and their carry first.
   logic signed [    ShiftedWidth-1:0] shifted_i_q;
@@ -396,7 +444,7 @@ module mtn_cov_lane
   assign diag_entry = RinvWidth'(((RinvWidth + 1)'(rsqrt_q) + (RinvWidth + 1)'(1 << (DiagShift - 1)))
                                  >> DiagShift);
 
-  // The shift is at least 10, because k >= 2
+  // The shift is at least 16, because k >= 2
   assign m_i = (SumWidth'(shifted_i_q) + SumWidth'(1)) >>> 1;
   assign m_q_wide = (SumWidth'(shifted_q_q) + SumWidth'(1)) >>> 1;
 
@@ -411,8 +459,8 @@ module mtn_cov_lane
 
   always_ff @(posedge clk_i) begin
     if (shift_en_i) begin
-      shifted_i_q <= ShiftedWidth'(hold_q.i >>> ({1'b0, root_shift_i} + 5'd8));
-      shifted_q_q <= ShiftedWidth'(hold_q.q >>> ({1'b0, root_shift_i} + 5'd8));
+      shifted_i_q <= ShiftedWidth'(hold_q.i >>> ({1'b0, root_shift_i} + 5'd14));
+      shifted_q_q <= ShiftedWidth'(hold_q.q >>> ({1'b0, root_shift_i} + 5'd14));
     end
     if (m_en_i) begin
       m_q.i <= scale_narrow ? limit_narrow(m_i) : limit_work(m_i);

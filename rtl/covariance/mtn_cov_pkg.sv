@@ -26,23 +26,38 @@ package mtn_cov_pkg;
   localparam int unsigned LowWidth = WideWidth - MantWidth;
   localparam int unsigned DiagShift = 1;
 
-  // Products of a 24-bit own entry are formed from a signed high and an
-  // unsigned low partial product
-  localparam int unsigned HighProductWidth = 2 * MantWidth;
-  localparam int unsigned LowProductWidth = MantWidth + LowWidth;
-  localparam int unsigned HighPairWidth = HighProductWidth + 1;
-  localparam int unsigned LowPairWidth = LowProductWidth + 1;
-  localparam int unsigned HighTermWidth = HighPairWidth + 1;
-  localparam int unsigned LowTermWidth = LowPairWidth + 1;
-  localparam int unsigned TermWidth = HighProductWidth + LowWidth + 2;
-  localparam int unsigned SumWidth = 56;
+  // Entries of L, with 22 fraction bits, are the broadcast operand
+  localparam int unsigned BcastWidth = 24;
+  localparam int unsigned BcastLowWidth = BcastWidth - MantWidth;
 
-  // The term sum is added in two halves with the carry registered between
-  // them, the lower half taking the low term and half of the high term
-  localparam int unsigned SplitWidth = HighTermWidth / 2;
-  localparam int unsigned TermLowWidth = LowWidth + SplitWidth;
+  // The product of an own entry and the broadcast entry is formed from the
+  // upper 18 and lower 14 bits of the one times the upper 18 and lower 6
+  // bits of the other. The four kinds of partial product are summed apart
+  // over the pair and the two MACs, and brought together in the term sum.
+  localparam int unsigned HhWidth = 2 * MantWidth;
+  localparam int unsigned HlWidth = MantWidth + BcastLowWidth;
+  localparam int unsigned LhWidth = LowWidth + MantWidth;
+  localparam int unsigned LlWidth = LowWidth + BcastLowWidth + 1;
+  localparam int unsigned HhPairWidth = HhWidth + 1;
+  localparam int unsigned HlPairWidth = HlWidth + 1;
+  localparam int unsigned LhPairWidth = LhWidth + 1;
+  localparam int unsigned LlPairWidth = LlWidth + 1;
+  localparam int unsigned HhTermWidth = HhWidth + 2;
+  localparam int unsigned HlTermWidth = HlWidth + 2;
+  localparam int unsigned LhTermWidth = LhWidth + 2;
+  localparam int unsigned LlTermWidth = LlWidth + 2;
+  localparam int unsigned TermWidth = WideWidth + BcastWidth + 2;
+  localparam int unsigned SumWidth = 64;
+
+  // Pivots carry 44 fraction bits, the root path takes 32 of them
+  localparam int unsigned PivotWidth = 56;
+  localparam int unsigned PivotDropBits = 12;
+  localparam logic signed [PivotWidth-1:0] PivotLimitWide = PivotWidth'(64'(1) << 32);
+
+  // The four parts of a term are added in two stages, the lower 30 bits and
+  // their carry of up to two bits first
+  localparam int unsigned TermLowWidth = 30;
   localparam int unsigned TermHighWidth = TermWidth - TermLowWidth;
-  localparam int unsigned LowTopWidth = LowTermWidth - TermLowWidth;
 
   // Issue to column sum, in cycles
   localparam int unsigned SumStages = 9;
@@ -74,29 +89,59 @@ package mtn_cov_pkg;
   } cplx_low_t;
 
   typedef struct packed {
-    logic signed [HighPairWidth-1:0] q;
-    logic signed [HighPairWidth-1:0] i;
-  } high_pair_t;
+    logic signed [BcastWidth-1:0] q;
+    logic signed [BcastWidth-1:0] i;
+  } cplx_bcast_t;
 
   typedef struct packed {
-    logic signed [LowPairWidth-1:0] q;
-    logic signed [LowPairWidth-1:0] i;
-  } low_pair_t;
+    logic signed [HhPairWidth-1:0] q;
+    logic signed [HhPairWidth-1:0] i;
+  } hh_pair_t;
 
   typedef struct packed {
-    logic signed [HighTermWidth-1:0] q;
-    logic signed [HighTermWidth-1:0] i;
-  } high_term_t;
+    logic signed [HlPairWidth-1:0] q;
+    logic signed [HlPairWidth-1:0] i;
+  } hl_pair_t;
 
   typedef struct packed {
-    logic signed [LowTermWidth-1:0] q;
-    logic signed [LowTermWidth-1:0] i;
-  } low_term_t;
+    logic signed [LhPairWidth-1:0] q;
+    logic signed [LhPairWidth-1:0] i;
+  } lh_pair_t;
+
+  typedef struct packed {
+    logic signed [LlPairWidth-1:0] q;
+    logic signed [LlPairWidth-1:0] i;
+  } ll_pair_t;
+
+  typedef struct packed {
+    hh_pair_t hh;
+    hl_pair_t hl;
+    lh_pair_t lh;
+    ll_pair_t ll;
+  } part_pair_t;
+
+  typedef struct packed {
+    struct packed {
+      logic signed [HhTermWidth-1:0] q;
+      logic signed [HhTermWidth-1:0] i;
+    } hh;
+    struct packed {
+      logic signed [HlTermWidth-1:0] q;
+      logic signed [HlTermWidth-1:0] i;
+    } hl;
+    struct packed {
+      logic signed [LhTermWidth-1:0] q;
+      logic signed [LhTermWidth-1:0] i;
+    } lh;
+    struct packed {
+      logic signed [LlTermWidth-1:0] q;
+      logic signed [LlTermWidth-1:0] i;
+    } ll;
+  } part_term_t;
 
   typedef struct packed {
     logic signed [TermHighWidth-1:0] high;
-    logic signed [LowTopWidth-1:0]   low_top;
-    logic [TermLowWidth:0]           low;
+    logic [TermLowWidth+1:0]         low;
   } term_half_t;
 
   typedef struct packed {

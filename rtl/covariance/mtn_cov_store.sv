@@ -13,22 +13,22 @@ module mtn_cov_store
     localparam int unsigned Depth     = MaxN / 2,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       read_even_i,
-    input  logic                       read_odd_i,
-    input  logic       [AddrWidth-1:0] read_addr_i,
-    input  logic                       write_i,
-    input  logic       [StepWidth-1:0] write_word_i,
-    input  cplx_wide_t [     MaxN-1:0] write_data_i,
-    input  logic                       bcast_i,
-    input  logic       [StepWidth-1:0] bcast_step_i,
-    input  logic                       bcast_term0_i,
-    input  logic                       bcast_term1_i,
-    output cplx_wide_t [     MaxN-1:0] even_o,
-    output cplx_wide_t [     MaxN-1:0] odd_o,
-    output cplx18_t                    bcast0_o,
-    output cplx18_t                    bcast1_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        read_even_i,
+    input  logic                        read_odd_i,
+    input  logic        [AddrWidth-1:0] read_addr_i,
+    input  logic                        write_i,
+    input  logic        [StepWidth-1:0] write_word_i,
+    input  cplx_wide_t  [     MaxN-1:0] write_data_i,
+    input  logic                        bcast_i,
+    input  logic        [StepWidth-1:0] bcast_step_i,
+    input  logic                        bcast_term0_i,
+    input  logic                        bcast_term1_i,
+    output cplx_wide_t  [     MaxN-1:0] even_o,
+    output cplx_wide_t  [     MaxN-1:0] odd_o,
+    output cplx_bcast_t                 bcast0_o,
+    output cplx_bcast_t                 bcast1_o
 );
 
   localparam int unsigned LaneWidth = $clog2(MaxN);
@@ -70,20 +70,20 @@ module mtn_cov_store
 
   // The broadcast entry L_ck is lane c's own entry of the same word, an
   // entry of L that fits 18 bits
-  cplx_wide_t bcast0_word;
-  cplx_wide_t bcast1_word;
-  cplx18_t bcast0_q;
-  cplx18_t bcast1_q;
+  cplx_wide_t  bcast0_word;
+  cplx_wide_t  bcast1_word;
+  cplx_bcast_t bcast0_q;
+  cplx_bcast_t bcast1_q;
 
   assign bcast0_word = even_o[LaneWidth'(bcast_step_i)];
   assign bcast1_word = odd_o[LaneWidth'(bcast_step_i)];
 
   always_ff @(posedge clk_i) begin
     if (bcast_i) begin
-      bcast0_q.i <= bcast_term0_i ? MantWidth'(bcast0_word.i) : '0;
-      bcast0_q.q <= bcast_term0_i ? MantWidth'(bcast0_word.q) : '0;
-      bcast1_q.i <= bcast_term1_i ? MantWidth'(bcast1_word.i) : '0;
-      bcast1_q.q <= bcast_term1_i ? MantWidth'(bcast1_word.q) : '0;
+      bcast0_q.i <= bcast_term0_i ? BcastWidth'(bcast0_word.i) : '0;
+      bcast0_q.q <= bcast_term0_i ? BcastWidth'(bcast0_word.q) : '0;
+      bcast1_q.i <= bcast_term1_i ? BcastWidth'(bcast1_word.i) : '0;
+      bcast1_q.q <= bcast_term1_i ? BcastWidth'(bcast1_word.q) : '0;
     end
   end
 
@@ -99,9 +99,9 @@ module mtn_cov_store
   `MTN_ASSERT_KNOWN(store_write_known, write_i)
   `MTN_ASSERT(
       store_bcast0_narrow,
-      (bcast_i && bcast_term0_i) |-> ((bcast0_word.i == WideWidth'(MantWidth'(bcast0_word.i))) && (bcast0_word.q == WideWidth'(MantWidth'(bcast0_word.q)))))
+      (bcast_i && bcast_term0_i) |-> ((bcast0_word.i == WideWidth'(BcastWidth'(bcast0_word.i))) && (bcast0_word.q == WideWidth'(BcastWidth'(bcast0_word.q)))))
   `MTN_ASSERT(
       store_bcast1_narrow,
-      (bcast_i && bcast_term1_i) |-> ((bcast1_word.i == WideWidth'(MantWidth'(bcast1_word.i))) && (bcast1_word.q == WideWidth'(MantWidth'(bcast1_word.q)))))
+      (bcast_i && bcast_term1_i) |-> ((bcast1_word.i == WideWidth'(BcastWidth'(bcast1_word.i))) && (bcast1_word.q == WideWidth'(BcastWidth'(bcast1_word.q)))))
 
 endmodule

@@ -150,14 +150,14 @@ module mtn_covariance
   logic                             window_ok;
   logic        [     StepWidth-1:0] pivot_step_q;
   logic                             pivot_valid_q;
-  logic signed [      AccWidth-1:0] pivot_q;
+  logic signed [    PivotWidth-1:0] pivot_q;
   logic        [     StepWidth-1:0] scale_step_q;
   logic        [     StepWidth-1:0] copy_write_row_q;
   logic        [      SeqWidth-1:0] rbuf_span_q;
 
   assign start = (state_q == SeqIdle) && active_q && rbuf_full && !linv_valid_o[rbuf_span[0]];
   assign pivot_check = pivot_valid_q && (state_q == SeqRun);
-  assign underflow = (pivot_q <= PivotLimit);
+  assign underflow = (pivot_q <= PivotLimitWide);
   assign root_start = pivot_check && !underflow;
   assign retry = pivot_check && underflow && (attempt_q != AttemptWidth'(MaxAttempt));
   assign fail = pivot_check && underflow && (attempt_q == AttemptWidth'(MaxAttempt));
@@ -355,15 +355,15 @@ module mtn_covariance
   // Working store
   // ===========================================================================
 
-  logic                       copy_read;
-  logic                       copy_pass_q;
-  logic                       copy_odd_q;
-  logic       [StepWidth-1:0] copy_pass_row_q;
-  cplx_wide_t [     MaxN-1:0] store_even;
-  cplx_wide_t [     MaxN-1:0] store_odd;
-  cplx_wide_t [     MaxN-1:0] write_word;
-  cplx18_t                    bcast0;
-  cplx18_t                    bcast1;
+  logic                        copy_read;
+  logic                        copy_pass_q;
+  logic                        copy_odd_q;
+  logic        [StepWidth-1:0] copy_pass_row_q;
+  cplx_wide_t  [     MaxN-1:0] store_even;
+  cplx_wide_t  [     MaxN-1:0] store_odd;
+  cplx_wide_t  [     MaxN-1:0] write_word;
+  cplx_bcast_t                 bcast0;
+  cplx_bcast_t                 bcast1;
 
   assign copy_read = (state_q == SeqCopy) && !copy_done_q;
 
@@ -515,14 +515,15 @@ module mtn_covariance
     end
   end
 
-  // A pivot sum always fits the root unit's 44 bits
+  // A pivot sum always fits 56 bits, and the root unit takes it without its
+  // lowest 12 bits
   logic signed [SumWidth-1:0] pivot_sum;
 
   assign pivot_sum = hold[LaneWidth'(st_q[SumStages].step)].i;
 
   always_ff @(posedge clk_i) begin
     if (st_q[SumStages].valid && st_q[SumStages].last) begin
-      pivot_q      <= AccWidth'(pivot_sum);
+      pivot_q      <= PivotWidth'(pivot_sum);
       pivot_step_q <= st_q[SumStages].step;
     end
     if (root_start) begin
@@ -541,7 +542,7 @@ module mtn_covariance
       .rst_ni     (rst_ni),
       .clear_i    (job_clear_i),
       .valid_i    (root_start),
-      .pivot_i    (pivot_q),
+      .pivot_i    (AccWidth'(pivot_q >>> PivotDropBits)),
       .shift_o    (root_shift),
       .valid_o    (root_valid),
       .sqrt_o     (root_sqrt),
@@ -708,14 +709,14 @@ module mtn_covariance
                               ) |-> (cov_taken_o == $past(cov_taken_o) + 1'b1))
   `MTN_ASSERT(cov_ready_step, ((linv_ready_o != $past(linv_ready_o)) && !$past(job_clear_i)
                               ) |-> (linv_ready_o == $past(linv_ready_o) + 1'b1))
-  `MTN_ASSERT(cov_pivot_positive, root_start |-> (pivot_q > PivotLimit))
+  `MTN_ASSERT(cov_pivot_positive, root_start |-> (pivot_q > PivotLimitWide))
   `MTN_ASSERT(cov_root_match, root_live_q[RootStages-1] == root_valid)
   `MTN_ASSERT(
       cov_root_apart,
       root_start |-> (root_live_q == '0) && !prod_en_q && !lower_en_q && !combine_en_q && !out_en_q && !write_q)
   `MTN_ASSERT(
       cov_pivot_fits,
-      (st_q[SumStages].valid && st_q[SumStages].last) |-> (pivot_sum == SumWidth'(AccWidth'(pivot_sum))))
+      (st_q[SumStages].valid && st_q[SumStages].last) |-> (pivot_sum == SumWidth'(PivotWidth'(pivot_sum))))
   `MTN_ASSERT(cov_words_in_order, write_q |-> (CountWidth'(scale_step_q) == words_q))
   `MTN_ASSERT(
       cov_depend_written,

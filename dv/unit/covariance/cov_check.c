@@ -47,6 +47,11 @@ static int64_t rnd(int64_t x, int s)
   return x * ((int64_t)1 << -s);
 }
 
+static int64_t sym24(int64_t x)
+{
+  return clamp64(x, -8388607, 8388607);
+}
+
 static int64_t abs64(int64_t x)
 {
   return (x < 0) ? -x : x;
@@ -219,7 +224,8 @@ static void unpack(const cov_case_t *c, int64_t (*re)[MAXN], int64_t (*im)[MAXN]
  * Bit-true factor
  * ============================================================================= */
 
-/* Inverse-square-root path of the Cholesky array, pivot S > 2^20 */
+/* Inverse-square-root path of the Cholesky array, pivot S > 2^20 with 32
+ * fraction bits */
 static int64_t inverse_root(int64_t s, int *shift)
 {
   int k = (msb64(s) - 16) / 2;
@@ -255,12 +261,12 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
     for (int k = 0; k < c; k++) {
       s -= l[c][k].re * l[c][k].re + l[c][k].im * l[c][k].im;
     }
-    if (s <= ((int64_t)1 << 20)) {
+    if (s <= ((int64_t)1 << 32)) {
       return 0;
     }
 
     int kc;
-    int64_t rinv = inverse_root(s, &kc);
+    int64_t rinv = inverse_root(s >> 12, &kc);
     fault(kc >= 2 && kc <= 8);
     shift[c] = kc;
 
@@ -271,10 +277,10 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
         cr -= l[i][k].re * l[c][k].re + l[i][k].im * l[c][k].im;
         ci -= l[i][k].im * l[c][k].re - l[i][k].re * l[c][k].im;
       }
-      int64_t mr = sat18(rnd(cr, 9 + kc));
-      int64_t mi = sat18(rnd(ci, 9 + kc));
-      l[i][c].re = sat18(rnd(mr * rinv, 16));
-      l[i][c].im = sat18(rnd(mi * rinv, 16));
+      int64_t mr = sym24(rnd(cr, 15 + kc));
+      int64_t mi = sym24(rnd(ci, 15 + kc));
+      l[i][c].re = sym24(rnd(mr * rinv, 16));
+      l[i][c].im = sym24(rnd(mi * rinv, 16));
     }
 
     x[c][c].re = rnd(rinv, 1);
@@ -287,8 +293,8 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
         tr -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         ti -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      int64_t nr = rnd(tr, 9 + kc);
-      int64_t ni = rnd(ti, 9 + kc);
+      int64_t nr = rnd(tr, 15 + kc);
+      int64_t ni = rnd(ti, 15 + kc);
       if (nr < -WORK_LIMIT || nr >= WORK_LIMIT || ni < -WORK_LIMIT || ni >= WORK_LIMIT) {
         *saturated = 1;
       }
@@ -346,7 +352,7 @@ static void factor(cov_case_t *cs)
     int64_t dl = (rmax + d) * ((int64_t)1 << o);
     int t = (dl < ((int64_t)1 << 18)) ? 0 : (msb64(dl) - 16) / 2;
     fault(t <= 4 && (r != 0 || t == 0));
-    int g = 16 + o - 2 * t;
+    int g = 28 + o - 2 * t;
     memset(l, 0, sizeof(l));
     memset(x, 0, sizeof(x));
     int saturated;
