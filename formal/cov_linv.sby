@@ -33,10 +33,11 @@ reach: abc bmc3
 reach: read_slang -DFORMAL_REACH --single-unit -U SYNTHESIS -I common mtn_formal_assert.svh mtn_pkg.sv mtn_lut_pkg.sv mtn_chol_pkg.sv mtn_chol_root.sv mtn_ram_1r1w.sv mtn_cov_pkg.sv mtn_cov_rbuf.sv mtn_cov_attempt.sv mtn_cov_store.sv mtn_cov_lane.sv mtn_cov_linv.sv mtn_covariance.sv mtn_linv_owner_check.sv mtn_covariance_formal.sv --top mtn_covariance_formal
 prep -top mtn_covariance_formal
 
-# Every pivot is free, so each attempt may end in a retry at any step, and
-# the span exponent is free. The lanes, the working store and the buffer
-# contents then drive nothing that is checked and are removed.
-cutpoint w:u_cov.pivot_q w:u_cov.exponent
+# Every pivot is free, so each attempt may end in a retry at any step, the
+# saturation of every attempt is free, so any finished attempt may fail the
+# span, and the span exponent is free. The lanes, the working store and the
+# buffer contents then drive nothing that is checked and are removed.
+cutpoint w:u_cov.pivot_q w:u_cov.saturated_q w:u_cov.exponent
 opt_clean
 reach_both_held: chformal -assert -remove c:* c:both_held %d
 reach_failed: chformal -assert -remove c:* c:span_failed %d
