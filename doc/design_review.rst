@@ -401,3 +401,24 @@ were worked through without a fault. The findings are below.
      - low
      - The figure is corrected.
      - irc_slot (job cycles)
+
+8. Review of the Landed RTL
+===========================
+
+The RTL of interference-rejection combining was reviewed after it landed.
+The finding on the covariance factor unit is below.
+
+.. list-table:: Review of the landed RTL
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - The silent saturation. A column of the working L^-1 that grew more than 2^7 over its diagonal saturated its 24-bit word without a flag, and the copy-out clamped a part that its rounding carried to 2^17. A covariance whose pivots stay above the underflow limit while its L^-1 grows, such as a chain of nearly collinear rows that grows a column by 2^9, reaches it, and the span's groups were then whitened with a corrupted L^-1 that no report showed.
+     - high
+     - The working L^-1 has 32-bit parts with room for a column 2^14 times its diagonal, the entries of L 24 bits and the column sums 64 bits. A saturated working word or covariance word fails the span like a third underflow, so its groups are detected as plain MMSE, flagged in the group report and the completion record and counted in COV_FALLBACK_COUNT. The copy-out raises a column's bit position where rounding would carry, so it needs no clamp. Every clamp and its action are listed in the Covariance Factor Arithmetic, section 9.
+     - unit-cov, unit-cov_n16 and unit-sim-cov (sequences inr-growth and saturation, bit exact against the checker)

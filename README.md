@@ -220,7 +220,7 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
 | IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
 | IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 476 (3 of 546 groups above 450, all at the start of the job), mean 445.1 | `make test-top` | a385f73 |
-| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,744 (worst 1,745) | `make unit-cov` | 7db5c96 |
+| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,745 (worst 1,746) | `make unit-cov` | dbeee78 |
 | IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | a385f73 |
 | IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 504f3c9 |
 | Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 20 dB INR, SNR up to 30 dB | within 0.2 dB | within 0.066 dB | `make test-accuracy` | 504f3c9 |
@@ -232,7 +232,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
 | Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
-| Covariance factor unit laid out at 16 antennas, as above | passes | 377,416 cells, +115.3 ps WC, +4.6 ps hold BC, equivalence pass, 14 minutes, 6.4 GB | `make pnr-mtn_covariance` | 480c73d |
+| Covariance factor unit laid out at 16 antennas, as above | passes | 552,903 cells, +109.0 ps WC, +20.9 ps hold BC, equivalence pass, 53 minutes on two cores, 7.2 GB | `make pnr-mtn_covariance` | dbeee78 |
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
@@ -257,7 +257,7 @@ The unit layouts of `make pnr` are listed below with the size each unit was laid
 | mtn_gram | M = 8 | 201,259 | +140.6 | +15.9 | `make pnr-mtn_gram` | 1d6511f |
 | mtn_former | M = 8 | 591,004 | -23.2 (known issue) | +18.7 | `make pnr-mtn_former` | 089efa5 |
 | mtn_neumann | M = 8 | 372,391 | +133.9 | +18.1 | `make pnr-mtn_neumann` | 676911b |
-| mtn_covariance | N = 16 | 377,416 | +115.3 | +4.6 | `make pnr-mtn_covariance` | 480c73d |
+| mtn_covariance | N = 16 | 552,903 | +109.0 | +20.9 | `make pnr-mtn_covariance` | dbeee78 |
 | mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
 
 The figures of the throughput table below come from `make test-throughput`
@@ -322,7 +322,7 @@ check, with its reason. None of them fails `make ci`.
 - A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
 - The L^-1 buffer ownership is proved at 16 antennas only, and the whitening array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
-- A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
+- From about 30 dB INR the noise floor of a span's covariance lies within the rounding of its 16-bit words, so the covariance as delivered can be indefinite or its smallest pivots lie at the underflow limit, and the span is factored with the loading of a retry, which limits the rejection of IRC at those levels (Matane-MIMO Interface, section 11.3). A covariance whose pivots stay above that limit while a column of its L^-1 grows past 2^14 times its diagonal, such as a chain of nearly collinear rows, still saturates the covariance factor's working word. Its span then fails and its groups are detected as plain MMSE, flagged and counted, and the group report tells such a span from one that underflowed only when it saturated before attempt 2 (Covariance Factor Arithmetic, section 9). The widened covariance factor unit meets 2,083 ps at 16 antennas by 3 ps in its synthesis estimate, under the 20 ps margin aimed at, on the term sums of its lanes, and by 109.0 ps after layout. It was not synthesized at 64 antennas, nor the whole block with it, whose synthesis needed 22.7 GB before the unit grew by about half in cells at 16 antennas.
 - Release 1.0 counts mutant 22 (the reset value of the former's drain_sel_q) as killed by unit-former, but the unmodified design failed that run as well. With seed 2 the simulator placed a bank claim of the product stage in the cycle of a job clear, and the testbench's bank model counted the claim, which the former and the filter banks both drop, so the next job was checked against the wrong banks. Every former row that seed 1 did not kill was therefore counted as killed by seed 2, and the mutant figures of release 1.0 for the former are not reliable. The bank model now drops such a claim. Mutant 22 cannot reach a port, because drain_sel_q is read only by a drain write, which always follows the block that loads it, and the row is proved equivalent from reset (dv/mutants/proved.tsv). After that change row 21 is killed by unit-former and row 22 survives it, as expected.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
