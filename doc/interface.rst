@@ -1019,6 +1019,14 @@ a diagonal word is ignored. A span occupies the beats listed below.
    64      160     10,240
    ======= ======= ==========
 
+The words carry about 16 bits, so the noise floor of a span with strong
+interferers lies near the rounding of its words. From about 30 dB INR the
+covariance as delivered can be indefinite, or its smallest pivots can lie
+at the underflow limit of the factorization, and the span is then factored
+with the loading of a retry (section 11.5). No covariance with interferers
+up to 50 dB INR saturates the factorization, whether or not it retries
+(Covariance Factor Arithmetic, section 8).
+
 11.4 Order
 ----------
 
@@ -1059,9 +1067,14 @@ bus error clears both buffers with the rest of the block (section 10.4).
 A pivot of the covariance factorization at or below its underflow limit
 (Covariance Factor Arithmetic) restarts the span from its kept covariance
 with R + delta_c 16^r I for r = 1 and then 2. After a third underflow the
-span fails. The groups of a failed span are detected as plain MMSE with
-the template's N0 (section 7.1), bit for bit as the same groups of a plain
-job.
+span fails. A span also fails, without a further attempt, when an attempt
+that passes every pivot check saturates, that is when a column of the
+working L^-1 leaves its range or the normalization clamps a covariance
+word, which only a part larger than the largest diagonal can cause
+(Covariance Factor Arithmetic, section 9). No L^-1 with a
+clamped entry is used. The groups of a failed span are detected as plain
+MMSE with the template's N0 (section 7.1), bit for bit as the same groups
+of a plain job.
 
 .. table:: IRC flags and counters
 
@@ -1070,8 +1083,9 @@ job.
    ================================= ===========================================
    group report byte 48, bit 0       group whitened (IRC used)
    group report byte 48, bits 2:1    retries of the group's span, 0 to 2
-   group report byte 48, bit 3       the group's span failed, group detected as
-                                     plain MMSE
+   group report byte 48, bit 3       the group's span failed (underflow or
+                                     saturation), group detected as plain
+                                     MMSE
    completion record flag 6          a span of the job was retried
    completion record flag 7          a span of the job failed
    COV_RETRY_COUNT (0x05C)           1 for every restart of a span's
@@ -1132,11 +1146,15 @@ returning in order, at the reset leads, and are measured at the ports.
    SINR against the double-precision IRC path,    within 0.2 dB
    N in {16, 32, 64}, M in {2, 4, 8, 16},
    N/M >= 2, 1, 2 or 4 interferers at INR up to
-   20 dB, SNR up to 30 dB
+   40 dB, SNR up to 30 dB
    Mean post-equalization SINR at N = 64, M = 4,  at least 10 dB above plain
    two interferers at 20 dB INR, SNR 10 dB,       MMSE on the same slot
    covariance estimated from the residuals
    ============================================== ==============================
+
+The double-precision path of the SINR figure whitens with the covariance
+words as delivered, loaded as in the attempt with which the block's
+factorization finished.
 
 The slot bound holds at N = 64 for spans of 8 groups or more. The fetch
 and factorization of one covariance take about 2,100 cycles, one after the
