@@ -1072,8 +1072,9 @@ test-accuracy also runs alone. Their parts are listed below.
 ------------------------------------
 
 The IRC tests build their jobs with the model's scenario builder. It adds
-up to four interferers to the samples, at INR of 20, 15, 10 and 5 dB, each
-on a Rayleigh channel of its own, and writes the covariance of every span
+up to four interferers to the samples, at INR of 20, 15, 10 and 5 dB
+unless a test names a stronger first one, each on a Rayleigh channel of its
+own, and writes the covariance of every span
 in the layout of the Matane-MIMO Interface, section 11.3. The covariance
 is estimated from the DMRS residuals of the span with diagonal loading, or
 is the true interference-plus-noise covariance, or N0 I from the
@@ -1129,6 +1130,18 @@ prints its own FAIL line, and the test fails.
                                      four interferers, SNR 0, 15 and 30 dB,
                                      estimated covariance (series routes over the
                                      groups with phi below 1)
+   irc_inr40_sinr_worst_db           as irc_sinr_worst_db with the strongest      at most
+                                     interferer at 30 and 40 dB and the others    0.2 dB
+                                     5, 10 and 15 dB below it, SNR 10, 15 and
+                                     30 dB at 30 dB INR, 20 and 30 dB at 40 dB
+   irc_inr40_loaded_spans            spans of those jobs factored only after a    0
+                                     retry, or failed
+   irc_inr40_whitening_error         largest entry of L^-1 (R + load I) L^-H - I  at most
+                                     over the factored spans of those jobs, R as  1/16
+                                     read and the loading of the attempt that
+                                     succeeded
+   irc_inr50_...                     the three figures above at 50 dB INR and     reported
+                                     SNR 30 dB
    irc_rejection_margin_db           mean SINR of the applied bit-true filters    at least
                                      against the true covariance, IRC less plain  10 dB
                                      MMSE, N 64, M 4, two interferers at 20 dB,
@@ -1147,6 +1160,20 @@ The bounds are the targets of the Matane-MIMO Interface, sections 11.1 and
 11.7. The rejection figure cannot be read from the block's reports, so it
 is taken from the model's applied filters, which the bit-exact LLR
 comparison ties to the block.
+
+The sweeps above 20 dB extend the accuracy target to strong interferers.
+Their SNRs keep the strongest interferer within 20 dB of the signal, so
+that the samples do not clip. A case of these sweeps prints its line
+without a FAIL of its own, and the figures fail instead. A retried span is
+whitened with a loaded covariance, which the double path shares, so the
+SINR figure alone cannot show a factor that fails to hold the unloaded
+covariance, and loaded_spans counts those spans. The reported SINR does
+not show a saturated L^-1 either, because the block computes it in the
+whitened domain as if the whitening were exact. A copy of the model whose
+working L^-1 word was clamped at 20 bits moved that SINR by at most
+0.19 dB at 30 dB INR, while L^-1 R L^-H - I reached 0.7 to 162 in the
+spans where the clamp acted, so the whitening error is the figure that
+finds a saturated column.
 
 8. Running
 ==========

@@ -166,6 +166,57 @@ int mtn_scenario_span_covariance(int handle, int span, double *covariance)
 }
 
 /* ---------------------------------------------------------------------------
+ * Whitening of a span
+ * ------------------------------------------------------------------------- */
+
+/* Largest entry magnitude of L^-1 (R + load I) L^-H - I, with R the span's
+ * covariance as read and the loading of the attempt that succeeded. A
+ * column of L^-1 that saturated leaves its entries far from I. */
+double mtn_cov_whitening_error(const mtn_job_t *job, int span)
+{
+  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  static mtn_cd_t product[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
+  const mtn_cov_factor_t *factor = mtn_fixed_covariance(job, span);
+  double load = mtn_cov_loading(job, span);
+  double scale = ldexp(1.0, 2 * factor->exponent);
+  double worst = 0.0;
+  int N = job->N;
+  int i, j, k, m;
+
+  if (factor->failed)
+    return -1.0;
+  mtn_double_span_cov(job, span, r);
+  for (i = 0; i < N; i++)
+    r[i][i].re += load;
+
+  /* (R + load I) L^-H */
+  for (k = 0; k < N; k++)
+    for (j = 0; j < N; j++) {
+      mtn_cd_t sum = { 0.0, 0.0 };
+      for (m = 0; m <= j; m++) {
+        double a_re = factor->linv[j][m].re, a_im = -factor->linv[j][m].im;
+        sum.re += r[k][m].re * a_re - r[k][m].im * a_im;
+        sum.im += r[k][m].re * a_im + r[k][m].im * a_re;
+      }
+      product[k][j] = sum;
+    }
+
+  /* L^-1 times that, less I */
+  for (i = 0; i < N; i++)
+    for (j = 0; j < N; j++) {
+      double re = 0.0, im = 0.0;
+      for (k = 0; k <= i; k++) {
+        re += factor->linv[i][k].re * product[k][j].re - factor->linv[i][k].im * product[k][j].im;
+        im += factor->linv[i][k].re * product[k][j].im + factor->linv[i][k].im * product[k][j].re;
+      }
+      re = re * scale - (i == j ? 1.0 : 0.0);
+      im *= scale;
+      worst = fmax(worst, sqrt(re * re + im * im));
+    }
+  return worst;
+}
+
+/* ---------------------------------------------------------------------------
  * Factor schedule
  * ------------------------------------------------------------------------- */
 
@@ -205,4 +256,14 @@ int mtn_scenario_span_factor(int handle, int span, int *retries, int *failed, in
   *failed = factor->failed;
   *exponent = factor->exponent;
   return 0;
+}
+
+double mtn_scenario_span_whitening_error(int handle, int span)
+{
+  mtn_job_t job;
+
+  if (!scenario_job(handle, 0, &job) || !job.irc_enable || job.status != MTN_STATUS_OK ||
+      span < 0 || span >= job.spans)
+    return -2.0;
+  return mtn_cov_whitening_error(&job, span);
 }

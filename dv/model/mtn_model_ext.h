@@ -174,6 +174,12 @@ int mtn_scenario_true_sinr_centi_db(int handle, int bit_true, int plain);
  * job without IRC or a bad span. */
 int mtn_scenario_span_factor(int handle, int span, int *retries, int *failed, int *exponent);
 
+/* Largest entry magnitude of L^-1 (R + load I) L^-H - I for a span, with
+ * the bit-true L^-1, the span's covariance as read and the loading of the
+ * attempt that succeeded. -1 for a failed span, -2 for a job without IRC
+ * or a bad span. */
+double mtn_scenario_span_whitening_error(int handle, int span);
+
 /* Fewest cycles from the last covariance beat of a span to its L^-1 ready
  * (or its failure known), every attempt counted: the term cycles of each
  * step up to the one that ended the attempt, and one cycle per row copied

@@ -257,6 +257,7 @@ typedef struct {
 const mtn_cov_factor_t *mtn_fixed_covariance(const mtn_job_t *job, int span);
 int64_t mtn_cov_load(const mtn_job_t *job, int attempt);
 double mtn_cov_loading(const mtn_job_t *job, int span);
+double mtn_cov_whitening_error(const mtn_job_t *job, int span);
 void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
                    int e_r, int *p, int shifts[3]);
 void mtn_fixed_whiten(const mtn_job_t *job, const mtn_cov_factor_t *factor,

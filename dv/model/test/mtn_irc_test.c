@@ -178,37 +178,6 @@ static void test_samples(void)
  * Covariance layout and factor
  * ------------------------------------------------------------------------- */
 
-/* Largest entry of L^-1 (R + load I) L^-H - I, with the factor of the span */
-static double whitening_error(const mtn_job_t *job, int span, double load)
-{
-  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
-  const mtn_cov_factor_t *factor = mtn_fixed_covariance(job, span);
-  double worst = 0.0;
-  int i, j, k, m;
-
-  mtn_double_span_cov(job, span, r);
-  for (i = 0; i < job->N; i++)
-    r[i][i].re += load;
-  for (i = 0; i < job->N; i++)
-    for (j = 0; j < job->N; j++) {
-      double re = i == j ? -1.0 : 0.0, im = 0.0;
-      for (k = 0; k <= i; k++) {
-        double s_re = 0.0, s_im = 0.0;
-        for (m = 0; m <= j; m++) {
-          double a_re = factor->linv[j][m].re, a_im = -factor->linv[j][m].im;
-          s_re += r[k][m].re * a_re - r[k][m].im * a_im;
-          s_im += r[k][m].re * a_im + r[k][m].im * a_re;
-        }
-        re += ldexp(factor->linv[i][k].re * s_re - factor->linv[i][k].im * s_im,
-                    2 * factor->exponent);
-        im += ldexp(factor->linv[i][k].re * s_im + factor->linv[i][k].im * s_re,
-                    2 * factor->exponent);
-      }
-      worst = fmax(worst, sqrt(re * re + im * im));
-    }
-  return worst;
-}
-
 static void test_covariance(void)
 {
   static const int spans_of[3] = { 16, 48, 160 };
@@ -228,7 +197,7 @@ static void test_covariance(void)
     handle = build_irc(&spec, 30 + (uint32_t)code, 2000, 2, MTN_COV_TRUE);
     mtn_scenario_job(handle, &job);
     printf("  N %d, two interferers at 20 and 15 dB: L^-1 R L^-H within %.2e of I\n", job.N,
-           whitening_error(&job, 0, 0.0));
+           mtn_cov_whitening_error(&job, 0));
     mtn_scenario_release(handle);
 
     mtn_mem_reset();
@@ -242,7 +211,7 @@ static void test_covariance(void)
              mtn_job_cov_row_addr(&job, 0, 0) == 64u * (uint32_t)spans_of[code],
            "covariance rows take the beats of the layout");
     factor = mtn_fixed_covariance(&job, 0);
-    error = whitening_error(&job, 0, 0.0);
+    error = mtn_cov_whitening_error(&job, 0);
     snprintf(name, sizeof(name),
              "N %d, two interferers at 0 dB: L^-1 R L^-H within %.2e of I, exponent %d, "
              "no retry", job.N, error, factor->exponent);
@@ -358,7 +327,7 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
            name);
   }
   if (!failed) {
-    double error = whitening_error(&job, 1, mtn_cov_loading(&job, 1));
+    double error = mtn_cov_whitening_error(&job, 1);
     snprintf(name, sizeof(name), "%s: L^-1 of the loaded covariance within %.2e of I", what,
              error);
     expect(error < 1.0 / 16.0, name);
@@ -427,65 +396,160 @@ static int layer_sinr(const mtn_job_t *job, double *fixed_db, double *ideal_db)
   return used;
 }
 
+/* Strongest interferer of a sweep, the others 5, 10 and 15 dB below it.
+ * Above 20 dB the SNRs keep the interference within 20 dB of the signal,
+ * so that the samples do not clip, and the sweep adds SNR = INR - 20 dB.
+ * Each sweep adds to one figure: 20 dB to the target of section 11.7, 30
+ * and 40 dB to the checked extension and 50 dB to a reported one. */
+static const int sweep_inrs[4] = { 2000, 3000, 4000, 5000 };
+static const int sweep_figure[4] = { 0, 1, 1, 2 };
+
+typedef struct {
+  const char *name;
+  int         checked;
+  double      worst;
+  double      whitening;
+  int         loaded;
+  int         spans;
+  int         cases;
+  char        where[96];
+} sweep_result_t;
+
+static int sweep_snrs(int inr, int snrs[4])
+{
+  static const int base[3] = { 0, 1500, 3000 };
+  int count = 0, index, extra = inr - 2000;
+
+  if (extra > 0 && extra != 1500 && extra != 3000)
+    snrs[count++] = extra;
+  for (index = 0; index < 3; index++)
+    if (inr - base[index] <= 2000)
+      snrs[count++] = base[index];
+  return count;
+}
+
+static void report(const sweep_result_t *result, const char *what, double value, double limit)
+{
+  char name[64];
+
+  snprintf(name, sizeof(name), "irc_%s_%s", result->name, what);
+  if (result->checked)
+    measure(name, value, limit, value <= limit);
+  else
+    printf("MEASURE %s %.3f - REPORTED\n", name, value);
+}
+
 static void test_accuracy(void)
 {
   static const int layer_counts[4] = { 2, 4, 8, 16 };
   static const int interferer_counts[3] = { 1, 2, 4 };
-  static const int snrs[3] = { 0, 1500, 3000 };
-  double worst = 0.0;
-  char name[192], where[96] = "none";
-  int route, code, index, count, level, cases = 0;
+  sweep_result_t results[3] = {
+    { "", 1, 0.0, 0.0, 0, 0, 0, "none" },
+    { "inr40", 1, 0.0, 0.0, 0, 0, 0, "none" },
+    { "inr50", 0, 0.0, 0.0, 0, 0, 0, "none" },
+  };
+  char name[192];
+  int sweep, route, code, index, count, snr_index, figure;
 
-  for (route = 0; route < 5; route++)
-    for (code = 0; code < 3; code++)
-      for (index = 0; index < 4; index++)
-        for (count = 0; count < 3; count++)
-          for (level = 0; level < 3; level++) {
-            job_spec_t spec = irc_spec(code, layer_counts[index], 2);
-            double fixed_db[MTN_MAX_LAYERS], ideal_db[MTN_MAX_LAYERS], case_worst = 0.0;
-            mtn_job_t job;
-            int handle, used, i;
+  for (sweep = 0; sweep < 4; sweep++) {
+    sweep_result_t *result = &results[sweep_figure[sweep]];
+    int inr = sweep_inrs[sweep];
+    int snrs[4], snr_count = sweep_snrs(inr, snrs);
 
-            if (layer_counts[index] * 2 > (16 << code))
-              continue;
-            spec.modulation = 0xFFFFFFFFu;
-            spec.group_size = 12;
-            spec.subcarriers = 120;
-            spec.symbols = 1;
-            spec.inverse_mode = routes[route].mode;
-            spec.neumann_terms = routes[route].terms;
-            spec.neumann_level = 512;
-            spec.neumann_tau = 0xFFFF;
-            spec.noise = mtn_noise_field_for_snr(snrs[level]);
-            mtn_mem_reset();
-            handle = build_irc(&spec, (uint32_t)(600 + 100 * route + 10 * code + index),
-                               snrs[level], interferer_counts[count], MTN_COV_ESTIMATED);
-            mtn_scenario_job(handle, &job);
-            used = layer_sinr(&job, fixed_db, ideal_db);
-            if (used == 0) {
-              printf("  IRC %s SNR %2d dB N %2d M %2d: no group with phi below 1\n",
-                     routes[route].name, snrs[level] / 100, job.N, job.M);
+    for (route = 0; route < 5; route++)
+      for (code = 0; code < 3; code++)
+        for (index = 0; index < 4; index++)
+          for (count = 0; count < 3; count++)
+            for (snr_index = 0; snr_index < snr_count; snr_index++) {
+              job_spec_t spec = irc_spec(code, layer_counts[index], 2);
+              double fixed_db[MTN_MAX_LAYERS], ideal_db[MTN_MAX_LAYERS], case_worst = 0.0;
+              double case_whitening = 0.0;
+              int inrs[4] = { inr, inr - 500, inr - 1000, inr - 1500 };
+              int snr = snrs[snr_index];
+              int handle, used, i, span, case_loaded = 0;
+              mtn_job_t job;
+
+              if (layer_counts[index] * 2 > (16 << code))
+                continue;
+              spec.modulation = 0xFFFFFFFFu;
+              spec.group_size = 12;
+              spec.subcarriers = 120;
+              spec.symbols = 1;
+              spec.inverse_mode = routes[route].mode;
+              spec.neumann_terms = routes[route].terms;
+              spec.neumann_level = 512;
+              spec.neumann_tau = 0xFFFF;
+              spec.noise = mtn_noise_field_for_snr(snr);
+              mtn_mem_reset();
+              mtn_scenario_set_irc(interferer_counts[count], inrs[0], MTN_COV_ESTIMATED);
+              mtn_scenario_set_irc_detail(inrs, 0);
+              handle = build(&spec, (uint32_t)(600 + 100 * route + 10 * code + index),
+                             MTN_CHANNEL_RAYLEIGH, snr);
+              mtn_scenario_job(handle, &job);
+
+              /* Spans factored only with a loading, and the whitening of the others */
+              if (sweep_figure[sweep] > 0)
+                for (span = 0; span < job.spans; span++) {
+                  const mtn_cov_factor_t *factor = mtn_fixed_covariance(&job, span);
+                  result->spans++;
+                  if (factor->retries || factor->failed)
+                    case_loaded++;
+                  if (!factor->failed)
+                    case_whitening = fmax(case_whitening, mtn_cov_whitening_error(&job, span));
+                }
+              result->loaded += case_loaded;
+              result->whitening = fmax(result->whitening, case_whitening);
+
+              used = layer_sinr(&job, fixed_db, ideal_db);
+              if (used == 0) {
+                printf("  IRC %s INR %2d dB SNR %2d dB N %2d M %2d: no group with phi below 1\n",
+                       routes[route].name, inr / 100, snr / 100, job.N, job.M);
+                mtn_scenario_release(handle);
+                continue;
+              }
+              for (i = 0; i < job.M; i++)
+                case_worst = fmax(case_worst, fabs(fixed_db[i] - ideal_db[i]));
+
+              /* The figure of section 11.7 fails case by case, the others as figures */
+              if (sweep_figure[sweep] == 0) {
+                snprintf(name, sizeof(name),
+                         "IRC %s SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
+                         "double SINR %.2f dB, largest difference %.3f dB",
+                         routes[route].name, snr / 100, job.N, job.M,
+                         interferer_counts[count], used, ideal_db[0], case_worst);
+                expect(case_worst <= 0.2, name);
+              } else {
+                printf("  IRC %s INR %2d dB SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
+                       "double SINR %.2f dB, largest difference %.3f dB, %d of %d spans loaded, "
+                       "whitening error %.2e\n",
+                       routes[route].name, inr / 100, snr / 100, job.N, job.M,
+                       interferer_counts[count], used, ideal_db[0], case_worst, case_loaded,
+                       job.spans, case_whitening);
+              }
+              if (case_worst >= result->worst) {
+                result->worst = case_worst;
+                snprintf(result->where, sizeof(result->where), "%s_inr%d_snr%d_n%d_m%d_i%d",
+                         routes[route].name, inr / 100, snr / 100, job.N, job.M,
+                         interferer_counts[count]);
+              }
+              result->cases++;
               mtn_scenario_release(handle);
-              continue;
             }
-            for (i = 0; i < job.M; i++)
-              case_worst = fmax(case_worst, fabs(fixed_db[i] - ideal_db[i]));
-            snprintf(name, sizeof(name),
-                     "IRC %s SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
-                     "double SINR %.2f dB, largest difference %.3f dB",
-                     routes[route].name, snrs[level] / 100, job.N, job.M,
-                     interferer_counts[count], used, ideal_db[0], case_worst);
-            expect(case_worst <= 0.2, name);
-            if (case_worst >= worst) {
-              worst = case_worst;
-              snprintf(where, sizeof(where), "%s_snr%d_n%d_m%d_i%d", routes[route].name,
-                       snrs[level] / 100, job.N, job.M, interferer_counts[count]);
-            }
-            cases++;
-            mtn_scenario_release(handle);
-          }
-  printf("  worst SINR difference %.3f dB in %s over %d cases\n", worst, where, cases);
-  measure("irc_sinr_worst_db", worst, 0.2, worst <= 0.2);
+  }
+
+  printf("  worst SINR difference %.3f dB in %s over %d cases\n", results[0].worst,
+         results[0].where, results[0].cases);
+  measure("irc_sinr_worst_db", results[0].worst, 0.2, results[0].worst <= 0.2);
+  for (figure = 1; figure < 3; figure++) {
+    const sweep_result_t *result = &results[figure];
+    printf("  %s: worst SINR difference %.3f dB in %s over %d cases, %d of %d spans factored "
+           "with a loading, whitening error at most %.2e\n",
+           result->name, result->worst, result->where, result->cases, result->loaded,
+           result->spans, result->whitening);
+    report(result, "sinr_worst_db", result->worst, 0.2);
+    report(result, "loaded_spans", result->loaded, 0.0);
+    report(result, "whitening_error", result->whitening, 1.0 / 16.0);
+  }
 }
 
 /* ---------------------------------------------------------------------------
