@@ -1052,9 +1052,13 @@ bus error clears both buffers with the rest of the block (section 10.4).
 A pivot of the covariance factorization at or below its underflow limit
 (Covariance Factor Arithmetic) restarts the span from its kept covariance
 with R + delta_c 16^r I for r = 1 and then 2. After a third underflow the
-span fails. The groups of a failed span are detected as plain MMSE with
-the template's N0 (section 7.1), bit for bit as the same groups of a plain
-job.
+span fails. A span also fails, without a further attempt, when an attempt
+that passes every pivot check saturates, that is when a column of the
+working L^-1 leaves its range or a covariance word exceeds the largest
+diagonal (Covariance Factor Arithmetic, Saturation). No L^-1 with a
+clamped entry is used. The groups of a failed span are detected as plain
+MMSE with the template's N0 (section 7.1), bit for bit as the same groups
+of a plain job.
 
 .. table:: IRC flags and counters
 
@@ -1063,8 +1067,9 @@ job.
    ================================= ===========================================
    group report byte 48, bit 0       group whitened (IRC used)
    group report byte 48, bits 2:1    retries of the group's span, 0 to 2
-   group report byte 48, bit 3       the group's span failed, group detected as
-                                     plain MMSE
+   group report byte 48, bit 3       the group's span failed (underflow or
+                                     saturation), group detected as plain
+                                     MMSE
    completion record flag 6          a span of the job was retried
    completion record flag 7          a span of the job failed
    COV_RETRY_COUNT (0x05C)           1 for every restart of a span's
