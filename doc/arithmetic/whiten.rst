@@ -371,6 +371,16 @@ negative norm_shift, the rounding of b can take a row of W slightly above
 poorly conditioned H~, and a coefficient of that row can then saturate
 in the product stage.
 
+At R = N0 I the whitened group and the plain group of the same channel
+round different matrices, A~ and A, in the Gram array and the inverse,
+because H~ is H times 2^7 / sqrt(N0) rounded. Their filters therefore
+carry independent rounding errors of the same size. In a poorly
+conditioned group at high SNR these errors, and not the bits of W that
+the rounding up of norm_shift costs, set the difference between the LLRs
+of the two jobs. The norm shift is therefore still rounded up, which
+keeps the saturation margin of a plain group, and section 5.3 is
+unchanged.
+
 10. Structure and Timing
 ========================
 
