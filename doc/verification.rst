@@ -1079,7 +1079,13 @@ in the layout of the Matane-MIMO Interface, section 11.3. The covariance
 is estimated from the DMRS residuals of the span with diagonal loading, or
 is the true interference-plus-noise covariance, or N0 I from the
 template's noise field. On the odd spans it can instead be built to need
-one retry, to need two retries or to fail every attempt. The bit-true path
+one retry, to need two retries or to fail every attempt, or to saturate.
+A working saturation comes from R = L L^H with L lower bidiagonal, 1/4 on
+its diagonal and 1 below it, which the factor computes exactly: every
+pivot is 2^-4 of the largest diagonal and a column of L^-1 grows by 4 a
+row, past 2^14 at 8 rows below its diagonal. An input saturation comes
+from the estimated words shifted down by two bits with R_10 at full
+scale, above twice the largest diagonal. The bit-true path
 runs the covariance factor, the whitening array and the former chain as
 their arithmetic documents give them. The double path whitens with the
 same span covariance and the loading of the attempt that succeeded. The
@@ -1114,6 +1120,14 @@ parts of the IRC tests are listed below.
                          lies between that of a span without retry and F(N) per
                          attempt, and the groups of a failed span equal the plain
                          job's bit for bit
+   saturation            odd spans that saturate the working L^-1 in attempt 0 at
+                         N 16 and 64 give byte 48 of 0x08 and flag 7 without flag
+                         6. Odd spans with a word above the largest diagonal give
+                         0x0A and flags 6 and 7 at cov_load_step 16384, and fail
+                         by underflow with 0x0C at cov_load_step 16. The model
+                         records the cause (input or working saturation, or
+                         none), and the groups of a saturated span equal the plain
+                         job's bit for bit
    ===================== =============================================================
 
 The figures below are printed as MEASURE lines. A case outside its bound
@@ -1134,13 +1148,16 @@ prints its own FAIL line, and the test fails.
                                      interferer at 30 and 40 dB and the others    0.2 dB
                                      5, 10 and 15 dB below it, SNR 10, 15 and
                                      30 dB at 30 dB INR, 20 and 30 dB at 40 dB
-   irc_inr40_loaded_spans            spans of those jobs factored only after a    0
-                                     retry, or failed
+   irc_inr40_failed_spans            spans of those jobs that failed, by          0
+                                     underflow or saturation
    irc_inr40_whitening_error         largest entry of L^-1 (R + load I) L^-H - I  at most
                                      over the factored spans of those jobs, R as  1/16
                                      read and the loading of the attempt that
                                      succeeded
-   irc_inr50_...                     the three figures above at 50 dB INR and     reported
+   irc_inr40_retried_spans           spans of those jobs factored after a retry   reported
+   irc_inr50_failed_spans            as irc_inr40_failed_spans at 50 dB INR and   0
+                                     SNR 30 dB
+   irc_inr50_...                     the other three figures at 50 dB INR and     reported
                                      SNR 30 dB
    irc_rejection_margin_db           mean SINR of the applied bit-true filters    at least
                                      against the true covariance, IRC less plain  10 dB
@@ -1164,12 +1181,15 @@ comparison ties to the block.
 The sweeps above 20 dB extend the accuracy target to strong interferers.
 Their SNRs keep the strongest interferer within 20 dB of the signal, so
 that the samples do not clip. A case of these sweeps prints its line
-without a FAIL of its own, and the figures fail instead. A retried span is
-whitened with a loaded covariance, which the double path shares, so the
-SINR figure alone cannot show a factor that fails to hold the unloaded
-covariance, and loaded_spans counts those spans. The reported SINR does
-not show a saturated L^-1 either, because the block computes it in the
-whitened domain as if the whitening were exact. A copy of the model whose
+without a FAIL of its own, and the figures fail instead. No span of a
+covariance with interferers up to 50 dB may fail (Covariance Factor
+Arithmetic, section 8). Most of these spans retry, because their smallest
+pivots lie below the underflow limit, and a retried span is whitened with
+a loaded covariance that the double path shares. The sweeps also check
+that every L^-1 they factor keeps its parts within 18 bits with the
+largest at 2^16 or above (Covariance Factor Arithmetic, section 10). The
+reported SINR does not show a saturated L^-1, because the block computes
+it in the whitened domain as if the whitening were exact. A copy of the model whose
 working L^-1 word was clamped at 20 bits moved that SINR by at most
 0.19 dB at 30 dB INR, while L^-1 R L^-H - I reached 0.7 to 162 in the
 spans where the clamp acted, so the whitening error is the figure that

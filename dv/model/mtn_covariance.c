@@ -11,7 +11,7 @@
 #include "mtn_lut.h"
 
 #define LIMIT17         ((int64_t)1 << 17)
-#define LIMIT23         ((int64_t)1 << 23)
+#define LIMIT30         ((int64_t)1 << 30)
 #define UNDERFLOW_LIMIT ((int64_t)1 << 20)
 
 /* ---------------------------------------------------------------------------
@@ -23,14 +23,14 @@ static int64_t sat18(int64_t value)
   return mtn_clamp(value, -LIMIT17, LIMIT17 - 1);
 }
 
-static int64_t sat24(int64_t value)
+/* Working L^-1 numerator: a part outside 31 bits saturates the attempt */
+static int64_t working(int64_t value, int *saturated)
 {
-  return mtn_clamp(value, -LIMIT23, LIMIT23 - 1);
-}
-
-static int64_t sym18(int64_t value)
-{
-  return mtn_clamp(value, -LIMIT17 + 1, LIMIT17 - 1);
+  if (value < -LIMIT30 || value > LIMIT30 - 1) {
+    *saturated = 1;
+    return mtn_clamp(value, -LIMIT30, LIMIT30 - 1);
+  }
+  return value;
 }
 
 static int64_t absolute(int64_t value)
@@ -61,6 +61,7 @@ typedef struct {
   int       p;
   int       o;
   int       e_r;
+  int       saturated;
   int64_t   largest;
   mtn_c64_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
 } normalized_t;
@@ -79,10 +80,15 @@ static void normalize(const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
   cov->p = top > 0 ? mtn_msb((uint64_t)top) : 0;
   cov->o = (e_r + cov->p) & 1;
   cov->largest = 0;
+  cov->saturated = 0;
   for (n = 0; n < N; n++) {
     for (k = 0; k <= n; k++) {
-      cov->r[n][k].re = sat18((int64_t)words[n][k].re * ((int64_t)1 << (16 - cov->p)));
-      cov->r[n][k].im = k == n ? 0 : sat18((int64_t)words[n][k].im * ((int64_t)1 << (16 - cov->p)));
+      int64_t re = (int64_t)words[n][k].re * ((int64_t)1 << (16 - cov->p));
+      int64_t im = k == n ? 0 : (int64_t)words[n][k].im * ((int64_t)1 << (16 - cov->p));
+      cov->r[n][k].re = sat18(re);
+      cov->r[n][k].im = sat18(im);
+      if (cov->r[n][k].re != re || cov->r[n][k].im != im)
+        cov->saturated = 1;
       cov->r[k][n].re = cov->r[n][k].re;
       cov->r[k][n].im = -cov->r[n][k].im;
     }
@@ -113,8 +119,11 @@ static mtn_c64_t l[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
 static mtn_c64_t x[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
 static int       column_shift[MTN_MAX_ANTENNAS];
 
-/* Returns N for success, else the step whose pivot underflowed */
-static int factor_attempt(const normalized_t *cov, int64_t load, int t)
+/* Returns N when every pivot passes, else the step whose pivot underflowed.
+ * After a working saturation the numerators are held at their range, so
+ * the later values of the attempt stay bounded. The span then fails and
+ * they are never used. */
+static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *saturated)
 {
   int g = 16 + cov->o - 2 * t;
   int N = cov->N;
@@ -122,6 +131,7 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t)
 
   memset(l, 0, sizeof(l));
   memset(x, 0, sizeof(x));
+  *saturated = 0;
   for (c = 0; c < N; c++) {
     int64_t pivot = (cov->r[c][c].re + load) * ((int64_t)1 << g);
     int64_t rr;
@@ -160,10 +170,10 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t)
         t_re -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         t_im -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      n_re = sat24(mtn_rnd(t_re, 9 + kc));
-      n_im = sat24(mtn_rnd(t_im, 9 + kc));
-      x[c][j].re = sat24(mtn_rnd(n_re * rr, 16));
-      x[c][j].im = sat24(mtn_rnd(n_im * rr, 16));
+      n_re = working(mtn_rnd(t_re, 9 + kc), saturated);
+      n_im = working(mtn_rnd(t_im, 9 + kc), saturated);
+      x[c][j].re = mtn_rnd(n_re * rr, 16);
+      x[c][j].im = mtn_rnd(n_im * rr, 16);
     }
   }
   return N;
@@ -182,7 +192,8 @@ static void factor_span(const mtn_job_t *job, const normalized_t *cov, mtn_cov_f
   for (attempt = 0; attempt < 3; attempt++) {
     int64_t load = mtn_cov_load(job, attempt);
     int t = attempt_shift(cov, load);
-    int step = factor_attempt(cov, load, t);
+    int saturated;
+    int step = factor_attempt(cov, load, t, &saturated);
     int v, top = 0;
 
     factor->steps[attempt] = step;
@@ -190,30 +201,43 @@ static void factor_span(const mtn_job_t *job, const normalized_t *cov, mtn_cov_f
     if (step < N)
       continue;
 
-    /* One exponent for the whole of L^-1 */
+    /* Saturated attempt that passed its pivots: the span fails */
+    if (cov->saturated || saturated) {
+      factor->saturated = (cov->saturated ? MTN_COV_INPUT_SATURATION : 0) |
+                          (saturated ? MTN_COV_WORKING_SATURATION : 0);
+      factor->failed = 1;
+      factor->exponent = 0;
+      return;
+    }
+
+    /* One exponent for the whole of L^-1, each column's position raised
+     * where rounding its largest part to 17 bits carries */
     for (j = 0; j < N; j++) {
       int64_t largest = 0;
+      int position;
       for (m = j; m < N; m++) {
         int64_t part = absolute(x[m][j].re) > absolute(x[m][j].im) ? absolute(x[m][j].re)
                                                                      : absolute(x[m][j].im);
         if (part > largest)
           largest = part;
       }
-      if (j == 0 || mtn_msb((uint64_t)largest) - column_shift[j] > top)
-        top = mtn_msb((uint64_t)largest) - column_shift[j];
+      position = mtn_msb((uint64_t)largest);
+      if (mtn_rnd(largest, position - 16) == LIMIT17)
+        position++;
+      if (j == 0 || position - column_shift[j] > top)
+        top = position - column_shift[j];
     }
     for (j = 0; j < N; j++) {
       int shift = top - 16 + column_shift[j];
       for (m = j; m < N; m++) {
-        factor->linv[m][j].re = (int32_t)sym18(mtn_rnd(x[m][j].re, shift));
-        factor->linv[m][j].im = (int32_t)sym18(mtn_rnd(x[m][j].im, shift));
+        factor->linv[m][j].re = (int32_t)mtn_rnd(x[m][j].re, shift);
+        factor->linv[m][j].im = (int32_t)mtn_rnd(x[m][j].im, shift);
       }
     }
     v = (cov->e_r + cov->p - cov->o) / 2 + t;
     factor->exponent = top - 24 - v;
     return;
   }
-  memset(factor->linv, 0, sizeof(factor->linv));
   factor->failed = 1;
   factor->retries = 2;
   factor->exponent = 0;

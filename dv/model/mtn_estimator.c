@@ -219,6 +219,48 @@ static void aim_attempt(const mtn_job_t *job, int e_r, int last_failing,
   words[last][last].re = (int32_t)mtn_clamp(word, -32768, 32767);
 }
 
+/* A covariance that passes every pivot check and still saturates the
+ * working L^-1: R = L L^H with L lower bidiagonal, 1/4 on the diagonal and
+ * 1 below it, scaled by 2^14 in the words. With an even e_R its
+ * factorization is exact: every pivot is 2^-4 of a_hat, whose inverse root
+ * rounds back to 1/4 (rr = 2^17 - 1, x_cc = 2^16), so column j of L^-1
+ * grows by 4 a row and its numerator leaves 31 bits at row j + 8. */
+static int saturate_working(const mtn_job_t *job, int e_r,
+                            mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  int n, k;
+
+  for (n = 0; n < job->N; n++)
+    for (k = 0; k < job->N; k++) {
+      words[n][k].re = n == k ? (n ? 17408 : 1024) : (n == k + 1 || k == n + 1) ? 4096 : 0;
+      words[n][k].im = 0;
+    }
+  if (e_r & 1)
+    e_r += e_r < 127 ? 1 : -1;
+  return e_r;
+}
+
+/* A covariance word above the largest diagonal: the words are shifted down
+ * by two bits, which keeps the largest diagonal below 2^13, and R_10 is set
+ * to full scale, which sat18 clamps to 2^17 - 1. The matrix is then not
+ * positive semidefinite, so attempt 0 underflows. A loading of at least
+ * 2^18 in units of 2^-16 of r_hat (cov_load_step >= 16384) exceeds that
+ * change of R_10 and lets attempt 1 pass its pivots. */
+static int saturate_input(const mtn_job_t *job, int e_r,
+                          mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
+{
+  int n, k;
+
+  for (n = 0; n < job->N; n++)
+    for (k = 0; k < job->N; k++) {
+      words[n][k].re = (int32_t)mtn_asr(words[n][k].re, 2);
+      words[n][k].im = (int32_t)mtn_asr(words[n][k].im, 2);
+    }
+  words[1][0].re = 32767;
+  words[0][1].re = 32767;
+  return e_r + 2 > 127 ? 127 : e_r + 2;
+}
+
 static void write_covariance(struct mtn_estimator *estimator, const mtn_job_t *job, int span,
                              mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], int exponent)
 {
@@ -258,6 +300,10 @@ static void finish_span(struct mtn_estimator *estimator, const mtn_job_t *job, i
     aim_attempt(job, exponent, 1, words);
   if (span % 2 && kind == MTN_COV_FAIL_ODD)
     aim_attempt(job, exponent, 2, words);
+  if (span % 2 && kind == MTN_COV_SATURATE_ODD)
+    exponent = saturate_working(job, exponent, words);
+  if (span % 2 && kind == MTN_COV_INPUT_ODD)
+    exponent = saturate_input(job, exponent, words);
   write_covariance(estimator, job, span, words, exponent);
 }
 

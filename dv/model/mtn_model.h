@@ -67,7 +67,8 @@ int mtn_scenario_build(uint32_t seed,
 
 /* cov_kind: 0 estimated from the DMRS residuals, 1 N0 I (template noise),
  * 2 true covariance, 3, 4 and 5 estimated with odd spans that need one
- * retry, fail, or need two retries (mtn_cov_kind) */
+ * retry, fail, or need two retries, 6 and 7 with odd spans that saturate
+ * the working L^-1 or an input word (mtn_cov_kind) */
 void mtn_scenario_set_irc(int interferers, int inr_centi_db, int cov_kind);
 
 /* ---------------------------------------------------------------------------

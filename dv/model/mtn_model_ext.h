@@ -36,14 +36,20 @@ extern "C" {
 /* The odd spans of kinds 3 to 5 have the last antenna's row and column
  * cleared and a diagonal word that underflows until the loading of the
  * attempt named. With full-scale words one or two retries need
- * cov_load_step >= 1, and a failure needs cov_load_step <= 500. */
+ * cov_load_step >= 1, and a failure needs cov_load_step <= 500. The odd
+ * spans of kind 6 pass every pivot check of attempt 0 and saturate the
+ * working L^-1 at N >= 16. Those of kind 7 hold a word above the largest
+ * diagonal, underflow in attempt 0 and pass attempt 1 when
+ * cov_load_step >= 16384. Both fail as saturated spans. */
 enum mtn_cov_kind {
-  MTN_COV_ESTIMATED  = 0, /* sample covariance of the DMRS residuals, loaded */
-  MTN_COV_NOISE      = 1, /* N0 I from the template's noise field           */
-  MTN_COV_TRUE       = 2, /* interference plus noise as drawn               */
-  MTN_COV_RETRY_ODD  = 3, /* as ESTIMATED, odd spans need one retry         */
-  MTN_COV_FAIL_ODD   = 4, /* as ESTIMATED, odd spans fail                   */
-  MTN_COV_RETRY2_ODD = 5  /* as ESTIMATED, odd spans need two retries       */
+  MTN_COV_ESTIMATED    = 0, /* sample covariance of the DMRS residuals, loaded */
+  MTN_COV_NOISE        = 1, /* N0 I from the template's noise field           */
+  MTN_COV_TRUE         = 2, /* interference plus noise as drawn               */
+  MTN_COV_RETRY_ODD    = 3, /* as ESTIMATED, odd spans need one retry         */
+  MTN_COV_FAIL_ODD     = 4, /* as ESTIMATED, odd spans fail                   */
+  MTN_COV_RETRY2_ODD   = 5, /* as ESTIMATED, odd spans need two retries       */
+  MTN_COV_SATURATE_ODD = 6, /* as ESTIMATED, odd spans saturate the L^-1 word */
+  MTN_COV_INPUT_ODD    = 7  /* as ESTIMATED, odd spans saturate an input word */
 };
 
 /* Options of an IRC scenario, a bit mask */

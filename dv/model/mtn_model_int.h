@@ -246,8 +246,13 @@ typedef struct {
 /* Noise level of the whitened channel, template noise format */
 #define MTN_WHITENED_NOISE (1u << 22)
 
+/* Causes of a saturated span, which fails */
+#define MTN_COV_INPUT_SATURATION   0x1
+#define MTN_COV_WORKING_SATURATION 0x2
+
 typedef struct {
   int       failed;
+  int       saturated;         /* MTN_COV_*_SATURATION of a failed span */
   int       retries;
   int       exponent;
   int       steps[3];          /* step at which each attempt ended, N on success */

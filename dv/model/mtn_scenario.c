@@ -275,7 +275,7 @@ static int scenario_build(uint32_t seed,
   mtn_job_decode(template_words, descriptor_words, &job);
   mtn_job_decode_irc(template_words[8], descriptor_words, &job);
   if (irc->interferers < 0 || irc->interferers > MTN_MAX_INTERFERERS ||
-      irc->cov_kind < MTN_COV_ESTIMATED || irc->cov_kind > MTN_COV_RETRY2_ODD)
+      irc->cov_kind < MTN_COV_ESTIMATED || irc->cov_kind > MTN_COV_INPUT_ODD)
     return -1;
   if (channel_kind != MTN_CHANNEL_RAYLEIGH && channel_kind != MTN_CHANNEL_SATURATE &&
       channel_kind != MTN_CHANNEL_UNEQUAL && job.geometry_ok && job.M < 2)

@@ -267,22 +267,41 @@ static void test_job(void)
   mtn_scenario_release(handle);
 }
 
-static void test_spans(int cov_kind, int expected_retries, const char *what)
+/* Odd spans built to retry, to fail by underflow or to fail by saturation.
+ * Kinds 3 to 5 underflow at the last step, so an odd span is ready after
+ * the even ones. A working saturation publishes its failure after the last
+ * step, without a copy-out, and the input kind underflows at step 1. */
+enum { READY_AFTER_PLAIN, READY_WITHOUT_COPY, READY_ANY };
+
+typedef struct {
+  int         cov_kind;
+  int         antenna_code;
+  uint32_t    cov_load_step;
+  int         retries;
+  int         failed;
+  int         saturated;
+  int         ready;
+  const char *what;
+} span_case_t;
+
+static void test_spans(const span_case_t *spans_case)
 {
   static mtn_group_fixed_t irc, plain;
-  job_spec_t spec = irc_spec(1, 4, 2);
+  job_spec_t spec = irc_spec(spans_case->antenna_code, 4, 2);
   uint8_t irc_record[MTN_RECORD_BYTES], plain_record[MTN_RECORD_BYTES];
-  int handle, groups, retries, failures, flags, restarts, fallbacks, g, t, k;
-  int bytes_ok = 1, same_as_plain = 1, odd_groups = 0;
-  int failed = expected_retries < 0;
-  uint8_t expected_byte = failed ? 0x0C : (uint8_t)(1 | expected_retries << 1);
+  int handle, groups, retries, failures, flags, restarts, fallbacks, g, t, k, span;
+  int bytes_ok = 1, same_as_plain = 1, odd_groups = 0, causes_ok = 1;
+  int failed = spans_case->failed;
+  uint8_t expected_byte = (uint8_t)((failed ? 0x08 : 0x01) | spans_case->retries << 1);
+  const char *what = spans_case->what;
   mtn_job_t job, plain_job;
   char name[160];
 
   spec.subcarriers = 34;
   spec.group_size = 4;
+  spec.cov_load_step = spans_case->cov_load_step;
   mtn_mem_reset();
-  handle = build_irc(&spec, 51 + (uint32_t)cov_kind, 2000, 2, cov_kind);
+  handle = build_irc(&spec, 51 + (uint32_t)spans_case->cov_kind, 2000, 2, spans_case->cov_kind);
   mtn_scenario_write_expected(handle);
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
   mtn_scenario_irc_summary(handle, &restarts, &fallbacks);
@@ -310,20 +329,30 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
         same_as_plain &= !memcmp(irc_record, plain_record, (size_t)job.R);
       }
   }
+  for (span = 0; span < job.spans; span++)
+    causes_ok &= mtn_fixed_covariance(&job, span)->saturated ==
+                 (span % 2 ? spans_case->saturated : 0);
 
   snprintf(name, sizeof(name), "%s: report byte 48 0x%02x on odd spans, 0x01 on even spans",
            what, expected_byte);
   expect(bytes_ok, name);
+  snprintf(name, sizeof(name), "%s: saturation cause 0x%x on odd spans only", what,
+           spans_case->saturated);
+  expect(causes_ok, name);
+
   {
     static const int bound[3] = { 448, 864, 1745 };
+    int attempts = spans_case->retries + 1;
     int plain_cycles = mtn_scenario_span_ready_cycles(handle, 0);
     int odd_cycles = mtn_scenario_span_ready_cycles(handle, 1);
+    int least = spans_case->ready == READY_AFTER_PLAIN    ? plain_cycles + 1
+                : spans_case->ready == READY_WITHOUT_COPY ? plain_cycles - job.N
+                                                          : 1;
     snprintf(name, sizeof(name),
              "%s: span ready after at least %d cycles against %d, at most F(N) = %d each attempt",
              what, odd_cycles, plain_cycles, bound[spec.antenna_code]);
     expect(plain_cycles > 0 && plain_cycles <= bound[spec.antenna_code] &&
-             odd_cycles > plain_cycles &&
-             odd_cycles <= (failed ? 3 : expected_retries + 1) * bound[spec.antenna_code],
+             odd_cycles >= least && odd_cycles <= attempts * bound[spec.antenna_code],
            name);
   }
   if (!failed) {
@@ -334,8 +363,9 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
   }
   snprintf(name, sizeof(name), "%s: flags 6 and 7, %d restarts, %d fallback groups", what,
            restarts, fallbacks);
-  expect((flags & MTN_FLAG_COV_RETRY) && !!(flags & MTN_FLAG_COV_FAILED) == failed &&
-           restarts == job.spans / 2 * (failed ? 2 : expected_retries) &&
+  expect(!!(flags & MTN_FLAG_COV_RETRY) == (spans_case->retries > 0) &&
+           !!(flags & MTN_FLAG_COV_FAILED) == failed &&
+           restarts == job.spans / 2 * spans_case->retries &&
            fallbacks == (failed ? odd_groups : 0),
          name);
   if (failed)
@@ -343,6 +373,20 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
   expect(mtn_scenario_check(handle) == 0, "job with odd spans checks clean");
   mtn_scenario_release(handle);
 }
+
+static const span_case_t span_cases[] = {
+  { MTN_COV_RETRY_ODD, 1, 16, 1, 0, 0, READY_AFTER_PLAIN, "one retry on odd spans" },
+  { MTN_COV_RETRY2_ODD, 1, 16, 2, 0, 0, READY_AFTER_PLAIN, "two retries on odd spans" },
+  { MTN_COV_FAIL_ODD, 1, 16, 2, 1, 0, READY_AFTER_PLAIN, "failure on odd spans" },
+  { MTN_COV_SATURATE_ODD, 0, 16, 0, 1, MTN_COV_WORKING_SATURATION, READY_WITHOUT_COPY,
+    "working L^-1 saturation on odd spans, N 16" },
+  { MTN_COV_SATURATE_ODD, 2, 16, 0, 1, MTN_COV_WORKING_SATURATION, READY_WITHOUT_COPY,
+    "working L^-1 saturation on odd spans, N 64" },
+  { MTN_COV_INPUT_ODD, 1, 16384, 1, 1, MTN_COV_INPUT_SATURATION, READY_ANY,
+    "input word saturation on odd spans" },
+  { MTN_COV_INPUT_ODD, 1, 16, 2, 1, 0, READY_ANY,
+    "input word saturation on odd spans with a small load, failed by underflow" },
+};
 
 /* ---------------------------------------------------------------------------
  * Accuracy against the double path
@@ -410,10 +454,28 @@ typedef struct {
   double      worst;
   double      whitening;
   int         loaded;
+  int         failed;
   int         spans;
   int         cases;
   char        where[96];
 } sweep_result_t;
+
+/* Parts of a factored span outside the 18 bits of section 10, or a span
+ * whose largest part lies below 2^16 */
+static int linv_range_misses(const mtn_job_t *job, const mtn_cov_factor_t *factor)
+{
+  int32_t largest = 0;
+  int misses = 0, n, k;
+
+  for (n = 0; n < job->N; n++)
+    for (k = 0; k <= n; k++) {
+      int32_t re = abs(factor->linv[n][k].re), im = abs(factor->linv[n][k].im);
+      misses += (re > 131071) + (im > 131071);
+      largest = re > largest ? re : largest;
+      largest = im > largest ? im : largest;
+    }
+  return misses + (largest < 65536);
+}
 
 static int sweep_snrs(int inr, int snrs[4])
 {
@@ -428,12 +490,13 @@ static int sweep_snrs(int inr, int snrs[4])
   return count;
 }
 
-static void report(const sweep_result_t *result, const char *what, double value, double limit)
+static void report(const sweep_result_t *result, const char *what, double value, double limit,
+                   int checked)
 {
   char name[64];
 
   snprintf(name, sizeof(name), "irc_%s_%s", result->name, what);
-  if (result->checked)
+  if (checked)
     measure(name, value, limit, value <= limit);
   else
     printf("MEASURE %s %.3f - REPORTED\n", name, value);
@@ -444,12 +507,12 @@ static void test_accuracy(void)
   static const int layer_counts[4] = { 2, 4, 8, 16 };
   static const int interferer_counts[3] = { 1, 2, 4 };
   sweep_result_t results[3] = {
-    { "", 1, 0.0, 0.0, 0, 0, 0, "none" },
-    { "inr40", 1, 0.0, 0.0, 0, 0, 0, "none" },
-    { "inr50", 0, 0.0, 0.0, 0, 0, 0, "none" },
+    { "", 1, 0.0, 0.0, 0, 0, 0, 0, "none" },
+    { "inr40", 1, 0.0, 0.0, 0, 0, 0, 0, "none" },
+    { "inr50", 0, 0.0, 0.0, 0, 0, 0, 0, "none" },
   };
   char name[192];
-  int sweep, route, code, index, count, snr_index, figure;
+  int sweep, route, code, index, count, snr_index, figure, range_misses = 0;
 
   for (sweep = 0; sweep < 4; sweep++) {
     sweep_result_t *result = &results[sweep_figure[sweep]];
@@ -487,15 +550,17 @@ static void test_accuracy(void)
                              MTN_CHANNEL_RAYLEIGH, snr);
               mtn_scenario_job(handle, &job);
 
-              /* Spans factored only with a loading, and the whitening of the others */
+              /* Spans loaded or failed, the range of L^-1 and its whitening */
               if (sweep_figure[sweep] > 0)
                 for (span = 0; span < job.spans; span++) {
                   const mtn_cov_factor_t *factor = mtn_fixed_covariance(&job, span);
                   result->spans++;
-                  if (factor->retries || factor->failed)
-                    case_loaded++;
-                  if (!factor->failed)
-                    case_whitening = fmax(case_whitening, mtn_cov_whitening_error(&job, span));
+                  case_loaded += factor->retries && !factor->failed;
+                  result->failed += factor->failed;
+                  if (factor->failed)
+                    continue;
+                  range_misses += linv_range_misses(&job, factor);
+                  case_whitening = fmax(case_whitening, mtn_cov_whitening_error(&job, span));
                 }
               result->loaded += case_loaded;
               result->whitening = fmax(result->whitening, case_whitening);
@@ -540,16 +605,21 @@ static void test_accuracy(void)
   printf("  worst SINR difference %.3f dB in %s over %d cases\n", results[0].worst,
          results[0].where, results[0].cases);
   measure("irc_sinr_worst_db", results[0].worst, 0.2, results[0].worst <= 0.2);
+  /* No span fails up to 50 dB, and a retry is allowed */
   for (figure = 1; figure < 3; figure++) {
     const sweep_result_t *result = &results[figure];
     printf("  %s: worst SINR difference %.3f dB in %s over %d cases, %d of %d spans factored "
-           "with a loading, whitening error at most %.2e\n",
+           "after a retry, %d failed, whitening error at most %.2e\n",
            result->name, result->worst, result->where, result->cases, result->loaded,
-           result->spans, result->whitening);
-    report(result, "sinr_worst_db", result->worst, 0.2);
-    report(result, "loaded_spans", result->loaded, 0.0);
-    report(result, "whitening_error", result->whitening, 1.0 / 16.0);
+           result->spans, result->failed, result->whitening);
+    report(result, "sinr_worst_db", result->worst, 0.2, result->checked);
+    report(result, "failed_spans", result->failed, 0.0, 1);
+    report(result, "whitening_error", result->whitening, 1.0 / 16.0, result->checked);
+    report(result, "retried_spans", result->loaded, 0.0, 0);
   }
+  snprintf(name, sizeof(name), "every L^-1 of the sweeps above 20 dB within 18 bits with its "
+           "largest part at least 2^16, %d misses", range_misses);
+  expect(range_misses == 0, name);
 }
 
 /* ---------------------------------------------------------------------------
@@ -669,13 +739,14 @@ static void test_identity(void)
 
 int main(void)
 {
+  int index;
+
   test_fields();
   test_samples();
   test_covariance();
   test_job();
-  test_spans(MTN_COV_RETRY_ODD, 1, "one retry on odd spans");
-  test_spans(MTN_COV_RETRY2_ODD, 2, "two retries on odd spans");
-  test_spans(MTN_COV_FAIL_ODD, -1, "failure on odd spans");
+  for (index = 0; index < (int)(sizeof(span_cases) / sizeof(span_cases[0])); index++)
+    test_spans(&span_cases[index]);
   test_accuracy();
   test_rejection();
   test_identity();
