@@ -281,10 +281,11 @@ TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error irc_desc_errors \
              irc_abort irc_retry_gating irc_spans irc_n16 irc_m1 irc_auto irc_mixed:1 irc_mixed:2 \
              irc_modes gls_irc
+TOP_TESTS += irc_inr30 irc_inr40 irc_inr50 irc_saturate
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
-TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
+TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8 irc_inr30 irc_saturate
 
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \

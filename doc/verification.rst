@@ -236,6 +236,16 @@ that take them are listed below.
                               the agreement with its plain twin
    ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
                               where its SINR is above 0 dB, in 0.01 dB
+   ..._failed_groups          groups of an IRC job that failed or were  0            irc_inr30,
+                              not whitened                                           irc_inr40,
+                                                                                     irc_inr50
+   ..._whitening_error_milli  largest entry of L^-1 (R + load I) L^-H   62.5         irc_inr30,
+                              - I over the spans, by the model, R as                 irc_inr40,
+                              read, in thousandths                                   irc_inr50
+   ..._sinr_accuracy_centi_db largest difference of a layer's mean      20           irc_inr30,
+                              reported SINR from the double IRC path,                irc_inr40,
+                              in 0.01 dB                                             irc_inr50
+   ..._fallback_groups        groups of failed spans by byte 48         odd groups   irc_saturate
    abort_to_next_descriptor   abort cycle, AR handshake of the next     L + B + 16   abort_outstanding,
                               descriptor on rd1                                      seed 1
    abort_to_record            abort cycle, poll that finds the record   L + B + 16   abort_outstanding,
@@ -665,6 +675,20 @@ covariance counters after each job (section 3).
                       spans of 1 to its group count, and one in four has
                       6 to 17 groups at T 1. A plain uplink job has such
                       interference or none
+   irc_inr30,         two interferers at 30, 40 or 50 dB INR, SNR 30 dB:   no group failed or unwhitened, flag 7
+   irc_inr40,         Cholesky at N 64, M 4, S 6, K 48, 64-QAM, spans of   clear, flag 6 set exactly when a span
+   irc_inr50          4, Neumann k = 3 with fallback at N 32, M 4, S 4,    retried, COV_FALLBACK_COUNT unchanged,
+                      K 32, 16-QAM, spans of 3, and Cholesky at N 16,      COV_RETRY_COUNT up by the retries of
+                      M 4, S 4, K 32, 256-QAM, spans of 2, T 2             byte 48, _failed_groups,
+                                                                           _whitening_error_milli and
+                                                                           _sinr_accuracy_centi_db
+   irc_saturate       odd spans that saturate: the working L^-1 in         byte 48 of 0x08 (0x0A for the input
+                      attempt 0 at N 16 (Cholesky, M 4, S 4, K 32) and     word) on odd spans and 0x01 on even
+                      N 64 (Neumann k = 2, M 4, S 6, K 36), and an input   ones, flag 7, flag 6 only for the input
+                      word above the largest diagonal at N 32 (Cholesky,   word, COV_FALLBACK_COUNT up by the odd
+                      M 4, S 4, K 32, cov_load_step 0x4000), which         groups and COV_RETRY_COUNT by the
+                      saturates in attempt 1. T 2, spans of 2, each with   retries, LLRs and report bytes 0 to 47
+                      its plain twin                                       of the odd groups equal to the twin's
    gls_irc            Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
                       of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
                       the gate-level IRC test (Matane-MIMO Synthesis
@@ -1157,8 +1181,9 @@ prints its own FAIL line, and the test fails.
    irc_inr40_retried_spans           spans of those jobs factored after a retry   reported
    irc_inr50_failed_spans            as irc_inr40_failed_spans at 50 dB INR and   0
                                      SNR 30 dB
-   irc_inr50_...                     the other three figures at 50 dB INR and     reported
-                                     SNR 30 dB
+   irc_inr50_sinr_worst_db           as at 40 dB, 50 dB INR and SNR 30 dB         reported
+   irc_inr50_whitening_error         as at 40 dB, 50 dB INR and SNR 30 dB         reported
+   irc_inr50_retried_spans           as at 40 dB, 50 dB INR and SNR 30 dB         reported
    irc_rejection_margin_db           mean SINR of the applied bit-true filters    at least
                                      against the true covariance, IRC less plain  10 dB
                                      MMSE, N 64, M 4, two interferers at 20 dB,

@@ -219,10 +219,11 @@ class mtn_scoreboard;
   endfunction
 
   // Byte 48 of every group as the model gives it, and of every report the
-  // job wrote, with bytes 49 to 63 zero. A failed span counts two restarts,
-  // the retries of R + delta_c 16^r I for r = 1 and 2. Flags 6 and 7 follow
-  // the spans, and the counters are owed the job's restarts and failed
-  // groups.
+  // job wrote, with bytes 49 to 63 zero. A span counts the restarts that its
+  // byte 48 shows: two for a span that failed by underflow, and those before
+  // the attempt that saturated for a span that failed by saturation. Flags 6
+  // and 7 follow the spans, and the counters are owed the job's restarts and
+  // failed groups.
   function void check_irc(mtn_job job, int unsigned flags);
     int unsigned restarts = 0;
     int unsigned fallbacks = 0;
@@ -232,7 +233,7 @@ class mtn_scoreboard;
     for (int unsigned g = 0; g < job.group_count(); g++) begin
       byte unsigned expected = model_irc_byte(job, g);
       bit           span_failed = expected[ReportIrcFailed];
-      int unsigned  span_retries = span_failed ? CovMaxRetries : expected[ReportIrcRetryLo+:2];
+      int unsigned  span_retries = expected[ReportIrcRetryLo+:2];
 
       if (!job.irc_enable && expected != 0)
         tb_error($sformatf(

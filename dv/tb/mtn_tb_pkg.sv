@@ -47,6 +47,20 @@ package mtn_tb_pkg;
     input int handle,
     input int span
   );
+  // Largest entry of L^-1 (R + load I) L^-H - I of a span, by the model
+  import "DPI-C" function real mtn_scenario_span_whitening_error(
+    input int handle,
+    input int span
+  );
+  // Double path of a group: X, K, W and the SINR of each layer
+  import "DPI-C" function int mtn_scenario_double_filter(
+    input  int  handle,
+    input  int  group,
+    output real inverse[512],
+    output real gain   [512],
+    output real filter [2048],
+    output real sinr   [16]
+  );
   import "DPI-C" function int mtn_scenario_check(input int handle);
   import "DPI-C" function int mtn_scenario_check_partial(input int handle);
   import "DPI-C" function int mtn_scenario_sign_errors(input int handle);
@@ -108,6 +122,8 @@ package mtn_tb_pkg;
   localparam int CovOneRetry = 3;
   localparam int CovFails = 4;
   localparam int CovTwoRetries = 5;
+  localparam int CovSaturateWorking = 6;
+  localparam int CovSaturateInput = 7;
 
   // Interference and loading of IRC test jobs
   localparam int unsigned IrcInterferers = 2;

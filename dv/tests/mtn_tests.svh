@@ -665,6 +665,10 @@ task automatic run_test(string name);
     "irc_auto":               test_irc_auto();
     "irc_mixed":              test_irc_mixed();
     "irc_modes":              test_irc_modes();
+    "irc_inr30":              test_irc_strong(3000);
+    "irc_inr40":              test_irc_strong(4000);
+    "irc_inr50":              test_irc_strong(5000);
+    "irc_saturate":           test_irc_saturate();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

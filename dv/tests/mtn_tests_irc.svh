@@ -386,15 +386,49 @@ task automatic test_gls_irc();
 endtask
 
 // Groups of a failed span run as plain MMSE: their records and reports up
-// to byte 47 equal those of the plain twin byte for byte.
+// to byte 47 equal those of the plain twin byte for byte, and byte 48 reads
+// failed, not whitened, with the retries given.
+task automatic compare_failed_spans(mtn_job job, mtn_job twin, int unsigned retries);
+  int unsigned differ = 0;
+  int unsigned compared = 0;
+
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    byte unsigned irc = report_irc(job, g);
+    int unsigned  first = g * job.group_size;
+    int unsigned  last = first + job.group_size;
+
+    if (!irc[ReportIrcFailed]) continue;
+    if (irc[ReportIrcWhitened] || irc[ReportIrcRetryLo+:2] != retries)
+      tb_error($sformatf("%s: failed group %0d byte 48 0x%02x", job.describe(), g, irc));
+    if (last > job.subcarrier_count) last = job.subcarrier_count;
+    for (int unsigned b = 0; b < ReportIrcByte; b++)
+    if (report_byte(job, g, b) != report_byte(twin, g, b)) differ++;
+    for (int unsigned t = 0; t < job.symbol_count; t++)
+    for (int unsigned k = first; k < last; k++)
+    for (int unsigned b = 0; b < job.record_bytes(); b++) begin
+      compared++;
+      if (mtn_mem_read_byte(job.record_addr(t, k) + b) !=
+          mtn_mem_read_byte(twin.record_addr(t, k) + b))
+        differ++;
+    end
+  end
+  tb_info($sformatf("%s: %0d LLRs of failed spans compared with the plain twin", job.describe(),
+                    compared));
+  if (compared == 0) tb_error($sformatf("%s: no LLR of a failed span compared", job.describe()));
+  if (differ != 0)
+    tb_error($sformatf(
+             "%s: %0d LLR and report bytes of failed spans differ from the plain twin",
+             job.describe(),
+             differ
+             ));
+endtask
+
 task automatic test_irc_fail();
   mtn_job       job = irc_job("irc_fail", INV_CHOLESKY, Ant32, 4, 4, Mod64Qam, 2, 32, 2);
   mtn_job       twin;
   mode_counts_t counts;
   irc_counts_t  spans;
   int           flags;
-  int unsigned  differ = 0;
-  int unsigned  compared = 0;
 
   watchdog_limit      = 300_000;
   job.cov_kind        = CovFails;
@@ -416,31 +450,194 @@ task automatic test_irc_fail();
   u_apb.expect_read(RegCovFallbackCount, spans.failed);
   u_apb.expect_read(RegCovRetryCount, CovMaxRetries * spans.failed_spans + spans.retried_spans +
                                           2 * spans.twice_spans);
+  compare_failed_spans(job, twin, CovMaxRetries);
+endtask
+
+// ===========================================================================
+// Strong interferers
+// ===========================================================================
+
+// Whitening of a factored span against its covariance as read, in
+// thousandths, and the agreement of the reported SINR with the double IRC
+// path (Matane-MIMO Interface, section 11.7), in hundredths of a dB
+localparam real WhiteningErrorLimit = 62.5;
+localparam real IrcSinrAccuracyLimit = 20.0;
+localparam int unsigned MaxFilterWords = 2 * MaxLayers * 64;
+
+// Mean SINR of each layer over the groups, from the block's reports and
+// from the double path of the model, and the largest difference in dB
+function automatic real report_sinr_error_db(mtn_job job);
+  real reported [MaxLayers] = '{default: 0.0};
+  real ideal    [MaxLayers] = '{default: 0.0};
+  real inverse  [2 * MaxLayers * MaxLayers];
+  real gain     [2 * MaxLayers * MaxLayers];
+  real filter   [MaxFilterWords];
+  real sinr     [MaxLayers];
+  real worst = 0.0;
+  int unsigned used = 0;
+
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    if (mtn_scenario_double_filter(job.handle, g, inverse, gain, filter, sinr) != job.layers)
+      continue;
+    used++;
+    for (int unsigned m = 0; m < job.layers; m++) begin
+      reported[m] += 10.0 ** (report_sinr_db(job, g, m) / 10.0);
+      ideal[m] += sinr[m];
+    end
+  end
+  if (used == 0) begin
+    tb_error($sformatf("%s: no group with a double-path filter", job.describe()));
+    return 1000.0;
+  end
+  for (int unsigned m = 0; m < job.layers; m++) begin
+    real error_db = 10.0 * $log10(reported[m] / ideal[m]);
+    if (error_db < 0.0) error_db = -error_db;
+    if (error_db > worst) worst = error_db;
+  end
+  return worst;
+endfunction
+
+// No span may fail or fall back with interferers up to 50 dB INR (Covariance
+// Factor Arithmetic, section 8). A span may retry, and then counts its
+// restarts. Every factored L^-1 must whiten its covariance, which a
+// saturated column would not, and the reported SINR must follow the double
+// path.
+task automatic run_strong_job(mtn_job job);
+  mode_counts_t counts;
+  logic [31:0]  restarts_before;
+  logic [31:0]  fallbacks_before;
+  int unsigned  restarts = 0;
+  int unsigned  retried = 0;
+  int unsigned  failed = 0;
+  real          whitening = 0.0;
+  int           flags;
+
+  prepare(job);
+  u_apb.read(RegCovRetryCount, restarts_before);
+  u_apb.read(RegCovFallbackCount, fallbacks_before);
+  run_irc_job(job, counts);
 
   for (int unsigned g = 0; g < job.group_count(); g++) begin
     byte unsigned irc = report_irc(job, g);
-    int unsigned  first = g * job.group_size;
-    int unsigned  last = first + job.group_size;
-
-    if (!irc[ReportIrcFailed]) continue;
-    if (irc[ReportIrcWhitened] || irc[ReportIrcRetryLo+:2] != CovMaxRetries)
-      tb_error($sformatf("%s: failed group %0d byte 48 0x%02x", job.describe(), g, irc));
-    if (last > job.subcarrier_count) last = job.subcarrier_count;
-    for (int unsigned b = 0; b < ReportIrcByte; b++)
-    if (report_byte(job, g, b) != report_byte(twin, g, b)) differ++;
-    for (int unsigned t = 0; t < job.symbol_count; t++)
-    for (int unsigned k = first; k < last; k++)
-    for (int unsigned b = 0; b < job.record_bytes(); b++) begin
-      compared++;
-      if (mtn_mem_read_byte(job.record_addr(t, k) + b) !=
-          mtn_mem_read_byte(twin.record_addr(t, k) + b))
-        differ++;
-    end
+    if (!irc[ReportIrcWhitened] || irc[ReportIrcFailed]) failed++;
+    if (g % job.span_length != 0) continue;
+    restarts += irc[ReportIrcRetryLo+:2];
+    retried += irc[ReportIrcRetryLo+:2] != 0;
   end
-  tb_info($sformatf("%0d LLRs of failed spans compared with the plain twin", compared));
-  if (differ != 0)
+  flags = scoreboard.flags_of(job.tag);
+  if (flags < 0 || flags[FlagCovFailed] || flags[FlagCovRetry] != (retried != 0))
     tb_error($sformatf(
-             "%0d LLR and report bytes of failed spans differ from the plain twin", differ));
+             "%s: record flags 0x%03x with %0d spans retried",
+             job.describe(),
+             flags,
+             retried
+             ));
+  u_apb.expect_read(RegCovFallbackCount, fallbacks_before);
+  u_apb.expect_read(RegCovRetryCount, restarts_before + restarts);
+
+  for (int unsigned span = 0; span < job.span_count(); span++) begin
+    real error = mtn_scenario_span_whitening_error(job.handle, span);
+    if (error < 0.0) tb_error($sformatf("%s: span %0d has no factor", job.describe(), span));
+    else if (error > whitening) whitening = error;
+  end
+  tb_info($sformatf("%s: %0d of %0d spans retried, whitening error %0.2e", job.describe(),
+                    retried, job.span_count(), whitening));
+  void'(measure({job.name, "_failed_groups"}, real'(failed), 0.0));
+  void'(measure({job.name, "_whitening_error_milli"}, 1000.0 * whitening, WhiteningErrorLimit));
+  void'(measure({job.name, "_sinr_accuracy_centi_db"}, 100.0 * report_sinr_error_db(job),
+                IrcSinrAccuracyLimit));
+endtask
+
+// Two interferers at the INR given, SNR 30 dB, so that the samples do not
+// clip, at N 64, 32 and 16 in three inverse modes
+task automatic test_irc_strong(int inr_centi_db);
+  string  prefix = $sformatf("irc_inr%0d", inr_centi_db / 100);
+  mtn_job wide = irc_job({prefix, "_n64"}, INV_CHOLESKY, Ant64, 4, 6, Mod64Qam, 2, 48, 4);
+  mtn_job middle = irc_job({prefix, "_n32"}, INV_NEUMANN, Ant32, 4, 4, Mod16Qam, 2, 32, 3);
+  mtn_job narrow = irc_job({prefix, "_n16"}, INV_CHOLESKY, Ant16, 4, 4, Mod256Qam, 2, 32, 2);
+  mtn_job jobs[$] = '{wide, middle, narrow};
+
+  watchdog_limit         = 600_000;
+  middle.neumann_terms   = 3;
+  middle.fallback_enable = 1'b1;
+  setup_block();
+  foreach (jobs[j]) begin
+    jobs[j].inr_centi_db   = inr_centi_db;
+    jobs[j].snr_centi_db   = 3000;
+    jobs[j].template_index = j;
+    run_strong_job(jobs[j]);
+  end
+endtask
+
+// ===========================================================================
+// Saturated spans
+// ===========================================================================
+
+// Odd spans whose covariance passes every pivot check and still saturates
+// (Covariance Factor Arithmetic, section 9): the working L^-1 of a
+// bidiagonal factor in attempt 0, or a word above the largest diagonal in
+// attempt 1 after an underflow. The span fails, and its groups equal those
+// of the plain twin.
+task automatic run_saturated_job(mtn_job job, int unsigned retries, int unsigned template_index);
+  mtn_job       twin = plain_twin({job.name, "_plain"}, job);
+  mode_counts_t counts;
+  irc_counts_t  spans;
+  logic [31:0]  restarts_before;
+  logic [31:0]  fallbacks_before;
+  int unsigned  odd_groups = 0;
+  int           flags;
+
+  job.template_index  = template_index;
+  twin.template_index = template_index + 1;
+  prepare(job);
+  prepare(twin);
+  expect_same_inputs(job, twin);
+  u_apb.read(RegCovRetryCount, restarts_before);
+  u_apb.read(RegCovFallbackCount, fallbacks_before);
+  run_irc_job(job, counts);
+  run_mode_job(twin, counts);
+
+  for (int unsigned g = 0; g < job.group_count(); g++) begin
+    byte unsigned irc = report_irc(job, g);
+    bit           odd = job.span_of_group(g) % 2 == 1;
+    byte unsigned expected = odd ? 8'(1 << ReportIrcFailed | retries << ReportIrcRetryLo) : 8'h1;
+
+    odd_groups += odd;
+    if (irc != expected)
+      tb_error($sformatf(
+               "%s: group %0d of span %0d byte 48 0x%02x, expected 0x%02x",
+               job.describe(),
+               g,
+               job.span_of_group(g),
+               irc,
+               expected
+               ));
+  end
+  spans = irc_report_counts(job);
+  flags = scoreboard.flags_of(job.tag);
+  if (flags < 0 || !flags[FlagCovFailed] || flags[FlagCovRetry] != (retries != 0))
+    tb_error($sformatf("%s: record flags 0x%03x", job.describe(), flags));
+  u_apb.expect_read(RegCovFallbackCount, fallbacks_before + odd_groups);
+  u_apb.expect_read(RegCovRetryCount, restarts_before + retries * (job.span_count() / 2));
+  compare_failed_spans(job, twin, retries);
+  void'(measure({job.name, "_fallback_groups"}, real'(spans.failed), real'(odd_groups)));
+endtask
+
+task automatic test_irc_saturate();
+  mtn_job working16 = irc_job("saturate_working_n16", INV_CHOLESKY, Ant16, 4, 4, Mod16Qam, 2, 32, 2);
+  mtn_job working64 = irc_job("saturate_working_n64", INV_NEUMANN, Ant64, 4, 6, Mod64Qam, 2, 36, 2);
+  mtn_job input32 = irc_job("saturate_input_n32", INV_CHOLESKY, Ant32, 4, 4, ModQpsk, 2, 32, 2);
+
+  watchdog_limit          = 600_000;
+  working16.cov_kind      = CovSaturateWorking;
+  working64.cov_kind      = CovSaturateWorking;
+  working64.neumann_terms = 2;
+  input32.cov_kind        = CovSaturateInput;
+  input32.cov_load_step   = 16'h4000;
+  setup_block();
+  run_saturated_job(working16, 0, 0);
+  run_saturated_job(working64, 0, 2);
+  run_saturated_job(input32, 1, 4);
 endtask
 
 // ===========================================================================

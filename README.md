@@ -319,6 +319,8 @@ check, with its reason. None of them fails `make ci`.
 - IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
 - The bit-true model misses two figures of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, in MODEL_KNOWN_FAILING): the SINR lies within 0.868 dB of the double path against 0.2 dB, and L^-1 R L^-H within 0.13 of I against 1/16, both in spans at 30 dB that were factored without retry or saturation. A copy of the model with 6 more fraction bits on the L entries of the Covariance Factor Arithmetic, section 8, whitened two to six times more exactly in the two cases tried. No span of the sweep fails up to 50 dB. At 40 and 50 dB the 16-bit covariance words of the Matane-MIMO Interface, section 11.3, round the noise floor away, so the words as read are not positive definite and every span is factored after a retry with diagonal loading.
+- irc_inr30 fails its SINR check (`make test-top`, in TOP_KNOWN_FAILING): its Neumann job at N = 32, M = 4, two interferers at 30 dB INR and no retried span, reports a layer's mean SINR 0.201 dB from the double IRC path against 0.2 dB, the miss of the model's sweep at 30 dB above. irc_inr40 and irc_inr50 pass, with every span factored after one retry.
+- irc_saturate fails on this branch (`make test-top`, in TOP_KNOWN_FAILING), because the model follows the failure of a saturated span (Covariance Factor Arithmetic, section 9) and the RTL of that change is not merged here. The RTL still whitens the odd spans that the test saturates.
 - The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
 - A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
