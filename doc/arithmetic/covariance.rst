@@ -448,9 +448,9 @@ attempt.
    ======= ==========
    N       Cycles
    ======= ==========
-   16      447
-   32      863
-   64      1,744
+   16      448
+   32      864
+   64      1,745
    ======= ==========
 
 A span that arrives while the unit is still busy with the span before it
