@@ -1012,6 +1012,14 @@ a diagonal word is ignored. A span occupies the beats listed below.
    64      160     10,240
    ======= ======= ==========
 
+The words carry about 16 bits, so the noise floor of a span with strong
+interferers lies near the rounding of its words. From about 30 dB INR the
+covariance as delivered can be indefinite, or its smallest pivots can lie
+at the underflow limit of the factorization, and the span is then factored
+with the loading of a retry (section 11.5). No covariance with interferers
+up to 50 dB INR saturates the factorization, whether or not it retries
+(Covariance Factor Arithmetic, section 8).
+
 11.4 Order
 ----------
 
@@ -1130,11 +1138,15 @@ returning in order, at the reset leads, and are measured at the ports.
    SINR against the double-precision IRC path,    within 0.2 dB
    N in {16, 32, 64}, M in {2, 4, 8, 16},
    N/M >= 2, 1, 2 or 4 interferers at INR up to
-   20 dB, SNR up to 30 dB
+   40 dB, SNR up to 30 dB
    Mean post-equalization SINR at N = 64, M = 4,  at least 10 dB above plain
    two interferers at 20 dB INR, SNR 10 dB,       MMSE on the same slot
    covariance estimated from the residuals
    ============================================== ==============================
+
+The double-precision path of the SINR figure whitens with the covariance
+words as delivered, loaded as in the attempt with which the block's
+factorization finished.
 
 The slot bound holds at N = 64 for spans of 8 groups or more. The fetch
 and factorization of one covariance take about 2,100 cycles, one after the

@@ -23,14 +23,15 @@ Lane i keeps its own entries in a working store that holds one word per
 index k. Word k holds L_ik in lane i > k and the entry of L^-1 at row k
 and column i in lane i <= k, so step c reads words 0 to c - 1 and writes
 word c. The working store is split into an even and an odd bank so that
-each lane reads two words per cycle. Entries of L are 18 bits wide and
+each lane reads two words per cycle. Entries of L are 24 bits wide and
 entries of L^-1 32 bits, so a word holds 32-bit parts. A lane forms the
-product of its own 32-bit entry and the 18-bit broadcast entry from two
-partial products, a signed 18 x 18 bit one of the upper 18 bits and an
-unsigned 14 x 18 bit one of the lower 14 bits. Their sum is formed in two
-stages, the lower 33 bits and their carry first. The scaling by the
-inverse root splits its products in the same way and also adds them in
-two stages.
+product of its own 32-bit entry and the 24-bit broadcast entry from four
+partial products, of the upper 18 and the lower 14 bits of its own entry
+with the upper 18 and the lower 6 bits of the broadcast entry, so that no
+multiplier is wider than 18 x 18 bits. Their sum is formed in two stages,
+the lower bits and their carry first. The scaling by the inverse root
+splits its products by the upper 18 and lower 14 bits of the scaled entry
+and also adds them in two stages.
 
 The kept covariance stays in the R buffer until the factorization
 succeeds or fails for good, and every attempt reads it again. A final pass
@@ -58,6 +59,7 @@ part.
    x >> s         arithmetic shift right (floor of x / 2^s)
    rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
    sat18(x)       x clamped to [-2^17, 2^17 - 1]
+   sat24(x)       x clamped to [-2^23, 2^23 - 1]
    msb(x)         position of the highest set bit of x > 0 (msb(1) = 0)
    mag(z)         max(abs(Re z), abs(Im z)) of a complex integer z
    conj(z)        complex conjugate
@@ -150,9 +152,9 @@ factor of a_hat.
 ==============
 
 Step c (0 to N - 1) of an attempt forms the three sums below as exact
-integers. Here l_ik are the 18-bit entries of L and x_kj those of L^-1 from
+integers. Here l_ik are the 24-bit entries of L and x_kj those of L^-1 from
 the earlier steps of the same attempt (section 8), and
-g = 16 + o - 2 t_r.
+g = 28 + o - 2 t_r.
 
 .. code-block:: none
 
@@ -162,17 +164,17 @@ g = 16 + o - 2 t_r.
 
    T_cj   = - sum_{k=j}^{c-1} l_ck x_kj                             (j < c)
 
-S_c and C_ic carry 32 fraction bits of a_hat. The exponent g is at least
-8, so the loading and the scaling are exact. The products of S_c and C_ic
-are 18 x 18 bits and these sums fit in 44 signed bits. The products of
-T_cj are 18 x 32 bits, and T_cj is held in 56 signed bits, which no sum
+S_c and C_ic carry 44 fraction bits of a_hat. The exponent g is at least
+20, so the loading and the scaling are exact. The products of S_c and C_ic
+are 24 x 24 bits and these sums fit in 48 signed bits. The products of
+T_cj are 24 x 32 bits, and T_cj is held in 64 signed bits, which no sum
 of N - 1 such products can leave.
 
 6. Pivot Underflow
 ==================
 
-The underflow limit is that of the Cholesky array, S_c <= 2^20, a pivot
-of at most 2^-12 of a_hat. A pivot at the limit, zero or negative
+The underflow limit is that of the Cholesky array, a pivot of at most
+2^-12 of a_hat, which is S_c <= 2^32. A pivot at the limit, zero or negative
 underflows and ends the attempt at once. The unit then starts attempt
 r + 1 from the kept covariance at step 0, or fails the span after attempt
 2 (section 11.3).
@@ -182,12 +184,13 @@ r + 1 from the kept covariance at step 0, or fails the span after attempt
 
 A pivot above the limit goes through the inverse-square-root path of the
 Cholesky Array Arithmetic, section 5, with the seed tables of the Seed
-Tables document. The path gives the shift k_c (2 to 8) and the inverse
-root rr_c, so that
+Tables document. The path takes floor(S_c / 2^12), which carries 32
+fraction bits as a pivot of the Cholesky array does, and gives the shift
+k_c (2 to 8) and the inverse root rr_c, so that
 
 .. code-block:: none
 
-   1 / sqrt(S_c * 2^-32) ~= rr_c * 2^(8 - k_c - 17)
+   1 / sqrt(S_c * 2^-44) ~= rr_c * 2^(8 - k_c - 17)
 
 The square root of the Cholesky array is not used, because L_cc is needed
 by neither the later steps nor the output.
@@ -199,15 +202,15 @@ Step c ends with the entries below, each computed part by part.
 
 .. code-block:: none
 
-   m_ic  = sat18( rnd(C_ic, 9 + k_c) )          (i > c)
-   l_ic  = sat18( rnd(m_ic * rr_c, 16) )
+   m_ic  = sat24( rnd(C_ic, 15 + k_c) )         (i > c)
+   l_ic  = sat24( rnd(m_ic * rr_c, 16) )
 
    x_cc  = rnd(rr_c, 1)                         (imaginary part 0)
 
-   n_cj  = rnd(T_cj, 9 + k_c)                   (j < c)
+   n_cj  = rnd(T_cj, 15 + k_c)                  (j < c)
    x_cj  = rnd(n_cj * rr_c, 16)
 
-The entries of L carry 16 fraction bits, L_hat_ic ~= l_ic / 2^16. The
+The entries of L carry 22 fraction bits, L_hat_ic ~= l_ic / 2^22. The
 entries of L^-1 carry one exponent per column, set by the root of the
 column's diagonal:
 
@@ -244,10 +247,10 @@ The word lengths of the factorization are listed below.
    Value        Bits              Scale
    ============ ================= =============================================
    r_nk         18 signed         r_hat = r / 2^16
-   S_c, C_ic    44 signed         a_hat with 32 fraction bits
-   T_cj         56 signed         L^-1_hat_cj * L_hat_cc * 2^(24 + k_j)
+   S_c, C_ic    48 signed         a_hat with 44 fraction bits
+   T_cj         64 signed         L^-1_hat_cj * L_hat_cc * 2^(30 + k_j)
    rr_c         18 unsigned       section 7
-   m_ic, l_ic   18 signed         L_hat_ic = l_ic / 2^16
+   m_ic, l_ic   24 signed         L_hat_ic = l_ic / 2^22
    n_cj         31 signed         as x_cj, times 2^16 / rr_c
    x_cj         32 signed         L^-1_hat_cj = x_cj * 2^(-8 - k_j)
    x_cc         17 unsigned       as x_cj, in [2^15, 2^16]
@@ -272,7 +275,7 @@ below.
                       past 2^14 times its       attempt
                       diagonal
    m_ic, l_ic         abs(L_hat_ic) lies within none, step i underflows in the
-   (section 8)        about 2^-16 of 2          same attempt
+   (section 8)        about 2^-22 of 2          same attempt
    x_cj (section 8)   never                     none
    linv_mj            never (section 10)        none
    (section 10)
@@ -288,9 +291,9 @@ the L^-1 of a span, and the values that follow it within the attempt need
 not be defined.
 
 A clamp of m_ic or l_ic needs no flag. Either clamp leaves a part of l_ic
-at 2^17 - 1 or -2^17, because rr_c >= 2^16, so the term
-Re(l_ic)^2 + Im(l_ic)^2 of S_i is at least (2^17 - 1)^2. Because
-(r_ii + d_r) * 2^g < 2^34, S_i is then at most 2^18 and the attempt
+at 2^23 - 1 or -2^23, because rr_c >= 2^16, so the term
+Re(l_ic)^2 + Im(l_ic)^2 of S_i is at least (2^23 - 1)^2. Because
+(r_ii + d_r) * 2^g < 2^46, S_i is then at most 2^24 and the attempt
 underflows at step i at the latest. The clamped entry never leaves the
 attempt.
 
