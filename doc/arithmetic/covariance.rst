@@ -166,7 +166,7 @@ g = 28 + o - 2 t_r.
 
 S_c and C_ic carry 44 fraction bits of a_hat. The exponent g is at least
 20, so the loading and the scaling are exact. The products of S_c and C_ic
-are 24 x 24 bits and these sums fit in 48 signed bits. The products of
+are 24 x 24 bits and these sums fit in 56 signed bits. The products of
 T_cj are 24 x 32 bits, and T_cj is held in 64 signed bits, which no sum
 of N - 1 such products can leave.
 
@@ -247,7 +247,7 @@ The word lengths of the factorization are listed below.
    Value        Bits              Scale
    ============ ================= =============================================
    r_nk         18 signed         r_hat = r / 2^16
-   S_c, C_ic    48 signed         a_hat with 44 fraction bits
+   S_c, C_ic    56 signed         a_hat with 44 fraction bits
    T_cj         64 signed         L^-1_hat_cj * L_hat_cc * 2^(30 + k_j)
    rr_c         18 unsigned       section 7
    m_ic, l_ic   24 signed         L_hat_ic = l_ic / 2^22
