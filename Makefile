@@ -226,7 +226,7 @@ test-units-sim: $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collisio
 
 # Figures of the model's IRC test that fail and are listed in the README's
 # known issues: they run and print, and do not fail the target
-MODEL_KNOWN_FAILING ?= irc_identity_llr_excess irc_inr40_sinr_worst_db irc_inr40_whitening_error
+MODEL_KNOWN_FAILING ?= irc_identity_llr_excess irc_inr40_sinr_worst_db
 
 test-model:
 	mkdir -p $(BUILD)/model

@@ -1104,10 +1104,13 @@ is estimated from the DMRS residuals of the span with diagonal loading, or
 is the true interference-plus-noise covariance, or N0 I from the
 template's noise field. On the odd spans it can instead be built to need
 one retry, to need two retries or to fail every attempt, or to saturate.
-A working saturation comes from R = L L^H with L lower bidiagonal, 1/4 on
-its diagonal and 1 below it, which the factor computes exactly: every
-pivot is 2^-4 of the largest diagonal and a column of L^-1 grows by 4 a
-row, past 2^14 at 8 rows below its diagonal. An input saturation comes
+A working saturation comes from a tridiagonal R whose factorization is a
+fixed point of the integer arithmetic: every pivot from the second on is
+the same, and a column of L^-1 grows by 5.0 a row, past 2^14 at 7 rows
+below its diagonal. The exact factor of such a matrix would lose the
+growth to rounding, because a chain that grows by g a row multiplies the
+error of its pivots by g^2, so the words were found by a search over the
+integer arithmetic. An input saturation comes
 from the estimated words shifted down by two bits with R_10 at full
 scale, above twice the largest diagonal. The bit-true path
 runs the covariance factor, the whitening array and the former chain as

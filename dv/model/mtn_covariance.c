@@ -11,8 +11,10 @@
 #include "mtn_lut.h"
 
 #define LIMIT17         ((int64_t)1 << 17)
+#define LIMIT23         ((int64_t)1 << 23)
 #define LIMIT30         ((int64_t)1 << 30)
-#define UNDERFLOW_LIMIT ((int64_t)1 << 20)
+#define UNDERFLOW_LIMIT ((int64_t)1 << 32)
+#define ROOT_SHIFT      12
 
 /* ---------------------------------------------------------------------------
  * Helpers
@@ -21,6 +23,11 @@
 static int64_t sat18(int64_t value)
 {
   return mtn_clamp(value, -LIMIT17, LIMIT17 - 1);
+}
+
+static int64_t sat24(int64_t value)
+{
+  return mtn_clamp(value, -LIMIT23, LIMIT23 - 1);
 }
 
 /* Working L^-1 numerator: a part outside 31 bits saturates the attempt */
@@ -125,7 +132,7 @@ static int       column_shift[MTN_MAX_ANTENNAS];
  * they are never used. */
 static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *saturated)
 {
-  int g = 16 + cov->o - 2 * t;
+  int g = 28 + cov->o - 2 * t;
   int N = cov->N;
   int c, i, j, k;
 
@@ -141,7 +148,7 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *sat
       pivot -= l[c][k].re * l[c][k].re + l[c][k].im * l[c][k].im;
     if (pivot <= UNDERFLOW_LIMIT)
       return c;
-    rr = inverse_root(pivot, &kc);
+    rr = inverse_root(pivot >> ROOT_SHIFT, &kc);
     column_shift[c] = kc;
 
     /* Column c of L */
@@ -154,10 +161,10 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *sat
         c_re -= l[i][k].re * l[c][k].re + l[i][k].im * l[c][k].im;
         c_im -= l[i][k].im * l[c][k].re - l[i][k].re * l[c][k].im;
       }
-      m_re = sat18(mtn_rnd(c_re, 9 + kc));
-      m_im = sat18(mtn_rnd(c_im, 9 + kc));
-      l[i][c].re = sat18(mtn_rnd(m_re * rr, 16));
-      l[i][c].im = sat18(mtn_rnd(m_im * rr, 16));
+      m_re = sat24(mtn_rnd(c_re, 15 + kc));
+      m_im = sat24(mtn_rnd(c_im, 15 + kc));
+      l[i][c].re = sat24(mtn_rnd(m_re * rr, 16));
+      l[i][c].im = sat24(mtn_rnd(m_im * rr, 16));
     }
 
     /* Row c of L^-1 */
@@ -170,8 +177,8 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *sat
         t_re -= l[c][k].re * x[k][j].re - l[c][k].im * x[k][j].im;
         t_im -= l[c][k].re * x[k][j].im + l[c][k].im * x[k][j].re;
       }
-      n_re = working(mtn_rnd(t_re, 9 + kc), saturated);
-      n_im = working(mtn_rnd(t_im, 9 + kc), saturated);
+      n_re = working(mtn_rnd(t_re, 15 + kc), saturated);
+      n_im = working(mtn_rnd(t_im, 15 + kc), saturated);
       x[c][j].re = mtn_rnd(n_re * rr, 16);
       x[c][j].im = mtn_rnd(n_im * rr, 16);
     }
@@ -272,6 +279,10 @@ const mtn_cov_factor_t *mtn_fixed_covariance(const mtn_job_t *job, int span)
  * Scale of a span, for scenarios that aim at a retry
  * ------------------------------------------------------------------------- */
 
+/* shifts[r] is the exponent g of attempt r less ROOT_SHIFT, so that a pivot
+ * (w 2^(16 - p) + d_r) 2^g of a cleared antenna underflows exactly when
+ * (w 2^(16 - p) + d_r) 2^shifts[r] <= 2^20 */
+
 void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
                    int e_r, int *p, int shifts[3])
 {
@@ -281,7 +292,7 @@ void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS]
   normalize(words, job->N, e_r, &cov);
   *p = cov.p;
   for (attempt = 0; attempt < 3; attempt++)
-    shifts[attempt] = 16 + cov.o - 2 * attempt_shift(&cov, mtn_cov_load(job, attempt));
+    shifts[attempt] = 28 - ROOT_SHIFT + cov.o - 2 * attempt_shift(&cov, mtn_cov_load(job, attempt));
 }
 
 /* Loading of the attempt that succeeded, in squared sample units */

@@ -220,11 +220,14 @@ static void aim_attempt(const mtn_job_t *job, int e_r, int last_failing,
 }
 
 /* A covariance that passes every pivot check and still saturates the
- * working L^-1: R = L L^H with L lower bidiagonal, 1/4 on the diagonal and
- * 1 below it, scaled by 2^14 in the words. With an even e_R its
- * factorization is exact: every pivot is 2^-4 of a_hat, whose inverse root
- * rounds back to 1/4 (rr = 2^17 - 1, x_cc = 2^16), so column j of L^-1
- * grows by 4 a row and its numerator leaves 31 bits at row j + 8. */
+ * working L^-1: R tridiagonal with R_00 = 642, R_nn = 16672 and
+ * R_n,n-1 = 3208 in the words and an even e_R. Its factor is a fixed point
+ * of the integer arithmetic of the Covariance Factor Arithmetic: every
+ * pivot from step 1 on is the same, rr_c = 82768 at k_c = 5 in every step
+ * and l_n,n-1 = 4148746, so column j of L^-1 grows by 5.0 a row and its
+ * numerator leaves 31 bits 7 rows below the diagonal. The exact factor of
+ * these words would lose the growth to rounding, which the fixed point
+ * does not have. */
 static int saturate_working(const mtn_job_t *job, int e_r,
                             mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS])
 {
@@ -232,7 +235,7 @@ static int saturate_working(const mtn_job_t *job, int e_r,
 
   for (n = 0; n < job->N; n++)
     for (k = 0; k < job->N; k++) {
-      words[n][k].re = n == k ? (n ? 17408 : 1024) : (n == k + 1 || k == n + 1) ? 4096 : 0;
+      words[n][k].re = n == k ? (n ? 16672 : 642) : (n == k + 1 || k == n + 1) ? 3208 : 0;
       words[n][k].im = 0;
     }
   if (e_r & 1)

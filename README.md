@@ -317,8 +317,8 @@ check, with its reason. None of them fails `make ci`.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
 - The IRC slot with spans of 8 groups sustains one group every 348.4 cycles against the 336 of its target, 3.7% above, in one run of `make test-throughput` (listed in TOP_KNOWN_FAILING). Its job of 194,067 cycles meets the slot bound. The cause was not measured. The covariance of each span takes read master 1 for its 160 beats ahead of the estimates, which is the likely share.
 - IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
-- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
-- The bit-true model misses two figures of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, in MODEL_KNOWN_FAILING): the SINR lies within 0.868 dB of the double path against 0.2 dB, and L^-1 R L^-H within 0.13 of I against 1/16, both in spans at 30 dB that were factored without retry or saturation. A copy of the model with 6 more fraction bits on the L entries of the Covariance Factor Arithmetic, section 8, whitened two to six times more exactly in the two cases tried. No span of the sweep fails up to 50 dB. At 40 and 50 dB the 16-bit covariance words of the Matane-MIMO Interface, section 11.3, round the noise floor away, so the words as read are not positive definite and every span is factored after a retry with diagonal loading.
+- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
 - irc_inr30 fails its SINR check (`make test-top`, in TOP_KNOWN_FAILING): its Neumann job at N = 32, M = 4, two interferers at 30 dB INR and no retried span, reports a layer's mean SINR 0.201 dB from the double IRC path against 0.2 dB, the miss of the model's sweep at 30 dB above. irc_inr40 and irc_inr50 pass, with every span factored after one retry.
 - irc_saturate fails on this branch (`make test-top`, in TOP_KNOWN_FAILING), because the model follows the failure of a saturated span (Covariance Factor Arithmetic, section 9) and the RTL of that change is not merged here. The RTL still whitens the odd spans that the test saturates.
 - The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
