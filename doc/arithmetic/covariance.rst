@@ -59,7 +59,7 @@ part.
    x >> s         arithmetic shift right (floor of x / 2^s)
    rnd(x, s)      (x + 2^(s-1)) >> s for s >= 1, x for s = 0, x * 2^(-s) for s < 0
    sat18(x)       x clamped to [-2^17, 2^17 - 1]
-   sat24(x)       x clamped to [-2^23, 2^23 - 1]
+   sym24(x)       x clamped to [-2^23 + 1, 2^23 - 1]
    msb(x)         position of the highest set bit of x > 0 (msb(1) = 0)
    mag(z)         max(abs(Re z), abs(Im z)) of a complex integer z
    conj(z)        complex conjugate
@@ -202,8 +202,8 @@ Step c ends with the entries below, each computed part by part.
 
 .. code-block:: none
 
-   m_ic  = sat24( rnd(C_ic, 15 + k_c) )         (i > c)
-   l_ic  = sat24( rnd(m_ic * rr_c, 16) )
+   m_ic  = sym24( rnd(C_ic, 15 + k_c) )         (i > c)
+   l_ic  = sym24( rnd(m_ic * rr_c, 16) )
 
    x_cc  = rnd(rr_c, 1)                         (imaginary part 0)
 
@@ -291,10 +291,11 @@ the L^-1 of a span, and the values that follow it within the attempt need
 not be defined.
 
 A clamp of m_ic or l_ic needs no flag. Either clamp leaves a part of l_ic
-at 2^23 - 1 or -2^23, because rr_c >= 2^16, so the term
+at 2^23 - 1 or -2^23 + 1, because rr_c >= 2^16, so the term
 Re(l_ic)^2 + Im(l_ic)^2 of S_i is at least (2^23 - 1)^2. Because
-(r_ii + d_r) * 2^g < 2^46, S_i is then at most 2^24 and the attempt
-underflows at step i at the latest. The clamped entry never leaves the
+(r_ii + d_r) * 2^g < 2^46, S_i is then below 2^24 and the attempt
+underflows at step i at the latest. The clamp is symmetric so that the
+conjugate of every entry of L fits 24 bits. The clamped entry never leaves the
 attempt.
 
 The clamps inside the root path (Cholesky Array Arithmetic, section 5) do
