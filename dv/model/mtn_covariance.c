@@ -25,9 +25,9 @@ static int64_t sat18(int64_t value)
   return mtn_clamp(value, -LIMIT17, LIMIT17 - 1);
 }
 
-static int64_t sat24(int64_t value)
+static int64_t sym24(int64_t value)
 {
-  return mtn_clamp(value, -LIMIT23, LIMIT23 - 1);
+  return mtn_clamp(value, -LIMIT23 + 1, LIMIT23 - 1);
 }
 
 /* Working L^-1 numerator: a part outside 31 bits saturates the attempt */
@@ -161,10 +161,10 @@ static int factor_attempt(const normalized_t *cov, int64_t load, int t, int *sat
         c_re -= l[i][k].re * l[c][k].re + l[i][k].im * l[c][k].im;
         c_im -= l[i][k].im * l[c][k].re - l[i][k].re * l[c][k].im;
       }
-      m_re = sat24(mtn_rnd(c_re, 15 + kc));
-      m_im = sat24(mtn_rnd(c_im, 15 + kc));
-      l[i][c].re = sat24(mtn_rnd(m_re * rr, 16));
-      l[i][c].im = sat24(mtn_rnd(m_im * rr, 16));
+      m_re = sym24(mtn_rnd(c_re, 15 + kc));
+      m_im = sym24(mtn_rnd(c_im, 15 + kc));
+      l[i][c].re = sym24(mtn_rnd(m_re * rr, 16));
+      l[i][c].im = sym24(mtn_rnd(m_im * rr, 16));
     }
 
     /* Row c of L^-1 */
