@@ -1325,6 +1325,19 @@ The known gaps of the tests are listed below.
 * irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
   auto_rule does on the plain phi, and fails outright if no group
   qualifies for the Cholesky array.
+* In irc_inr40 and irc_inr50 every span is factored after a retry, so
+  these tests check the loaded factorization. An attempt 0 of strong
+  interferers without loading is reached at 30 dB only, in irc_inr30 and
+  in the model's sweep.
+* The reported SINR of an IRC group does not show a saturated L^-1, so the
+  strong-interferer tests take the whitening of each span from the model's
+  L^-1, which the block matches only as far as the bit-exact LLRs and
+  reports show.
+* The working saturation of irc_saturate comes from covariance words that
+  make the factorization repeat exactly in the integer arithmetic. A change
+  of that arithmetic moves the fixed point, and the odd spans may then
+  factor without saturating. The test then fails on byte 48 rather than
+  passing without the case.
 * abort_smoke writes ABORT without starting the abort watch, so the checks
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the
