@@ -465,34 +465,49 @@ localparam real IrcSinrAccuracyLimit = 20.0;
 localparam int unsigned MaxFilterWords = 2 * MaxLayers * 64;
 
 // Mean SINR of each layer over the groups, from the block's reports and
-// from the double path of the model, and the largest difference in dB
+// from the double path of the model, and the largest difference in dB. A
+// word of 0xFFFF stands for any SINR above its range (about 48.2 dB), so
+// such a layer of a group is left out on both sides.
 function automatic real report_sinr_error_db(mtn_job job);
-  real reported [MaxLayers] = '{default: 0.0};
-  real ideal    [MaxLayers] = '{default: 0.0};
-  real inverse  [2 * MaxLayers * MaxLayers];
-  real gain     [2 * MaxLayers * MaxLayers];
-  real filter   [MaxFilterWords];
-  real sinr     [MaxLayers];
-  real worst = 0.0;
-  int unsigned used = 0;
+  real         reported[MaxLayers] = '{default: 0.0};
+  real         ideal   [MaxLayers] = '{default: 0.0};
+  int unsigned used    [MaxLayers] = '{default: 0};
+  real         inverse [2 * MaxLayers * MaxLayers];
+  real         gain    [2 * MaxLayers * MaxLayers];
+  real         filter  [MaxFilterWords];
+  real         sinr    [MaxLayers];
+  real         worst = 0.0;
+  int unsigned beyond = 0;
+  int unsigned compared = 0;
 
   for (int unsigned g = 0; g < job.group_count(); g++) begin
     if (mtn_scenario_double_filter(job.handle, g, inverse, gain, filter, sinr) != job.layers)
       continue;
-    used++;
     for (int unsigned m = 0; m < job.layers; m++) begin
-      reported[m] += 10.0 ** (report_sinr_db(job, g, m) / 10.0);
+      int unsigned word = report_byte(job, g, ReportSinrByte + 2 * m) |
+          report_byte(job, g, ReportSinrByte + 2 * m + 1) << 8;
+      if (word == 'hFFFF) begin
+        beyond++;
+        continue;
+      end
+      reported[m] += 10.0 ** (sinr_word_db(word) / 10.0);
       ideal[m] += sinr[m];
+      used[m]++;
     end
   end
-  if (used == 0) begin
-    tb_error($sformatf("%s: no group with a double-path filter", job.describe()));
-    return 1000.0;
-  end
   for (int unsigned m = 0; m < job.layers; m++) begin
-    real error_db = 10.0 * $log10(reported[m] / ideal[m]);
+    real error_db;
+    if (used[m] == 0) continue;
+    compared++;
+    error_db = 10.0 * $log10(reported[m] / ideal[m]);
     if (error_db < 0.0) error_db = -error_db;
     if (error_db > worst) worst = error_db;
+  end
+  tb_info($sformatf("%s: SINR of %0d layers compared, %0d group layers above the word's range",
+                    job.describe(), compared, beyond));
+  if (compared == 0) begin
+    tb_error($sformatf("%s: no layer SINR to compare with the double path", job.describe()));
+    return 1000.0;
   end
   return worst;
 endfunction
