@@ -285,7 +285,7 @@ TOP_TESTS += irc_inr30 irc_inr40 irc_inr50 irc_saturate
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target
-TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8 irc_inr30 irc_saturate
+TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
 
 # A subset also runs in Verilator, which the coverage figures come from
 TOP_VERILATOR_TESTS ?= smoke random:1 random:2 desc_errors random_init abort_random:1 deadline_queued:1 \

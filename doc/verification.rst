@@ -1333,6 +1333,9 @@ The known gaps of the tests are listed below.
   strong-interferer tests take the whitening of each span from the model's
   L^-1, which the block matches only as far as the bit-exact LLRs and
   reports show.
+* _sinr_accuracy_centi_db leaves out every layer whose SINR word is 0xFFFF,
+  above the range of the word. In irc_inr30 the 16 group layers of span 0
+  of the N = 64 job lie there, so that job's figure covers span 1 only.
 * The working saturation of irc_saturate comes from covariance words that
   make the factorization repeat exactly in the integer arithmetic. A change
   of that arithmetic moves the fixed point, and the odd spans may then
