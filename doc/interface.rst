@@ -1062,8 +1062,9 @@ A pivot of the covariance factorization at or below its underflow limit
 with R + delta_c 16^r I for r = 1 and then 2. After a third underflow the
 span fails. A span also fails, without a further attempt, when an attempt
 that passes every pivot check saturates, that is when a column of the
-working L^-1 leaves its range or a covariance word exceeds the largest
-diagonal (Covariance Factor Arithmetic, Saturation). No L^-1 with a
+working L^-1 leaves its range or the normalization clamps a covariance
+word, which only a part larger than the largest diagonal can cause
+(Covariance Factor Arithmetic, section 9). No L^-1 with a
 clamped entry is used. The groups of a failed span are detected as plain
 MMSE with the template's N0 (section 7.1), bit for bit as the same groups
 of a plain job.
