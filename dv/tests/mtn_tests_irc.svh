@@ -590,8 +590,8 @@ endtask
 
 // Odd spans whose covariance passes every pivot check and still saturates
 // (Covariance Factor Arithmetic, section 9): the working L^-1 of a
-// bidiagonal factor in attempt 0, or a word above the largest diagonal in
-// attempt 1 after an underflow. The span fails, and its groups equal those
+// tridiagonal covariance in attempt 0, or a word above the largest diagonal
+// in attempt 1 after an underflow. The span fails, and its groups equal those
 // of the plain twin.
 task automatic run_saturated_job(mtn_job job, int unsigned retries, int unsigned template_index);
   mtn_job       twin = plain_twin({job.name, "_plain"}, job);
@@ -639,8 +639,10 @@ task automatic run_saturated_job(mtn_job job, int unsigned retries, int unsigned
 endtask
 
 task automatic test_irc_saturate();
-  mtn_job working16 = irc_job("saturate_working_n16", INV_CHOLESKY, Ant16, 4, 4, Mod16Qam, 2, 32, 2);
-  mtn_job working64 = irc_job("saturate_working_n64", INV_NEUMANN, Ant64, 4, 6, Mod64Qam, 2, 36, 2);
+  mtn_job working16 = irc_job("saturate_working_n16", INV_CHOLESKY, Ant16, 4, 4, Mod16Qam, 2,
+                              32, 2);
+  mtn_job working64 = irc_job("saturate_working_n64", INV_NEUMANN, Ant64, 4, 6, Mod64Qam, 2,
+                              36, 2);
   mtn_job input32 = irc_job("saturate_input_n32", INV_CHOLESKY, Ant32, 4, 4, ModQpsk, 2, 32, 2);
 
   watchdog_limit          = 600_000;
