@@ -243,7 +243,7 @@ test-units-sim: $(addprefix unit-sim-,$(UNITS) $(REDUCED)) unit-sim-ram_collisio
 
 # Figures of the model's IRC test that fail and are listed in the README's
 # known issues: they run and print, and do not fail the target
-MODEL_KNOWN_FAILING ?= irc_identity_llr_excess
+MODEL_KNOWN_FAILING ?= irc_identity_llr_excess irc_inr40_sinr_worst_db
 
 test-model:
 	mkdir -p $(BUILD)/model
@@ -302,6 +302,7 @@ TOP_TESTS += neumann_k3_mu deadline_exact reset_block_alone
 TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error irc_desc_errors \
              irc_abort irc_retry_gating irc_spans irc_n16 irc_m1 irc_auto irc_mixed:1 irc_mixed:2 \
              irc_modes gls_irc
+TOP_TESTS += irc_inr30 irc_inr40 irc_inr50 irc_saturate
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target

@@ -250,8 +250,13 @@ typedef struct {
 /* Noise level of the whitened channel, template noise format */
 #define MTN_WHITENED_NOISE (1u << 22)
 
+/* Causes of a saturated span, which fails */
+#define MTN_COV_INPUT_SATURATION   0x1
+#define MTN_COV_WORKING_SATURATION 0x2
+
 typedef struct {
   int       failed;
+  int       saturated;         /* MTN_COV_*_SATURATION of a failed span */
   int       retries;
   int       exponent;
   int       steps[3];          /* step at which each attempt ended, N on success */
@@ -261,6 +266,7 @@ typedef struct {
 const mtn_cov_factor_t *mtn_fixed_covariance(const mtn_job_t *job, int span);
 int64_t mtn_cov_load(const mtn_job_t *job, int attempt);
 double mtn_cov_loading(const mtn_job_t *job, int span);
+double mtn_cov_whitening_error(const mtn_job_t *job, int span);
 void mtn_cov_scale(const mtn_job_t *job, const mtn_c32_t words[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS],
                    int e_r, int *p, int shifts[3]);
 void mtn_fixed_whiten(const mtn_job_t *job, const mtn_cov_factor_t *factor,
