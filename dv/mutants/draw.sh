@@ -65,13 +65,13 @@ declare -A share=(
   [registers]=3 [scheduler]=3 [dma]=5 [gram]=3
   [cholesky]=4 [former]=4 [apply]=4 [demapper]=4
   [monitor]=2 [neumann]=2 [normalizer]=2
-  [covariance]=4 [whiten]=3
+  [covariance]=4 [whiten]=3 [soft_mapper]=3
 )
 declare -A unit_test=(
   [registers]=unit-regs [scheduler]=unit-regs [dma]=unit-dma [gram]=unit-gram
   [cholesky]=unit-chol [former]=unit-former [apply]=unit-apply [demapper]=unit-demap
   [monitor]=unit-neumann [neumann]=unit-neumann [normalizer]=unit-normalizer
-  [covariance]=unit-cov [whiten]=unit-whiten
+  [covariance]=unit-cov [whiten]=unit-whiten [soft_mapper]=unit-soft
 )
 
 [ -f "$table" ] || printf '# Deliberate test bugs: one-line faults planted in copies of the RTL\nid\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
@@ -79,7 +79,7 @@ next_id=$(($(cut -f1 "$table" | grep -E '^[0-9]+$' | sort -n | tail -1) + 1))
 
 units=("$@")
 [ ${#units[@]} -gt 0 ] || units=(registers scheduler dma gram cholesky former apply demapper monitor neumann normalizer
-  covariance whiten)
+  covariance whiten soft_mapper)
 
 for unit in "${units[@]}"; do
   if grep -qP "^\d+\t$unit\t" "$table"; then
