@@ -178,37 +178,6 @@ static void test_samples(void)
  * Covariance layout and factor
  * ------------------------------------------------------------------------- */
 
-/* Largest entry of L^-1 (R + load I) L^-H - I, with the factor of the span */
-static double whitening_error(const mtn_job_t *job, int span, double load)
-{
-  static mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS];
-  const mtn_cov_factor_t *factor = mtn_fixed_covariance(job, span);
-  double worst = 0.0;
-  int i, j, k, m;
-
-  mtn_double_span_cov(job, span, r);
-  for (i = 0; i < job->N; i++)
-    r[i][i].re += load;
-  for (i = 0; i < job->N; i++)
-    for (j = 0; j < job->N; j++) {
-      double re = i == j ? -1.0 : 0.0, im = 0.0;
-      for (k = 0; k <= i; k++) {
-        double s_re = 0.0, s_im = 0.0;
-        for (m = 0; m <= j; m++) {
-          double a_re = factor->linv[j][m].re, a_im = -factor->linv[j][m].im;
-          s_re += r[k][m].re * a_re - r[k][m].im * a_im;
-          s_im += r[k][m].re * a_im + r[k][m].im * a_re;
-        }
-        re += ldexp(factor->linv[i][k].re * s_re - factor->linv[i][k].im * s_im,
-                    2 * factor->exponent);
-        im += ldexp(factor->linv[i][k].re * s_im + factor->linv[i][k].im * s_re,
-                    2 * factor->exponent);
-      }
-      worst = fmax(worst, sqrt(re * re + im * im));
-    }
-  return worst;
-}
-
 static void test_covariance(void)
 {
   static const int spans_of[3] = { 16, 48, 160 };
@@ -228,7 +197,7 @@ static void test_covariance(void)
     handle = build_irc(&spec, 30 + (uint32_t)code, 2000, 2, MTN_COV_TRUE);
     mtn_scenario_job(handle, &job);
     printf("  N %d, two interferers at 20 and 15 dB: L^-1 R L^-H within %.2e of I\n", job.N,
-           whitening_error(&job, 0, 0.0));
+           mtn_cov_whitening_error(&job, 0));
     mtn_scenario_release(handle);
 
     mtn_mem_reset();
@@ -242,7 +211,7 @@ static void test_covariance(void)
              mtn_job_cov_row_addr(&job, 0, 0) == 64u * (uint32_t)spans_of[code],
            "covariance rows take the beats of the layout");
     factor = mtn_fixed_covariance(&job, 0);
-    error = whitening_error(&job, 0, 0.0);
+    error = mtn_cov_whitening_error(&job, 0);
     snprintf(name, sizeof(name),
              "N %d, two interferers at 0 dB: L^-1 R L^-H within %.2e of I, exponent %d, "
              "no retry", job.N, error, factor->exponent);
@@ -298,22 +267,41 @@ static void test_job(void)
   mtn_scenario_release(handle);
 }
 
-static void test_spans(int cov_kind, int expected_retries, const char *what)
+/* Odd spans built to retry, to fail by underflow or to fail by saturation.
+ * Kinds 3 to 5 underflow at the last step, so an odd span is ready after
+ * the even ones. A working saturation publishes its failure after the last
+ * step, without a copy-out, and the input kind underflows at step 1. */
+enum { READY_AFTER_PLAIN, READY_WITHOUT_COPY, READY_ANY };
+
+typedef struct {
+  int         cov_kind;
+  int         antenna_code;
+  uint32_t    cov_load_step;
+  int         retries;
+  int         failed;
+  int         saturated;
+  int         ready;
+  const char *what;
+} span_case_t;
+
+static void test_spans(const span_case_t *spans_case)
 {
   static mtn_group_fixed_t irc, plain;
-  job_spec_t spec = irc_spec(1, 4, 2);
+  job_spec_t spec = irc_spec(spans_case->antenna_code, 4, 2);
   uint8_t irc_record[MTN_RECORD_BYTES], plain_record[MTN_RECORD_BYTES];
-  int handle, groups, retries, failures, flags, restarts, fallbacks, g, t, k;
-  int bytes_ok = 1, same_as_plain = 1, odd_groups = 0;
-  int failed = expected_retries < 0;
-  uint8_t expected_byte = failed ? 0x0C : (uint8_t)(1 | expected_retries << 1);
+  int handle, groups, retries, failures, flags, restarts, fallbacks, g, t, k, span;
+  int bytes_ok = 1, same_as_plain = 1, odd_groups = 0, causes_ok = 1;
+  int failed = spans_case->failed;
+  uint8_t expected_byte = (uint8_t)((failed ? 0x08 : 0x01) | spans_case->retries << 1);
+  const char *what = spans_case->what;
   mtn_job_t job, plain_job;
   char name[160];
 
   spec.subcarriers = 34;
   spec.group_size = 4;
+  spec.cov_load_step = spans_case->cov_load_step;
   mtn_mem_reset();
-  handle = build_irc(&spec, 51 + (uint32_t)cov_kind, 2000, 2, cov_kind);
+  handle = build_irc(&spec, 51 + (uint32_t)spans_case->cov_kind, 2000, 2, spans_case->cov_kind);
   mtn_scenario_write_expected(handle);
   mtn_scenario_summary(handle, &groups, &retries, &failures, &flags);
   mtn_scenario_irc_summary(handle, &restarts, &fallbacks);
@@ -341,32 +329,43 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
         same_as_plain &= !memcmp(irc_record, plain_record, (size_t)job.R);
       }
   }
+  for (span = 0; span < job.spans; span++)
+    causes_ok &= mtn_fixed_covariance(&job, span)->saturated ==
+                 (span % 2 ? spans_case->saturated : 0);
 
   snprintf(name, sizeof(name), "%s: report byte 48 0x%02x on odd spans, 0x01 on even spans",
            what, expected_byte);
   expect(bytes_ok, name);
+  snprintf(name, sizeof(name), "%s: saturation cause 0x%x on odd spans only", what,
+           spans_case->saturated);
+  expect(causes_ok, name);
+
   {
     static const int bound[3] = { 448, 864, 1745 };
+    int attempts = spans_case->retries + 1;
     int plain_cycles = mtn_scenario_span_ready_cycles(handle, 0);
     int odd_cycles = mtn_scenario_span_ready_cycles(handle, 1);
+    int least = spans_case->ready == READY_AFTER_PLAIN    ? plain_cycles + 1
+                : spans_case->ready == READY_WITHOUT_COPY ? plain_cycles - job.N
+                                                          : 1;
     snprintf(name, sizeof(name),
              "%s: span ready after at least %d cycles against %d, at most F(N) = %d each attempt",
              what, odd_cycles, plain_cycles, bound[spec.antenna_code]);
     expect(plain_cycles > 0 && plain_cycles <= bound[spec.antenna_code] &&
-             odd_cycles > plain_cycles &&
-             odd_cycles <= (failed ? 3 : expected_retries + 1) * bound[spec.antenna_code],
+             odd_cycles >= least && odd_cycles <= attempts * bound[spec.antenna_code],
            name);
   }
   if (!failed) {
-    double error = whitening_error(&job, 1, mtn_cov_loading(&job, 1));
+    double error = mtn_cov_whitening_error(&job, 1);
     snprintf(name, sizeof(name), "%s: L^-1 of the loaded covariance within %.2e of I", what,
              error);
     expect(error < 1.0 / 16.0, name);
   }
   snprintf(name, sizeof(name), "%s: flags 6 and 7, %d restarts, %d fallback groups", what,
            restarts, fallbacks);
-  expect((flags & MTN_FLAG_COV_RETRY) && !!(flags & MTN_FLAG_COV_FAILED) == failed &&
-           restarts == job.spans / 2 * (failed ? 2 : expected_retries) &&
+  expect(!!(flags & MTN_FLAG_COV_RETRY) == (spans_case->retries > 0) &&
+           !!(flags & MTN_FLAG_COV_FAILED) == failed &&
+           restarts == job.spans / 2 * spans_case->retries &&
            fallbacks == (failed ? odd_groups : 0),
          name);
   if (failed)
@@ -374,6 +373,20 @@ static void test_spans(int cov_kind, int expected_retries, const char *what)
   expect(mtn_scenario_check(handle) == 0, "job with odd spans checks clean");
   mtn_scenario_release(handle);
 }
+
+static const span_case_t span_cases[] = {
+  { MTN_COV_RETRY_ODD, 1, 16, 1, 0, 0, READY_AFTER_PLAIN, "one retry on odd spans" },
+  { MTN_COV_RETRY2_ODD, 1, 16, 2, 0, 0, READY_AFTER_PLAIN, "two retries on odd spans" },
+  { MTN_COV_FAIL_ODD, 1, 16, 2, 1, 0, READY_AFTER_PLAIN, "failure on odd spans" },
+  { MTN_COV_SATURATE_ODD, 0, 16, 0, 1, MTN_COV_WORKING_SATURATION, READY_WITHOUT_COPY,
+    "working L^-1 saturation on odd spans, N 16" },
+  { MTN_COV_SATURATE_ODD, 2, 16, 0, 1, MTN_COV_WORKING_SATURATION, READY_WITHOUT_COPY,
+    "working L^-1 saturation on odd spans, N 64" },
+  { MTN_COV_INPUT_ODD, 1, 16384, 1, 1, MTN_COV_INPUT_SATURATION, READY_ANY,
+    "input word saturation on odd spans" },
+  { MTN_COV_INPUT_ODD, 1, 16, 2, 1, 0, READY_ANY,
+    "input word saturation on odd spans with a small load, failed by underflow" },
+};
 
 /* ---------------------------------------------------------------------------
  * Accuracy against the double path
@@ -427,65 +440,186 @@ static int layer_sinr(const mtn_job_t *job, double *fixed_db, double *ideal_db)
   return used;
 }
 
+/* Strongest interferer of a sweep, the others 5, 10 and 15 dB below it.
+ * Above 20 dB the SNRs keep the interference within 20 dB of the signal,
+ * so that the samples do not clip, and the sweep adds SNR = INR - 20 dB.
+ * Each sweep adds to one figure: 20 dB to the target of section 11.7, 30
+ * and 40 dB to the checked extension and 50 dB to a reported one. */
+static const int sweep_inrs[4] = { 2000, 3000, 4000, 5000 };
+static const int sweep_figure[4] = { 0, 1, 1, 2 };
+
+typedef struct {
+  const char *name;
+  int         checked;
+  double      worst;
+  double      whitening;
+  int         loaded;
+  int         failed;
+  int         spans;
+  int         cases;
+  char        where[96];
+} sweep_result_t;
+
+/* Parts of a factored span outside the 18 bits of section 10, or a span
+ * whose largest part lies below 2^16 */
+static int linv_range_misses(const mtn_job_t *job, const mtn_cov_factor_t *factor)
+{
+  int32_t largest = 0;
+  int misses = 0, n, k;
+
+  for (n = 0; n < job->N; n++)
+    for (k = 0; k <= n; k++) {
+      int32_t re = abs(factor->linv[n][k].re), im = abs(factor->linv[n][k].im);
+      misses += (re > 131071) + (im > 131071);
+      largest = re > largest ? re : largest;
+      largest = im > largest ? im : largest;
+    }
+  return misses + (largest < 65536);
+}
+
+static int sweep_snrs(int inr, int snrs[4])
+{
+  static const int base[3] = { 0, 1500, 3000 };
+  int count = 0, index, extra = inr - 2000;
+
+  if (extra > 0 && extra != 1500 && extra != 3000)
+    snrs[count++] = extra;
+  for (index = 0; index < 3; index++)
+    if (inr - base[index] <= 2000)
+      snrs[count++] = base[index];
+  return count;
+}
+
+static void report(const sweep_result_t *result, const char *what, double value, double limit,
+                   int checked)
+{
+  char name[64];
+
+  snprintf(name, sizeof(name), "irc_%s_%s", result->name, what);
+  if (checked)
+    measure(name, value, limit, value <= limit);
+  else
+    printf("MEASURE %s %.3f - REPORTED\n", name, value);
+}
+
 static void test_accuracy(void)
 {
   static const int layer_counts[4] = { 2, 4, 8, 16 };
   static const int interferer_counts[3] = { 1, 2, 4 };
-  static const int snrs[3] = { 0, 1500, 3000 };
-  double worst = 0.0;
-  char name[192], where[96] = "none";
-  int route, code, index, count, level, cases = 0;
+  sweep_result_t results[3] = {
+    { "", 1, 0.0, 0.0, 0, 0, 0, 0, "none" },
+    { "inr40", 1, 0.0, 0.0, 0, 0, 0, 0, "none" },
+    { "inr50", 0, 0.0, 0.0, 0, 0, 0, 0, "none" },
+  };
+  char name[192];
+  int sweep, route, code, index, count, snr_index, figure, range_misses = 0;
 
-  for (route = 0; route < 5; route++)
-    for (code = 0; code < 3; code++)
-      for (index = 0; index < 4; index++)
-        for (count = 0; count < 3; count++)
-          for (level = 0; level < 3; level++) {
-            job_spec_t spec = irc_spec(code, layer_counts[index], 2);
-            double fixed_db[MTN_MAX_LAYERS], ideal_db[MTN_MAX_LAYERS], case_worst = 0.0;
-            mtn_job_t job;
-            int handle, used, i;
+  for (sweep = 0; sweep < 4; sweep++) {
+    sweep_result_t *result = &results[sweep_figure[sweep]];
+    int inr = sweep_inrs[sweep];
+    int snrs[4], snr_count = sweep_snrs(inr, snrs);
 
-            if (layer_counts[index] * 2 > (16 << code))
-              continue;
-            spec.modulation = 0xFFFFFFFFu;
-            spec.group_size = 12;
-            spec.subcarriers = 120;
-            spec.symbols = 1;
-            spec.inverse_mode = routes[route].mode;
-            spec.neumann_terms = routes[route].terms;
-            spec.neumann_level = 512;
-            spec.neumann_tau = 0xFFFF;
-            spec.noise = mtn_noise_field_for_snr(snrs[level]);
-            mtn_mem_reset();
-            handle = build_irc(&spec, (uint32_t)(600 + 100 * route + 10 * code + index),
-                               snrs[level], interferer_counts[count], MTN_COV_ESTIMATED);
-            mtn_scenario_job(handle, &job);
-            used = layer_sinr(&job, fixed_db, ideal_db);
-            if (used == 0) {
-              printf("  IRC %s SNR %2d dB N %2d M %2d: no group with phi below 1\n",
-                     routes[route].name, snrs[level] / 100, job.N, job.M);
+    for (route = 0; route < 5; route++)
+      for (code = 0; code < 3; code++)
+        for (index = 0; index < 4; index++)
+          for (count = 0; count < 3; count++)
+            for (snr_index = 0; snr_index < snr_count; snr_index++) {
+              job_spec_t spec = irc_spec(code, layer_counts[index], 2);
+              double fixed_db[MTN_MAX_LAYERS], ideal_db[MTN_MAX_LAYERS], case_worst = 0.0;
+              double case_whitening = 0.0;
+              int inrs[4] = { inr, inr - 500, inr - 1000, inr - 1500 };
+              int snr = snrs[snr_index];
+              int handle, used, i, span, case_loaded = 0;
+              mtn_job_t job;
+
+              if (layer_counts[index] * 2 > (16 << code))
+                continue;
+              spec.modulation = 0xFFFFFFFFu;
+              spec.group_size = 12;
+              spec.subcarriers = 120;
+              spec.symbols = 1;
+              spec.inverse_mode = routes[route].mode;
+              spec.neumann_terms = routes[route].terms;
+              spec.neumann_level = 512;
+              spec.neumann_tau = 0xFFFF;
+              spec.noise = mtn_noise_field_for_snr(snr);
+              mtn_mem_reset();
+              mtn_scenario_set_irc(interferer_counts[count], inrs[0], MTN_COV_ESTIMATED);
+              mtn_scenario_set_irc_detail(inrs, 0);
+              handle = build(&spec, (uint32_t)(600 + 100 * route + 10 * code + index),
+                             MTN_CHANNEL_RAYLEIGH, snr);
+              mtn_scenario_job(handle, &job);
+
+              /* Spans loaded or failed, the range of L^-1 and its whitening */
+              if (sweep_figure[sweep] > 0)
+                for (span = 0; span < job.spans; span++) {
+                  const mtn_cov_factor_t *factor = mtn_fixed_covariance(&job, span);
+                  result->spans++;
+                  case_loaded += factor->retries && !factor->failed;
+                  result->failed += factor->failed;
+                  if (factor->failed)
+                    continue;
+                  range_misses += linv_range_misses(&job, factor);
+                  case_whitening = fmax(case_whitening, mtn_cov_whitening_error(&job, span));
+                }
+              result->loaded += case_loaded;
+              result->whitening = fmax(result->whitening, case_whitening);
+
+              used = layer_sinr(&job, fixed_db, ideal_db);
+              if (used == 0) {
+                printf("  IRC %s INR %2d dB SNR %2d dB N %2d M %2d: no group with phi below 1\n",
+                       routes[route].name, inr / 100, snr / 100, job.N, job.M);
+                mtn_scenario_release(handle);
+                continue;
+              }
+              for (i = 0; i < job.M; i++)
+                case_worst = fmax(case_worst, fabs(fixed_db[i] - ideal_db[i]));
+
+              /* The figure of section 11.7 fails case by case, the others as figures */
+              if (sweep_figure[sweep] == 0) {
+                snprintf(name, sizeof(name),
+                         "IRC %s SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
+                         "double SINR %.2f dB, largest difference %.3f dB",
+                         routes[route].name, snr / 100, job.N, job.M,
+                         interferer_counts[count], used, ideal_db[0], case_worst);
+                expect(case_worst <= 0.2, name);
+              } else {
+                printf("  IRC %s INR %2d dB SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
+                       "double SINR %.2f dB, largest difference %.3f dB, %d of %d spans loaded, "
+                       "whitening error %.2e\n",
+                       routes[route].name, inr / 100, snr / 100, job.N, job.M,
+                       interferer_counts[count], used, ideal_db[0], case_worst, case_loaded,
+                       job.spans, case_whitening);
+              }
+              if (case_worst >= result->worst) {
+                result->worst = case_worst;
+                snprintf(result->where, sizeof(result->where), "%s_inr%d_snr%d_n%d_m%d_i%d",
+                         routes[route].name, inr / 100, snr / 100, job.N, job.M,
+                         interferer_counts[count]);
+              }
+              result->cases++;
               mtn_scenario_release(handle);
-              continue;
             }
-            for (i = 0; i < job.M; i++)
-              case_worst = fmax(case_worst, fabs(fixed_db[i] - ideal_db[i]));
-            snprintf(name, sizeof(name),
-                     "IRC %s SNR %2d dB N %2d M %2d, %d interferers, %2d groups: "
-                     "double SINR %.2f dB, largest difference %.3f dB",
-                     routes[route].name, snrs[level] / 100, job.N, job.M,
-                     interferer_counts[count], used, ideal_db[0], case_worst);
-            expect(case_worst <= 0.2, name);
-            if (case_worst >= worst) {
-              worst = case_worst;
-              snprintf(where, sizeof(where), "%s_snr%d_n%d_m%d_i%d", routes[route].name,
-                       snrs[level] / 100, job.N, job.M, interferer_counts[count]);
-            }
-            cases++;
-            mtn_scenario_release(handle);
-          }
-  printf("  worst SINR difference %.3f dB in %s over %d cases\n", worst, where, cases);
-  measure("irc_sinr_worst_db", worst, 0.2, worst <= 0.2);
+  }
+
+  printf("  worst SINR difference %.3f dB in %s over %d cases\n", results[0].worst,
+         results[0].where, results[0].cases);
+  measure("irc_sinr_worst_db", results[0].worst, 0.2, results[0].worst <= 0.2);
+  /* No span fails up to 50 dB, and a retry is allowed */
+  for (figure = 1; figure < 3; figure++) {
+    const sweep_result_t *result = &results[figure];
+    printf("  %s: worst SINR difference %.3f dB in %s over %d cases, %d of %d spans factored "
+           "after a retry, %d failed, whitening error at most %.2e\n",
+           result->name, result->worst, result->where, result->cases, result->loaded,
+           result->spans, result->failed, result->whitening);
+    report(result, "sinr_worst_db", result->worst, 0.2, result->checked);
+    report(result, "failed_spans", result->failed, 0.0, 1);
+    report(result, "whitening_error", result->whitening, 1.0 / 16.0, result->checked);
+    report(result, "retried_spans", result->loaded, 0.0, 0);
+  }
+  snprintf(name, sizeof(name), "every L^-1 of the sweeps above 20 dB within 18 bits with its "
+           "largest part at least 2^16, %d misses", range_misses);
+  expect(range_misses == 0, name);
 }
 
 /* ---------------------------------------------------------------------------
@@ -605,13 +739,14 @@ static void test_identity(void)
 
 int main(void)
 {
+  int index;
+
   test_fields();
   test_samples();
   test_covariance();
   test_job();
-  test_spans(MTN_COV_RETRY_ODD, 1, "one retry on odd spans");
-  test_spans(MTN_COV_RETRY2_ODD, 2, "two retries on odd spans");
-  test_spans(MTN_COV_FAIL_ODD, -1, "failure on odd spans");
+  for (index = 0; index < (int)(sizeof(span_cases) / sizeof(span_cases[0])); index++)
+    test_spans(&span_cases[index]);
   test_accuracy();
   test_rejection();
   test_identity();

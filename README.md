@@ -220,11 +220,11 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
 | IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
 | IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 457 (1 of 546 groups above 450, group 2 at the start of the job), mean 438.3 (known issue) | `make test-top` | 2b8349e |
-| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,744 (worst 1,745) | `make unit-cov` | 7db5c96 |
-| IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | a385f73 |
-| IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 504f3c9 |
-| Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 20 dB INR, SNR up to 30 dB | within 0.2 dB | within 0.066 dB | `make test-accuracy` | 504f3c9 |
-| Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 504f3c9 |
+| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,745 (worst 1,746) | `make unit-cov` | dbeee78 |
+| IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | c3d082f with dbeee78 |
+| IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 4cf2ef3 |
+| Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 40 dB INR, SNR up to 30 dB (SNR from INR - 20 dB above 20 dB INR) | within 0.2 dB | within 0.017 dB up to 20 dB INR (423 cases); 0.356 dB at 30 and 40 dB, one case of 705 above 0.2 dB (known issue), no span failed | `make test-accuracy` | 4cf2ef3 |
+| Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 4cf2ef3 |
 | Whitening array, N = 64, M = 1, 8 and 16: last H beat to last H~ beat and to its slot message, and group interval | reported | first group of a span 111 and 281 cycles, interval 334; later groups 101 and 271, interval 317; the same at every M | `make unit-whiten` | 2b8349e |
 | Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
 | L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
@@ -232,7 +232,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
 | Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
-| Covariance factor unit laid out at 16 antennas, as above | passes | 377,416 cells, +115.3 ps WC, +4.6 ps hold BC, equivalence pass, 14 minutes, 6.4 GB | `make pnr-mtn_covariance` | 480c73d |
+| Covariance factor unit laid out at 16 antennas, as above | passes | 552,903 cells, +109.0 ps WC, +20.9 ps hold BC, equivalence pass, 53 minutes on two cores, 7.2 GB | `make pnr-mtn_covariance` | dbeee78 |
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
@@ -257,7 +257,7 @@ The unit layouts of `make pnr` are listed below with the size each unit was laid
 | mtn_gram | M = 8 | 201,259 | +140.6 | +15.9 | `make pnr-mtn_gram` | 1d6511f |
 | mtn_former | M = 8 | 591,004 | -23.2 (known issue) | +18.7 | `make pnr-mtn_former` | 089efa5 |
 | mtn_neumann | M = 8 | 372,391 | +133.9 | +18.1 | `make pnr-mtn_neumann` | 676911b |
-| mtn_covariance | N = 16 | 377,416 | +115.3 | +4.6 | `make pnr-mtn_covariance` | 480c73d |
+| mtn_covariance | N = 16 | 552,903 | +109.0 | +20.9 | `make pnr-mtn_covariance` | dbeee78 |
 | mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
 
 The figures of the throughput table below come from `make test-throughput`
@@ -315,14 +315,16 @@ check, with its reason. None of them fails `make ci`.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
-- The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, listed in TOP_KNOWN_FAILING). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 55).
+- The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, listed in TOP_KNOWN_FAILING). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 56).
 - IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 2b8349e group 2 takes 457 cycles, while the mean is 438.3 (476 and 445.1 before the schedule of 2b8349e). The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). irc_neumann is in TOP_KNOWN_FAILING.
-- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The two paths round A~ and A differently and carry independent errors of the Gram array and the inverse. The norm shift's rounding is not the cause: rounding it to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 56). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. Its 18-bit inverse root scales each column of L by an error of about 2^-17. In a copy of the unit checker a 24-bit root took the worst whitening error of the sweep from 0.032 to 0.005, but it needs a second Newton step and a correction multiply in every lane, about 120 cycles more a span at N = 64, and was not built. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
+- The reported SINR of an IRC group, which also scales its LLRs, follows the span's covariance words and the loading of its retry, not the interference that the filter meets. In a probe of the model at 30 dB INR (N = 64, M = 4, two interferers, SNR 30 dB, cov_load_step 0x0040), spans of the true covariance retried once and reported 28.6 to 30.7 dB per layer and group where their filters reach 46.5 to 48.6 dB against the true covariance, and the span of an estimated covariance that passed attempt 0 reported 48.9 to 51.9 dB against 42.0 to 44.8 dB. At 20 dB INR the two lie within 0.28 dB of each other with the true covariance. The LLRs of such groups are scaled by about 18 dB too little or 9 dB too much. No test bounds this, because the agreement targets of the Matane-MIMO Interface, section 11.7, compare the SINR with the double path of the same words and loading.
 - The whitening array takes 334 cycles for the first group of a span and 317 for the later ones at N = 64 whatever M, because the L^-1 buffer gives one row chunk per cycle and B takes N - 16c issues for chunk c, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
 - A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
 - The L^-1 buffer ownership is proved at 16 antennas only, where the whitening array makes no pair issue, and the array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
-- A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
+- From about 30 dB INR the noise floor of a span's covariance lies within the rounding of its 16-bit words, so the covariance as delivered can be indefinite or its smallest pivots lie at the underflow limit, and the span is factored with the loading of a retry, which limits the rejection of IRC at those levels (Matane-MIMO Interface, section 11.3). A covariance whose pivots stay above that limit while a column of its L^-1 grows past 2^14 times its diagonal, such as a chain of nearly collinear rows, still saturates the covariance factor's working word. Its span then fails and its groups are detected as plain MMSE, flagged and counted, and the group report tells such a span from one that underflowed only when it saturated before attempt 2 (Covariance Factor Arithmetic, section 9). The widened covariance factor unit meets 2,083 ps at 16 antennas by 3 ps in its synthesis estimate, under the 20 ps margin aimed at, on the term sums of its lanes, and by 109.0 ps after layout. It was not synthesized at 64 antennas, nor the whole block with it, whose synthesis needed 22.7 GB before the unit grew by about half in cells at 16 antennas. The 18-bit inverse root of each pivot scales its column of L by an error of about 2^-17, which a pivot near the noise floor at 30 dB INR enlarges to about 2^-7 in the whitening, and a wider root was not built (Covariance Factor Arithmetic, section 7).
 - Release 1.0 counts mutant 22 (the reset value of the former's drain_sel_q) as killed by unit-former, but the unmodified design failed that run as well. With seed 2 the simulator placed a bank claim of the product stage in the cycle of a job clear, and the testbench's bank model counted the claim, which the former and the filter banks both drop, so the next job was checked against the wrong banks. Every former row that seed 1 did not kill was therefore counted as killed by seed 2, and the mutant figures of release 1.0 for the former are not reliable. The bank model now drops such a claim. Mutant 22 cannot reach a port, because drain_sel_q is read only by a drain write, which always follows the block that loads it, and the row is proved equivalent from reset (dv/mutants/proved.tsv). After that change row 21 is killed by unit-former and row 22 survives it, as expected.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
@@ -333,3 +335,4 @@ check, with its reason. None of them fails `make ci`.
 - The bank-turnover term of the interval (Matane-MIMO Interface, section 7.4) takes its claim-to-commit time at M <= 8 from an estimate that no run measures. The run matched.s2.m10 of `make test-throughput` measures 169.0 cycles against 167 derived, inside the 2% margin of the test.
 - The throughput runs cover N = 64 with the memory at a fixed 200 cycles only. N of 16 and 32, other M and the random memory mode are not run.
 - auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2. A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
+- Soft-input parallel interference cancellation (PIC) is being built, and only its soft mapper exists (rtl/soft_mapper, Soft Mapper Arithmetic). mtn_mimo does not instantiate it. It is tested alone (`make unit-soft`, `make unit-sim-soft`) and linted alone (`make lint-units`). The prior walker, the column scaler, the cancellation matrix of the former, the cancellation in the filter application, the PIC terms of the SINR unit, the descriptor fields and checks of PIC and every top-level PIC test are not built. The template's pic_enable (word 8, bit 1) and prior_scale (word 6, bits 31:16) are decoded but read by no unit of the block, as the Matane-MIMO Interface, section 5.1, says. The mapper has no layout, equivalence proof or formal proof (the progress of the prior walker and the FIFO is unproved) and no rows in the mutant table, and its coverage under `make coverage` was not measured. Synthesized alone at a9a0440 (`SYNTH_FILE_LIST=rtl/soft_mapper/soft_mapper_lint.f make build/pnr/mtn_soft_mapper/synth.done`), it has 431,669 cells and still misses 2,083 ps by 63 ps by the estimate of the layout, on the variance add of a coordinate (square_low_q to var_o). At 2ea9e65 it had 447,829 cells and missed by 75 ps on the rounding add of a nested level of its moments. The path list of the same run gives the split products of the moments and of the group average 7 to 13 ps of slack, so these are next. At 131df98 the worst path was the Newton product of the Cholesky root path (mtn_chol_root), which the mapper uses unchanged, with a miss of 74 ps. The reference model has the soft mapper's bit-true and double paths and a decoder model that writes priors (`make test-model`), and none of the rest of PIC. No descriptor field gives the address of the priors yet, so the model's group functions take their base and stride as arguments, and the model is not compared with the unit testbench's own checker.
