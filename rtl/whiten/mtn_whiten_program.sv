@@ -37,8 +37,8 @@ module mtn_whiten_program
   // chunks of rows 0 to 6 need no read, and a block after the first whose
   // H rows are all in when it begins takes nine items instead: the rows p
   // and 14 - p for p = 0 to 6, then row 7 and row 15. Each row of an item
-  // first takes the chunks left of its block. Either way a block makes
-  // 16c + 9 reads.
+  // first takes the chunks left of its block. With the kept rows block c
+  // makes 16c + 9 reads either way, and 16c + 16 without them.
   logic [   LinvChunkWidth-1:0] block_q;
   logic [        ItemWidth-1:0] item_q;
   logic [    ItemStepWidth-1:0] step_q;
