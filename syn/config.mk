@@ -64,13 +64,7 @@ export SKIP_LAST_GASP      = 1
 export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)slew_repair.tcl
 export HOLD_BUFFER_PERCENT  ?= 20
 
-# Every write bit of the channel estimate buffer runs from its input port to
-# six register files, whose clock pins sit about 200 ps down the clock tree
-# at WC. The port's minimum delay of 50 ps is taken from the ideal edge, so
-# each bit needs several hold buffers, and the flow's hold repair stops at
-# its limit of 20% of the cells. A second hold repair after CTS is allowed
-# more.
-ifeq ($(UNIT),mtn_hbuf)
-  export POST_CTS_TCL          = $(SYN_DIR)hold_repair.tcl
-  export HOLD_BUFFER_PERCENT   = 100
-endif
+# The port delays move to the built clock tree after CTS, and the flow's
+# timing repair of that step runs in the same script, after the move.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(SYN_DIR)port_clock.tcl

@@ -12,10 +12,19 @@ set output_min   50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# The port delays are taken from clk_port, the clock at the registers of the
+# neighbouring units. In the block those registers hang on the same clock
+# tree as the unit's own, so a port delay counted from the ideal edge would
+# give every input path the tree's insertion delay for setup and take it away
+# for hold. Before CTS both clocks are ideal and arrive together. After CTS
+# syn/port_clock.tcl refers the port delays to the clock pin of the unit's
+# register whose latency is closest to the mean, at each corner.
+create_clock -name clk_port -period $clock_period
+
 # Hold takes no jitter margin, because launch and capture use the same edge,
 # and the skew of the built clock tree is propagated.
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold  0  [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_port}]
+set_clock_uncertainty -hold  0  [get_clocks {clk clk_port}]
 
 # =============================================================================
 # Port delays
@@ -31,10 +40,10 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk_port $data_inputs
+set_input_delay  -min $input_min  -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port [all_outputs]
+set_output_delay -min $output_min -clock clk_port [all_outputs]
 
 # =============================================================================
 # Exceptions
