@@ -129,6 +129,17 @@ def unit_figures(pnr_dir, unit):
     unrouted = int(match_one(r"^unrouted nets (\d+)$", read_text(unrouted_path),
                              f"unrouted nets in {unrouted_path}").group(1))
 
+    # Every port delay of the final constraints must count from the clock at
+    # the reference register (syn/port_clock.tcl), not from an ideal edge.
+    sdc_path = flow / "results" / "asap7" / unit / "base" / "6_final.sdc"
+    port_delays = re.findall(r"^set_(?:input|output)_delay .*$", read_text(sdc_path), re.M)
+    if not port_delays:
+        raise ReportError(f"no port delay in {sdc_path}")
+    unreferred = [line for line in port_delays if "-reference_pin" not in line]
+    if unreferred:
+        raise ReportError(f"{unit}: {len(unreferred)} of {len(port_delays)} port delays "
+                          f"without a reference pin in {sdc_path}")
+
     equiv_path = unit_dir / "equiv.status"
     equiv_status = int(read_text(equiv_path).strip())
     runtime = int(read_text(unit_dir / "runtime.txt").strip())
