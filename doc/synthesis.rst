@@ -566,7 +566,7 @@ layout.
    mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
    mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
-   mtn_dma        full     107,633      25,477    37%     +6.6       0.0     +6.3      0     0     0     0        pass        2.9
+   mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
    mtn_hbuf       full     10,943       11,882    52%     +1100.5    0.0     +21.2     0     0     0     0        pass        3.0
    mtn_demapper   full     485,694      57,574    59%     +109.4     0.0     +15.1     0     0     0     0        pass        9.2
    mtn_gram       M=8      201,259      33,260    56%     +140.6     0.0     +15.9     0     0     0     0        pass        3.4
