@@ -562,7 +562,7 @@ layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    mtn_registers  full     25,981       4,108     54%     +678.0     0.0     +33.1     0     0     0     0        pass        3.1
    mtn_scheduler  full     24,365       3,468     55%     +434.9     0.0     +23.9     0     0     0     0        pass        4.8
-   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        1.8
+   mtn_monitor    full     43,524       7,002     13%     +207.3     0.0     +19.8     0     0     0     0        pass        6.7
    mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
    mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
