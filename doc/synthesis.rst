@@ -563,7 +563,7 @@ layout.
    mtn_registers  full     25,981       4,108     54%     +678.0     0.0     +33.1     0     0     0     0        pass        3.1
    mtn_scheduler  full     24,365       3,468     55%     +434.9     0.0     +23.9     0     0     0     0        pass        4.8
    mtn_monitor    full     43,524       7,002     13%     +207.3     0.0     +19.8     0     0     0     0        pass        6.7
-   mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
+   mtn_normalizer full     103,347      11,903    21%     +203.2     0.0     +21.3     0     0     0     0        pass        9.8
    mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
    mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
    mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
