@@ -568,7 +568,7 @@ layout.
    mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
    mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
    mtn_hbuf       full     10,943       11,882    52%     +1100.5    0.0     +21.2     0     0     0     0        pass        3.0
-   mtn_demapper   full     485,694      57,574    59%     +109.4     0.0     +15.1     0     0     0     0        pass        9.2
+   mtn_demapper   full     417,295      51,418    53%     +189.8     0.0     +15.2     0     0     0     0        pass        51.9
    mtn_gram       M=8      187,774      31,907    53%     +194.0     0.0     +22.5     0     0     0     0        pass        33.7
    mtn_former     M=8      591,004      74,070    56%     -23.2      -77.9   +18.7     0     0     0     0        pass        11.4
    mtn_neumann    M=8      372,391      49,922    55%     +133.9     0.0     +18.1     0     0     0     0        pass        9.5
