@@ -565,7 +565,7 @@ layout.
    mtn_monitor    full     43,524       7,002     13%     +207.3     0.0     +19.8     0     0     0     0        pass        6.7
    mtn_normalizer full     103,347      11,903    21%     +203.2     0.0     +21.3     0     0     0     0        pass        9.8
    mtn_cholesky   full     187,960      25,330    53%     +204.1     0.0     +20.0     0     0     0     0        pass        20.3
-   mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
+   mtn_apply      N=16 M=4 215,146      28,393    53%     +200.9     0.0     +22.7     0     0     0     0        pass        9.4
    mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
    mtn_hbuf       full     10,943       11,882    52%     +1100.5    0.0     +21.2     0     0     0     0        pass        3.0
    mtn_demapper   full     417,295      51,418    53%     +189.8     0.0     +15.2     0     0     0     0        pass        51.9
