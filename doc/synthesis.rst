@@ -566,17 +566,17 @@ layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     28,482       4,302     57%     +709.9     0.0     +32.7     0     0     0     0        pass        1.0
-   mtn_scheduler  full     32,250       4,069     64%     +509.7     0.0     +23.8     0     0     0     0        pass        1.0
-   mtn_monitor    full     61,096       8,692     16%     +200.3     0.0     +4.1      0     0     0     0        pass        1.8
-   mtn_normalizer full     122,694      13,860    25%     +234.9     0.0     +17.9     0     0     0     0        pass        2.7
-   mtn_cholesky   full     210,221      27,181    57%     +133.1     0.0     +17.5     0     0     0     0        pass        5.8
-   mtn_apply      N=16 M=4 239,912      30,648    58%     +203.4     0.0     +21.8     0     0     0     0        pass        9.8
-   mtn_dma        full     107,633      25,477    37%     +6.6       0.0     +6.3      0     0     0     0        pass        2.9
-   mtn_hbuf       full     18,159       12,535    55%     +738.7     0.0     +23.6     0     0     0     0        pass        1.9
-   mtn_demapper   full     485,694      57,574    59%     +109.4     0.0     +15.1     0     0     0     0        pass        9.2
-   mtn_gram       M=8      201,259      33,260    56%     +140.6     0.0     +15.9     0     0     0     0        pass        3.4
-   mtn_former     M=8      591,004      74,070    56%     -23.2      -77.9   +18.7     0     0     0     0        pass        11.4
+   mtn_registers  full     25,981       4,108     54%     +678.0     0.0     +33.1     0     0     0     0        pass        3.1
+   mtn_scheduler  full     24,365       3,468     55%     +434.9     0.0     +23.9     0     0     0     0        pass        4.8
+   mtn_monitor    full     43,524       7,002     13%     +207.3     0.0     +19.8     0     0     0     0        pass        6.7
+   mtn_normalizer full     103,347      11,903    21%     +203.2     0.0     +21.3     0     0     0     0        pass        9.8
+   mtn_cholesky   full     187,960      25,330    53%     +204.1     0.0     +20.0     0     0     0     0        pass        20.3
+   mtn_apply      N=16 M=4 215,146      28,393    53%     +200.9     0.0     +22.7     0     0     0     0        pass        9.4
+   mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
+   mtn_hbuf       full     10,943       11,882    52%     +1100.5    0.0     +21.2     0     0     0     0        pass        3.0
+   mtn_demapper   full     417,295      51,418    53%     +189.8     0.0     +15.2     0     0     0     0        pass        51.9
+   mtn_gram       M=8      187,774      31,907    53%     +194.0     0.0     +22.5     0     0     0     0        pass        33.7
+   mtn_former     M=8      552,882      70,546    53%     +218.2     0.0     +20.0     0     0     0     0        pass        53.8
    mtn_neumann    M=8      372,391      49,922    55%     +133.9     0.0     +18.1     0     0     0     0        pass        9.5
    mtn_covariance N=16     377,416      56,686    56%     +115.3     0.0     +4.6      0     0     0     0        pass        14.1
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
