@@ -403,12 +403,6 @@ were worked through without a fault. The findings are below.
      - irc_slot (job cycles)
 
 
-Two findings were filed against the whitening array after its layout. Each
-was reworked or probed, and the figures below come from the make targets
-named with them.
-
-.. list-table:: Review of the whitening array
-=======
 8. Review of the Landed RTL
 ===========================
 
