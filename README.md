@@ -30,9 +30,20 @@ as the first item of the later work, with its own specification, reference
 model paths and tests, and signed off: the whole block with IRC meets the
 clock in synthesis, its two new units and the units it changed are laid
 out, the new modules of the whole-block netlist are proved equal to the
-RTL and an IRC job runs bit exact at gate level. The figures and the
-misses, among them the former's layout at 8 layers, are given below.
-VERSION still reads 1.0, and no release has been cut with IRC.
+RTL and an IRC job runs bit exact at gate level, all at a283063. The
+figures and the misses are given below.
+
+After that sign-off the covariance factor unit took a wider number format,
+so that no covariance with interferers up to 50 dB INR saturates its
+working L^-1 and any saturation that remains fails the span like a failed
+factorization instead of clamping without a flag. The whitening array
+reuses kept L^-1 rows and pairs short with long rows in its H~ issues, and
+the layout constraints refer the port delays to the built clock tree. The
+whole-block synthesis, equivalence and gate-level runs were not repeated
+on this RTL, so VERSION still reads 1.0 and no release has been cut with
+IRC. Soft-input parallel interference cancellation, the second item of the
+later work, is being built: its soft mapper exists and is tested alone,
+and it is not part of the block (see the known issues).
 
 ## Block diagram
 
