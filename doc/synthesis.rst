@@ -571,7 +571,7 @@ layout.
    mtn_demapper   full     417,295      51,418    53%     +189.8     0.0     +15.2     0     0     0     0        pass        51.9
    mtn_gram       M=8      187,774      31,907    53%     +194.0     0.0     +22.5     0     0     0     0        pass        33.7
    mtn_former     M=8      552,882      70,546    53%     +218.2     0.0     +20.0     0     0     0     0        pass        53.8
-   mtn_neumann    M=8      372,391      49,922    55%     +133.9     0.0     +18.1     0     0     0     0        pass        9.5
+   mtn_neumann    M=8      347,678      47,882    53%     +163.5     0.0     +16.4     0     0     0     0        pass        22.2
    mtn_covariance N=16     377,416      56,686    56%     +115.3     0.0     +4.6      0     0     0     0        pass        14.1
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
