@@ -506,13 +506,13 @@ The settings are listed below.
    Clock                    clk_i, 2,083 ps at both corners
    Clock uncertainty        50 ps for setup, none for hold
    Port delays              at most 10% of the period, at least 50 ps, on
-                            every data input and output
+                            every data input and output, from the clock at
+                            a register of the unit
    Reset                    rst_ni, false path
    Core utilization         50%, with the exceptions of section 7.3
    Macro halo               2 um
    Hold repair margin       10 ps
-   Hold repair buffers      at most 20% of the cells, with the exception of
-                            section 7.3
+   Hold repair buffers      at most 20% of the cells
    Slew and capacitance     repaired again after the last hold repair of
                             global routing (syn/slew_repair.tcl)
    ======================== =================================================
@@ -526,6 +526,26 @@ skew of the built tree is propagated. With the 50 ps of the synthesis
 constraints on hold as well, every register-to-register path that was
 shorter than about 60 ps missed hold at BC, and hold repair on
 mtn_registers stopped at its buffer limit.
+
+The port delays count from the clock at the neighbour's register, which
+in the block hangs on the same clock tree as the registers of the unit.
+The constraints therefore set them on a virtual clock of the same period,
+clk_port. Before CTS both clocks are ideal and arrive together. After CTS
+a script of the flow (syn/port_clock.tcl) reads the clock arrival at the
+clock pin of every register and register file of the unit, takes the one
+whose arrivals at WC and BC lie closest to the means, and sets every port
+delay again on clk_i from the clock at that pin (``-reference_pin``). The
+port delays then follow the built tree at each corner and in each later
+stage, with the parasitics of that stage. The flow's timing repair of the
+CTS step runs at the end of the same script, so that it works on the moved
+delays. One source latency on the virtual clock would not serve, because
+the latency of the tree at BC is about 55% of that at WC (174.0 against
+316.6 ps on average on mtn_dma after CTS), and one value for both
+corners would ease either hold at BC or setup at WC by the difference.
+``make pnr`` fails a unit whose final constraints hold a port delay
+without its reference pin. Synthesis of the unit reads the same
+constraints and counts delays on a virtual clock from the clock at the
+registers, so its estimate follows the same model.
 
 The reset is a false path before and after placement. Its net reaches every
 register of a unit and is not buffered before placement, and its release
@@ -576,37 +596,54 @@ layout.
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-Every unit passes but the former at 8 layers, which misses setup at WC by
-23.2 ps (section 7.4). The full-size runs of mtn_gram, mtn_neumann and
-mtn_former that did not pass are given in section 7.4. The row of
-mtn_whiten, the whitening array of interference-rejection combining, was
+Every unit passes. The rows of every unit but mtn_covariance and
+mtn_whiten come from layouts with the port delays counted from the clock
+at the unit's registers (section 7.1), with the constraints of fb008f0,
+whose RTL is that of a283063. They ran
+with three threads and at most two layouts at a time, on a machine that
+other jobs held at a load of 15 to 22 on eight cores, so their run times
+are longer than those of earlier rounds. The layout steps of mtn_former
+and mtn_demapper peaked at 7.3 and 5.2 GB. The first equivalence proof of
+mtn_former, beside two layouts and with the checker's default thread
+count, ran out of its hour, and the second passed with three threads
+(EQUIV_THREADS) in 17 minutes.
+
+The rows of mtn_covariance and mtn_whiten, the units of
+interference-rejection combining, were not laid out again, and keep the
+port delays counted from the ideal clock edge. The row of mtn_whiten was
 laid out from the RTL at daf2c13 with three threads beside the unit and
 top-level tests, and its layout peaked at 12.9 GB. Its 256 complex MACs do
 not shrink with the antenna count, so it has about as many cells at 16
-antennas as at 64. The row of mtn_covariance, the covariance factor unit,
-was laid out from the RTL at 480c73d with two threads beside a CI run, and
-peaked at 6.4 GB.
+antennas as at 64. The row of mtn_covariance was laid out from the RTL at
+480c73d with two threads beside a CI run, and peaked at 6.4 GB.
 
-The units whose RTL changed for interference-rejection combining were laid
-out again. The rows of mtn_registers, mtn_scheduler and mtn_neumann come
-from the RTL at 676911b with two threads, that of mtn_demapper from
-089efa5, those of mtn_dma and mtn_gram from 1d6511f and that of mtn_former
-from 089efa5, each with three threads and at most two layouts at a time.
-The RTL of each of these units at those commits is that of a283063. The
-first layouts of the DMA, the Gram array and the former, from the RTL at
-676911b, missed setup on paths that start at an input port or meet one
-(section 7.4). The DMA now takes its LLR and report beats into two-entry
-register queues, and the Gram array and the former register the fields of
-the job context that they multiply by, as the demapper already did. The
-layout steps of mtn_neumann and mtn_former peaked at 5.0 and 7.5 GB.
+The mean clock latency at the registers after CTS, which the port delays
+now follow, and the hold buffers of the two hold repairs (after CTS and
+after global routing) are listed below for the units of this round.
 
-The other rows were built from the RTL of release 1.0 with three threads,
-two layouts at a time beside equivalence runs and unit tests, those of
-mtn_normalizer from 2a09c8b and of mtn_monitor, mtn_cholesky, mtn_apply
-and mtn_hbuf from 6509552. The commits between them change assertions,
-covers, elaboration checks of the parameters, line breaks and the package
-of one type, and no logic. Each routed netlist is proved equal to the RTL
-of its unit at the size of its row.
+.. table:: Clock latency and hold buffers
+
+   ============== ========== ========== ============
+   Unit           Latency WC Latency BC Hold buffers
+   ============== ========== ========== ============
+   mtn_registers  168.2 ps   91.8 ps    0
+   mtn_scheduler  161.9 ps   87.1 ps    0
+   mtn_hbuf       216.8 ps   121.3 ps   418
+   mtn_dma        316.6 ps   174.0 ps   1,927
+   mtn_monitor    341.6 ps   174.3 ps   9
+   mtn_normalizer 296.0 ps   165.3 ps   12
+   mtn_cholesky   316.8 ps   173.4 ps   20
+   mtn_gram       448.0 ps   245.1 ps   963
+   mtn_demapper   372.8 ps   212.1 ps   144
+   mtn_former     570.1 ps   318.4 ps   3,720
+   mtn_neumann    492.0 ps   273.2 ps   594
+   mtn_apply      311.5 ps   173.0 ps   26
+   ============== ========== ========== ============
+
+The latency is the mean that syn/port_clock.tcl logs over every register
+and register file clock pin, with the parasitics of placement.
+After routing it is lower by some tens of picoseconds (285.6 ps at WC on
+the reference pin of mtn_dma), and the port delays follow it.
 
 7.3 Sizes and Floorplans
 ------------------------
@@ -688,21 +725,16 @@ A few units take settings of their own, as listed below.
    mtn_monitor    core utilization 12%    7,825 port bits must fit the die edge
    mtn_normalizer core utilization 20%    7,632 port bits must fit the die edge
    mtn_dma        core utilization 30%    spreads 57 register files
-   mtn_hbuf       second hold repair      write bits need more hold buffers
-                  after CTS, buffers up   than 20% of the cells
-                  to 100% of the cells
    ============== ======================= =====================================
 
 Every write bit of mtn_hbuf runs from its input port through one input
-buffer to the wdata_in pins of six register files. The port's minimum delay
-of 50 ps is taken from the ideal clock edge, while the clock pins of the
-register files sit about 200 ps down the built tree at WC. The register
-file has one Liberty file for both corners, so its hold time is 50 ps at
-BC as well. In the run of section 7.2 the flow's hold repair after CTS
-stopped at its limit of 2,123 buffers, with 2,115 endpoints below the
-hold margin of 10 ps. The second repair (syn/hold_repair.tcl) then added
-4,637 buffers, and the repair after global routing 641 more. The clock and
-the port delays are those of every other unit.
+buffer to the wdata_in pins of six register files, whose hold time is
+50 ps at both corners. While the port delays counted from the ideal clock
+edge, the flow's hold repair after CTS stopped at its limit of 20% of the
+cells on this unit, and a second repair with up to 100% of the cells added
+4,637 buffers more. With the port delays counted from the clock at the
+register files, the hold repair adds 15 buffers after CTS and 403 after
+global routing (section 7.2), and the unit has no setting of its own.
 
 The flow repairs slew and capacitance after global routing before its
 hold repair of that step, and not after it. In a run without a further
@@ -711,7 +743,7 @@ register files at 457 ps after routing, against the limit of 320 ps. A
 script at the end of global routing (syn/slew_repair.tcl) therefore
 repairs slew and capacitance once more and reroutes the changed nets. It
 was written for mtn_hbuf and then set for every unit. In the mtn_hbuf run
-of section 7.2 it added one buffer. Hold is then repaired again
+of release 1.0 it added one buffer. Hold is then repaired again
 only if the worst hold slack has fallen below the margin, which it had not.
 A repeated hold repair also pads endpoints that already meet hold, and in
 a trial run it added 821 buffers.
@@ -719,12 +751,14 @@ a trial run it added 821 buffers.
 7.4 Missed Figures
 ------------------
 
-The former at 8 layers misses setup at WC by 23.2 ps in the run of section
-7.2, on the path from the input port free_bank_valid_i to the group
-register of its product stage. Its first layout with the RTL of
-interference-rejection combining, at 676911b, missed by 98.2 ps on the
-path from the symbol energy of job_ctx_i to the scaled X rows. The layouts
-of this round at 676911b that did not pass are listed below.
+No layout of section 7.2 misses a figure. Before the port delays were
+counted from the clock at the unit's registers, the former at 8 layers
+missed setup at WC by 23.2 ps at 089efa5, on the path from the input port
+free_bank_valid_i to the group register of its product stage. Its first
+layout with the RTL of interference-rejection combining, at 676911b,
+missed by 98.2 ps on the path from the symbol energy of job_ctx_i to the
+scaled X rows. The layouts of that round at 676911b that did not pass are
+listed below.
 
 .. table:: Layouts at 676911b that did not pass
 
@@ -739,21 +773,51 @@ of this round at 676911b that did not pass are listed below.
                                                          to u_x_rows.scaled_q
    =========== ========================================= ==========================
 
-Each of these paths runs through a chain of hold buffers. The constraints
-give every input port a minimum delay of 50 ps from the ideal clock edge,
-while the registers sit about 400 ps down the built clock tree, so the
-hold repair pads every path from a port with some 350 ps of buffers. Where
-such a path shares a register pin with a long register path, or feeds a
-multiply, the padding lands on the long path as well. The DMA run placed
-twelve hold buffers (510 ps) after the report skid's data select, whose
-select came late from the burst logic, and the DMA and Gram runs gave the
-same figures with three threads as with two. The mends of section 7.2 keep
-the port bits off those paths. The path of the former that still misses
-holds about twenty hold buffers behind free_bank_valid_i. In the block,
-that input comes from a register of the filter application on the same
-clock tree and needs no padding, so a minimum input delay that stands for
-the latency of the neighbour's clock would remove it, but that changes the
-constraints of every unit and was not tried.
+Each of these paths ran through a chain of hold buffers. The constraints
+then gave every input port a minimum delay of 50 ps from the ideal clock
+edge, while the registers sit 160 to 570 ps down the built tree at WC
+(section 7.2), so the hold repair padded every path from a port by about
+that latency. Where such a path shared a register pin with a long register
+path, or fed a multiply, the padding landed on the long path as well. The
+DMA run placed twelve hold buffers (510 ps) after the report skid's data
+select, whose select came late from the burst logic. The DMA then took
+its LLR and report beats into two-entry register queues, and the Gram
+array and the former registered the fields of the job context that they
+multiply by, as the demapper already did. That kept the port bits off
+those paths, but the path of the former that still missed at 089efa5
+held about twenty hold buffers behind free_bank_valid_i. The same constraints gave every input path the
+latency of the tree for setup, which it would not have in the block,
+where the register that drives the port hangs on the same tree.
+
+With the port delays counted from the clock at a register of the unit
+(section 7.1), the former meets setup by 218.2 ps. The layouts of mtn_dma
+before and after that change, from the same RTL with the same settings
+otherwise, are compared below. Cells and slacks come from ``make
+pnr-mtn_dma`` at 3375dc5 and at fb008f0. The hold buffers and the slacks
+of the paths from the inputs were read from the routed unit of each run
+with the router's timing and the final parasitics, by report_checks from
+every data input at each corner.
+
+.. table:: mtn_dma with port delays from the ideal edge and from the tree
+
+   ============================================ ============ ============
+   Figure                                       Ideal edge   Clock tree
+   ============================================ ============ ============
+   Cells                                        107,633      75,415
+   Hold buffers in the routed unit              33,115       1,927
+   Hold buffers on the worst input setup path   16           0
+   Worst setup slack from an input, WC          +146.5 ps    +420.6 ps
+   Worst hold slack from an input, BC           +38.0 ps     +40.6 ps
+   Worst hold slack from an input, WC           +85.0 ps     +42.5 ps
+   WNS at WC                                    +6.6 ps      +182.4 ps
+   Hold at BC                                   +6.3 ps      +11.3 ps
+   ============================================ ============ ============
+
+The worst input path of the first run starts at pace_i[26], and that of
+the second at desc_req_valid_i. The hold buffers of mtn_hbuf fell from
+7,401 in three repairs to 418 (section 7.3). The layouts of mtn_covariance
+and mtn_whiten in section 7.2 still count their port delays from the ideal
+edge, because they were not run again.
 
 The full-size runs that did not pass are listed below.
 
