@@ -401,3 +401,24 @@ were worked through without a fault. The findings are below.
      - low
      - The figure is corrected.
      - irc_slot (job cycles)
+
+8. Review of the Layout Constraints
+===================================
+
+The layout constraints of the units were reviewed against the clock tree
+that the layout builds. The finding is listed below.
+
+.. list-table:: Review of the layout constraints
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - Every port delay of a unit layout counted from the ideal clock edge, while the registers of the unit sit 170 to 570 ps down the built tree at WC. Hold repair padded every input path by about that latency (33,115 hold buffers in mtn_dma, 16 of them on its worst input path), and every input path had that much more time for setup than in the block, where the register that drives the port hangs on the same tree. The former missed setup by 23.2 ps on such a padded path from free_bank_valid_i.
+     - medium
+     - The port delays count from a virtual clock, which is ideal before CTS as the unit's clock is. After CTS the flow refers them to the clock pin of the unit's register nearest the mean latency at WC and BC, with the budgets of 10% of the period and 50 ps unchanged, and every unit but the two of interference-rejection combining was laid out again (Matane-MIMO Synthesis Results, sections 7.1 and 7.2).
+     - make pnr, which fails a unit with a port delay left on the ideal edge
