@@ -31,7 +31,7 @@ model paths and tests, and signed off: the whole block with IRC meets the
 clock in synthesis, its two new units and the units it changed are laid
 out, the new modules of the whole-block netlist are proved equal to the
 RTL and an IRC job runs bit exact at gate level. The figures and the
-misses, among them the former's layout at 8 layers, are given below.
+misses are given below.
 VERSION still reads 1.0, and no release has been cut with IRC.
 
 ## Block diagram
@@ -236,27 +236,27 @@ The figures of interference-rejection combining are listed below with the same m
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
-| Units whose RTL changed for IRC laid out again (registers, scheduler, DMA, demapper, Gram array and Neumann unit at 8 layers, former at 8 layers) | passes | 6 of 7 pass, the former misses setup by 23.2 ps (known issue) | `make pnr` | table below |
+| Units laid out again with the port delays counted from the clock at their registers, every unit but the covariance factor unit and the whitening array | passes | 12 of 12 pass, the former with +218.2 ps at WC | `make pnr` | table below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
-The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size. Every row but the former meets setup at WC. The units that interference-rejection combining changed were laid out again from RTL that equals that of a283063 for each unit, and the other rows keep the RTL of release 1.0.
+The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size. Every row meets setup at WC. Every row but the covariance factor unit and the whitening array comes from a layout of the RTL of a283063 with the port delays counted from the clock at a register of the unit, which follows the built clock tree (Matane-MIMO Synthesis Results, section 7.1). The rows of those two units keep their earlier layouts, whose port delays count from the ideal clock edge.
 
 | Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Make target | Commit |
 |---|---|---|---|---|---|---|
-| mtn_registers | full | 28,482 | +709.9 | +32.7 | `make pnr-mtn_registers` | 676911b |
-| mtn_scheduler | full | 32,250 | +509.7 | +23.8 | `make pnr-mtn_scheduler` | 676911b |
-| mtn_monitor | full | 61,096 | +200.3 | +4.1 | `make pnr-mtn_monitor` | 6509552 |
-| mtn_normalizer | full | 122,694 | +234.9 | +17.9 | `make pnr-mtn_normalizer` | 2a09c8b |
-| mtn_cholesky | full | 210,221 | +133.1 | +17.5 | `make pnr-mtn_cholesky` | 6509552 |
-| mtn_apply | N = 16, M = 4 | 239,912 | +203.4 | +21.8 | `make pnr-mtn_apply` | 6509552 |
-| mtn_dma | full | 107,633 | +6.6 | +6.3 | `make pnr-mtn_dma` | 1d6511f |
-| mtn_hbuf | full | 18,159 | +738.7 | +23.6 | `make pnr-mtn_hbuf` | 6509552 |
-| mtn_demapper | full | 485,694 | +109.4 | +15.1 | `make pnr-mtn_demapper` | 089efa5 |
-| mtn_gram | M = 8 | 201,259 | +140.6 | +15.9 | `make pnr-mtn_gram` | 1d6511f |
-| mtn_former | M = 8 | 591,004 | -23.2 (known issue) | +18.7 | `make pnr-mtn_former` | 089efa5 |
-| mtn_neumann | M = 8 | 372,391 | +133.9 | +18.1 | `make pnr-mtn_neumann` | 676911b |
+| mtn_registers | full | 25,981 | +678.0 | +33.1 | `make pnr-mtn_registers` | fb008f0 |
+| mtn_scheduler | full | 24,365 | +434.9 | +23.9 | `make pnr-mtn_scheduler` | fb008f0 |
+| mtn_monitor | full | 43,524 | +207.3 | +19.8 | `make pnr-mtn_monitor` | fb008f0 |
+| mtn_normalizer | full | 103,347 | +203.2 | +21.3 | `make pnr-mtn_normalizer` | fb008f0 |
+| mtn_cholesky | full | 187,960 | +204.1 | +20.0 | `make pnr-mtn_cholesky` | fb008f0 |
+| mtn_apply | N = 16, M = 4 | 215,146 | +200.9 | +22.7 | `make pnr-mtn_apply` | fb008f0 |
+| mtn_dma | full | 75,415 | +182.4 | +11.3 | `make pnr-mtn_dma` | fb008f0 |
+| mtn_hbuf | full | 10,943 | +1,100.5 | +21.2 | `make pnr-mtn_hbuf` | fb008f0 |
+| mtn_demapper | full | 417,295 | +189.8 | +15.2 | `make pnr-mtn_demapper` | fb008f0 |
+| mtn_gram | M = 8 | 187,774 | +194.0 | +22.5 | `make pnr-mtn_gram` | fb008f0 |
+| mtn_former | M = 8 | 552,882 | +218.2 | +20.0 | `make pnr-mtn_former` | fb008f0 |
+| mtn_neumann | M = 8 | 347,678 | +163.5 | +16.4 | `make pnr-mtn_neumann` | fb008f0 |
 | mtn_covariance | N = 16 | 377,416 | +115.3 | +4.6 | `make pnr-mtn_covariance` | 480c73d |
 | mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
 
@@ -306,8 +306,9 @@ The slot bound of 230,000 cycles applies from spans of 8 groups.
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- Layout (`make pnr`) passes for every unit but the former, and six units only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The former at 8 layers misses setup at WC by 23.2 ps after two layouts with the IRC RTL (-98.2 ps at 676911b, then -23.2 ps at 089efa5, once its job-context multiplies were registered). The path runs from the input port free_bank_valid_i through about twenty hold buffers, which the hold repair adds because the layout constraints give each input 50 ps of minimum delay from the ideal clock while the registers sit some 400 ps down the built tree. In the block that input leaves a register of the filter application on the same tree. A minimum input delay standing for the neighbour's clock latency was not tried, because it changes the constraints of every unit (Matane-MIMO Synthesis Results, section 7.4). The DMA's layout meets setup by 6.6 ps, below the 20 ps margin aimed at.
+- Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
+- The covariance factor unit and the whitening array were not laid out again after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit. Their layouts therefore still pad every input path by the latency of the clock tree for hold, and give it that latency for setup (Matane-MIMO Synthesis Results, section 7.4).
+- A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test and one IRC test of two spans at 16 antennas on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
