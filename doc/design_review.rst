@@ -406,10 +406,11 @@ were worked through without a fault. The findings are below.
 8. Review of the Landed RTL
 ===========================
 
-The RTL of interference-rejection combining was reviewed after it landed.
-The findings on the covariance factor unit and the whitening array are
-below. The two on the whitening array were reworked or probed, and their
-figures come from the make targets named with them.
+The RTL of interference-rejection combining and the layout constraints of
+the units were reviewed after they landed. The findings on the covariance
+factor unit, the whitening array and the layout constraints are below.
+The two on the whitening array were reworked or probed, and their figures
+come from the make targets named with them.
 
 .. list-table:: Review of the landed RTL
    :header-rows: 1
@@ -435,3 +436,8 @@ figures come from the make targets named with them.
      - low
      - Not the cause. Rounding the norm shift to the nearest bit, and joining its fraction to the row energy, were tried on a copy of the reference model and left the excess at 1.50. The IRC and plain paths round A~ and A differently, so their filters carry independent errors of the Gram array and the inverse, and those set the difference. The norm shift is unchanged (Whitening Array Arithmetic, section 9).
      - irc_identity_llr_excess of make test-accuracy (known issue)
+   * - 58
+     - Every port delay of a unit layout counted from the ideal clock edge, while the registers of the unit sit 170 to 570 ps down the built tree at WC. Hold repair padded every input path by about that latency (33,115 hold buffers in mtn_dma, 16 of them on its worst input path), and every input path had that much more time for setup than in the block, where the register that drives the port hangs on the same tree. The former missed setup by 23.2 ps on such a padded path from free_bank_valid_i.
+     - medium
+     - The port delays count from a virtual clock, which is ideal before CTS as the unit's clock is. After CTS the flow refers them to the clock pin of the unit's register nearest the mean latency at WC and BC, with the budgets of 10% of the period and 50 ps unchanged, and every unit but the two of interference-rejection combining was laid out again (Matane-MIMO Synthesis Results, sections 7.1 and 7.2).
+     - make pnr, which fails a unit with a port delay left on the ideal edge
