@@ -347,4 +347,4 @@ check, with its reason. None of them fails `make ci`.
 - The bank-turnover term of the interval (Matane-MIMO Interface, section 7.4) takes its claim-to-commit time at M <= 8 from an estimate that no run measures. The run matched.s2.m10 of `make test-throughput` measures 169.0 cycles against 167 derived, inside the 2% margin of the test.
 - The throughput runs cover N = 64 with the memory at a fixed 200 cycles only. N of 16 and 32, other M and the random memory mode are not run.
 - auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2. A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
-- Soft-input parallel interference cancellation (PIC) is being built, and only its soft mapper exists (rtl/soft_mapper, Soft Mapper Arithmetic). mtn_mimo does not instantiate it. It is tested alone (`make unit-soft`, `make unit-sim-soft`) and linted alone (`make lint-units`). The prior walker, the column scaler, the cancellation matrix of the former, the cancellation in the filter application, the PIC terms of the SINR unit, the descriptor fields and checks of PIC and every top-level PIC test are not built. The template's pic_enable (word 8, bit 1) and prior_scale (word 6, bits 31:16) are decoded but read by no unit of the block, as the Matane-MIMO Interface, section 5.1, says. The mapper has no layout, equivalence proof or formal proof (the progress of the prior walker and the FIFO is unproved) and no rows in the mutant table, and its coverage under `make coverage` was not measured. Synthesized alone at a9a0440 (`SYNTH_FILE_LIST=rtl/soft_mapper/soft_mapper_lint.f make build/pnr/mtn_soft_mapper/synth.done`), it has 431,669 cells and still misses 2,083 ps by 63 ps by the estimate of the layout, on the variance add of a coordinate (square_low_q to var_o). At 2ea9e65 it had 447,829 cells and missed by 75 ps on the rounding add of a nested level of its moments. The path list of the same run gives the split products of the moments and of the group average 7 to 13 ps of slack, so these are next. At 131df98 the worst path was the Newton product of the Cholesky root path (mtn_chol_root), which the mapper uses unchanged, with a miss of 74 ps. The reference model has the soft mapper's bit-true and double paths and a decoder model that writes priors (`make test-model`), and none of the rest of PIC. No descriptor field gives the address of the priors yet, so the model's group functions take their base and stride as arguments, and the model is not compared with the unit testbench's own checker.
+- Soft-input parallel interference cancellation (PIC) is being built, and only its soft mapper exists (rtl/soft_mapper, Soft Mapper Arithmetic). mtn_mimo does not instantiate it. It is tested alone (`make unit-soft`, `make unit-sim-soft`) and linted alone (`make lint-units`). The prior walker, the column scaler, the cancellation matrix of the former, the cancellation in the filter application, the PIC terms of the SINR unit, the descriptor fields and checks of PIC and every top-level PIC test are not built. The template's pic_enable (word 8, bit 1) and prior_scale (word 6, bits 31:16) are decoded but read by no unit of the block, as the Matane-MIMO Interface, section 5.1, says. The mapper has no layout, equivalence proof or formal proof (the progress of the prior walker and the FIFO is unproved). Its three rows of the mutant table (44 to 46, drawn by dv/mutants/draw.sh) were each killed by unit-soft in a run of those rows at a98d5c4, and `make coverage` counts its unit test. Synthesized alone at a9a0440 (`SYNTH_FILE_LIST=rtl/soft_mapper/soft_mapper_lint.f make build/pnr/mtn_soft_mapper/synth.done`), it has 431,669 cells and still misses 2,083 ps by 63 ps by the estimate of the layout, on the variance add of a coordinate (square_low_q to var_o). At 2ea9e65 it had 447,829 cells and missed by 75 ps on the rounding add of a nested level of its moments. The path list of the same run gives the split products of the moments and of the group average 7 to 13 ps of slack, so these are next. At 131df98 the worst path was the Newton product of the Cholesky root path (mtn_chol_root), which the mapper uses unchanged, with a miss of 74 ps. The reference model has the soft mapper's bit-true and double paths and a decoder model that writes priors (`make test-model`), and none of the rest of PIC. No descriptor field gives the address of the priors yet, so the model's group functions take their base and stride as arguments, and the model is not compared with the unit testbench's own checker.
