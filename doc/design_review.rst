@@ -401,3 +401,43 @@ were worked through without a fault. The findings are below.
      - low
      - The figure is corrected.
      - irc_slot (job cycles)
+
+
+8. Review of the Landed RTL
+===========================
+
+The RTL of interference-rejection combining and the layout constraints of
+the units were reviewed after they landed. The findings on the covariance
+factor unit, the whitening array and the layout constraints are below.
+The two on the whitening array were reworked or probed, and their figures
+come from the make targets named with them.
+
+.. list-table:: Review of the landed RTL
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - The silent saturation. A column of the working L^-1 that grew more than 2^7 over its diagonal saturated its 24-bit word without a flag, and the copy-out clamped a part that its rounding carried to 2^17. A covariance whose pivots stay above the underflow limit while its L^-1 grows, such as a chain of nearly collinear rows that grows a column by 2^9, reaches it, and the span's groups were then whitened with a corrupted L^-1 that no report showed.
+     - high
+     - The working L^-1 has 32-bit parts with room for a column 2^14 times its diagonal, the entries of L 24 bits and the column sums 64 bits. A saturated working word or covariance word fails the span like a third underflow, so its groups are detected as plain MMSE, flagged in the group report and the completion record and counted in COV_FALLBACK_COUNT. The copy-out raises a column's bit position where rounding would carry, so it needs no clamp. Every clamp and its action are listed in the Covariance Factor Arithmetic, section 9.
+     - unit-cov, unit-cov_n16 and unit-sim-cov (sequences inr-growth and saturation, bit exact against the checker)
+   * - 56
+     - At N = 64 the array took 160 issues for H~ and 160 for B whatever M, 333 cycles a group with its message 281 cycles after the last H beat, because the diagonal chunks of the triangle fill half the cells. The finding named this the cause of the IRC Neumann filter-ready miss (476 cycles against 450) and of the span-8 slot interval (348.4 against 336).
+     - medium
+     - The later groups of a span take the diagonal chunks of rows 0 to 6 of each block from kept L^-1 rows and pair rows p and 14 - p of a block in one issue (Whitening Array Arithmetic, section 10.2). A later group takes 146 H~ issues (139 back to back), its message comes 271 cycles after the last H beat and the interval is 317 cycles. B keeps 160 issues, because a cell adds one product per cycle, and no figure shortens with M, because the L^-1 buffer gives one row chunk per cycle. irc_neumann now reaches 457 cycles (mean 438.3) and the span-8 interval 347.3, so both stay known issues. A span-8 run with the estimate walker's waits printed showed it held about 190 cycles once per span behind the span's covariance bursts, and the group spacing of 336 cycles lets it make up none of them. With a spacing of 320 cycles, tried on a copy, the interval was 345.7 and irc_neumann rose to 473, because the first group of a span still takes 334 cycles.
+     - unit-whiten, formal whiten_linv, irc_neumann, throughput.cholesky.s6.m16.span8 of make test-throughput
+   * - 57
+     - The bit-true IRC-against-plain agreement at R = N0 I misses its LLR figure at N = 16, M = 8 and 30 dB (an excess of 1.50), which the finding put down to the norm shift rounding a growth of 2^-0.52 up to zero.
+     - low
+     - Not the cause. Rounding the norm shift to the nearest bit, and joining its fraction to the row energy, were tried on a copy of the reference model and left the excess at 1.50. The IRC and plain paths round A~ and A differently, so their filters carry independent errors of the Gram array and the inverse, and those set the difference. The norm shift is unchanged (Whitening Array Arithmetic, section 9).
+     - irc_identity_llr_excess of make test-accuracy (known issue)
+   * - 58
+     - Every port delay of a unit layout counted from the ideal clock edge, while the registers of the unit sit 170 to 570 ps down the built tree at WC. Hold repair padded every input path by about that latency (33,115 hold buffers in mtn_dma, 16 of them on its worst input path), and every input path had that much more time for setup than in the block, where the register that drives the port hangs on the same tree. The former missed setup by 23.2 ps on such a padded path from free_bank_valid_i.
+     - medium
+     - The port delays count from a virtual clock, which is ideal before CTS as the unit's clock is. After CTS the flow refers them to the clock pin of the unit's register nearest the mean latency at WC and BC, with the budgets of 10% of the period and 50 ps unchanged, and every unit but the two of interference-rejection combining was laid out again (Matane-MIMO Synthesis Results, sections 7.1 and 7.2).
+     - make pnr, which fails a unit with a port delay left on the ideal edge

@@ -236,6 +236,16 @@ that take them are listed below.
                               the agreement with its plain twin
    ..._sinr_error_centi_db    worst SINR difference from the plain twin 10           irc_identity
                               where its SINR is above 0 dB, in 0.01 dB
+   ..._failed_groups          groups of an IRC job that failed or were  0            irc_inr30,
+                              not whitened                                           irc_inr40,
+                                                                                     irc_inr50
+   ..._whitening_error_milli  largest entry of L^-1 (R + load I) L^-H   62.5         irc_inr30,
+                              - I over the spans, by the model, R as                 irc_inr40,
+                              read, in thousandths                                   irc_inr50
+   ..._sinr_accuracy_centi_db largest difference of a layer's mean      20           irc_inr30,
+                              reported SINR from the double IRC path,                irc_inr40,
+                              in 0.01 dB                                             irc_inr50
+   ..._fallback_groups        groups of failed spans by byte 48         odd groups   irc_saturate
    abort_to_next_descriptor   abort cycle, AR handshake of the next     L + B + 16   abort_outstanding,
                               descriptor on rd1                                      seed 1
    abort_to_record            abort cycle, poll that finds the record   L + B + 16   abort_outstanding,
@@ -665,6 +675,20 @@ covariance counters after each job (section 3).
                       spans of 1 to its group count, and one in four has
                       6 to 17 groups at T 1. A plain uplink job has such
                       interference or none
+   irc_inr30,         two interferers at 30, 40 or 50 dB INR, SNR 30 dB:   no group failed or unwhitened, flag 7
+   irc_inr40,         Cholesky at N 64, M 4, S 6, K 48, 64-QAM, spans of   clear, flag 6 set exactly when a span
+   irc_inr50          4, Neumann k = 3 with fallback at N 32, M 4, S 4,    retried, COV_FALLBACK_COUNT unchanged,
+                      K 32, 16-QAM, spans of 3, and Cholesky at N 16,      COV_RETRY_COUNT up by the retries of
+                      M 4, S 4, K 32, 256-QAM, spans of 2, T 2             byte 48, _failed_groups,
+                                                                           _whitening_error_milli and
+                                                                           _sinr_accuracy_centi_db
+   irc_saturate       odd spans that saturate: the working L^-1 in         byte 48 of 0x08 (0x0A for the input
+                      attempt 0 at N 16 (Cholesky, M 4, S 4, K 32) and     word) on odd spans and 0x01 on even
+                      N 64 (Neumann k = 2, M 4, S 6, K 36), and an input   ones, flag 7, flag 6 only for the input
+                      word above the largest diagonal at N 32 (Cholesky,   word, COV_FALLBACK_COUNT up by the odd
+                      M 4, S 4, K 32, cov_load_step 0x4000), which         groups and COV_RETRY_COUNT by the
+                      saturates in attempt 1. T 2, spans of 2, each with   retries, LLRs and report bytes 0 to 47
+                      its plain twin                                       of the odd groups equal to the twin's
    gls_irc            Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
                       of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
                       the gate-level IRC test (Matane-MIMO Synthesis
@@ -875,7 +899,7 @@ hundred cycles, must return zero. The other checks are listed below.
    cov_taken_o        never decreases, at least linv_ready_o, counts a span
                       only after its last beat
    cov_retry_o        as many pulses for the span in the R buffer as the
-                      reference has retries, two for a failed span
+                      reference has retries
    factor_remaining_o all ones until the span has all its beats and a free
                       buffer, then F(N) counted down by one per cycle to zero,
                       reloaded with F(N) at each attempt. The span must be
@@ -912,6 +936,13 @@ unit does not use.
                 at every N
    retry        spans that retry once, retry twice and fail among spans that
                 do not, at every N
+   inr-growth   at every N, two spans each of 1, 2 or 4 interferers at 30, 40
+                and 50 dB INR, and two spans whose L^-1 grows 2^9 to 2^10 over
+                its diagonal without retry, none of which may saturate
+   saturation   at every N and a load step of 65,535, spans whose L^-1 grows
+                past the range of n_cj in attempt 0 and a span with a word
+                beyond its largest diagonal, which must fail by saturation
+                with retries 0 and below 2, among spans that do not
    large-load   load steps of 4,096 to 65,535, which scale the loaded matrix
                 down, with a zero covariance
    no-load      load step 0, where every underflow fails the span
@@ -924,10 +955,15 @@ unit does not use.
    mixed        four random jobs
    ============ ================================================================
 
-The run prints the latency of the first span and the worst latency at
-N = 64 as MEASURE lines, and fails if no span retried or failed, no buffer
-was released before the one of the previous span, no remaining count was
-seen or no read of zeros was made.
+The spans of the growth and saturation sequences are built as L L^H with
+an integer L, in which a chain of rows with a diagonal of 4 each leans on
+the row before by about 110. The pivots of the chain stay at 2^-10 of the
+largest diagonal and are exact, and every link grows the column by about
+2^4.8. The run prints the latency of the first span, the worst latency at
+N = 64 and the largest L^-1 growth of the INR spans as MEASURE lines, and
+fails if no span retried, failed or saturated, no chain was built, no
+buffer was released before the one of the previous span, no remaining
+count was seen or no read of zeros was made.
 
 6.4 Whitening Array
 -------------------
@@ -982,9 +1018,11 @@ The sequences are listed below.
    Sequence     Stimulus
    ============ ================================================================
    plain        20 groups at every N without IRC, with gaps and back-pressure
-   latency      one group at N = MaxN and M = 16, L^-1 valid before the first
-                beat, no back-pressure
-   stream       12 such groups back to back
+   schedule     at N = MaxN and M of 1, 8 and 16, and at M = 16 for every
+                smaller N: a span of six groups, each sent once the one
+                before has its message, then six groups back to back in one
+                span and in spans of one, L^-1 valid before the first beat,
+                no back-pressure
    random       two jobs at every N with random M, span length and span kinds,
                 gaps on the beats, back-pressure on both outputs and L^-1 up
                 to 400 cycles late
@@ -999,18 +1037,20 @@ The sequences are listed below.
                 with a failed span, each followed by a clean job
    ============ ================================================================
 
-The run prints the latencies from the last H beat to the last H~ beat and
-to the message, at N = 64 and M = 16 for one group and for back-to-back
-groups, as MEASURE lines beside the figures of the Whitening Array
-Arithmetic, section 10.3. It fails if no group arrived before its L^-1, no
-buffer was released or no message carried a negative norm_shift.
+The schedule sequence prints, as MEASURE lines, the latencies from the last
+H beat to the last H~ beat and to the message of the first group of the
+span and the worst of the later ones, their H~ and B issues, and the group
+intervals back to back, which are the figures of the Whitening Array
+Arithmetic, section 10.3. The run fails if no group arrived before its
+L^-1, no buffer was released or no message carried a negative norm_shift.
 
 7. Reference Model Tests
 ========================
 
 make test-model builds the model on its own and runs its self-test, the
-check of its double path against NumPy, and the accuracy test, which make
-test-accuracy also runs alone. Their parts are listed below.
+soft mapper's self-test, the check of its double path against NumPy, and
+the accuracy test, which make test-accuracy also runs alone. Their parts
+are listed below.
 
 .. table:: Reference model tests
 
@@ -1050,6 +1090,33 @@ test-accuracy also runs alone. Their parts are listed below.
                          80 random jobs in every mode and both directions, and a
                          full slot, check clean against the model's own expected
                          image
+   soft mapper           the PIC soft mapper and the decoder priors. TanhTable,
+   (mtn_soft_test.c)     CountRecip, K_q and R_q follow their definitions. recip
+                         lies within 2^-15 of 2^34 / xm for every xm, and every t
+                         of every prior_scale and code lies within
+                         128 sech^2(x_low / 512) dx + 0.5 LSB of 2^16 tanh(L / 2),
+                         with dx = 0.5 + 2^-15 x. At the same t as the expectation
+                         over every point of the constellation, xb lies within
+                         2^10 (d + (2^q - 1 + d) / 2R_q) / sqrt(N_q) + 0.5 LSB and
+                         e within 2^16 (2v + 2^(2q - 18)) / N_q + 0.5 E / K_q + 0.5
+                         LSB, where d = (2^q + q - 3) 2^-17 + 2^(q - 18) bounds
+                         the mean, v = p + 2 (2^q - 1) d + d^2 the variance of a
+                         coordinate and p the second moment (E = 173,478).
+                         Zero priors and a zero scale give e = 2^16, xbar = 0 and
+                         constants of exactly one. Saturated priors give the
+                         point, e = 0 and the constants of RhoMin, and -128 maps
+                         as -127. 256-QAM priors favouring the outer points give
+                         e above 2^16 and constants of exactly one. Over every r
+                         the constants keep their formats and the relative
+                         errors of the Soft Mapper Arithmetic, section 7.1. In 16
+                         jobs of decoder priors the bit-true xbar, e, rho and
+                         constants follow the double path within these bounds
+                         carried through the t errors. The double mean and
+                         variance match the expectation over every point within
+                         10^-12. Decoder priors are zero at sigma_A = 0, agree in
+                         sign with the sent bits at the Gaussian rate within five
+                         standard errors, and priors from an earlier job follow
+                         the ratio of the two scales
    double path           A, the Cholesky factor and the inverse, the series inverses,
    (test_double.py)      the routes of every mode and the downlink precoder and beta
                          against NumPy, within a relative error of 10^-9
@@ -1072,13 +1139,23 @@ test-accuracy also runs alone. Their parts are listed below.
 ------------------------------------
 
 The IRC tests build their jobs with the model's scenario builder. It adds
-up to four interferers to the samples, at INR of 20, 15, 10 and 5 dB, each
-on a Rayleigh channel of its own, and writes the covariance of every span
+up to four interferers to the samples, at INR of 20, 15, 10 and 5 dB
+unless a test names a stronger first one, each on a Rayleigh channel of its
+own, and writes the covariance of every span
 in the layout of the Matane-MIMO Interface, section 11.3. The covariance
 is estimated from the DMRS residuals of the span with diagonal loading, or
 is the true interference-plus-noise covariance, or N0 I from the
 template's noise field. On the odd spans it can instead be built to need
-one retry, to need two retries or to fail every attempt. The bit-true path
+one retry, to need two retries or to fail every attempt, or to saturate.
+A working saturation comes from a tridiagonal R whose factorization is a
+fixed point of the integer arithmetic: every pivot from the second on is
+the same, and a column of L^-1 grows by 5.0 a row, past 2^14 at 7 rows
+below its diagonal. The exact factor of such a matrix would lose the
+growth to rounding, because a chain that grows by g a row multiplies the
+error of its pivots by g^2, so the words were found by a search over the
+integer arithmetic. An input saturation comes
+from the estimated words shifted down by two bits with R_10 at full
+scale, above twice the largest diagonal. The bit-true path
 runs the covariance factor, the whitening array and the former chain as
 their arithmetic documents give them. The double path whitens with the
 same span covariance and the loading of the attempt that succeeded. The
@@ -1113,6 +1190,14 @@ parts of the IRC tests are listed below.
                          lies between that of a span without retry and F(N) per
                          attempt, and the groups of a failed span equal the plain
                          job's bit for bit
+   saturation            odd spans that saturate the working L^-1 in attempt 0 at
+                         N 16 and 64 give byte 48 of 0x08 and flag 7 without flag
+                         6. Odd spans with a word above the largest diagonal give
+                         0x0A and flags 6 and 7 at cov_load_step 16384, and fail
+                         by underflow with 0x0C at cov_load_step 16. The model
+                         records the cause (input or working saturation, or
+                         none), and the groups of a saturated span equal the plain
+                         job's bit for bit
    ===================== =============================================================
 
 The figures below are printed as MEASURE lines. A case outside its bound
@@ -1129,6 +1214,22 @@ prints its own FAIL line, and the test fails.
                                      four interferers, SNR 0, 15 and 30 dB,
                                      estimated covariance (series routes over the
                                      groups with phi below 1)
+   irc_inr40_sinr_worst_db           as irc_sinr_worst_db with the strongest      at most
+                                     interferer at 30 and 40 dB and the others    0.2 dB
+                                     5, 10 and 15 dB below it, SNR 10, 15 and
+                                     30 dB at 30 dB INR, 20 and 30 dB at 40 dB
+   irc_inr40_failed_spans            spans of those jobs that failed, by          0
+                                     underflow or saturation
+   irc_inr40_whitening_error         largest entry of L^-1 (R + load I) L^-H - I  at most
+                                     over the factored spans of those jobs, R as  1/16
+                                     read and the loading of the attempt that
+                                     succeeded
+   irc_inr40_retried_spans           spans of those jobs factored after a retry   reported
+   irc_inr50_failed_spans            as irc_inr40_failed_spans at 50 dB INR and   0
+                                     SNR 30 dB
+   irc_inr50_sinr_worst_db           as at 40 dB, 50 dB INR and SNR 30 dB         reported
+   irc_inr50_whitening_error         as at 40 dB, 50 dB INR and SNR 30 dB         reported
+   irc_inr50_retried_spans           as at 40 dB, 50 dB INR and SNR 30 dB         reported
    irc_rejection_margin_db           mean SINR of the applied bit-true filters    at least
                                      against the true covariance, IRC less plain  10 dB
                                      MMSE, N 64, M 4, two interferers at 20 dB,
@@ -1147,6 +1248,23 @@ The bounds are the targets of the Matane-MIMO Interface, sections 11.1 and
 11.7. The rejection figure cannot be read from the block's reports, so it
 is taken from the model's applied filters, which the bit-exact LLR
 comparison ties to the block.
+
+The sweeps above 20 dB extend the accuracy target to strong interferers.
+Their SNRs keep the strongest interferer within 20 dB of the signal, so
+that the samples do not clip. A case of these sweeps prints its line
+without a FAIL of its own, and the figures fail instead. No span of a
+covariance with interferers up to 50 dB may fail (Covariance Factor
+Arithmetic, section 8). Most of these spans retry, because their smallest
+pivots lie below the underflow limit, and a retried span is whitened with
+a loaded covariance that the double path shares. The sweeps also check
+that every L^-1 they factor keeps its parts within 18 bits with the
+largest at 2^16 or above (Covariance Factor Arithmetic, section 10). The
+reported SINR does not show a saturated L^-1, because the block computes
+it in the whitened domain as if the whitening were exact. A copy of the model whose
+working L^-1 word was clamped at 20 bits moved that SINR by at most
+0.19 dB at 30 dB INR, while L^-1 R L^-H - I reached 0.7 to 162 in the
+spans where the clamp acted, so the whitening error is the figure that
+finds a saturated column.
 
 8. Running
 ==========
@@ -1270,6 +1388,22 @@ The known gaps of the tests are listed below.
 * irc_auto relies on the tail of the whitened phi at N = 64 and M = 2, as
   auto_rule does on the plain phi, and fails outright if no group
   qualifies for the Cholesky array.
+* In irc_inr40 and irc_inr50 every span is factored after a retry, so
+  these tests check the loaded factorization. An attempt 0 of strong
+  interferers without loading is reached at 30 dB only, in irc_inr30 and
+  in the model's sweep.
+* The reported SINR of an IRC group does not show a saturated L^-1, so the
+  strong-interferer tests take the whitening of each span from the model's
+  L^-1, which the block matches only as far as the bit-exact LLRs and
+  reports show.
+* _sinr_accuracy_centi_db leaves out every layer whose SINR word is 0xFFFF,
+  above the range of the word. In irc_inr30 the 16 group layers of span 0
+  of the N = 64 job lie there, so that job's figure covers span 1 only.
+* The working saturation of irc_saturate comes from covariance words that
+  make the factorization repeat exactly in the integer arithmetic. A change
+  of that arithmetic moves the fixed point, and the odd spans may then
+  factor without saturating. The test then fails on byte 48 rather than
+  passing without the case.
 * abort_smoke writes ABORT without starting the abort watch, so the checks
   for new requests and strobed W beats after the abort do not run in that
   test. Its bound uses the largest owed count of 272 beats rather than the

@@ -30,9 +30,20 @@ as the first item of the later work, with its own specification, reference
 model paths and tests, and signed off: the whole block with IRC meets the
 clock in synthesis, its two new units and the units it changed are laid
 out, the new modules of the whole-block netlist are proved equal to the
-RTL and an IRC job runs bit exact at gate level. The figures and the
-misses, among them the former's layout at 8 layers, are given below.
-VERSION still reads 1.0, and no release has been cut with IRC.
+RTL and an IRC job runs bit exact at gate level, all at a283063. The
+figures and the misses are given below.
+
+After that sign-off the covariance factor unit took a wider number format,
+so that no covariance with interferers up to 50 dB INR saturates its
+working L^-1 and any saturation that remains fails the span like a failed
+factorization instead of clamping without a flag. The whitening array
+reuses kept L^-1 rows and pairs short with long rows in its H~ issues, and
+the layout constraints refer the port delays to the built clock tree. The
+whole-block synthesis, equivalence and gate-level runs were not repeated
+on this RTL, so VERSION still reads 1.0 and no release has been cut with
+IRC. Soft-input parallel interference cancellation, the second item of the
+later work, is being built: its soft mapper exists and is tested alone,
+and it is not part of the block (see the known issues).
 
 ## Block diagram
 
@@ -224,46 +235,46 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC slot job cycles from the descriptor read (irc_slot) | at most 230,000 | 194,067 | `make test-top` | a385f73 |
 | IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
 | IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
-| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 476 (3 of 546 groups above 450, all at the start of the job), mean 445.1 | `make test-top` | a385f73 |
-| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,744 (worst 1,745) | `make unit-cov` | 7db5c96 |
-| IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | a385f73 |
-| IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 504f3c9 |
-| Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 20 dB INR, SNR up to 30 dB | within 0.2 dB | within 0.066 dB | `make test-accuracy` | 504f3c9 |
-| Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 504f3c9 |
-| Whitening array, last H beat to last H~ beat and to its slot message, N = 64, M = 16 | reported | 110 and 279 cycles | `make unit-whiten` | cfafd78 |
+| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 457 (1 of 546 groups above 450, group 2 at the start of the job), mean 438.3 (known issue) | `make test-top` | 2b8349e |
+| L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,745 (worst 1,746) | `make unit-cov` | dbeee78 |
+| IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | c3d082f with dbeee78 |
+| IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 4cf2ef3 |
+| Bit-true IRC SINR against the double IRC path, N in {16, 32, 64}, M in {2, 4, 8, 16}, N/M >= 2, 1, 2 or 4 interferers up to 40 dB INR, SNR up to 30 dB (SNR from INR - 20 dB above 20 dB INR) | within 0.2 dB | within 0.017 dB up to 20 dB INR (423 cases); 0.356 dB at 30 and 40 dB, one case of 705 above 0.2 dB (known issue), no span failed | `make test-accuracy` | 4cf2ef3 |
+| Mean SINR of IRC above plain MMSE, N = 64, M = 4, two interferers at 20 dB INR, SNR 10 dB, both against the true covariance | at least 10 dB | 17.99 dB (26.88 against 8.89 dB) | `make test-accuracy` | 4cf2ef3 |
+| Whitening array, N = 64, M = 1, 8 and 16: last H beat to last H~ beat and to its slot message, and group interval | reported | first group of a span 111 and 281 cycles, interval 334; later groups 101 and 271, interval 317; the same at every M | `make unit-whiten` | 2b8349e |
 | Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
 | L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
 | Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,187,727 cells, +47.5 ps WC, +8.1 ps hold BC, equivalence pass, 34 minutes, 12.9 GB | `make pnr-mtn_whiten` | daf2c13 |
 | Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
 | Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
-| Covariance factor unit laid out at 16 antennas, as above | passes | 377,416 cells, +115.3 ps WC, +4.6 ps hold BC, equivalence pass, 14 minutes, 6.4 GB | `make pnr-mtn_covariance` | 480c73d |
+| Covariance factor unit laid out at 16 antennas, as above | passes | 552,903 cells, +109.0 ps WC, +20.9 ps hold BC, equivalence pass, 53 minutes on two cores, 7.2 GB | `make pnr-mtn_covariance` | dbeee78 |
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
-| Units whose RTL changed for IRC laid out again (registers, scheduler, DMA, demapper, Gram array and Neumann unit at 8 layers, former at 8 layers) | passes | 6 of 7 pass, the former misses setup by 23.2 ps (known issue) | `make pnr` | table below |
+| Units laid out again with the port delays counted from the clock at their registers, every unit but the covariance factor unit and the whitening array | passes | 12 of 12 pass, the former with +218.2 ps at WC | `make pnr` | table below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 | Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 120 minutes (limit), aim 30 minutes | passes in 84 minutes (5,057 s, two jobs, beside other work on the other six cores). Stages: lint 60 s, test 2,793 s (top-level build 1,346 s), elab 15 s, coverage 26 s, formal 904 s, mutants 1,259 s. Results: 98.7% lines, 93.8% branches, 155 of 155 bins, 36 mutants killed, 2 waived and 3 proved equivalent of 41, 33 of 33 planted formal faults caught. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 440c009 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
-The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size. Every row but the former meets setup at WC. The units that interference-rejection combining changed were laid out again from RTL that equals that of a283063 for each unit, and the other rows keep the RTL of release 1.0.
+The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size. Every row meets setup at WC. Every row but the covariance factor unit and the whitening array comes from a layout of the RTL of a283063 with the port delays counted from the clock at a register of the unit, which follows the built clock tree (Matane-MIMO Synthesis Results, section 7.1). The row of the covariance factor unit comes from a layout of its widened RTL at dbeee78 and the row of the whitening array from its RTL at daf2c13, before its paired schedule, both with the port delays counted from the ideal clock edge.
 
 | Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Make target | Commit |
 |---|---|---|---|---|---|---|
-| mtn_registers | full | 28,482 | +709.9 | +32.7 | `make pnr-mtn_registers` | 676911b |
-| mtn_scheduler | full | 32,250 | +509.7 | +23.8 | `make pnr-mtn_scheduler` | 676911b |
-| mtn_monitor | full | 61,096 | +200.3 | +4.1 | `make pnr-mtn_monitor` | 6509552 |
-| mtn_normalizer | full | 122,694 | +234.9 | +17.9 | `make pnr-mtn_normalizer` | 2a09c8b |
-| mtn_cholesky | full | 210,221 | +133.1 | +17.5 | `make pnr-mtn_cholesky` | 6509552 |
-| mtn_apply | N = 16, M = 4 | 239,912 | +203.4 | +21.8 | `make pnr-mtn_apply` | 6509552 |
-| mtn_dma | full | 107,633 | +6.6 | +6.3 | `make pnr-mtn_dma` | 1d6511f |
-| mtn_hbuf | full | 18,159 | +738.7 | +23.6 | `make pnr-mtn_hbuf` | 6509552 |
-| mtn_demapper | full | 485,694 | +109.4 | +15.1 | `make pnr-mtn_demapper` | 089efa5 |
-| mtn_gram | M = 8 | 201,259 | +140.6 | +15.9 | `make pnr-mtn_gram` | 1d6511f |
-| mtn_former | M = 8 | 591,004 | -23.2 (known issue) | +18.7 | `make pnr-mtn_former` | 089efa5 |
-| mtn_neumann | M = 8 | 372,391 | +133.9 | +18.1 | `make pnr-mtn_neumann` | 676911b |
-| mtn_covariance | N = 16 | 377,416 | +115.3 | +4.6 | `make pnr-mtn_covariance` | 480c73d |
+| mtn_registers | full | 25,981 | +678.0 | +33.1 | `make pnr-mtn_registers` | fb008f0 |
+| mtn_scheduler | full | 24,365 | +434.9 | +23.9 | `make pnr-mtn_scheduler` | fb008f0 |
+| mtn_monitor | full | 43,524 | +207.3 | +19.8 | `make pnr-mtn_monitor` | fb008f0 |
+| mtn_normalizer | full | 103,347 | +203.2 | +21.3 | `make pnr-mtn_normalizer` | fb008f0 |
+| mtn_cholesky | full | 187,960 | +204.1 | +20.0 | `make pnr-mtn_cholesky` | fb008f0 |
+| mtn_apply | N = 16, M = 4 | 215,146 | +200.9 | +22.7 | `make pnr-mtn_apply` | fb008f0 |
+| mtn_dma | full | 75,415 | +182.4 | +11.3 | `make pnr-mtn_dma` | fb008f0 |
+| mtn_hbuf | full | 10,943 | +1,100.5 | +21.2 | `make pnr-mtn_hbuf` | fb008f0 |
+| mtn_demapper | full | 417,295 | +189.8 | +15.2 | `make pnr-mtn_demapper` | fb008f0 |
+| mtn_gram | M = 8 | 187,774 | +194.0 | +22.5 | `make pnr-mtn_gram` | fb008f0 |
+| mtn_former | M = 8 | 552,882 | +218.2 | +20.0 | `make pnr-mtn_former` | fb008f0 |
+| mtn_neumann | M = 8 | 347,678 | +163.5 | +16.4 | `make pnr-mtn_neumann` | fb008f0 |
+| mtn_covariance | N = 16 | 552,903 | +109.0 | +20.9 | `make pnr-mtn_covariance` | dbeee78 |
 | mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
 
 The figures of the throughput table below come from `make test-throughput`
@@ -305,15 +316,16 @@ The slot bound of 230,000 cycles applies from spans of 8 groups.
 | 1 | 2,105 | 2,115.0 | 1,156,914 |
 | 2 | 1,053 | 1,057.5 | 579,884 |
 | 4 | 527 | 528.0 | 292,244 |
-| 8 | 336 | 348.4 (above the 2% margin, known issue) | 194,067 |
+| 8 | 336 | 347.3 at 2b8349e, 348.4 at 504f3c9 (above the 2% margin, known issue) | 193,478 at 2b8349e |
 
 ## Known issues
 
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- Layout (`make pnr`) passes for every unit but the former, and six units only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The former at 8 layers misses setup at WC by 23.2 ps after two layouts with the IRC RTL (-98.2 ps at 676911b, then -23.2 ps at 089efa5, once its job-context multiplies were registered). The path runs from the input port free_bank_valid_i through about twenty hold buffers, which the hold repair adds because the layout constraints give each input 50 ps of minimum delay from the ideal clock while the registers sit some 400 ps down the built tree. In the block that input leaves a register of the filter application on the same tree. A minimum input delay standing for the neighbour's clock latency was not tried, because it changes the constraints of every unit (Matane-MIMO Synthesis Results, section 7.4). The DMA's layout meets setup by 6.6 ps, below the 20 ps margin aimed at.
+- Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
+- The covariance factor unit and the whitening array were not laid out again after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit. Their layouts therefore still pad every input path by the latency of the clock tree for hold, and give it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). The whitening array's layout is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
+- A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test and one IRC test of two spans at 16 antennas on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
@@ -322,14 +334,16 @@ check, with its reason. None of them fails `make ci`.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
-- The IRC slot with spans of 8 groups sustains one group every 348.4 cycles against the 336 of its target, 3.7% above, in one run of `make test-throughput` (listed in TOP_KNOWN_FAILING). Its job of 194,067 cycles meets the slot bound. The cause was not measured. The covariance of each span takes read master 1 for its 160 beats ahead of the estimates, which is the likely share.
-- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann groups 0 to 2 take up to 476 cycles, after two attempts (the group spacing of the whitening array and FACTOR_LEAD 192), while the mean is 445.1. The whitening array sends B 279 cycles after the last H beat, where the budget of the plan allows 200, because H~ and B take 160 issues each of its 256 MACs at N = 64. irc_neumann is in TOP_KNOWN_FAILING.
-- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The IRC filter keeps fewer bits of W where the whitening array's norm shift rounds a growth of 2^-0.52 up to 0 (Whitening Array Arithmetic, section 5.3). The figure is in MODEL_KNOWN_FAILING and the test stays in.
-- The whitening array takes 333 cycles a group at N = 64 whatever M, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
+- The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, listed in TOP_KNOWN_FAILING). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 56).
+- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 2b8349e group 2 takes 457 cycles, while the mean is 438.3 (476 and 445.1 before the schedule of 2b8349e). The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). irc_neumann is in TOP_KNOWN_FAILING.
+- The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
+- The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. Its 18-bit inverse root scales each column of L by an error of about 2^-17. In a copy of the unit checker a 24-bit root took the worst whitening error of the sweep from 0.032 to 0.005, but it needs a second Newton step and a correction multiply in every lane, about 120 cycles more a span at N = 64, and was not built. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
+- The reported SINR of an IRC group, which also scales its LLRs, follows the span's covariance words and the loading of its retry, not the interference that the filter meets. In a probe of the model at 30 dB INR (N = 64, M = 4, two interferers, SNR 30 dB, cov_load_step 0x0040), spans of the true covariance retried once and reported 28.6 to 30.7 dB per layer and group where their filters reach 46.5 to 48.6 dB against the true covariance, and the span of an estimated covariance that passed attempt 0 reported 48.9 to 51.9 dB against 42.0 to 44.8 dB. At 20 dB INR the two lie within 0.28 dB of each other with the true covariance. The LLRs of such groups are scaled by about 18 dB too little or 9 dB too much. No test bounds this, because the agreement targets of the Matane-MIMO Interface, section 11.7, compare the SINR with the double path of the same words and loading.
+- The whitening array takes 334 cycles for the first group of a span and 317 for the later ones at N = 64 whatever M, because the L^-1 buffer gives one row chunk per cycle and B takes N - 16c issues for chunk c, so an IRC job at N = 64 runs at most one group every 336 cycles, below the plain rate at group sizes under 6 (Matane-MIMO Interface, section 11.4).
 - A group of a span whose factorization restarts, when it started before the restart, and the groups behind it wait for the new attempt and may exceed the IRC filter-ready bound (Matane-MIMO Interface, section 11.4). irc_retry_gating bounds them by one attempt more.
 - The norm shift of the whitening array bounds the growth of W from the whitened filter by the smaller of the Frobenius and the 1-norm times infinity-norm bounds of L^-1, so W loses up to log2 of the square root of N bits where that bound is loose, which is the usual case with interferers.
-- The L^-1 buffer ownership is proved at 16 antennas only, and the whitening array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
-- A column of the covariance factor's working L^-1 that grows more than 2^7 over its diagonal saturates without a flag, which interferers about 36 dB over the noise reach. No test reaches the 24-bit saturation or the output clamp of the Covariance Factor Arithmetic.
+- The L^-1 buffer ownership is proved at 16 antennas only, where the whitening array makes no pair issue, and the array frees a buffer with its span's last L^-1 read, before the last group's B, which the proof checks instead of a release after B (Matane-MIMO Formal Proofs, section 11).
+- From about 30 dB INR the noise floor of a span's covariance lies within the rounding of its 16-bit words, so the covariance as delivered can be indefinite or its smallest pivots lie at the underflow limit, and the span is factored with the loading of a retry, which limits the rejection of IRC at those levels (Matane-MIMO Interface, section 11.3). A covariance whose pivots stay above that limit while a column of its L^-1 grows past 2^14 times its diagonal, such as a chain of nearly collinear rows, still saturates the covariance factor's working word. Its span then fails and its groups are detected as plain MMSE, flagged and counted, and the group report tells such a span from one that underflowed only when it saturated before attempt 2 (Covariance Factor Arithmetic, section 9). The widened covariance factor unit meets 2,083 ps at 16 antennas by 3 ps in its synthesis estimate, under the 20 ps margin aimed at, on the term sums of its lanes, and by 109.0 ps after layout. It was not synthesized at 64 antennas, nor the whole block with it, whose synthesis needed 22.7 GB before the unit grew by about half in cells at 16 antennas. The 18-bit inverse root of each pivot scales its column of L by an error of about 2^-17, which a pivot near the noise floor at 30 dB INR enlarges to about 2^-7 in the whitening, and a wider root was not built (Covariance Factor Arithmetic, section 7).
 - Release 1.0 counts mutant 22 (the reset value of the former's drain_sel_q) as killed by unit-former, but the unmodified design failed that run as well. With seed 2 the simulator placed a bank claim of the product stage in the cycle of a job clear, and the testbench's bank model counted the claim, which the former and the filter banks both drop, so the next job was checked against the wrong banks. Every former row that seed 1 did not kill was therefore counted as killed by seed 2, and the mutant figures of release 1.0 for the former are not reliable. The bank model now drops such a claim. Mutant 22 cannot reach a port, because drain_sel_q is read only by a drain write, which always follows the block that loads it, and the row is proved equivalent from reset (dv/mutants/proved.tsv). After that change row 21 is killed by unit-former and row 22 survives it, as expected.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
@@ -340,3 +354,4 @@ check, with its reason. None of them fails `make ci`.
 - The bank-turnover term of the interval (Matane-MIMO Interface, section 7.4) takes its claim-to-commit time at M <= 8 from an estimate that no run measures. The run matched.s2.m10 of `make test-throughput` measures 169.0 cycles against 167 derived, inside the 2% margin of the test.
 - The throughput runs cover N = 64 with the memory at a fixed 200 cycles only. N of 16 and 32, other M and the random memory mode are not run.
 - auto_rule and auto_mixed rely on the 1% tail of phi at N = 64, M = 2. A gain above 1 is seen only through mu_min, the expiry of a queued job only through its record, and the block is reset alone only where no burst is open (Matane-MIMO Verification, section 9).
+- Soft-input parallel interference cancellation (PIC) is being built, and only its soft mapper exists (rtl/soft_mapper, Soft Mapper Arithmetic). mtn_mimo does not instantiate it. It is tested alone (`make unit-soft`, `make unit-sim-soft`) and linted alone (`make lint-units`). The prior walker, the column scaler, the cancellation matrix of the former, the cancellation in the filter application, the PIC terms of the SINR unit, the descriptor fields and checks of PIC and every top-level PIC test are not built. The template's pic_enable (word 8, bit 1) and prior_scale (word 6, bits 31:16) are decoded but read by no unit of the block, as the Matane-MIMO Interface, section 5.1, says. The mapper has no layout, equivalence proof or formal proof (the progress of the prior walker and the FIFO is unproved). Its three rows of the mutant table (44 to 46, drawn by dv/mutants/draw.sh) were each killed by unit-soft in a run of those rows at a98d5c4, and `make coverage` counts its unit test. Synthesized alone at a9a0440 (`SYNTH_FILE_LIST=rtl/soft_mapper/soft_mapper_lint.f make build/pnr/mtn_soft_mapper/synth.done`), it has 431,669 cells and still misses 2,083 ps by 63 ps by the estimate of the layout, on the variance add of a coordinate (square_low_q to var_o). At 2ea9e65 it had 447,829 cells and missed by 75 ps on the rounding add of a nested level of its moments. The path list of the same run gives the split products of the moments and of the group average 7 to 13 ps of slack, so these are next. At 131df98 the worst path was the Newton product of the Cholesky root path (mtn_chol_root), which the mapper uses unchanged, with a miss of 74 ps. The reference model has the soft mapper's bit-true and double paths and a decoder model that writes priors (`make test-model`), and none of the rest of PIC. No descriptor field gives the address of the priors yet, so the model's group functions take their base and stride as arguments, and the model is not compared with the unit testbench's own checker.
