@@ -248,13 +248,13 @@ The figures of interference-rejection combining are listed below with the same m
 | Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
 | Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
-| Covariance factor unit laid out at 16 antennas, as above | passes | 552,903 cells, +109.0 ps WC, +20.9 ps hold BC, equivalence pass, 53 minutes on two cores, 7.2 GB | `make pnr-mtn_covariance` | dbeee78 |
+| Covariance factor unit laid out at 16 antennas, as above | passes | 517,887 cells, +220.8 ps WC, +16.4 ps hold BC, every net routed, no DRC violation, equivalence pass, 20 minutes on three cores, with the port delays on the clock tree | `make pnr-mtn_covariance` | 5570ec3 |
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
 | Units laid out again with the port delays counted from the clock at their registers, every unit but the covariance factor unit and the whitening array | passes | 12 of 12 pass, the former with +218.2 ps at WC | `make pnr` | table below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
-| Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 120 minutes (limit), aim 30 minutes | passes in 84 minutes (5,057 s, two jobs, beside other work on the other six cores). Stages: lint 60 s, test 2,793 s (top-level build 1,346 s), elab 15 s, coverage 26 s, formal 904 s, mutants 1,259 s. Results: 98.7% lines, 93.8% branches, 155 of 155 bins, 36 mutants killed, 2 waived and 3 proved equivalent of 41, 33 of 33 planted formal faults caught. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 440c009 |
+| Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 100 minutes on two cores and 40 minutes on eight (targets), 120 minutes (limit) | passes in 92 minutes (5,496 s, two jobs, beside a layout on three other cores). Stages: lint 58 s, test 2,901 s, elab 19 s, coverage 37 s, formal 1,155 s, mutants 1,326 s. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 5570ec3 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
@@ -274,7 +274,7 @@ The unit layouts of `make pnr` are listed below with the size each unit was laid
 | mtn_gram | M = 8 | 187,774 | +194.0 | +22.5 | `make pnr-mtn_gram` | fb008f0 |
 | mtn_former | M = 8 | 552,882 | +218.2 | +20.0 | `make pnr-mtn_former` | fb008f0 |
 | mtn_neumann | M = 8 | 347,678 | +163.5 | +16.4 | `make pnr-mtn_neumann` | fb008f0 |
-| mtn_covariance | N = 16 | 552,903 | +109.0 | +20.9 | `make pnr-mtn_covariance` | dbeee78 |
+| mtn_covariance | N = 16 | 517,887 | +220.8 | +16.4 | `make pnr-mtn_covariance` | 5570ec3 |
 | mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
 
 The figures of the throughput table below come from `make test-throughput`
@@ -324,7 +324,7 @@ Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The covariance factor unit and the whitening array were not laid out again after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit. Their layouts therefore still pad every input path by the latency of the clock tree for hold, and give it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). The whitening array's layout is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
+- The whitening array was not laid out again (the covariance factor unit was, at 5570ec3) after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit. Their layouts therefore still pad every input path by the latency of the clock tree for hold, and give it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). The whitening array's layout is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
 - A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
