@@ -324,7 +324,7 @@ Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The whitening array was not laid out again (the covariance factor unit was, at 5570ec3) after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit. Their layouts therefore still pad every input path by the latency of the clock tree for hold, and give it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). The whitening array's layout is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
+- The whitening array was not laid out again after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit (the covariance factor unit was, at 5570ec3). Its layout therefore still pads every input path by the latency of the clock tree for hold, and gives it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). It is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
 - A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
