@@ -55,9 +55,10 @@ burst is INCR with 64-byte beats (AxSIZE = 6).
 The AXI channel payloads are the packed structures of the package. Address
 and write channels carry id (6 bits), addr (32 bits), len (8 bits), size,
 burst, cache and prot. Read data carries id, data, resp and last. The write
-response carries id and resp. Each read master uses one ID for every
-outstanding burst and accepts read data in any ID order. The write master
-may use several IDs, and B responses may return in any order.
+response carries id and resp. Each read master gives every outstanding
+burst its own ID and accepts read data of different IDs in any order,
+interleaved. The write master may use several IDs, and B responses may
+return in any order.
 
 3. Memory Layout
 ================
@@ -229,7 +230,7 @@ A read response other than OKAY on the descriptor ends the job with
 BUS_ERROR before any data moves. A read response other than OKAY on samples
 or estimates sets IRQ_STATUS.READ_ERROR, and a write response other than
 OKAY sets IRQ_STATUS.WRITE_ERROR. Either ends the job with BUS_ERROR through
-the abort sequence of section 10.4, as soon as the response is taken and
+the abort sequence of section 10.4, from the abort cycle of section 10 and
 whatever other bursts are outstanding.
 
 When several causes end the same job, the first one decides the status.
@@ -241,9 +242,12 @@ still sets its IRQ_STATUS bit but does not change the status.
 ============
 
 Registers are 32 bits wide and word aligned. PSTRB is ignored and every
-write writes the whole register. An access to an unmapped address, a write
-to a read-only register or a read of a write-only register ends with
-PSLVERR and has no effect.
+write writes the whole register. Bits outside the fields of a read-write
+register are ignored on write and read as zero, except in template words 0
+to 8, which read back as written (section 5.1). Every register and template
+word without a stated reset value resets to zero. An access to an unmapped
+address, a write to a read-only register or a read of a write-only register
+ends with PSLVERR and has no effect.
 
 Every access takes exactly one wait state. The access phase lasts two
 cycles: the wait state, with PREADY low, and the completing cycle, with
@@ -403,9 +407,11 @@ at job start would otherwise queue in front of the Cholesky array.
    ====== ====== ===========================================================
 
 Flag 2 is set by a group of either direction with an erased layer. A
-failed group has every layer erased, so it always sets flag 2. Reading the completion words with the FIFO
-empty returns zero. A pop of an
-empty FIFO ends with PSLVERR.
+failed group has every layer erased, so it always sets flag 2. After an
+early end the counts of words 1 and 2 lie between zero and those of the
+same job run to its end, and they are zero for DESC_ERROR. Reading the
+completion words with the FIFO empty returns zero. A pop of an empty FIFO
+ends with PSLVERR.
 
 The events counted by the counters are listed below.
 
@@ -502,7 +508,8 @@ all strobes set.
 
 A SINR word holds exponent e in bits 15:11 and fraction f in bits 10:0. It
 stands for (1 + f/2048) x 2^(e-16) when e is at least 1, and for zero when
-e is 0. Layers at or above M report zero.
+e is 0. 0xFFFF stands for (2 - 2^-11) x 2^15 or more, infinite included.
+Layers at or above M report zero.
 
 The mode used (byte 2, coded as the template's inverse_mode) is 2 for a
 group inverted by the Cholesky array, 1 for a Neumann group and 0 for a
@@ -632,7 +639,9 @@ the test plan applies to Cholesky mode only.
 
 The bounds below hold with the memory at a fixed 200-cycle latency that
 returns data in order, at the reset leads, and are measured at the ports.
-A group's filter is ready when its filter bank is committed.
+A group's filter is ready when its filter bank is committed. When neither
+SAMPLE_LEAD nor an earlier group holds the sample walker, the group's first
+sample AR is presented in the third cycle after the commit.
 
 .. table:: Latency bounds
 
@@ -644,8 +653,9 @@ A group's filter is ready when its filter bank is committed.
                                                 disabled; 1,000 cycles in
                                                 every other mode, with
                                                 fallback and in auto mode
-   Last sample or layer-symbol beat of an RE to 64 cycles
-   the write beat that carries it
+   Last sample or layer-symbol beat of an RE to 64 cycles for records of at
+   the write beat that carries it               most N/16 write beats
+                                                (B <= N/16)
    Descriptor read to completion record, one    230,000 cycles
    full slot (3,276 x 14, N = 64, S = 6)
    ============================================ ============================
@@ -784,8 +794,8 @@ deadline, and never start.
 The cycle in which a cause arrives is the abort cycle. It is the cycle
 after the access phase of the ABORT or CTRL write, because the register
 file passes the write on through a register, the cycle in which the
-deadline expires, or the cycle in which the failing R beat or B response
-is taken.
+deadline expires, or, for a bus error, the second cycle after the failing
+R beat is taken or the cycle after the failing B response is taken.
 
 10.1 Abort
 ----------
@@ -1151,6 +1161,9 @@ returning in order, at the reset leads, and are measured at the ports.
    two interferers at 20 dB INR, SNR 10 dB,       MMSE on the same slot
    covariance estimated from the residuals
    ============================================== ==============================
+
+SNR is per receive antenna and layer, E|h_nm|^2 / N0, with unit-energy
+symbols.
 
 The double-precision path of the SINR figure whitens with the covariance
 words as delivered, loaded as in the attempt with which the block's
