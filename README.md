@@ -190,7 +190,8 @@ tool behind each step is named in `tools/README.rst`.
 The figures below were measured at the block's ports with the memory model
 at a fixed 200-cycle latency returning in order, unless the table says
 otherwise. Each names the make target that measured it; `make test-top`
-runs every top-level test named in the table.
+runs every top-level test named in the table. SNR is per receive antenna
+and layer, E|h_nm|^2 / N0, with unit-energy symbols.
 
 | Figure | Target | Measured | Make target | Commit |
 |---|---|---|---|---|
