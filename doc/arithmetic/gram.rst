@@ -101,7 +101,7 @@ The fields of gram_row_t are filled as listed below.
    Field          Value
    ============== ===============================================================
    a              mantissas of X with s = sa = msb(Dx) - 16
-   tag.exponent   sa - 15, so A_true ~= a * 2^exponent
+   tag.exponent   sa - 15, so A_true ~= a * 2^exponent, and 0 when Dx = 0
    g              mantissas of G with s = sg = msb(Dg) - 16
    g_exponent     sg, so G ~= g * 2^g_exponent
    tag.seq        group sequence number (seq of the group's H beats)
