@@ -102,14 +102,15 @@ diagonal are zero. The diagonal and the entries below it are
 
 .. code-block:: none
 
-   t_ii = rnd(rinv_mant_i, E + 4 - rinv_exp_i)                (real)
+   t_ii = sat18( rnd(rinv_mant_i, E + 4 - rinv_exp_i) )       (real)
    S_ij = sum over k = j .. i-1 of l_ik * t_kj                (j < i)
    u_ij = sat18( rnd(-S_ij, 17 - rinv_exp_i) )
    t_ij = sat18( rnd(rinv_mant_i * u_ij, 16) )
 
-The shift of t_ii is at least 4. With the Cholesky reciprocals in
-(2^16, 2^17] the largest diagonal entry of t is at most 2^13, which leaves
-a factor of 16 for entries below the diagonal before saturation.
+Within the window of section 4.1 the shift of t_ii is at least 4. With the
+Cholesky reciprocals in (2^16, 2^17] the largest diagonal entry of t in the
+window is at most 2^13, which leaves a factor of 16 for entries below the
+diagonal before saturation.
 
 4.3 Inverse of A and Y
 ----------------------
