@@ -573,7 +573,8 @@ prior_ready_o stay low and no prior beat may arrive. job_clear_i, given
 at the end of every job and by an abort, empties the record window, the
 pipelines, the group sums, the FIFO and the store in the next cycle.
 Beats in flight are dropped and no later output of the cleared job
-appears.
+appears. prior_valid_i and prior_i are held until the beat is taken, and
+may fall or change before that only in the cycle after job_clear_i.
 
 12. Generated Tables
 ====================
