@@ -580,11 +580,9 @@ The proved bounds add up to the bound of the Matane-MIMO Interface, section
 
 The next AR is then presented at most 5 + (L + max(B_R, B_W) + 9) + 1 =
 L + max(B_R, B_W) + 15 cycles after the abort cycle, one cycle inside the
-bound. A bus error pulse that reaches the scheduler one cycle after its R
-beat or B response takes that cycle. A cause that arrives before the job
-starts ends the job without an abort sequence (Matane-MIMO Interface,
-section 10), and the 16 cycles of the geometry unit are then not covered
-by these properties.
+bound. A cause that arrives before the job starts ends the job without an
+abort sequence (Matane-MIMO Interface, section 10), and the 16 cycles of
+the geometry unit are then not covered by these properties.
 
 9.4 Results
 -----------
