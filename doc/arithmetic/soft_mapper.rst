@@ -460,7 +460,8 @@ const_done_o is set for one cycle with the group on const_done_seq_o.
 Three read ports return the constants of the group on their seq input,
 one cycle after their read enable. A read of a group that is not reserved
 is an error. A read of a reserved group that is not yet complete returns
-its valid output clear and undefined constants.
+its valid output clear and undefined constants. A read enabled in the
+cycle of const_done_o returns its valid set.
 
 .. table:: Read ports
 
