@@ -25,6 +25,7 @@ them. The operators are listed in the table below.
    clamp(x,lo,hi) x limited to [lo, hi]
    sat18(x)       clamp(x, -2^17, 2^17 - 1)
    sat127(x)      clamp(x, -127, 127)
+   sgn(x)         -1, 0 or 1 for x < 0, x = 0 or x > 0
 
 Shifts of signed values are arithmetic, so ">>" rounds toward minus
 infinity.
@@ -181,8 +182,8 @@ of the group constants:
 
 C zero gives llr_mant = 0 and llr_shift = 0. C infinite gives
 llr_mant = 65535 and llr_shift = -8. The clamp changes no LLR, because a
-product of section 6 below 2^34 in magnitude rounds to zero at any shift
-of 35 or more, and a nonzero product shifted left by 8 always saturates.
+product of section 6 below 2^36 in magnitude rounds to zero at any shift
+of 37 or more, and a nonzero product shifted left by 8 always saturates.
 
 5.4 Bias removal and grid scale
 -------------------------------
@@ -229,18 +230,42 @@ one part z:
    u   = rnd(zs * scale_mant, 17)
 
 u is signed with 12 fraction bits (u / 2^12 is the coordinate in units of
-d_m), and its magnitude stays below 2^17 without saturation. With q = mod_i + 1 the
-nested Gray forms are
+d_m), and its magnitude stays below 2^17 without saturation. With q =
+mod_i + 1 bits per axis, L_k below is the signed distance from u to the
+nearest decision boundary of bit k, and the max-log LLR of the bit is a
+function of L_k alone:
 
 .. code-block:: none
 
-   L_0 = u
-   L_k = 2^(q - k + 12) - |L_(k-1)|      k = 1 .. q-1
+   L_0   = u
+   L_k   = 2^(q - k + 12) - |L_(k-1)|                      k = 1 .. q-1
+   j_k   = min( floor(|L_k| / 2^13) + 1, 2^(q - k - 1) )
+   W_k   = j_k * L_k - sgn(L_k) * j_k * (j_k - 1) * 2^12
+   LLR_k = sat127( rnd(W_k * llr_mant, llr_shift) )
 
-   LLR_k = sat127( rnd(L_k * llr_mant, llr_shift) )
+j_k is the number of constellation points from the hard decision to the
+nearest boundary of bit k, counted on the side of the hard decision and
+limited by the edge of the constellation. In units where the points are
+odd integers, W_k equals ((u - s_c)^2 - (u - s_h)^2) / 4, with s_h the
+nearest point and s_c the nearest point with the other value of bit k.
+Both neighbouring forms give the same W_k where j_k steps
+(|L_k| = 2^13 j), so a coordinate on such a step has one value. For the
+last bit of an axis (k = q - 1), and therefore for QPSK, j_k is 1 and
+W_k = L_k.
 
-Every L_k fits 18 signed bits. All LLRs of an erased layer are zero.
-Positive values mean that the bit is more likely 0.
+Every L_k fits 18 signed bits and every W_k fits 21 signed bits, because
+|W_0| < 8 (2^17 - 7 * 2^12) = 819,200. With the 16-bit unsigned llr_mant,
+every product W_k * llr_mant fits 37 signed bits. All LLRs of an erased
+layer are zero. Positive values mean that the bit is more likely 0.
+
+The examples below are given in coordinate units (u / 2^12).
+
+.. code-block:: none
+
+   Modulation  Bit  u       L_k     j_k  W_k
+   16-QAM      0    -2.99   -2.99   2    -3.98
+   256-QAM     0    15      15      8    64
+   256-QAM     1    15      -7      4    -16
 
 Layer i contributes Q_m = 2q bytes in NR bit order: byte 2k is LLR_k of
 the I part and byte 2k + 1 is LLR_k of the Q part, for k = 0 .. q-1.
