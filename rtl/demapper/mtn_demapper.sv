@@ -236,7 +236,7 @@ module mtn_demapper
 
   // Bank constants of the stages that read them
   localparam int unsigned Readers = 5;
-  localparam int ReaderStage[Readers] = '{0, 1, 3, 9, 11};
+  localparam int ReaderStage[Readers] = '{0, 1, 7, 9, 11};
 
   group_const_t stage_const[Readers];
 

@@ -31,30 +31,30 @@ module mtn_llr
   localparam int unsigned Parts = 2;
   localparam int unsigned UFrac = 12;
   localparam int unsigned MulWidth = ZsWidth + MantWidth;
-  localparam int unsigned Prior = Levels - 1;
+  localparam int unsigned StepWidth = 3;
+  localparam int unsigned HalfMant = LlrMantWidth / 2;
 
+  typedef logic signed [UWidth-1:0] distance_t;
+  typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ProdWidth-1:0] prod_t;
 
-  logic signed [            19:0] shifted_q     [ Parts];
-  logic signed [     ZsWidth-1:0] zs_q          [ Parts];
-  logic signed [    MulWidth-1:0] scaled_high_q [ Parts];
-  logic signed [    MulWidth-1:0] scaled_low_q  [ Parts];
-  logic signed [      UWidth-1:0] u_q           [ Parts];
-  prod_t                          level_q       [Levels] [ Parts] [Levels];
-  logic        [LlrMantWidth-1:0] mant_q        [Levels];
-  logic        [LlrMantWidth-1:0] last_mant_q;
-  prod_t                          flipped_q     [ Parts];
-  logic                           carry_q       [ Parts];
-  prod_t                          held_q        [ Parts] [ Prior];
-  prod_t                          partial_high_q[ Parts];
-  prod_t                          partial_low_q [ Parts];
+  logic signed [            19:0] shifted_q     [Parts];
+  logic signed [     ZsWidth-1:0] zs_q          [Parts];
+  logic signed [    MulWidth-1:0] scaled_high_q [Parts];
+  logic signed [    MulWidth-1:0] scaled_low_q  [Parts];
+  distance_t                      u_q           [Parts];
+  distance_t                      distance      [Parts] [Levels];
+  weight_t                        weight        [Parts] [Levels];
+  prod_t                          partial_high_q[Parts] [Levels];
+  prod_t                          partial_low_q [Parts] [Levels];
+  prod_t                          product_q     [Parts] [Levels];
   logic signed [  ShiftWidth-1:0] llr_shift_q;
-  logic signed [             9:0] step_q        [ Parts] [Levels];
+  logic signed [             9:0] step_q        [Parts] [Levels];
   logic        [             2:0] order;
 
-  // Synthesis would join the equal copies of each part, so they are kept
-  (* keep *)logic        [LlrMantWidth-1:0] llr_mant_q    [ Parts];
-  (* keep *)logic        [   MantWidth-1:0] scale_mant_q  [ Parts];
+  // Synthesis would join the equal copies, so they are kept
+  (* keep *)logic        [LlrMantWidth-1:0] llr_mant_q    [Parts] [Levels];
+  (* keep *)logic        [   MantWidth-1:0] scale_mant_q  [Parts];
 
   assign order = 3'($unsigned(modulation_i)) + 3'd1;
 
@@ -106,73 +106,116 @@ module mtn_llr
                 stage_valid_i[3] |-> (scaled_round <= MulWidth'(131071))
                 && (scaled_round >= -MulWidth'(131071)))
 
-    // u times the LLR mantissa in two partial products
-    always_ff @(posedge clk_i) begin
-      if (enable_i) begin
-        partial_high_q[p] <= u_q[p] * $signed({1'b0, llr_mant_q[p][15:8]});
-        partial_low_q[p]  <= u_q[p] * $signed({1'b0, llr_mant_q[p][7:0]});
-      end
-    end
+    // Nested distances to the bit boundaries, one level per stage
+    assign distance[p][0] = u_q[p];
 
-    // Nested Gray forms, already multiplied by the LLR mantissa
-    always_ff @(posedge clk_i) begin
-      if (enable_i) begin
-        level_q[0][p][0] <= (partial_high_q[p] <<< 8) + partial_low_q[p];
-      end
-    end
+    for (genvar k = 1; k < Levels; k++) begin : g_level
+      distance_t previous;
+      distance_t offset;
+      distance_t distance_q;
 
-    for (genvar k = 1; k < Prior; k++) begin : g_level
-      prod_t previous;
-      prod_t offset;
-
-      assign previous = level_q[k-1][p][k-1];
-      assign offset   = prod_t'({1'b0, mant_q[k]}) <<< (5'(order) - 5'(k) + 5'(UFrac));
+      assign previous = distance[p][k-1];
+      assign offset   = distance_t'(1) <<< (5'(order) - 5'(k) + 5'(UFrac));
 
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          level_q[k][p][k] <= previous[ProdWidth-1] ? offset + previous : offset - previous;
-          for (int j = 0; j < k; j++) begin
-            level_q[k][p][j] <= level_q[k-1][p][j];
+          distance_q <= previous[UWidth-1] ? offset + previous : offset - previous;
+        end
+      end
+
+      assign distance[p][k] = distance_q;
+    end
+
+    // Points to the boundary and the max-log weight of each level
+    // A negative distance takes its one's complement for the point count,
+    // which is one short only where |L| is a multiple of 2^13. The weight is
+    // continuous there, so the result does not change.
+    for (genvar k = 0; k < Levels - 1; k++) begin : g_weight
+      logic      [          3:0] coarse;
+      logic      [StepWidth-1:0] limit;
+      logic      [StepWidth-1:0] steps;
+      distance_t                 shift_back;
+      logic      [StepWidth-1:0] steps_q;
+      distance_t                 near_q;
+      weight_t                   count;
+      weight_t                   weight_q;
+
+      assign coarse     = distance[p][k][UWidth-2-:4] ^ {4{distance[p][k][UWidth-1]}};
+      assign limit      = (int'(order) > k + 1) ? StepWidth'((1 << (int'(order) - k - 1)) - 1) : '0;
+      assign steps      = (coarse > 4'(limit)) ? limit : coarse[StepWidth-1:0];
+      assign shift_back = distance_t'(steps) <<< UFrac;
+
+      always_ff @(posedge clk_i) begin
+        if (enable_i) begin
+          steps_q <= steps;
+          near_q  <= distance[p][k][UWidth-1] ? distance[p][k] + shift_back
+                                              : distance[p][k] - shift_back;
+        end
+      end
+
+      assign count = weight_t'(steps_q) + weight_t'(1);
+
+      always_ff @(posedge clk_i) begin
+        if (enable_i) begin
+          weight_q <= weight_t'(near_q) * count;
+        end
+      end
+
+      // Aligned with the last weight
+      weight_t aligned[Levels-1-k];
+
+      assign aligned[0] = weight_q;
+
+      for (genvar d = 1; d < Levels - 1 - k; d++) begin : g_hold
+        weight_t hold_q;
+
+        always_ff @(posedge clk_i) begin
+          if (enable_i) begin
+            hold_q <= aligned[d-1];
           end
         end
+
+        assign aligned[d] = hold_q;
       end
+
+      assign weight[p][k] = aligned[Levels-2-k];
     end
 
-    // Last level over two stages
-    // The sign of level 2 is applied as an inversion and a carry in the first
-    // stage, because its fan-out ahead of the carry chain missed the clock.
-    prod_t last_previous;
-    prod_t last_offset;
-
-    assign last_previous = level_q[Prior-1][p][Prior-1];
-    assign last_offset   = prod_t'({1'b0, last_mant_q}) <<< (5'(order) - 5'(Prior) + 5'(UFrac));
+    // The last level of an axis counts one point, so its weight is its
+    // distance, held one stage to meet the others
+    weight_t last_q;
 
     always_ff @(posedge clk_i) begin
       if (enable_i) begin
-        flipped_q[p] <= last_previous[ProdWidth-1] ? last_previous : ~last_previous;
-        carry_q[p]   <= !last_previous[ProdWidth-1];
-        for (int j = 0; j < Prior; j++) begin
-          held_q[p][j] <= level_q[Prior-1][p][j];
-        end
+        last_q <= weight_t'(distance[p][Levels-1]);
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (enable_i) begin
-        level_q[Levels-1][p][Levels-1] <= last_offset + flipped_q[p] + prod_t'(carry_q[p]);
-        for (int j = 0; j < Prior; j++) begin
-          level_q[Levels-1][p][j] <= held_q[p][j];
-        end
-      end
-    end
+    assign weight[p][Levels-1] = last_q;
 
-    // Rounding shift and saturation
     for (genvar k = 0; k < Levels; k++) begin : g_out
       logic signed [10:0] rounded;
 
+      // Weight times the LLR mantissa in two partial products
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          step_q[p][k] <= llr_shift_step(level_q[Levels-1][p][k], llr_shift_q);
+          partial_high_q[p][k] <= weight[p][k] * $signed(
+              {1'b0, llr_mant_q[p][k][LlrMantWidth-1:HalfMant]}
+          );
+          partial_low_q[p][k] <= weight[p][k] * $signed({1'b0, llr_mant_q[p][k][HalfMant-1:0]});
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (enable_i) begin
+          product_q[p][k] <= (partial_high_q[p][k] <<< HalfMant) + partial_low_q[p][k];
+        end
+      end
+
+      // Rounding shift and saturation
+      always_ff @(posedge clk_i) begin
+        if (enable_i) begin
+          step_q[p][k] <= llr_shift_step(product_q[p][k], llr_shift_q);
         end
       end
 
@@ -195,12 +238,14 @@ module mtn_llr
   end
 
   // Mantissas are taken a stage ahead of their multipliers, one copy for
-  // each part to halve the load on the multiplier inputs
+  // each multiplier pair to keep the load on the multiplier inputs low
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       for (int p = 0; p < Parts; p++) begin
         scale_mant_q[p] <= scale_mant_i;
-        llr_mant_q[p]   <= llr_mant_i;
+        for (int k = 0; k < Levels; k++) begin
+          llr_mant_q[p][k] <= llr_mant_i;
+        end
       end
     end
   end
@@ -210,16 +255,6 @@ module mtn_llr
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       llr_shift_q <= llr_shift_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      mant_q[0] <= llr_mant_q[0];
-      for (int k = 1; k < Levels; k++) begin
-        mant_q[k] <= mant_q[k-1];
-      end
-      last_mant_q <= mant_q[Levels-1];
     end
   end
 
