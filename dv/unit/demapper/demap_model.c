@@ -290,9 +290,54 @@ void dm_group(const int *k_re, const int *k_im, int m, int es, int noise,
  * LLR record of one RE
  * ============================================================================= */
 
-static int llr_byte(int64_t l, int mant, int shift)
+/* Max-log weight of one level from its boundary distance, section 6 */
+static int64_t maxlog_weight(int64_t l, int q, int k)
 {
-  return (int)clampi(rnd(l * (int64_t)mant, shift), -127, 127);
+  int64_t mag = (l < 0) ? -l : l;
+  int64_t cap = (int64_t)1 << (q - k - 1);
+  int64_t j = (mag >> 13) + 1;
+  if (j > cap) {
+    j = cap;
+  }
+  int64_t sgn = (l > 0) - (l < 0);
+  return j * l - sgn * j * (j - 1) * 4096;
+}
+
+/* Regions reached by the checked LLRs: per bits per axis, level, point count
+ * and sign, counted only where the expected byte is neither zero nor
+ * saturated, so that the weight is seen at the port */
+static long long region_hits[5][4][9][2];
+static long long boundary_hits[5];
+static long long edge_hits[5];
+
+void dm_clear_regions(void)
+{
+  memset(region_hits, 0, sizeof(region_hits));
+  memset(boundary_hits, 0, sizeof(boundary_hits));
+  memset(edge_hits, 0, sizeof(edge_hits));
+}
+
+/* Regions of q bits per axis that no visible LLR reached, plus one if no
+ * exact point-count step or no |u| within 2^10 of 2^17 was reached */
+int dm_region_misses(int q)
+{
+  int misses = 0;
+  for (int k = 0; k < q; k++) {
+    int cap = 1 << (q - k - 1);
+    for (int j = 1; j <= cap; j++) {
+      for (int sign = 0; sign < 2; sign++) {
+        misses += (region_hits[q][k][j][sign] == 0);
+      }
+    }
+  }
+  misses += (q > 1 && boundary_hits[q] == 0);
+  misses += (edge_hits[q] == 0);
+  return misses;
+}
+
+static int llr_byte(int64_t w, int mant, int shift)
+{
+  return (int)clampi(rnd(w * (int64_t)mant, shift), -127, 127);
 }
 
 int dm_record(const long long *z_re, const long long *z_im, int m, const int *mod,
@@ -315,8 +360,22 @@ int dm_record(const long long *z_re, const long long *z_im, int m, const int *mo
     }
     for (int k = 0; k < q; k++) {
       for (int part = 0; part < 2; part++) {
-        int v = erase[i] ? 0 : llr_byte(lam[part][k], llr_mant[i], llr_shift[i]);
+        int64_t l = lam[part][k];
+        int v = erase[i] ? 0 : llr_byte(maxlog_weight(l, q, k), llr_mant[i], llr_shift[i]);
         bytes[r++] = v;
+        if (v != 0 && v != 127 && v != -127) {
+          int64_t mag = (l < 0) ? -l : l;
+          int64_t cap = (int64_t)1 << (q - k - 1);
+          int64_t j = (mag >> 13) + 1;
+          j = (j > cap) ? cap : j;
+          region_hits[q][k][j][l < 0]++;
+          if (mag != 0 && (mag & 8191) == 0 && (mag >> 13) < cap) {
+            boundary_hits[q]++;
+          }
+        }
+        if (!erase[i] && k == 0 && (l >= 130048 || l <= -130048)) {
+          edge_hits[q]++;
+        }
       }
     }
   }
@@ -423,6 +482,143 @@ void dm_make_z(int m, const int *mod, const int *k_re, const int *w_exp,
     z_re[i] = (long long)llround(v_re);
     z_im[i] = (long long)llround(v_im);
   }
+}
+
+/* =============================================================================
+ * Directed coordinates
+ * ============================================================================= */
+
+/* Gain in Q2.16 between 0.5 and 1 whose grid scale has the largest mantissa,
+ * so that u reaches close to 2^17 */
+int dm_wide_gain(int mod)
+{
+  int best = 32768;
+  int best_mant = -1;
+  for (int kr = 32768; kr < 65536; kr++) {
+    flt_t mu = nrm((uint64_t)kr);
+    flt_t sc = nrm(recip(mu.mant) * sq_mant[mod]);
+    int mant = (int)(sc.mant >> 1);
+    if (mant > best_mant) {
+      best_mant = mant;
+      best = kr;
+    }
+  }
+  return best;
+}
+
+/* One coordinate drawn from the whole range, the constellation, the points
+ * and boundaries (multiples of 2^12 and their neighbours) or the edge of
+ * the range of u */
+static int64_t target_u(int q, int64_t reach)
+{
+  int64_t span = ((int64_t)1 << (q + 12)) + 8192;
+  int64_t u;
+  switch (dm_rand(4)) {
+  case 0:
+    u = (int64_t)dm_rand((int)(2 * reach + 1)) - reach;
+    break;
+  case 1:
+    u = (int64_t)dm_rand((int)(2 * span + 1)) - span;
+    break;
+  case 2: {
+    int n = (1 << q) + 2;
+    u = ((int64_t)dm_rand(2 * n + 1) - n) * 4096 + (dm_rand(4) == 0 ? dm_rand(3) - 1 : 0);
+    break;
+  }
+  default:
+    u = reach - dm_rand(1024);
+    u = dm_rand(2) ? u : -u;
+    break;
+  }
+  return clampi(u, -reach, reach);
+}
+
+/* Filter outputs whose coordinates u are exactly the drawn targets. Returns
+ * the number of targets that no z reached. */
+int dm_make_target_z(int m, const int *mod, const int *scale_mant, const int *scale_shift,
+                     int *bits, long long *z_re, long long *z_im)
+{
+  int misses = 0;
+  for (int i = 0; i < LAYERS; i++) {
+    z_re[i] = 0;
+    z_im[i] = 0;
+    for (int b = 0; b < 8; b++) {
+      bits[i * 8 + b] = 0;
+    }
+    if (i >= m || scale_mant[i] == 0) {
+      continue;
+    }
+    int64_t sm = scale_mant[i];
+    int s = scale_shift[i];
+    int64_t reach = rnd(131071 * sm, 17);
+    for (int part = 0; part < 2; part++) {
+      int64_t target = target_u(mod[i] + 1, reach);
+      int64_t guess = (int64_t)llround((double)target * 131072.0 / (double)sm);
+      int found = 0;
+      int64_t z = 0;
+      for (int64_t zs = guess - 3; zs <= guess + 3 && !found; zs++) {
+        if (zs < -131072 || zs > 131071 || rnd(zs * sm, 17) != target) {
+          continue;
+        }
+        if (s >= 0) {
+          z = zs * ((int64_t)1 << s);
+        } else if (zs % ((int64_t)1 << -s) == 0) {
+          z = zs / ((int64_t)1 << -s);
+        } else {
+          continue;
+        }
+        int64_t zs_back = clampi(rnd(z, s), -131072, 131071);
+        found = (z >= -((int64_t)1 << 39)) && (z < ((int64_t)1 << 39)) &&
+                (rnd(zs_back * sm, 17) == target);
+      }
+      misses += !found;
+      if (part) {
+        z_im[i] = found ? z : 0;
+      } else {
+        z_re[i] = found ? z : 0;
+      }
+    }
+  }
+  return misses;
+}
+
+/* The weights of section 6 against ((u - s1)^2 - (u - s0)^2) / 4 over the
+ * points of the constellation, s_b the nearest point whose bit is b, for
+ * every u below 2^17 in magnitude. Returns the number of mismatches. */
+int dm_check_weights(void)
+{
+  int mismatches = 0;
+  for (int q = 1; q <= 4; q++) {
+    int points = 1 << q;
+    int64_t coordinate[16];
+    int bits[16][8];
+    for (int p = 0; p < points; p++) {
+      memset(bits[p], 0, sizeof(bits[p]));
+      for (int k = 0; k < q; k++) {
+        bits[p][2 * k] = (p >> k) & 1;
+      }
+      coordinate[p] = (int64_t)nr_coordinate(bits[p], 0, q) * 4096;
+    }
+    for (int64_t u = -131071; u <= 131071; u++) {
+      int64_t l = u;
+      for (int k = 0; k < q; k++) {
+        if (k > 0) {
+          l = ((int64_t)1 << (q - k + 12)) - (l < 0 ? -l : l);
+        }
+        int64_t nearest[2] = {INT64_MAX, INT64_MAX};
+        for (int p = 0; p < points; p++) {
+          int64_t d = (u - coordinate[p]) * (u - coordinate[p]);
+          int b = bits[p][2 * k];
+          nearest[b] = (d < nearest[b]) ? d : nearest[b];
+        }
+        int64_t diff = nearest[1] - nearest[0];
+        if (diff % 16384 != 0 || diff / 16384 != maxlog_weight(l, q, k)) {
+          mismatches++;
+        }
+      }
+    }
+  }
+  return mismatches;
 }
 
 #ifdef __cplusplus

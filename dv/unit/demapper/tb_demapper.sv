@@ -72,6 +72,19 @@ module tb_demapper;
     output longint z_re      [ 16],
     output longint z_im      [ 16]
   );
+  import "DPI-C" function int dm_make_target_z(
+    input  int     m,
+    input  int     modulation [ 16],
+    input  int     scale_mant [ 16],
+    input  int     scale_shift[ 16],
+    output int     bits       [128],
+    output longint z_re       [ 16],
+    output longint z_im       [ 16]
+  );
+  import "DPI-C" function int dm_wide_gain(input int modulation);
+  import "DPI-C" function int dm_check_weights();
+  import "DPI-C" function void dm_clear_regions();
+  import "DPI-C" function int dm_region_misses(input int bits_per_axis);
 
   // ===========================================================================
   // Test descriptions
@@ -103,6 +116,7 @@ module tb_demapper;
     bit          tiny_noise;
     bit          early_rows;
     bit          irc;
+    bit          target_u;
   } job_cfg_t;
 
   typedef struct {
@@ -232,6 +246,8 @@ module tb_demapper;
   bit               poison_request;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  localparam int RegionScales[5] = '{1, 8, 64, 512, 4096};
 
   task automatic fail(string message);
     errors++;
@@ -381,8 +397,17 @@ module tb_demapper;
     int          gap;
     int unsigned addr;
 
-    dm_make_z(cfg.layers, cfg.modulation, groups[g].k_re, groups[g].w_exp, cfg.sigma, bits, z_re,
-              z_im);
+    if (cfg.target_u) begin
+      int misses;
+      misses = dm_make_target_z(cfg.layers, cfg.modulation, groups[g].scale_mant,
+                                groups[g].scale_shift, bits, z_re, z_im);
+      if (misses != 0) begin
+        fail($sformatf("%0d coordinates of RE %0d, %0d not reached by any z", misses, t, k));
+      end
+    end else begin
+      dm_make_z(cfg.layers, cfg.modulation, groups[g].k_re, groups[g].w_exp, cfg.sigma, bits,
+                z_re, z_im);
+    end
     count = dm_record(
       z_re,
       z_im,
@@ -737,8 +762,14 @@ module tb_demapper;
                                                                      : cfg.subcarriers - first;
       groups[g].first = first;
       first += groups[g].size;
-      dm_make_k(cfg.layers, (kind == 2 && g != 0) ? 0 : kind, cfg.mu_min, groups[g].k_re,
-                groups[g].k_im);
+      dm_make_k(cfg.layers, (kind == 2 && g != 0) ? 0 : ((kind == 5) ? 4 : kind), cfg.mu_min,
+                groups[g].k_re, groups[g].k_im);
+      // Diagonal gains of the widest grid scale, so that u reaches its limit
+      if (kind == 5) begin
+        for (int i = 0; i < cfg.layers; i++) begin
+          groups[g].k_re[i*Layers+i] = dm_wide_gain(cfg.modulation[i]);
+        end
+      end
       groups[g].failed = (g == cfg.failed_group);
       if (groups[g].failed) begin
         for (int j = 0; j < 256; j++) begin
@@ -987,6 +1018,7 @@ module tb_demapper;
     c.tiny_noise     = 1'b0;
     c.early_rows     = 1'b0;
     c.irc            = 1'b0;
+    c.target_u       = 1'b0;
     return c;
   endfunction
 
@@ -1090,6 +1122,63 @@ module tb_demapper;
     c.llr_scale   = 1;
     c.group_size  = 4;
     c.subcarriers = 8;
+    run_job(c);
+
+    // Max-log weights against the constellation at every u below 2^17
+    begin
+      int mismatches;
+      mismatches = dm_check_weights();
+      if (mismatches != 0) begin
+        fail($sformatf("%0d max-log weights differ from the constellation", mismatches));
+      end
+      $display("weights mismatches=%0d %s", mismatches, (mismatches == 0) ? "PASS" : "FAIL");
+    end
+
+    // Coordinates on every region of every bit, on exact point-count steps
+    // and near the limit of u, over a spread of LLR factors
+    dm_clear_regions();
+    foreach (RegionScales[n]) begin
+      c = base_cfg($sformatf("regions%0d", RegionScales[n]), 16, 0);
+      for (int i = 0; i < Layers; i++) begin
+        c.modulation[i] = i % 4;
+      end
+      c.k_kind      = 5;
+      c.target_u    = 1'b1;
+      c.llr_scale   = RegionScales[n];
+      c.group_size  = 4;
+      c.subcarriers = 32;
+      run_job(c);
+    end
+    for (int q = 1; q <= 4; q++) begin
+      int misses;
+      misses = dm_region_misses(q);
+      if (misses != 0) begin
+        fail($sformatf("%0d regions of %0d bits per axis not reached", misses, q));
+      end
+      $display("regions q=%0d misses=%0d %s", q, misses, (misses == 0) ? "PASS" : "FAIL");
+    end
+
+    // Saturating factor (no interference, no noise), zero and tiny factors
+    for (int modulation = 1; modulation < 4; modulation++) begin
+      c             = base_cfg($sformatf("regions_sat%0d", modulation), 1, modulation);
+      c.noise       = 0;
+      c.k_kind      = 5;
+      c.target_u    = 1'b1;
+      c.subcarriers = 24;
+      run_job(c);
+    end
+
+    c           = base_cfg("regions_zero", 8, -1);
+    c.llr_scale = 0;
+    c.k_kind    = 5;
+    c.target_u  = 1'b1;
+    run_job(c);
+
+    c           = base_cfg("regions_tiny", 8, -1);
+    c.noise     = 1 << 20;
+    c.llr_scale = 1;
+    c.k_kind    = 5;
+    c.target_u  = 1'b1;
     run_job(c);
 
     // Heavy back-pressure at one RE per cycle
