@@ -135,9 +135,8 @@ module mtn_llr
       logic      [StepWidth-1:0] limit;
       logic      [StepWidth-1:0] steps;
       distance_t                 shift_back;
-      logic      [StepWidth-1:0] steps_q;
+      logic      [  StepWidth:0] count_q;
       distance_t                 near_q;
-      weight_t                   count;
       weight_t                   weight_q;
 
       assign coarse     = distance[p][k][UWidth-2-:4] ^ {4{distance[p][k][UWidth-1]}};
@@ -147,17 +146,15 @@ module mtn_llr
 
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          steps_q <= steps;
+          count_q <= (StepWidth + 1)'(steps) + 1'b1;
           near_q  <= distance[p][k][UWidth-1] ? distance[p][k] + shift_back
                                               : distance[p][k] - shift_back;
         end
       end
 
-      assign count = weight_t'(steps_q) + weight_t'(1);
-
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          weight_q <= weight_t'(near_q) * count;
+          weight_q <= near_q * $signed({1'b0, count_q});
         end
       end
 
