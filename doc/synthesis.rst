@@ -27,7 +27,7 @@ The settings are listed below.
    Clock                    clk_i, 2,083 ps (480 MHz), 50 ps uncertainty
    Port delays, block       60% of the period on every data input and output
    Port delays, unit run    5% of the period on every data input and output
-   Reset                    rst_ni, false path
+   Reset                    rst_ni, port delays, false path
    Registers                kept at the polarity of the RTL
    ======================== =================================================
 
@@ -512,9 +512,10 @@ The settings are listed below.
    Clock                    clk_i, 2,083 ps at both corners
    Clock uncertainty        50 ps for setup, none for hold
    Port delays              at most 10% of the period, at least 50 ps, on
-                            every data input and output, from the clock at
-                            a register of the unit
-   Reset                    rst_ni, false path
+                            every input but the clock and every output,
+                            from the clock at a register of the unit
+   Reset                    rst_ni, false path up to CTS, then recovery and
+                            removal timed
    Core utilization         50%, with the exceptions of section 7.3
    Macro halo               2 um
    Hold repair margin       10 ps
@@ -553,10 +554,15 @@ without its reference pin. Synthesis of the unit reads the same
 constraints and counts delays on a virtual clock from the clock at the
 registers, so its estimate follows the same model.
 
-The reset is a false path before and after placement. Its net reaches every
-register of a unit and is not buffered before placement, and its release
-is synchronous to clk_i from the SoC's synchronizer. Its recovery to the
-registers is therefore not timed in the unit layouts.
+The reset has the port delays of the other inputs. It is a false path in
+synthesis, which leaves asynchronous reset nets to layout unbuffered, and in
+placement, where the resizer buffers the net only after global placement.
+syn/port_clock.tcl takes the exception back after CTS, before the timing
+repair of that step, so recovery and removal of rst_ni at every register are
+timed and repaired from there to the final report. The final report holds
+the worst recovery and removal path from rst_ni at WC and at BC, and
+``make pnr`` fails a unit where either is negative, where one is missing or
+where the final constraints still name rst_ni in an exception.
 
 A unit passes when every net is routed, the router leaves no DRC
 violation, the setup slack at WC and the hold slack at BC are not negative,

@@ -68,3 +68,7 @@ export HOLD_BUFFER_PERCENT  ?= 20
 # timing repair of that step runs in the same script, after the move.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(SYN_DIR)port_clock.tcl
+
+# rst_ni is timed from CTS on. Its recovery and removal at each corner are
+# added to the final report.
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl

@@ -33,12 +33,7 @@ set_clock_uncertainty -hold  0  [get_clocks {clk clk_port}]
 # Each port of a unit faces a register of a neighbouring unit. A tenth of the
 # period covers that register's clock-to-output or setup and the wire between
 # the two units, so the unit keeps the rest of the cycle for its own logic.
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne "rst_ni"} {
-    lappend data_inputs $port
-  }
-}
+set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $input_max  -clock clk_port $data_inputs
 set_input_delay  -min $input_min  -clock clk_port $data_inputs
@@ -49,8 +44,9 @@ set_output_delay -min $output_min -clock clk_port [all_outputs]
 # Exceptions
 # =============================================================================
 
-# rst_ni is a false path. The reset net reaches every register of the unit and
-# is not buffered before placement, so its delay there means nothing. Its
-# release is synchronous to clk_i from the SoC's synchronizer, and its
-# recovery to the registers is not timed in these unit runs.
+# rst_ni is cut out of timing in synthesis and placement. Synthesis leaves
+# asynchronous reset nets to layout, and the resizer buffers the reset net
+# only after global placement, so its delay before then means nothing. The
+# exception is taken back after CTS (syn/port_clock.tcl), so that recovery
+# and removal at every register are timed from there to the final report.
 set_false_path -from [get_ports rst_ni]

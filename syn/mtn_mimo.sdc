@@ -24,12 +24,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset is released by the SoC's synchronizer one cycle ahead of use and
-# is not buffered before placement, so it is left out of data timing here.
+# rst_ni is cut out of timing here. Synthesis leaves asynchronous reset nets
+# unbuffered for layout, so the recovery of one net to every register would
+# mean nothing and could relax the clock. The unit layouts time its recovery
+# and removal after CTS.
 set_false_path -from [get_ports rst_ni]

@@ -35,14 +35,43 @@ def match_one(pattern, text, what):
     return match
 
 
+# A section holds the worst path of each path group (clk, and asynchronous
+# for the reset checks), and the worst of them counts
 def worst_path(text, title, path):
     body = section(text, title, path)
-    start = match_one(r"^Startpoint: (\S+)", body, f"start of '{title}' in {path}").group(1)
-    end = match_one(r"^Endpoint: (\S+)", body, f"end of '{title}' in {path}").group(1)
-    corner = match_one(r"^Corner: (\S+)", body, f"corner of '{title}' in {path}").group(1)
-    slack = float(match_one(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", body,
-                            f"slack of '{title}' in {path}").group(1))
-    return {"start": start, "end": end, "corner": corner, "slack": slack}
+    rows = []
+    for part in re.split(r"^(?=Startpoint: )", body, flags=re.M):
+        if not part.startswith("Startpoint: "):
+            continue
+        start = match_one(r"^Startpoint: (\S+)", part, f"start of '{title}' in {path}").group(1)
+        end = match_one(r"^Endpoint: (\S+)", part, f"end of '{title}' in {path}").group(1)
+        corner = match_one(r"^Corner: (\S+)", part, f"corner of '{title}' in {path}").group(1)
+        slack = float(match_one(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", part,
+                                f"slack of '{title}' in {path}").group(1))
+        rows.append({"start": start, "end": end, "corner": corner, "slack": slack})
+    if not rows:
+        raise ReportError(f"no path in '{title}' in {path}")
+    return min(rows, key=lambda row: row["slack"])
+
+
+# Recovery and removal of rst_ni at both corners (syn/reset_checks.tcl)
+RESET_CHECKS = (("recovery", "max"), ("removal", "min"))
+CORNERS = ("WC", "BC")
+
+
+def reset_checks(text, path):
+    checks = {}
+    for check, _ in RESET_CHECKS:
+        for corner in CORNERS:
+            title = f"rst_ni {check} {corner}"
+            row = worst_path(text, title, path)
+            body = section(text, title, path)
+            if row["start"] != "rst_ni" or row["corner"] != corner:
+                raise ReportError(f"'{title}' in {path} starts at {row['start']} at {row['corner']}")
+            if not re.search(r"^\s*-?[\d.]+\s+-?[\d.]+\s+library " + check + " time$", body, re.M):
+                raise ReportError(f"'{title}' in {path} is no {check} check")
+            checks[(check, corner)] = row
+    return checks
 
 
 def violators(text, path):
@@ -98,6 +127,8 @@ def unit_figures(pnr_dir, unit):
     setup = worst_path(finish, "report_checks -path_delay max", finish_path)
     hold = worst_path(finish, "report_checks -path_delay min", finish_path)
 
+    resets = reset_checks(finish, finish_path)
+
     # The slow corner sets every worst setup path and the fast one every worst
     # hold path. Another corner here means the figures are not the ones asked.
     if setup["corner"] != "WC" or hold["corner"] != "BC":
@@ -140,6 +171,14 @@ def unit_figures(pnr_dir, unit):
         raise ReportError(f"{unit}: {len(unreferred)} of {len(port_delays)} port delays "
                           f"without a reference pin in {sdc_path}")
 
+    # rst_ni keeps both input delays and no exception to the end
+    sdc = re.sub(r"\\\n\s*", " ", read_text(sdc_path))
+    for delay in ("-max", "-min"):
+        if not re.search(r"^set_input_delay .*" + delay + r" .*\{rst_ni\}", sdc, re.M):
+            raise ReportError(f"{unit}: no {delay} input delay on rst_ni in {sdc_path}")
+    if re.search(r"^set_(?:false_path|multicycle_path|max_delay|min_delay) .*rst_ni", sdc, re.M):
+        raise ReportError(f"{unit}: a timing exception names rst_ni in {sdc_path}")
+
     equiv_path = unit_dir / "equiv.status"
     equiv_status = int(read_text(equiv_path).strip())
     runtime = int(read_text(unit_dir / "runtime.txt").strip())
@@ -150,7 +189,7 @@ def unit_figures(pnr_dir, unit):
         "area": area, "utilization": utilization, "wns": setup["slack"], "tns": tns,
         "hold": hold["slack"], "slew": slew, "cap": cap, "worst_slew": worst_slew,
         "worst_cap": worst_cap, "drc": drc, "unrouted": unrouted, "equiv": equiv_status,
-        "runtime": runtime, "setup_path": setup, "hold_path": hold,
+        "runtime": runtime, "setup_path": setup, "hold_path": hold, "resets": resets,
     }
 
 
@@ -180,6 +219,11 @@ def main():
               f"{row['utilization'] * 100:>4.0f}% {row['wns']:>8.1f} {row['tns']:>10.1f} "
               f"{row['hold']:>8.1f} {row['slew']:>5} {row['cap']:>5} "
               f"{row['drc']:>5} {row['unrouted']:>8} {equiv:>6} {row['runtime'] / 60:>5.1f}")
+        resets = row["resets"]
+        figures = [f"{check} " + " ".join(f"{corner} {resets[(check, corner)]['slack']:.1f}"
+                                           for corner in CORNERS)
+                   for check, _ in RESET_CHECKS]
+        print(f"  rst_ni slack {', '.join(figures)}")
 
         misses = []
         if row["wns"] < 0:
@@ -188,6 +232,9 @@ def main():
         if row["hold"] < 0:
             path = row["hold_path"]
             misses.append(f"hold {path['slack']} ps from {path['start']} to {path['end']}")
+        for (check, corner), path in row["resets"].items():
+            if path["slack"] < 0:
+                misses.append(f"{check} at {corner} {path['slack']} ps from rst_ni to {path['end']}")
         for check, count, worst, units in (("slew", row["slew"], row["worst_slew"], "ps"),
                                            ("capacitance", row["cap"], row["worst_cap"], "fF")):
             if count:

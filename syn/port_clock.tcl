@@ -5,7 +5,10 @@
 
 # Sourced by the flow after CTS. The flow's timing repair of that step is
 # skipped (SKIP_CTS_REPAIR_TIMING in config.mk) and runs at the end of this
-# script instead, so that it repairs against the moved port delays.
+# script instead, so that it repairs against the moved port delays and the
+# reset checks.
+source [file join [file dirname [info script]] reset_checks.tcl]
+
 estimate_parasitics -placement
 
 # =============================================================================
@@ -84,9 +87,22 @@ foreach command $moved {
 puts "port_clock: [llength $moved] port delays referred to the reference pin"
 
 # =============================================================================
+# Reset timing
+# =============================================================================
+
+# The reset net has had its buffers since the resizer's repair, so the false
+# path of layout.sdc ends here. The constraints written after this step, and
+# every later stage, time recovery and removal from rst_ni.
+unset_path_exceptions -from [get_ports rst_ni]
+puts "port_clock: rst_ni timed from here on"
+
+# =============================================================================
 # Timing repair of the CTS step
 # =============================================================================
 
 repair_timing_helper
 detailed_placement
 check_placement -verbose
+
+estimate_parasitics -placement
+append_reset_checks [file join $::env(REPORTS_DIR) 4_cts_final.rpt] cts

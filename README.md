@@ -171,8 +171,8 @@ them IRC slots.
 `make pnr` lays out each unit of the block on its own, from synthesis of
 the unit to GDS with the OpenROAD flow's scripts on the router, counts
 unrouted nets, proves the routed netlist equal to the unit's RTL with the
-equivalence checker and prints one line of figures per unit
-(`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
+equivalence checker and prints one line of figures per unit, with the
+recovery and removal slack of rst_ni below it (`syn/pnr_report.py`). `make pnr-<unit>` runs one unit, for example
 `make pnr-mtn_cholesky`. The filter application, the Neumann unit, the
 former, the Gram array, the covariance factor unit and the whitening array
 are laid out at the reduced sizes of PNR_PARAMS_<unit> in the Makefile. `make gls` runs the top-level tests gls_uplink and gls_irc in
