@@ -1087,6 +1087,13 @@ are listed below.
                          group sets the bits of all M layers, a full channel and
                          a zero target set none, and the double path gives the
                          same masks.
+                         The bit-true max-log value of every bit equals a search
+                         over the labelled NR points within 2^-12 over the whole
+                         coordinate range of QPSK to 256-QAM, and the search
+                         equals the nested form in the inner region of each
+                         bit. At N = 32, M = 2, 28 dB and llr_scale 1/256 the
+                         bit-true LLRs of 16-, 64- and 256-QAM follow the double
+                         path within 1.5 codes plus 2% in every region.
                          80 random jobs in every mode and both directions, and a
                          full slot, check clean against the model's own expected
                          image

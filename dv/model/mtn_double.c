@@ -8,6 +8,7 @@
 
 #include "mtn_model.h"
 #include "mtn_model_int.h"
+#include "mtn_constellation.h"
 
 /* ---------------------------------------------------------------------------
  * Complex helpers
@@ -462,36 +463,47 @@ int mtn_double_group(const mtn_job_t *job, int group_index, mtn_group_double_t *
  * LLRs
  * ------------------------------------------------------------------------- */
 
-static void coordinate_llrs(double u, int levels, double scale, double *llrs)
+/* Max-log value of every bit of one axis, (min_1 - min_0) / 4 with the
+ * squared distances in units of d_m, searched over the labelled points */
+void mtn_double_axis_maxlog(double u, int bits, int axis, double values[4])
 {
-  double lambda = u;
-  int bit;
+  const double (*points)[2] = mtn_constellation[(bits - 2) / 2];
+  double d = constellation_distance(bits);
+  double nearest[4][2];
+  int levels = bits / 2;
+  int label, level;
 
-  for (bit = 0; bit < levels; bit++) {
-    if (bit > 0)
-      lambda = (double)(1 << (levels - bit)) - fabs(lambda);
-    llrs[2 * bit] = scale * lambda;
+  for (level = 0; level < levels; level++)
+    nearest[level][0] = nearest[level][1] = HUGE_VAL;
+  for (label = 0; label < (1 << bits); label++) {
+    double distance = u - points[label][axis] / d;
+    distance *= distance;
+    for (level = 0; level < levels; level++) {
+      int bit = (label >> (bits - 1 - (2 * level + axis))) & 1;
+      if (distance < nearest[level][bit])
+        nearest[level][bit] = distance;
+    }
   }
+  for (level = 0; level < levels; level++)
+    values[level] = (nearest[level][1] - nearest[level][0]) / 4.0;
 }
 
-void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
-                     const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs)
+/* Equalized symbol of every layer in units of d_m, zero where the layer
+ * has no gain. Returns a mask of the layers with a symbol. */
+uint32_t mtn_double_coordinates(const mtn_job_t *job, const mtn_group_double_t *group,
+                                const mtn_c32_t y[MTN_MAX_ANTENNAS], mtn_cd_t u[MTN_MAX_LAYERS])
 {
-  int i, n, bit, offset = 0;
+  uint32_t present = 0;
+  int i, n;
 
   for (i = 0; i < job->M; i++) {
-    int bits = job->bits[i];
-    double d = constellation_distance(bits);
+    double d = constellation_distance(job->bits[i]);
     double mu = group->ok ? group->k[i][i].re : 0.0;
-    double scale = 4.0 * d * d * group->sinr[i] * (job->llr_scale / 256.0);
     mtn_cd_t x = { 0.0, 0.0 };
 
-    if (!group->ok || mu <= 0.0) {
-      for (bit = 0; bit < bits; bit++)
-        llrs[offset + bit] = 0.0;
-      offset += bits;
+    u[i] = x;
+    if (!group->ok || mu <= 0.0)
       continue;
-    }
     for (n = 0; n < job->N; n++) {
       mtn_cd_t sample, p;
       sample.re = y[n].re;
@@ -500,8 +512,38 @@ void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
       x.re += p.re;
       x.im += p.im;
     }
-    coordinate_llrs(x.re / mu / d, bits / 2, scale, llrs + offset);
-    coordinate_llrs(x.im / mu / d, bits / 2, scale, llrs + offset + 1);
+    u[i].re = x.re / mu / d;
+    u[i].im = x.im / mu / d;
+    present |= 1u << i;
+  }
+  return present;
+}
+
+void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
+                     const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs)
+{
+  mtn_cd_t u[MTN_MAX_LAYERS];
+  uint32_t present = mtn_double_coordinates(job, group, y, u);
+  int i, level, offset = 0;
+
+  for (i = 0; i < job->M; i++) {
+    int bits = job->bits[i];
+    double d = constellation_distance(bits);
+    double scale = 4.0 * d * d * group->sinr[i] * (job->llr_scale / 256.0);
+    double values_i[4], values_q[4];
+
+    if (!(present >> i & 1)) {
+      for (level = 0; level < bits; level++)
+        llrs[offset + level] = 0.0;
+      offset += bits;
+      continue;
+    }
+    mtn_double_axis_maxlog(u[i].re, bits, 0, values_i);
+    mtn_double_axis_maxlog(u[i].im, bits, 1, values_q);
+    for (level = 0; level < bits / 2; level++) {
+      llrs[offset + 2 * level] = scale * values_i[level];
+      llrs[offset + 2 * level + 1] = scale * values_q[level];
+    }
     offset += bits;
   }
 }

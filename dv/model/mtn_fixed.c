@@ -657,19 +657,37 @@ void mtn_fixed_apply(const mtn_job_t *job, const mtn_group_fixed_t *group,
  * Demapper per RE
  * ========================================================================= */
 
+/* W_k of every bit of one axis, with 12 fraction bits like u */
+void mtn_fixed_axis_maxlog(int64_t u, int levels, int64_t w[4])
+{
+  int64_t distance = u;
+  int level;
+
+  for (level = 0; level < levels; level++) {
+    int64_t magnitude, steps;
+
+    if (level > 0)
+      distance = ((int64_t)1 << (levels - level + 12)) - (distance < 0 ? -distance : distance);
+    magnitude = distance < 0 ? -distance : distance;
+    steps = mtn_clamp((magnitude >> 13) + 1, 1, (int64_t)1 << (levels - level - 1));
+    w[level] = steps * (magnitude - (steps - 1) * ((int64_t)1 << 12));
+    if (distance < 0)
+      w[level] = -w[level];
+  }
+}
+
 static void coordinate_llrs(const mtn_group_fixed_t *group, int layer, int levels, int64_t z,
                             int8_t *out)
 {
   int64_t zs = rnd_clamp(z, group->scale_shift[layer], -LIMIT17, LIMIT17 - 1);
-  int64_t lambda = mtn_rnd(zs * (int64_t)group->scale_mant[layer], 17);
+  int64_t u = mtn_rnd(zs * (int64_t)group->scale_mant[layer], 17);
+  int64_t w[4];
   int level;
 
-  for (level = 0; level < levels; level++) {
-    if (level > 0)
-      lambda = ((int64_t)1 << (levels - level + 12)) - (lambda < 0 ? -lambda : lambda);
-    out[2 * level] = (int8_t)rnd_clamp(lambda * (int64_t)group->llr_mant[layer],
+  mtn_fixed_axis_maxlog(u, levels, w);
+  for (level = 0; level < levels; level++)
+    out[2 * level] = (int8_t)rnd_clamp(w[level] * (int64_t)group->llr_mant[layer],
                                        group->llr_shift[layer], -127, 127);
-  }
 }
 
 void mtn_fixed_demap_re(const mtn_job_t *job, const mtn_group_fixed_t *group,

@@ -285,6 +285,7 @@ void mtn_fixed_former(const mtn_job_t *job, mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MA
 void mtn_fixed_demap_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
 void mtn_fixed_apply(const mtn_job_t *job, const mtn_group_fixed_t *group,
                      const mtn_c32_t y[MTN_MAX_ANTENNAS], mtn_c64_t z[MTN_MAX_LAYERS]);
+void mtn_fixed_axis_maxlog(int64_t u, int levels, int64_t w[4]);
 void mtn_fixed_demap_re(const mtn_job_t *job, const mtn_group_fixed_t *group,
                         const mtn_c64_t z[MTN_MAX_LAYERS], int8_t *record);
 int  mtn_fixed_group(const mtn_job_t *job, int group_index, mtn_group_fixed_t *group);
@@ -340,6 +341,9 @@ double mtn_bound_constant(int N, int M);
 void mtn_filter_sinr(const mtn_job_t *job, const mtn_cd_t w[MTN_MAX_LAYERS][MTN_MAX_ANTENNAS],
                      const mtn_c32_t h[MTN_MAX_ANTENNAS][MTN_MAX_LAYERS],
                      const mtn_cd_t r[MTN_MAX_ANTENNAS][MTN_MAX_ANTENNAS], double *sinr);
+void mtn_double_axis_maxlog(double u, int bits, int axis, double values[4]);
+uint32_t mtn_double_coordinates(const mtn_job_t *job, const mtn_group_double_t *group,
+                                const mtn_c32_t y[MTN_MAX_ANTENNAS], mtn_cd_t u[MTN_MAX_LAYERS]);
 void mtn_double_llrs(const mtn_job_t *job, const mtn_group_double_t *group,
                      const mtn_c32_t y[MTN_MAX_ANTENNAS], double *llrs);
 

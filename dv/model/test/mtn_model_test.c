@@ -251,6 +251,189 @@ static void test_llr_values(void)
 }
 
 /* ---------------------------------------------------------------------------
+ * Max-log LLRs
+ * ------------------------------------------------------------------------- */
+
+#define MAXLOG_LIMIT (1 << 17)
+
+typedef struct {
+  int counts[4][2][8];
+} regions_t;
+
+/* Nested distance L_k of bit k at u, in units of d_m */
+static double nested_distance(double u, int levels, int level)
+{
+  int k;
+
+  for (k = 1; k <= level; k++)
+    u = (double)(1 << (levels - k)) - fabs(u);
+  return u;
+}
+
+/* Side of the nearest boundary of bit k and the number of points from the
+ * nearest point to it, clipped at the constellation edge */
+static void count_region(regions_t *regions, double u, int levels, int level)
+{
+  double distance = nested_distance(u, levels, level);
+  int steps = (int)floor(fabs(distance) / 2.0) + 1;
+  int widest = 1 << (levels - level - 1);
+
+  regions->counts[level][distance < 0.0][(steps > widest ? widest : steps) - 1]++;
+}
+
+static int least_region(const regions_t *regions, int levels)
+{
+  int least = 1 << 30, level, side, step;
+
+  for (level = 0; level < levels; level++)
+    for (side = 0; side < 2; side++)
+      for (step = 0; step < 1 << (levels - level - 1); step++)
+        if (regions->counts[level][side][step] < least)
+          least = regions->counts[level][side][step];
+  return least;
+}
+
+static void print_regions(const regions_t *regions, int levels)
+{
+  int level, side, step;
+
+  printf("   ");
+  for (level = 0; level < levels; level++) {
+    printf(" b%d", level);
+    for (side = 0; side < 2; side++)
+      for (step = 0; step < 1 << (levels - level - 1); step++)
+        printf(" %c%d:%d", side ? '-' : '+', step + 1, regions->counts[level][side][step]);
+  }
+  printf("\n");
+}
+
+/* One axis value of W_k against the brute-force search, both in units of
+ * d_m, and in the inner region also against the nested form */
+static void compare_axis(int64_t u, int bits, regions_t *regions, double *worst,
+                         double *worst_inner)
+{
+  double coordinate = ldexp((double)u, -12);
+  double values[4];
+  int64_t w[4];
+  int levels = bits / 2, level, axis;
+
+  mtn_fixed_axis_maxlog(u, levels, w);
+  for (axis = 0; axis < 2; axis++) {
+    mtn_double_axis_maxlog(coordinate, bits, axis, values);
+    for (level = 0; level < levels; level++) {
+      double nested = nested_distance(coordinate, levels, level);
+      *worst = fmax(*worst, fabs(ldexp((double)w[level], -12) - values[level]));
+      if (fabs(nested) < 2.0)
+        *worst_inner = fmax(*worst_inner, fabs(nested - values[level]));
+      if (axis == 0)
+        count_region(regions, coordinate, levels, level);
+    }
+  }
+}
+
+static void test_maxlog_values(void)
+{
+  static const char *names[4] = { "QPSK", "16-QAM", "64-QAM", "256-QAM" };
+  int64_t w[4];
+  int order;
+
+  /* Worked cases of the formula */
+  mtn_fixed_axis_maxlog(-12247, 2, w);
+  expect(w[0] == -16302 && w[1] == -4055, "16-QAM at u = -2.99 gives W_0 = -3.98");
+  mtn_fixed_axis_maxlog(15 * 4096, 4, w);
+  expect(w[0] == 64 * 4096 && w[1] == -16 * 4096 && w[2] == -4 * 4096 && w[3] == -4096,
+         "256-QAM at u = 15 gives W_0 = 64 and W_1 = -16");
+
+  /* Every u of the range in steps of 13, and each multiple of 2^12 with
+   * its neighbours, where regions meet */
+  for (order = 0; order < 4; order++) {
+    regions_t regions;
+    double worst = 0.0, worst_inner = 0.0;
+    int bits = 2 + 2 * order, levels = 1 + order, least;
+    int64_t u, point;
+
+    memset(&regions, 0, sizeof(regions));
+    for (u = -MAXLOG_LIMIT + 1; u < MAXLOG_LIMIT; u += 13)
+      compare_axis(u, bits, &regions, &worst, &worst_inner);
+    for (point = -31; point <= 31; point++)
+      for (u = point * 4096 - 1; u <= point * 4096 + 1; u++)
+        compare_axis(u, bits, &regions, &worst, &worst_inner);
+    least = least_region(&regions, levels);
+    printf("  %s: worst |W_k / 2^12 - max-log| %.2e, inner region against the nested form "
+           "%.2e, fewest points in a region %d\n", names[order], worst, worst_inner, least);
+    print_regions(&regions, levels);
+    expect(worst <= ldexp(1.0, -12) && least >= 100,
+           "bit-true W_k equals the brute-force max-log value in every region of every bit");
+    expect(worst_inner < 1e-9,
+           "brute-force max-log equals the nested form, sign included, in the inner region");
+  }
+}
+
+/* Uplink at N = 32, M = 2, 28 dB and llr_scale 1/256, every LLR of both
+ * paths, and the regions of the compared ones */
+static void test_maxlog_scenarios(void)
+{
+  static const uint32_t modulations[3] = { 0x5u, 0xAu, 0xFu };
+  static mtn_group_fixed_t fixed;
+  static mtn_group_double_t ideal;
+  int order;
+
+  for (order = 0; order < 3; order++) {
+    job_spec_t spec = default_spec();
+    regions_t regions;
+    mtn_job_t job;
+    mtn_c32_t y[MTN_MAX_ANTENNAS];
+    mtn_cd_t u[MTN_MAX_LAYERS];
+    uint8_t record[MTN_RECORD_BYTES];
+    double llrs[MTN_RECORD_BYTES], worst = -1000.0;
+    int levels = 2 + order, handle, g, t, k, i, b, compared = 0, saturated = 0, least;
+
+    spec.antenna_code = 1;
+    spec.layers = 2;
+    spec.group_size = 6;
+    spec.subcarriers = 96;
+    spec.modulation = modulations[order];
+    spec.noise = mtn_noise_field_for_snr(2800);
+    spec.llr_scale = 1;
+    memset(&regions, 0, sizeof(regions));
+    mtn_mem_reset();
+    handle = build(&spec, 61 + (uint32_t)order, MTN_CHANNEL_RAYLEIGH, 2800);
+    mtn_scenario_job(handle, &job);
+    for (g = 0; g < job.G; g++) {
+      mtn_fixed_group(&job, g, &fixed);
+      if (!mtn_double_group(&job, g, &ideal))
+        continue;
+      for (t = 0; t < job.T; t++)
+        for (k = g * job.S; k < g * job.S + mtn_job_group_size(&job, g); k++) {
+          mtn_fixed_re(&job, &fixed, t, k, record);
+          mtn_job_read_y(&job, t, k, y);
+          mtn_double_llrs(&job, &ideal, y, llrs);
+          mtn_double_coordinates(&job, &ideal, y, u);
+          for (i = 0; i < job.M; i++)
+            for (b = 0; b < 2 * levels; b++) {
+              int at = i * 2 * levels + b;
+              double excess = fabs((int8_t)record[at] - llrs[at]) - (1.5 + 0.02 * fabs(llrs[at]));
+              if (fabs(llrs[at]) >= 127.0) {
+                saturated++;
+                continue;
+              }
+              worst = fmax(worst, excess);
+              compared++;
+              count_region(&regions, b % 2 ? u[i].im : u[i].re, levels, b / 2);
+            }
+        }
+    }
+    least = least_region(&regions, levels);
+    printf("  %d-QAM: %d LLRs compared, %d saturated, worst excess over 1.5 + 2%% %.2f, "
+           "fewest in a region %d\n", 1 << (2 * levels), compared, saturated, worst, least);
+    print_regions(&regions, levels);
+    expect(compared > 1000 && worst <= 0.0 && least >= 8,
+           "bit-true LLRs follow the max-log double path in every region at 28 dB");
+    mtn_scenario_release(handle);
+  }
+}
+
+/* ---------------------------------------------------------------------------
  * Former against A_used = L L^H, in double precision
  * ------------------------------------------------------------------------- */
 
@@ -1416,6 +1599,8 @@ int main(void)
   test_matrices();
   test_cholesky();
   test_llr_values();
+  test_maxlog_values();
+  test_maxlog_scenarios();
   test_former_accuracy();
   test_sinr();
   test_corners();
