@@ -51,6 +51,7 @@ The components are listed below.
    mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
    mtn_tests_weak.svh      erased_gain_column
    mtn_tests_irc.svh       interference-rejection combining tests
+   mtn_tests_maxlog.svh    maxlog
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -264,6 +265,11 @@ that take them are listed below.
                                                                         section 7.4
    queued_expiry_to_record    expiry cycle P + d + 1 of a queued job,   19           deadline_exact
                               cycle in which its record is written
+   ..._excess                 largest excess of an LLR's difference     0            maxlog
+                              from the double path's max-log value
+                              over 1.5 codes plus 2% of that value
+   ..._least_region           fewest compared LLRs in one decision      at least 8   maxlog
+                              region of one bit
    ========================== ========================================= ============ =====================
 
 The filter-ready limit is 250 cycles in use_case_2, 1,200 cycles in
@@ -277,7 +283,10 @@ downlink_slot). The abort_geometry names give the place of the abort in the
 geometry step and its abort cycle counted from the descriptor beat on rd1
 (for example abort_geometry_middle_beat14_to_next_descriptor). The IRC
 names start with the name of the job or pair (irc_abort_mid,
-identity_neumann_k2 or gating_lead_span1).
+identity_neumann_k2 or gating_lead_span1). The maxlog names start with the
+modulation (maxlog_64qam_excess), and each modulation also reports its worst
+difference with the double value at which it occurred and its count of
+compared LLRs in every region.
 
 The readiness of a span's L^-1 cannot be seen at the ports. Its target of
 2,300 cycles from the last covariance beat (Matane-MIMO Interface,
@@ -378,6 +387,11 @@ The detection and register tests are listed below.
    apb_after_reset   APB access in the first cycle after each of three    read, write and refused access served
                      resets                                               normally
    random_init       smoke from a random initial state of the block       as smoke
+   maxlog            N 32, M 2, S 6, T 2, K 96, Cholesky, SNR 28 dB,      every LLR whose double value lies within
+                     llr_scale 1/256, one job each of 16-, 64- and        +-127 within 1.5 codes plus 2% of the
+                     256-QAM on both layers                               max-log value of the double path of its
+                                                                          RE, at least 8 such LLRs in every
+                                                                          decision region of every bit
    ================= ==================================================== =========================================
 
 5.2 Abort, Flush and Deadlines

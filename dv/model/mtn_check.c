@@ -518,6 +518,27 @@ int mtn_scenario_double_filter(int handle, int group, double *inverse, double *g
   return job.M;
 }
 
+int mtn_scenario_double_re(int handle, int symbol, int subcarrier, double *llrs,
+                           double *coordinates)
+{
+  static mtn_group_double_t ideal;
+  mtn_c32_t y[MTN_MAX_ANTENNAS];
+  mtn_cd_t u[MTN_MAX_LAYERS];
+  mtn_job_t job;
+  int ok;
+
+  if (mtn_scenario_job(handle, &job) < 0 || !job.geometry_ok ||
+      job.direction != MTN_DIRECTION_UPLINK || symbol < 0 || symbol >= job.T || subcarrier < 0 ||
+      subcarrier >= job.K)
+    return -1;
+  ok = mtn_double_group(&job, subcarrier / job.S, &ideal);
+  mtn_job_read_y(&job, symbol, subcarrier, y);
+  mtn_double_llrs(&job, &ideal, y, llrs);
+  mtn_double_coordinates(&job, &ideal, y, u);
+  interleave(u, job.M, coordinates);
+  return ok ? job.R : -2;
+}
+
 int mtn_scenario_sinr_centi_db(int handle, int layer, int bit_true)
 {
   static mtn_group_fixed_t fixed;

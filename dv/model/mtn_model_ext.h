@@ -123,6 +123,14 @@ int mtn_scenario_double_route(int handle, int group, double *phi, int *mode, int
 int mtn_scenario_double_filter(int handle, int group, double *inverse, double *gain,
                                double *filter, double *sinr);
 
+/* Double path of one uplink RE: its R LLRs in codes before saturation
+ * (SINR and Demapper Arithmetic, section 6), and the I and Q
+ * coordinates of each layer in units of d_m, interleaved as above (M
+ * values). A layer without gain has zero LLRs and coordinates. Returns R,
+ * -2 when the group's inverse failed, or -1 for a bad handle or RE. */
+int mtn_scenario_double_re(int handle, int symbol, int subcarrier, double *llrs,
+                           double *coordinates);
+
 /* Mean SINR of a layer in dB times 100, as mtn_scenario_sinr_centi_db,
  * over the groups whose double inverse exists and, for a Neumann series,
  * whose double phi is below 1. groups receives their count. */

@@ -61,6 +61,15 @@ package mtn_tb_pkg;
     output real filter [2048],
     output real sinr   [16]
   );
+  // Double path of an uplink RE: its LLRs in codes before saturation and
+  // the coordinates of each layer in units of d_m
+  import "DPI-C" function int mtn_scenario_double_re(
+    input  int  handle,
+    input  int  symbol,
+    input  int  subcarrier,
+    output real llrs       [128],
+    output real coordinates[32]
+  );
   import "DPI-C" function int mtn_scenario_check(input int handle);
   import "DPI-C" function int mtn_scenario_check_partial(input int handle);
   import "DPI-C" function int mtn_scenario_sign_errors(input int handle);
