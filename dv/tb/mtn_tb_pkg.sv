@@ -47,6 +47,12 @@ package mtn_tb_pkg;
     input int handle,
     input int span
   );
+  // Pivot step at which each factor attempt of a span ended, testbench C
+  import "DPI-C" function int mtn_tb_span_steps(
+    input  int handle,
+    input  int span,
+    output int steps [3]
+  );
   // Largest entry of L^-1 (R + load I) L^-H - I of a span, by the model
   import "DPI-C" function real mtn_scenario_span_whitening_error(
     input int handle,

@@ -49,6 +49,18 @@ module mtn_tracker
     commits       = 0;
   endfunction
 
+  // Bursts in flight on each read master, AR handshakes less R beats with
+  // RLAST, and the largest count since the last clear
+  int unsigned rd0_in_flight = 0;
+  int unsigned rd1_in_flight = 0;
+  int unsigned rd0_in_flight_peak = 0;
+  int unsigned rd1_in_flight_peak = 0;
+
+  function automatic void clear_in_flight_peaks();
+    rd0_in_flight_peak = rd0_in_flight;
+    rd1_in_flight_peak = rd1_in_flight;
+  endfunction
+
   // ===========================================================================
   // Measurement maps
   // ===========================================================================
@@ -393,6 +405,8 @@ module mtn_tracker
       write_data.delete();
       running_job       = null;
       write_outstanding = 0;
+      rd0_in_flight     = 0;
+      rd1_in_flight     = 0;
       abort_watch       = 1'b0;
       rd0_ar_waiting    = 1'b0;
       rd1_ar_waiting    = 1'b0;
@@ -458,6 +472,20 @@ module mtn_tracker
         if (armed && estimate_last.exists(addr)) estimate_cycle[estimate_last[addr]] = cycle;
         if (armed && job_started && job.irc_enable) irc_beat(addr);
       end
+
+      // Bursts in flight per read master
+      if (ports.rd0_arvalid && ports.rd0_arready) rd0_in_flight++;
+      if (ports.rd0_rvalid && ports.rd0_rready && ports.rd0_r.last) begin
+        if (rd0_in_flight == 0) tb_error("rd0 RLAST with no burst in flight");
+        else rd0_in_flight--;
+      end
+      if (ports.rd1_arvalid && ports.rd1_arready) rd1_in_flight++;
+      if (ports.rd1_rvalid && ports.rd1_rready && ports.rd1_r.last) begin
+        if (rd1_in_flight == 0) tb_error("rd1 RLAST with no burst in flight");
+        else rd1_in_flight--;
+      end
+      if (rd0_in_flight > rd0_in_flight_peak) rd0_in_flight_peak = rd0_in_flight;
+      if (rd1_in_flight > rd1_in_flight_peak) rd1_in_flight_peak = rd1_in_flight;
 
       // Write master
       if (ports.wr_awvalid && ports.wr_awready) begin
