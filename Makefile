@@ -367,6 +367,7 @@ TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error 
              irc_abort irc_retry_gating irc_spans irc_n16 irc_m1 irc_auto irc_mixed:1 irc_mixed:2 \
              irc_modes gls_irc
 TOP_TESTS += irc_inr30 irc_inr40 irc_inr50 irc_saturate
+TOP_TESTS += lead_zero bursts_in_flight irc_factor_remaining
 
 # Failing tests listed in the README's known issues: they run, and a failure
 # is printed but does not fail the target

@@ -40,6 +40,7 @@ The components are listed below.
    mtn_scoreboard.sv       completion records, group reports and model comparison
    mtn_tb_downlink.c       downlink leakage, power and precoder columns from the
                            written samples
+   mtn_tb_covariance.c     pivot steps of a span's factor attempts in the model
    mtn_test_lib.svh        job tasks (template load, push, collect, abort, flush)
    mtn_tests.svh           detection and register tests, test selection
    mtn_tests_control.svh   abort, flush, drain, deadline, bus error and reset tests
@@ -51,6 +52,7 @@ The components are listed below.
    mtn_tests_cover.svh     bus_errors_decerr and uplink_modes
    mtn_tests_weak.svh      erased_gain_column
    mtn_tests_irc.svh       interference-rejection combining tests
+   mtn_tests_limits.svh    lead_zero, bursts_in_flight and irc_factor_remaining
    ======================= =======================================================
 
 A test is chosen with ``+TEST=name`` and its random choices with
@@ -264,6 +266,12 @@ that take them are listed below.
                                                                         section 7.4
    queued_expiry_to_record    expiry cycle P + d + 1 of a queued job,   19           deadline_exact
                               cycle in which its record is written
+   ..._job_cycles             descriptor AR handshake on rd1, rising    serial bound lead_zero
+                              edge of irq_o (JOB_DONE enabled)          of section
+                                                                        5.1
+   rd0_in_flight_max,         AR handshakes less R beats with RLAST on  at least 16  bursts_in_flight
+   rd1_in_flight_max          the master, the largest count over the
+                              test's jobs
    ========================== ========================================= ============ =====================
 
 The filter-ready limit is 250 cycles in use_case_2, 1,200 cycles in
@@ -378,7 +386,40 @@ The detection and register tests are listed below.
    apb_after_reset   APB access in the first cycle after each of three    read, write and refused access served
                      resets                                               normally
    random_init       smoke from a random initial state of the block       as smoke
+   lead_zero         one lead field at zero after a reset, each in turn:  record within the serial bound below
+                     SAMPLE_LEAD and both halves of ESTIMATE_LEAD and     (_job_cycles), the register reads back
+                     IRC_LEAD. N 64, M 4, S 6, T 2, K 24, 16-QAM, no      as written
+                     deadline, Cholesky, or Neumann k = 2 without
+                     fallback for the Neumann halves, spans of 2 for
+                     IRC_LEAD
+   bursts_in_flight  every lead at its largest value: Cholesky at M 1,    rd0_in_flight_max and rd1_in_flight_max
+                     S 2, T 1, K 24, QPSK and N of 16, 32 and 64, an IRC  over the jobs, each job's largest counts
+                     job of N 64, M 1, S 2, T 1, K 12 with one-group      printed as reported figures
+                     spans, and a sample-bound job of N 64, M 2, S 12,
+                     T 8, K 48, 16-QAM
    ================= ==================================================== =========================================
+
+A lead of zero acts as a lead of one beat, so a walker may wait for the
+application to take every earlier beat before each sample burst or group.
+The record bound of lead_zero therefore counts every step of the job one
+after the other. These are the descriptor read (L + 16 cycles), for an IRC
+job the fetch and factor of each span (L plus its beats plus 2,300), for
+each group its spacing (16M, or 336 cycles for IRC at N = 64), L, the
+estimate fetch at 0.64 beat per cycle and the filter-ready limit (1,000,
+or 1,200 for IRC), every sample burst with L + 16 cycles at three bursts
+per 24-beat chunk, and the RE latency of 64 cycles with the last write
+response (L). Each wait gets 16 cycles more for the registers of the
+walkers, the read engine and the application, which the interface does not
+give. With L = 200 the bound is 11,584 cycles for the plain jobs and 18,824
+for the IRC jobs. A job without its record by then is reported with its
+bursts on each read master, and block and memory are reset for the next
+field.
+
+bursts_in_flight holds the largest count on each read master over its jobs
+to the target of the requirements. The estimate-bound jobs load read
+master 1, the sample-bound job read master 0. Every lead is at its largest
+value, because the SAMPLE_LEAD reset of 208 beats covers only 13 bursts of
+16 beats.
 
 5.2 Abort, Flush and Deadlines
 ------------------------------
@@ -607,93 +648,102 @@ covariance counters after each job (section 3).
 
 .. table:: Interference-rejection combining tests
 
-   ================== ==================================================== =========================================
-   Test               Stimulus                                             Checks beyond section 3
-   ================== ==================================================== =========================================
-   irc_identity       four pairs of an IRC job with R = N0 I and no        the same inputs in both jobs, every group
-                      interferer and its plain twin of the same seed, SNR  whitened, _llr_misses and
-                      20 dB, T 2: Cholesky at N 64, M 8, S 6, K 48, spans  _sinr_error_centi_db, erased-layer mask
-                      of 4, Neumann k = 2 at N 32, M 4, S 4, K 32, spans   and mode used equal in every group
-                      of 3, Neumann k = 3 at N 64, M 4, S 6, K 36 and
-                      matched filter at N 16, M 2, S 6, K 36, spans of 2
-   irc_slot           N 64, M 16, S 6, T 14, K 3,276, 256-QAM, SNR 30 dB,  every group whitened, span 0 requested
-                      spans of 8                                           before any estimate, every span read
-                                                                           once, job_cycles, filter_ready (1,200),
-                                                                           re_latency and cov_to_estimate_span0
-   irc_neumann        irc_slot in Neumann mode, k = 2, without fallback    as irc_slot with filter_ready (450), no
-                                                                           fallback
-   irc_retry          a covariance that needs one retry at N 64, M 4, S 4, spans retried once in the first job and
-                      T 2, K 32, then one that needs two in Neumann mode   twice in the second, none failed, flag 6
-                      at N 32, M 4, S 4, T 2, K 24, spans of 2             set and flag 7 clear, COV_RETRY_COUNT up
-                                                                           by the restarts the reports show,
-                                                                           COV_FALLBACK_COUNT unchanged
-   irc_fail           N 32, M 4, S 4, T 2, K 32, spans of 2, a covariance  a failed span, flags 6 and 7, both
-                      that fails every retry, and its plain twin with the  counters, byte 48 of every failed group
-                      same interference                                    not whitened and with retries 2, its LLRs
-                                                                           and report bytes 0 to 47 equal to the
-                                                                           twin's
-   irc_bus_error      SLVERR on one covariance beat of span 0 and on the   BUS_ERROR and READ_ERROR, ports idle,
-                      last beat of span 1, then a clean IRC job            ERROR_COUNT, the clean job bit exact
-   irc_desc_errors    reset values of the IRC registers, IRC_LEAD and      word 9 and writes to the counters
-                      FACTOR_LEAD written and read, template word 8 read   refused, DESC_ERROR with the descriptor
-                      back, then each IRC check failing alone (downlink,   burst only, the plain job bit exact,
-                      span_length 0 and 17, covariance_base and            ERROR_COUNT and JOB_COUNT
-                      span_stride off by 32 bytes), a plain job with
-                      span_length 31, cov_load_step 0xFFFF and unaligned
-                      words 9 and 10, and a good IRC job
-   irc_abort          an IRC job of N 64, M 8, S 6, T 4, K 240, spans of   ABORTED, the next job bit exact, ports
-                      4, aborted with a covariance burst of span 0 open,   idle, _to_next_descriptor
-                      and again with a later span's covariance open after
-                      its first write beat, each with a plain job of other
-                      N and M queued
-   irc_retry_gating   N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _started_in_restart of every retried
-                      that needs one retry, at the reset FACTOR_LEAD and   span, filter_ready (1,200) before the
-                      at FACTOR_LEAD 0                                     first group held by a restart and
-                                                                           _behind_restart from it, every span read
-                                                                           once
-   irc_spans          spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
-                      and 3 groups, the last group of 3 subcarriers), and  once
-                      spans of 1 at N 16, M 2, S 5, T 2, K 32
-   irc_n16            N 16, Cholesky at M 4, S 6, K 60, spans of 3, and    every group whitened, every span read
-                      Neumann k = 2 at M 8, S 4, K 32, spans of 2          once
-   irc_m1             M 1, N 64, S 12, K 48, QPSK, spans of 2, and matched every group whitened, re_latency
-                      filter at N 32, S 4, K 24, 256-QAM, spans of 3
-   irc_auto           auto, N 64, M 2, S 2, T 1, K 600, 16-QAM, spans of   the inverse-mode rule on the whitened
-                      8, a at the lowest level the bound allows and tau on phi, Neumann and Cholesky groups in the
-                      the bound                                            job
-   irc_modes          13 jobs of T 1, M 1 to 4, S 4, K 9 to 24 and spans   the inverse-mode rule, every group
-                      of 1 to 3: matched filter, Neumann, Cholesky and     whitened
-                      auto at N of 16, 32 and 64, k = 3 at N 32 and both k
-                      at N 64, fallback in every other job, a = 2.0
-   irc_mixed          five jobs queued back to back, one IRC, one plain    the inverse-mode rule, byte 48 and flags
-                      uplink and one downlink job and two more in an order 6 and 7 as the covariance kind gives
-                      drawn per seed, of random N, M, S, T, K, first       them, JOB_COUNT, ERROR_COUNT, the
-                      subcarrier, mode, k, fallback and layout, random     retry, failure, fallback and deadline
-                      memory. An IRC job has 1, 2 or 4 interferers at 5    counters and both covariance counters
-                      to 20 dB INR, a covariance estimated, true, N0 I or  after each record
-                      built for one retry, two retries or failure, and
-                      spans of 1 to its group count, and one in four has
-                      6 to 17 groups at T 1. A plain uplink job has such
-                      interference or none
-   irc_inr30,         two interferers at 30, 40 or 50 dB INR, SNR 30 dB:   no group failed or unwhitened, flag 7
-   irc_inr40,         Cholesky at N 64, M 4, S 6, K 48, 64-QAM, spans of   clear, flag 6 set exactly when a span
-   irc_inr50          4, Neumann k = 3 with fallback at N 32, M 4, S 4,    retried, COV_FALLBACK_COUNT unchanged,
-                      K 32, 16-QAM, spans of 3, and Cholesky at N 16,      COV_RETRY_COUNT up by the retries of
-                      M 4, S 4, K 32, 256-QAM, spans of 2, T 2             byte 48, _failed_groups,
-                                                                           _whitening_error_milli and
-                                                                           _sinr_accuracy_centi_db
-   irc_saturate       odd spans that saturate: the working L^-1 in         byte 48 of 0x08 (0x0A for the input
-                      attempt 0 at N 16 (Cholesky, M 4, S 4, K 32) and     word) on odd spans and 0x01 on even
-                      N 64 (Neumann k = 2, M 4, S 6, K 36), and an input   ones, flag 7, flag 6 only for the input
-                      word above the largest diagonal at N 32 (Cholesky,   word, COV_FALLBACK_COUNT up by the odd
-                      M 4, S 4, K 32, cov_load_step 0x4000), which         groups and COV_RETRY_COUNT by the
-                      saturates in attempt 1. T 2, spans of 2, each with   retries, LLRs and report bytes 0 to 47
-                      its plain twin                                       of the odd groups equal to the twin's
-   gls_irc            Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
-                      of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
-                      the gate-level IRC test (Matane-MIMO Synthesis
-                      Results, section 9)
-   ================== ==================================================== =========================================
+   ==================== ==================================================== =========================================
+   Test                 Stimulus                                             Checks beyond section 3
+   ==================== ==================================================== =========================================
+   irc_identity         four pairs of an IRC job with R = N0 I and no        the same inputs in both jobs, every group
+                        interferer and its plain twin of the same seed, SNR  whitened, _llr_misses and
+                        20 dB, T 2: Cholesky at N 64, M 8, S 6, K 48, spans  _sinr_error_centi_db, erased-layer mask
+                        of 4, Neumann k = 2 at N 32, M 4, S 4, K 32, spans   and mode used equal in every group
+                        of 3, Neumann k = 3 at N 64, M 4, S 6, K 36 and
+                        matched filter at N 16, M 2, S 6, K 36, spans of 2
+   irc_slot             N 64, M 16, S 6, T 14, K 3,276, 256-QAM, SNR 30 dB,  every group whitened, span 0 requested
+                        spans of 8                                           before any estimate, every span read
+                                                                             once, job_cycles, filter_ready (1,200),
+                                                                             re_latency and cov_to_estimate_span0
+   irc_neumann          irc_slot in Neumann mode, k = 2, without fallback    as irc_slot with filter_ready (450), no
+                                                                             fallback
+   irc_retry            a covariance that needs one retry at N 64, M 4, S 4, spans retried once in the first job and
+                        T 2, K 32, then one that needs two in Neumann mode   twice in the second, none failed, flag 6
+                        at N 32, M 4, S 4, T 2, K 24, spans of 2             set and flag 7 clear, COV_RETRY_COUNT up
+                                                                             by the restarts the reports show,
+                                                                             COV_FALLBACK_COUNT unchanged
+   irc_fail             N 32, M 4, S 4, T 2, K 32, spans of 2, a covariance  a failed span, flags 6 and 7, both
+                        that fails every retry, and its plain twin with the  counters, byte 48 of every failed group
+                        same interference                                    not whitened and with retries 2, its LLRs
+                                                                             and report bytes 0 to 47 equal to the
+                                                                             twin's
+   irc_bus_error        SLVERR on one covariance beat of span 0 and on the   BUS_ERROR and READ_ERROR, ports idle,
+                        last beat of span 1, then a clean IRC job            ERROR_COUNT, the clean job bit exact
+   irc_desc_errors      reset values of the IRC registers, IRC_LEAD and      word 9 and writes to the counters
+                        FACTOR_LEAD written and read, template word 8 read   refused, DESC_ERROR with the descriptor
+                        back, then each IRC check failing alone (downlink,   burst only, the plain job bit exact,
+                        span_length 0 and 17, covariance_base and            ERROR_COUNT and JOB_COUNT
+                        span_stride off by 32 bytes), a plain job with
+                        span_length 31, cov_load_step 0xFFFF and unaligned
+                        words 9 and 10, and a good IRC job
+   irc_abort            an IRC job of N 64, M 8, S 6, T 4, K 240, spans of   ABORTED, the next job bit exact, ports
+                        4, aborted with a covariance burst of span 0 open,   idle, _to_next_descriptor
+                        and again with a later span's covariance open after
+                        its first write beat, each with a plain job of other
+                        N and M queued
+   irc_retry_gating     N 64, M 8, S 6, T 4, K 96, spans of 4, a covariance  _started_in_restart of every retried
+                        that needs one retry, at the reset FACTOR_LEAD and   span, filter_ready (1,200) before the
+                        at FACTOR_LEAD 0                                     first group held by a restart and
+                                                                             _behind_restart from it, every span read
+                                                                             once
+   irc_spans            spans of 16 at N 32, M 4, S 4, T 1, K 139 (16, 16    every group whitened, every span read
+                        and 3 groups, the last group of 3 subcarriers), and  once
+                        spans of 1 at N 16, M 2, S 5, T 2, K 32
+   irc_n16              N 16, Cholesky at M 4, S 6, K 60, spans of 3, and    every group whitened, every span read
+                        Neumann k = 2 at M 8, S 4, K 32, spans of 2          once
+   irc_m1               M 1, N 64, S 12, K 48, QPSK, spans of 2, and matched every group whitened, re_latency
+                        filter at N 32, S 4, K 24, 256-QAM, spans of 3
+   irc_auto             auto, N 64, M 2, S 2, T 1, K 600, 16-QAM, spans of   the inverse-mode rule on the whitened
+                        8, a at the lowest level the bound allows and tau on phi, Neumann and Cholesky groups in the
+                        the bound                                            job
+   irc_modes            13 jobs of T 1, M 1 to 4, S 4, K 9 to 24 and spans   the inverse-mode rule, every group
+                        of 1 to 3: matched filter, Neumann, Cholesky and     whitened
+                        auto at N of 16, 32 and 64, k = 3 at N 32 and both k
+                        at N 64, fallback in every other job, a = 2.0
+   irc_mixed            five jobs queued back to back, one IRC, one plain    the inverse-mode rule, byte 48 and flags
+                        uplink and one downlink job and two more in an order 6 and 7 as the covariance kind gives
+                        drawn per seed, of random N, M, S, T, K, first       them, JOB_COUNT, ERROR_COUNT, the
+                        subcarrier, mode, k, fallback and layout, random     retry, failure, fallback and deadline
+                        memory. An IRC job has 1, 2 or 4 interferers at 5    counters and both covariance counters
+                        to 20 dB INR, a covariance estimated, true, N0 I or  after each record
+                        built for one retry, two retries or failure, and
+                        spans of 1 to its group count, and one in four has
+                        6 to 17 groups at T 1. A plain uplink job has such
+                        interference or none
+   irc_inr30,           two interferers at 30, 40 or 50 dB INR, SNR 30 dB:   no group failed or unwhitened, flag 7
+   irc_inr40,           Cholesky at N 64, M 4, S 6, K 48, 64-QAM, spans of   clear, flag 6 set exactly when a span
+   irc_inr50            4, Neumann k = 3 with fallback at N 32, M 4, S 4,    retried, COV_FALLBACK_COUNT unchanged,
+                        K 32, 16-QAM, spans of 3, and Cholesky at N 16,      COV_RETRY_COUNT up by the retries of
+                        M 4, S 4, K 32, 256-QAM, spans of 2, T 2             byte 48, _failed_groups,
+                                                                             _whitening_error_milli and
+                                                                             _sinr_accuracy_centi_db
+   irc_saturate         odd spans that saturate: the working L^-1 in         byte 48 of 0x08 (0x0A for the input
+                        attempt 0 at N 16 (Cholesky, M 4, S 4, K 32) and     word) on odd spans and 0x01 on even
+                        N 64 (Neumann k = 2, M 4, S 6, K 36), and an input   ones, flag 7, flag 6 only for the input
+                        word above the largest diagonal at N 32 (Cholesky,   word, COV_FALLBACK_COUNT up by the odd
+                        M 4, S 4, K 32, cov_load_step 0x4000), which         groups and COV_RETRY_COUNT by the
+                        saturates in attempt 1. T 2, spans of 2, each with   retries, LLRs and report bytes 0 to 47
+                        its plain twin                                       of the odd groups equal to the twin's
+   gls_irc              Cholesky at N 16, M 2, S 6, T 1, K 24, QPSK, spans   span 1 retried once and none failed, flag
+                        of 2, a covariance that needs one retry in span 1,   6, both counters, every group whitened
+                        the gate-level IRC test (Matane-MIMO Synthesis
+                        Results, section 9)
+   irc_factor_remaining Cholesky at M 2, S 4, T 1, K 8, 16-QAM, one span,    the model's attempt 0 ends at step r and
+                        cov_load_step 0x3467, and a covariance of 20,000 on  attempt 1 passes, byte 48 0x03, no
+                        every diagonal word, (32767, -32768) at row r and    assertion of the block fails
+                        column 3, zero elsewhere and e_R = 12: N 32 with
+                        r = 14, then N 64 with r = 14, 30 and 46
+   ==================== ==================================================== =========================================
+
+In irc_factor_remaining the failing pivot lies late in attempt 0, and the
+block's assertions on the factor unit's remaining count (Covariance Factor
+Arithmetic, section 12.2) run through the copy-out of attempt 1.
 
 
 6. Unit Testbenches

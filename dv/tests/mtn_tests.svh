@@ -587,6 +587,7 @@ endtask
 `include "mtn_tests_cover.svh"
 `include "mtn_tests_weak.svh"
 `include "mtn_tests_irc.svh"
+`include "mtn_tests_limits.svh"
 
 // ===========================================================================
 // Selection
@@ -669,6 +670,9 @@ task automatic run_test(string name);
     "irc_inr40":              test_irc_strong(4000);
     "irc_inr50":              test_irc_strong(5000);
     "irc_saturate":           test_irc_saturate();
+    "lead_zero":              test_lead_zero();
+    "bursts_in_flight":       test_bursts_in_flight();
+    "irc_factor_remaining":   test_irc_factor_remaining();
     default:                  tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
