@@ -50,6 +50,11 @@ ifeq ($(UNIT),mtn_dma)
   export CORE_UTILIZATION  = 30
 endif
 
+# Global routing congested beside the register files of the A queue at 50%
+ifeq ($(UNIT),mtn_gram)
+  export CORE_UTILIZATION  = 40
+endif
+
 # =============================================================================
 # Timing repair and routing
 # =============================================================================
