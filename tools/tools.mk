@@ -18,11 +18,12 @@ $(POPPY) sim -f $(1) $(3) --top $(2) $(foreach param,$(6),-G $(param)) --seed $(
 endef
 
 # Simulator: one top-level test, stopping at the first error, and from a
-# random two-state start of the block for the random_init test
+# random two-state start of the block for the random_init and
+# idle_random_init tests
 # $(1) file list, $(2) C sources, $(3) seed, $(4) plusargs, $(5) test name
 define sim_top_run
 $(POPPY) sim -f $(1) --timescale 1ns/1ps $(2) --top tb_top --seed $(3) --stop-after-errors 1 \
-  $$( [ "$(5)" = random_init ] && echo --two-state=random:$(3) --two-state-module mtn_mimo ) $(4)
+  $$( [[ " random_init idle_random_init " == *" $(5) "* ]] && echo --two-state=random:$(3) --two-state-module mtn_mimo ) $(4)
 endef
 
 # Simulator: compile only
