@@ -347,7 +347,7 @@ test-accuracy:
 TOP_TESTS ?= smoke random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 \
              es_half m1_qpsk_s12 collinear zero_column saturate_256qam template_commit \
              queue_full desc_errors reset_mid_traffic apb_after_reset bus_errors random_init \
-             use_case_1 \
+             idle_random_init use_case_1 \
              abort_outstanding:1 abort_outstanding:2 abort_random:1 abort_random:2 abort_random:3 \
              abort_random:4 abort_late flush_full drain_pushes deadline_queued:1 deadline_queued:2 \
              deadline_running:1 deadline_running:2 bus_errors_outstanding:1 \
@@ -375,9 +375,9 @@ TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
 # The simulator is four-state and builds the RAMs from the register-file
 # model, which drives X where the macro defines no output. It runs the tests
 # that need either, beside their Verilator runs:
-#  - random_init, which starts the block from a random two-state value, and
-#    the reset tests, which check the ports and the reset values in and
-#    after each reset
+#  - random_init and idle_random_init, which start the block from a random
+#    two-state value, and the reset tests, which check the ports and the
+#    reset values in and after each reset
 #  - gls_uplink and gls_irc, which make gls runs on the netlist from unknown
 #    values
 #  - smoke, and a whole slot of each path through the RAMs (use_case_1,
@@ -386,8 +386,8 @@ TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
 #  - one seed of the tests with jobs back to back on random memory and of
 #    random aborts (mixed_random, irc_mixed, abort_random), where a RAM left
 #    unread at a job boundary would show
-TOP_SIM_TESTS ?= random_init reset_mid_traffic apb_after_reset reset_abort_flush reset_block_alone \
-                 gls_uplink gls_irc smoke use_case_1 use_case_2 downlink_slot irc_slot \
+TOP_SIM_TESTS ?= random_init idle_random_init reset_mid_traffic apb_after_reset reset_abort_flush \
+                 reset_block_alone gls_uplink gls_irc smoke use_case_1 use_case_2 downlink_slot irc_slot \
                  mixed_random:1 irc_mixed:1 abort_random:1
 
 # Whole-slot tests run longest, so they start first

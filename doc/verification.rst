@@ -378,6 +378,8 @@ The detection and register tests are listed below.
    apb_after_reset   APB access in the first cycle after each of three    read, write and refused access served
                      resets                                               normally
    random_init       smoke from a random initial state of the block       as smoke
+   idle_random_init  300 idle cycles without APB access after the reset   no assertion fires from the first cycle
+                     from a random initial state, then smoke              after the release, then as smoke
    ================= ==================================================== =========================================
 
 5.2 Abort, Flush and Deadlines
@@ -1305,16 +1307,17 @@ and ``--x-initial unique``, and runs every test with
 ``+verilator+rand+reset+2``. Each run writes build/top/TEST.SEED.log and
 its coverage data beside it, and make prints its verdict and its MEASURE
 lines with the test's name in front. The simulator's runs write
-build/top-sim/TEST.SEED.log. In the simulator, random_init alone starts the
-block from a random state. JOBS sets how many runs go side by side.
+build/top-sim/TEST.SEED.log. In the simulator, random_init and
+idle_random_init alone start the block from a random state. JOBS sets how
+many runs go side by side.
 
 The simulator is four-state and builds the RAMs from the register-file
 model, so it alone sees an unknown value reach a port, a checked output or
 an assertion. It runs the tests of TOP_SIM_TESTS, which need this:
 
-* random_init and the reset tests (reset_mid_traffic, apb_after_reset,
-  reset_abort_flush and reset_block_alone), which check the ports and the
-  reset values in and after each reset
+* random_init, idle_random_init and the reset tests (reset_mid_traffic,
+  apb_after_reset, reset_abort_flush and reset_block_alone), which check
+  the ports and the reset values in and after each reset
 * gls_uplink and gls_irc, the tests of the gate-level run
 * smoke and a whole slot of each path through the RAMs (use_case_1,
   use_case_2, downlink_slot and irc_slot)

@@ -578,6 +578,14 @@ task automatic test_random_init();
   test_smoke();
 endtask
 
+// The block idles after the testbench's reset, with its assertions enabled
+// from the release, before its first register access.
+task automatic test_idle_random_init();
+  step("idle after reset");
+  wait_cycles(300);
+  test_smoke();
+endtask
+
 `include "mtn_tests_control.svh"
 `include "mtn_tests_inverse.svh"
 `include "mtn_tests_downlink.svh"
@@ -610,6 +618,7 @@ task automatic run_test(string name);
     "reset_mid_traffic":      test_reset_mid_traffic();
     "apb_after_reset":        test_apb_after_reset();
     "random_init":            test_random_init();
+    "idle_random_init":       test_idle_random_init();
     "bus_errors":             test_bus_errors();
     "abort_outstanding":      test_abort_outstanding();
     "abort_random":           test_abort_random();

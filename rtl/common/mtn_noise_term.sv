@@ -14,7 +14,8 @@ module mtn_noise_term
     input logic clk_i,
     input logic rst_ni,
 
-    // Row energy with its row exponent, and zero for a row without the term
+    // Valid row energy with its row exponent, and zero for a row without the term
+    input logic                          valid_i,
     input logic signed [EnergyWidth-1:0] energy_i,
     input logic signed [ExpSumWidth-1:0] c_i,
     input logic                          zero_i,
@@ -83,6 +84,20 @@ module mtn_noise_term
   logic signed [ ExpSumWidth-1:0] product_exp_q;
   logic                           product_zero_q;
 
+  // Valid of each stage, for the assertion alone
+  logic                           energy_valid_q;
+  logic                           product_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      energy_valid_q  <= 1'b0;
+      product_valid_q <= 1'b0;
+    end else begin
+      energy_valid_q  <= valid_i;
+      product_valid_q <= energy_valid_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     product_q      <= energy_mant_q * LevelMant;
     product_exp_q  <= energy_exp_q;
@@ -109,7 +124,8 @@ module mtn_noise_term
 
   `MTN_ASSERT(
       noise_term_exp_range,
-      !product_zero_q |-> (product_exp_q > -ExpSumWidth'(ExpLimit)) && (product_exp_q < ExpSumWidth'(ExpLimit)))
-  `MTN_COVER(noise_term_low_product, !product_zero_q && !product_q[ProductWidth-1])
+      (product_valid_q && !product_zero_q) |-> (product_exp_q > -ExpSumWidth'(ExpLimit)) && (product_exp_q < ExpSumWidth'(ExpLimit)))
+  `MTN_COVER(noise_term_low_product,
+             product_valid_q && !product_zero_q && !product_q[ProductWidth-1])
 
 endmodule

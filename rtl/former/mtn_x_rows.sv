@@ -324,6 +324,7 @@ module mtn_x_rows
   ) u_noise_term (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .valid_i (valid_q[Stages-3]),
       .energy_i(energy_q),
       .c_i     (tag_q[Stages-3].c_exp),
       .zero_i  (!irc_i || failed_i),

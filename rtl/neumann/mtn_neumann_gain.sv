@@ -182,6 +182,7 @@ module mtn_neumann_gain
   ) u_noise_term (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .valid_i (r_valid_q[EnergyTreeLevels]),
       .energy_i(r_tree_q[EnergyTreeLevels][0]),
       .c_i     (level_c),
       .zero_i  (!irc_i),
