@@ -904,7 +904,8 @@ hundred cycles, must return zero. The other checks are listed below.
                       reference has retries
    factor_remaining_o all ones until the span has all its beats and a free
                       buffer, then F(N) counted down by one per cycle to zero,
-                      reloaded with F(N) at each attempt. The span must be
+                      reloaded with F(N) at each attempt. After a retry it may
+                      hold for at most 17 cycles per retry. The span must be
                       ready by the cycle that any reading gives
    latency            last beat, or the release that frees the buffer, to
                       linv_ready_o at most 2,300 cycles at N = 64 without
@@ -952,6 +953,12 @@ unit does not use.
                 whole range, words of -2^15 included
    clear        clears in the beat stream, in the factorization, during a
                 retry and with both buffers held, each followed by a clean job
+   window-wait  load step 0x3467 and span_length 4, spans with 20,000 on
+                every diagonal word, (32767, -32768) at row 16b + 14 and
+                column 3 and e_R = 12, whose attempt 0 underflows at step
+                16b + 14 while the next lane window is being filled, and a
+                well-conditioned span. N = 32 has b = 0, N = 64 has b = 0, 1
+                and 2, and attempt 1 of each must pass
    plain        a job with irc_enable clear, after which the unit must stay
                 idle for 3,000 cycles
    mixed        four random jobs

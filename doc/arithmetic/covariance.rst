@@ -424,8 +424,9 @@ cycle into the buffer follow the last step.
 factor_remaining_o refers to the span counted next by linv_ready_o. It is
 all ones while that span has not started an attempt. At the start of
 every attempt it is loaded with F(N) below, and it then counts down by
-one per cycle and stops at zero. The attempt's buffer is valid at the
-latest when it reaches zero.
+one per cycle and stops at zero. It holds its value while a retry waits
+for the lane window fill that the failed attempt started. The attempt's
+buffer is valid at the latest when the count reaches zero.
 
 .. table:: Attempt bound F(N)
 

@@ -663,8 +663,13 @@ module mtn_covariance
   logic [CovRemainingWidth-1:0] remaining_q;
   logic [CovRemainingWidth-1:0] bound;
   logic                         attempt_start;
+  logic                         prep_wait;
 
+  // A retry waits in SeqPrep for the refill that the failed attempt started,
+  // and the count stands still until the retry really begins, so that the
+  // attempt after the wait keeps its whole bound.
   assign attempt_start = start || retry;
+  assign prep_wait = (state_q == SeqPrep) && (phase_q == 2'd3) && fill_busy;
   assign bound = (count > CountWidth'(32)) ? RemainingN64 :
                  (count > CountWidth'(16)) ? RemainingN32 : RemainingN16;
 
@@ -686,7 +691,7 @@ module mtn_covariance
         remaining_q <= '1;
       end else if (attempt_start) begin
         remaining_q <= bound;
-      end else if ((state_q != SeqIdle) && (remaining_q != '0)) begin
+      end else if ((state_q != SeqIdle) && !prep_wait && (remaining_q != '0)) begin
         remaining_q <= remaining_q - 1'b1;
       end
     end

@@ -13,19 +13,20 @@
 #define LANES     16
 #define MAX_CASES 24
 
-#define KIND_WELL     0
-#define KIND_BAD      1
-#define KIND_RETRY1   2
-#define KIND_RETRY2   3
-#define KIND_FAIL     4
-#define KIND_DIAGONAL 5
-#define KIND_FULL     6
-#define KIND_INR30    8
-#define KIND_INR40    9
-#define KIND_INR50    10
-#define KIND_GROWTH   11
-#define KIND_CLAMP    12
-#define KIND_INPUT    13
+#define KIND_WELL      0
+#define KIND_BAD       1
+#define KIND_RETRY1    2
+#define KIND_RETRY2    3
+#define KIND_FAIL      4
+#define KIND_DIAGONAL  5
+#define KIND_FULL      6
+#define KIND_INR30     8
+#define KIND_INR40     9
+#define KIND_INR50     10
+#define KIND_GROWTH    11
+#define KIND_CLAMP     12
+#define KIND_INPUT     13
+#define KIND_UNDERFLOW 14
 
 /* n of L^-1 lies in [-2^30, 2^30 - 1], x fits 32 bits */
 #define WORK_LIMIT ((int64_t)1 << 30)
@@ -242,6 +243,9 @@ static int64_t inverse_root(int64_t s, int *shift)
 /* Claims of the arithmetic that the reference checks on every span */
 static int range_faults;
 
+/* Step of the first pivot underflow of a factor, -1 without one */
+static int first_underflow;
+
 static void fault(int cond)
 {
   if (!cond) {
@@ -262,6 +266,9 @@ static int attempt(int n, const int64_t (*rr)[MAXN], const int64_t (*ri)[MAXN], 
       s -= l[c][k].re * l[c][k].re + l[c][k].im * l[c][k].im;
     }
     if (s <= ((int64_t)1 << 32)) {
+      if (first_underflow < 0) {
+        first_underflow = c;
+      }
       return 0;
     }
 
@@ -565,6 +572,7 @@ static int saved_faults[MAX_CASES];
 static void finish(cov_case_t *cs)
 {
   range_faults = 0;
+  first_underflow = -1;
   factor(cs);
 }
 
@@ -882,6 +890,43 @@ int cov_add(int n, int kind, int load_step)
   saved_error[case_total] =
       cs->failed ? 0.0
                  : whiteness(cs, cs->linv_re, cs->linv_im, cs->linv_exponent, &saved_kappa[case_total]);
+  return case_total++;
+}
+
+/* Diagonal words of 20,000, e_R = 12 and one off-diagonal word of
+ * (32767, -32768) at the given row and column 3, zero elsewhere in the
+ * lower triangle. Attempt 0 underflows at that row's step and attempt 1
+ * passes, both checked here. */
+int cov_add_underflow(int n, int row, int load_step)
+{
+  static matrix_t rr;
+  static matrix_t ri;
+  if (case_total >= MAX_CASES || row <= 3 || row >= n) {
+    return -1;
+  }
+  cov_case_t *cs = &cases[case_total];
+  memset(cs, 0, sizeof(*cs));
+  cs->n = n;
+  cs->kind = KIND_UNDERFLOW;
+  cs->load_step = load_step;
+  memset(rr, 0, sizeof(rr));
+  memset(ri, 0, sizeof(ri));
+  quantize(cs, rr, ri, 1.0);
+  for (int i = 0; i < n; i++) {
+    uint32_t w = cs->word[i * MAXN + i];
+    cs->word[i * MAXN + i] = (w & 0xffff0000u) | 20000u;
+  }
+  cs->word[row * MAXN + 3] = pack(32767, -32768);
+  cs->exponent_r = 12;
+  cs->word[LANES - 1] = (cs->word[LANES - 1] & 0xffffff00u) | (uint8_t)cs->exponent_r;
+  finish(cs);
+  if (first_underflow != row || cs->retries != 1 || cs->failed) {
+    return -1;
+  }
+  saved_faults[case_total] = range_faults;
+  saved_kappa[case_total] = 0.0;
+  saved_error[case_total] =
+      whiteness(cs, cs->linv_re, cs->linv_im, cs->linv_exponent, &saved_kappa[case_total]);
   return case_total++;
 }
 

@@ -22,6 +22,10 @@ module tb_covariance
   localparam int LatencyLimit = 2300;
   localparam int BeatCheckCycles = 4;
 
+  // A retry may wait for the lane window fill of the failed attempt, 16
+  // rows and the write behind them, while the remaining count holds
+  localparam int FillCycles = Lanes + 1;
+
   localparam logic [CovRemainingWidth-1:0] NotFactoring = '1;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
 
@@ -40,6 +44,7 @@ module tb_covariance
   localparam int KindGrowth = 11;
   localparam int KindClamp = 12;
   localparam int KindInput = 13;
+  localparam int KindUnderflow = 14;
 
   // Unit size, N of 16 up to MaxN
   localparam int SizeChoices = $clog2(MaxN / Lanes) + 1;
@@ -62,6 +67,11 @@ module tb_covariance
     input int row,
     input int col,
     input int imag
+  );
+  import "DPI-C" function int cov_add_underflow(
+    input int n,
+    input int row,
+    input int load_step
   );
   import "DPI-C" function int cov_exponent(input int c);
   import "DPI-C" function int cov_retries(input int c);
@@ -169,6 +179,7 @@ module tb_covariance
   longint     first_bound       [   MaxSpans];
   longint     bound_skip_until  [   MaxSpans];
   int         retry_pulses      [   MaxSpans];
+  int         hold_cycles       [   MaxSpans];
   int         sweep_position    [   MaxSpans];
   bit         swept             [   MaxSpans];
   bit         released          [   MaxSpans];
@@ -206,6 +217,20 @@ module tb_covariance
   // Attempt bound of the remaining count
   function automatic int attempt_bound(int n);
     return (n == 16) ? 448 : ((n == 32) ? 864 : 1745);
+  endfunction
+
+  // A span whose attempt 0 underflows at the step of the given row
+  function automatic void add_underflow_span(int n, int row);
+    int c;
+    if (span_total >= MaxSpans) begin
+      $fatal(1, "span store full");
+    end
+    c = cov_add_underflow(n, row, load_step);
+    if (c != span_total) begin
+      $fatal(1, "no underflow at step %0d at N = %0d with load step %0d", row, n, load_step);
+    end
+    span_kind[span_total] = KindUnderflow;
+    span_total++;
   endfunction
 
   function automatic antennas_e antenna_code(int n);
@@ -475,6 +500,7 @@ module tb_covariance
     int pending;
     int s;
     int bound;
+    bit held;
 
     ready_now = int'(linv_ready);
     taken_now = int'(cov_taken);
@@ -514,9 +540,10 @@ module tb_covariance
                  bound_deadline[s]);
         errors++;
       end
-      if (first_bound_cycle[s] >= 0 &&
-          first_bound[s] - (cycle - first_bound_cycle[s]) < worst_bound_slack) begin
-        worst_bound_slack = first_bound[s] - (cycle - first_bound_cycle[s]);
+      // The cycles in which the count held are not counted down
+      if (first_bound_cycle[s] >= 0 && first_bound[s] - (cycle - first_bound_cycle[s]) +
+          hold_cycles[s] < worst_bound_slack) begin
+        worst_bound_slack = first_bound[s] - (cycle - first_bound_cycle[s]) + hold_cycles[s];
       end
     end
     seen_ready = (ready_now > seen_ready) ? ready_now : seen_ready;
@@ -545,7 +572,16 @@ module tb_covariance
       bound_skip_until[pending] = Never;
     end
     if (factor_remaining != NotFactoring) begin
-      if (int'(factor_remaining) != bound && !(remaining_q != NotFactoring &&
+      held = (pending < span_total) && (retry_pulses[pending] != 0) &&
+          (factor_remaining == remaining_q) && (factor_remaining != '0);
+      if (held) begin
+        hold_cycles[pending]++;
+        if (hold_cycles[pending] > FillCycles * retry_pulses[pending]) begin
+          $display("ERROR: cycle %0d: factor_remaining held at %0d for %0d cycles after %0d retries",
+                   cycle, factor_remaining, hold_cycles[pending], retry_pulses[pending]);
+          errors++;
+        end
+      end else if (int'(factor_remaining) != bound && !(remaining_q != NotFactoring &&
           (factor_remaining == remaining_q - 1 || (remaining_q == '0 && factor_remaining == '0)))) begin
         $display("ERROR: cycle %0d: factor_remaining %0d after %0d, F(N) = %0d", cycle,
                  factor_remaining, remaining_q, bound);
@@ -558,7 +594,8 @@ module tb_covariance
                  cycle, factor_remaining, pending);
         errors++;
       end else if (cycle > bound_skip_until[pending]) begin
-        if (cycle + longint'(factor_remaining) < bound_deadline[pending]) begin
+        // A held count moves the bound along with it
+        if (held || cycle + longint'(factor_remaining) < bound_deadline[pending]) begin
           bound_deadline[pending] = cycle + longint'(factor_remaining);
         end
         if (first_bound_cycle[pending] < 0) begin
@@ -615,7 +652,7 @@ module tb_covariance
   // Jobs
   // ===========================================================================
 
-  task automatic start_job();
+  task automatic start_job(int length = 0);
     for (int s = 0; s < MaxSpans; s++) begin
       beats_taken[s]       = 0;
       last_beat_cycle[s]   = -1;
@@ -627,6 +664,7 @@ module tb_covariance
       first_bound[s]       = 0;
       bound_skip_until[s]  = -1;
       retry_pulses[s]      = 0;
+      hold_cycles[s]       = 0;
       sweep_position[s]    = 0;
       swept[s]             = 1'b0;
       released[s]          = 1'b0;
@@ -637,7 +675,7 @@ module tb_covariance
     seen_ready = 0;
     seen_taken = 0;
     remaining_q = NotFactoring;
-    span_length = 1 + cov_rand(MaxSpanGroups);
+    span_length = (length != 0) ? length : 1 + cov_rand(MaxSpanGroups);
     job_ctx.job_id = job_ctx.job_id + 8'd1;
     job_ctx.tmpl.direction = DIR_UPLINK;
     job_ctx.tmpl.antennas = antenna_code(antennas);
@@ -813,10 +851,10 @@ module tb_covariance
     return ready_cycle[0] - last_beat_cycle[0];
   endfunction
 
-  task automatic run_job(string name);
+  task automatic run_job(string name, int length = 0);
     longint start;
     bit     done;
-    start_job();
+    start_job(length);
     start = cycle;
     done  = 1'b0;
     fork
@@ -1099,6 +1137,26 @@ module tb_covariance
       add_span(antennas, KindBad);
       add_span(antennas, KindWell);
       run_job("after-clear");
+    end
+
+    // Attempt 0 underflows at step 16b + 14, while the first pair of step
+    // 16b + 15 has started the fill of the next lane window, and the retry
+    // waits for that fill
+    load_step = 16'h3467;
+    set_pace(0, 100, 0, 0);
+    if (MaxN >= 32) begin
+      antennas = 32;
+      add_underflow_span(antennas, 14);
+      add_span(antennas, KindWell);
+      run_job("window-wait", 4);
+    end
+    if (MaxN >= 64) begin
+      antennas = 64;
+      for (int row = 14; row < 64; row += 16) begin
+        add_underflow_span(antennas, row);
+      end
+      add_span(antennas, KindWell);
+      run_job("window-wait", 4);
     end
 
     plain_job();
