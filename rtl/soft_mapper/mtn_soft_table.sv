@@ -165,7 +165,7 @@ module mtn_soft_table
   `MTN_ASSERT(table_start_idle, start_i |-> (state_q == TabIdle))
   `MTN_ASSERT(table_ready_done, ready_o |-> (state_q == TabDone))
   `MTN_ASSERT(table_zero_code, ready_o |-> (table_o[0] == '0))
-  `MTN_ASSERT(table_fill_once, fill_last |=> (state_q == TabDone))
+  `MTN_ASSERT(table_fill_once, (fill_last && !clear_i) |=> (state_q == TabDone))
   `MTN_ASSERT_KNOWN(table_ready_known, ready_o)
 
 endmodule

@@ -691,6 +691,63 @@ module tb_soft_mapper;
     finish_checks(name);
   endtask
 
+  // Clear in the given cycle after the job start, with the traffic of the
+  // job running. A beat offered and not taken is held until the clear.
+  task automatic clear_at(string name, int delay);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start  <= 1'b0;
+    job_active = 1'b1;
+    fork
+      drive_reservations();
+      drive_priors();
+      serve_constants();
+    join_none
+    repeat (delay - 1) @(posedge clk);
+    disable fork;
+    job_active = 1'b0;
+    reserve       <= 1'b0;
+    free          <= 1'b0;
+    scale_read_en <= 1'b0;
+    inv_read_en   <= 1'b0;
+    ratio_read_en <= 1'b0;
+    job_clear     <= 1'b1;
+    @(posedge clk);
+    job_clear   <= 1'b0;
+    prior_valid <= 1'b0;
+    @(posedge clk);
+    check_idle(name);
+  endtask
+
+  // A clear in every cycle of one job: the table fill, the first beats,
+  // the constants of each group and the last FIFO reads. Each clear ends
+  // the job before it, so every fill starts after a clear.
+  task automatic clear_sweep();
+    longint start;
+    longint length;
+    longint worst;
+    int     m;
+    int     word;
+    // Short groups of many layers wait for the constant path, and the sweep
+    // is left out of the measured latency
+    worst = worst_const_latency;
+    m    = 1 + soft_rand(16);
+    word = random_modulation(m);
+    set_pace(0, 100, 4, 0, 0);
+    setup_job(m, word, 2, 1, 1, 4, 512, KindMixed, 4.0);
+    start = cycle;
+    run_job("sweep-length");
+    length = cycle - start;
+    for (int delay = 1; delay <= length; delay++) begin
+      setup_job(m, word, 2, 1, 1, 4, 512, KindMixed, 4.0);
+      clear_at($sformatf("clear-at-%0d", delay), delay);
+    end
+    $display("job %s: cleared in each of cycles 1 to %0d after the start", "sweep", length);
+    setup_job(m, word, 2, 1, 1, 4, 512, KindMixed, 4.0);
+    run_job("after-sweep");
+    worst_const_latency = worst;
+  endtask
+
   // ===========================================================================
   // Measurements at full rate
   // ===========================================================================
@@ -858,6 +915,9 @@ module tb_soft_mapper;
                 2 + soft_rand(14), 1 + soft_rand(8192), KindPerGroup, 1.0 + soft_rand(8));
       run_job("random");
     end
+
+    // Last, so that the jobs above see the same random numbers as before
+    clear_sweep();
 
     $display("checked %0d REs, %0d groups, %0d early reads, %0d layers at one, %0d at the floor",
              res_checked, groups_checked, early_reads, ones_seen, floors_seen);
