@@ -412,6 +412,8 @@ The detection and register tests are listed below.
                      job of N 64, M 1, S 2, T 1, K 12 with one-group      printed as reported figures
                      spans, and a sample-bound job of N 64, M 2, S 12,
                      T 8, K 48, 16-QAM
+   idle_random_init  300 idle cycles without APB access after the reset   no assertion fires from the first cycle
+                     from a random initial state, then smoke              after the release, then as smoke
    ================= ==================================================== =========================================
 
 A lead of zero acts as a lead of one beat, so a walker may wait for the
@@ -967,7 +969,8 @@ hundred cycles, must return zero. The other checks are listed below.
                       reference has retries
    factor_remaining_o all ones until the span has all its beats and a free
                       buffer, then F(N) counted down by one per cycle to zero,
-                      reloaded with F(N) at each attempt. The span must be
+                      reloaded with F(N) at each attempt. After a retry it may
+                      hold for at most 17 cycles per retry. The span must be
                       ready by the cycle that any reading gives
    latency            last beat, or the release that frees the buffer, to
                       linv_ready_o at most 2,300 cycles at N = 64 without
@@ -1015,6 +1018,12 @@ unit does not use.
                 whole range, words of -2^15 included
    clear        clears in the beat stream, in the factorization, during a
                 retry and with both buffers held, each followed by a clean job
+   window-wait  load step 0x3467 and span_length 4, spans with 20,000 on
+                every diagonal word, (32767, -32768) at row 16b + 14 and
+                column 3 and e_R = 12, whose attempt 0 underflows at step
+                16b + 14 while the next lane window is being filled, and a
+                well-conditioned span. N = 32 has b = 0, N = 64 has b = 0, 1
+                and 2, and attempt 1 of each must pass
    plain        a job with irc_enable clear, after which the unit must stay
                 idle for 3,000 cycles
    mixed        four random jobs
@@ -1377,16 +1386,17 @@ and ``--x-initial unique``, and runs every test with
 ``+verilator+rand+reset+2``. Each run writes build/top/TEST.SEED.log and
 its coverage data beside it, and make prints its verdict and its MEASURE
 lines with the test's name in front. The simulator's runs write
-build/top-sim/TEST.SEED.log. In the simulator, random_init alone starts the
-block from a random state. JOBS sets how many runs go side by side.
+build/top-sim/TEST.SEED.log. In the simulator, random_init and
+idle_random_init alone start the block from a random state. JOBS sets how
+many runs go side by side.
 
 The simulator is four-state and builds the RAMs from the register-file
 model, so it alone sees an unknown value reach a port, a checked output or
 an assertion. It runs the tests of TOP_SIM_TESTS, which need this:
 
-* random_init and the reset tests (reset_mid_traffic, apb_after_reset,
-  reset_abort_flush and reset_block_alone), which check the ports and the
-  reset values in and after each reset
+* random_init, idle_random_init and the reset tests (reset_mid_traffic,
+  apb_after_reset, reset_abort_flush and reset_block_alone), which check
+  the ports and the reset values in and after each reset
 * gls_uplink and gls_irc, the tests of the gate-level run
 * smoke and a whole slot of each path through the RAMs (use_case_1,
   use_case_2, downlink_slot and irc_slot)
