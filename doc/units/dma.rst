@@ -347,6 +347,11 @@ occasional restarts, frees the R buffer up to 24 cycles before the span's
 L^-1 is ready and reports an upper bound of the cycles left. Its second
 L^-1 buffer is freed when the estimates of the span two back have been
 taken, and the estimates of a span are taken only once its L^-1 is ready.
+The skid aborts hold the chosen readies until every chosen skid entry is
+full. When a walker runs dry behind the holds for 400 cycles, because
+sample bursts wait for commits and estimate groups for H slots, the
+readies are released for 20 to 100 cycles and held again, up to eight
+times.
 In the irc_restart_hold jobs every span restarts 4 to 40 cycles after its
 gate opened and one group spacing passed. In one of them ARREADY is held
 low from 8 cycles before the gate opens until 24 cycles after the restart,

@@ -11,7 +11,8 @@ package dma_tb_pkg;
   localparam int unsigned HoldLimit = 8;
   localparam int unsigned AbortSlack = 9;
   localparam longint Watchdog = 400_000;
-  localparam int unsigned SkidWait = 4000;
+  localparam int unsigned SkidWait = 400;
+  localparam int unsigned SkidAttempts = 8;
 
   // Clock period in time units, and the cycles from a covariance span
   // falling due to the point where no estimate burst may pass it

@@ -602,7 +602,7 @@ module tb;
     if (irc_active) begin
       // Gate and release times, from the values of the cycle ending here
       while (gate_marked < int'(linv_ready)) begin
-        gate_time[gate_marked] = $time;
+        if (!gate_time.exists(gate_marked)) gate_time[gate_marked] = $time;
         gate_marked++;
       end
       if ((int'(linv_ready) < span_count) && factor_due() &&
@@ -1341,16 +1341,31 @@ module tb;
            (!skids.write || u_dma.u_write_engine.aw_skid_valid_q);
   endfunction
 
-  // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst
+  // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst.
+  // A walker can run dry behind the holds, because sample bursts wait for
+  // commits and estimate groups for H slots, which a held sample AR stops.
+  // The holds are then released for a while and set again.
   task automatic fill_skids(job_cfg_t cfg, skid_set_t skids, output int unsigned waited);
+    int unsigned held;
     check_priority = 1'b0;
-    u_rd0.ar_hold = skids.sample;
-    u_rd1.ar_hold = skids.estimate;
-    u_wr.aw_hold  = skids.write;
-    waited        = 0;
-    while (!skids_full(skids) && (waited < SkidWait)) begin
-      @(posedge clk_i);
-      waited++;
+    waited         = 0;
+    for (int attempt = 0; (attempt < SkidAttempts) && !skids_full(skids); attempt++) begin
+      u_rd0.ar_hold = skids.sample;
+      u_rd1.ar_hold = skids.estimate;
+      u_wr.aw_hold  = skids.write;
+      held          = 0;
+      while (!skids_full(skids) && (held < SkidWait)) begin
+        @(posedge clk_i);
+        held++;
+        waited++;
+      end
+      if (!skids_full(skids)) begin
+        release_skids();
+        repeat ($urandom_range(20, 100)) begin
+          @(posedge clk_i);
+          waited++;
+        end
+      end
     end
     if (!skids_full(skids)) fail($sformatf("%s: skid entries %b never filled", cfg.name, skids));
   endtask
