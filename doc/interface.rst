@@ -378,6 +378,7 @@ when the group's first sample beat lies less than the estimate lead ahead,
 and no sooner than 16M cycles after the previous group started, which is the
 matrix stream's initiation interval. Groups that the lead releases together
 at job start would otherwise queue in front of the Cholesky array.
+A lead written as zero acts as a lead of one beat and still reads as zero.
 
 .. table:: PUSH_CONFIG (0x020)
 
@@ -1121,6 +1122,9 @@ the rules of section 5.
                                      200 cycles, so that the first estimate
                                      beat arrives after the L^-1)
    ======== =================== ==== ==========================================
+
+A half of IRC_LEAD written as zero acts as a lead of one beat, as the leads
+of section 5 do, and still reads as zero.
 
 11.7 Targets
 ------------

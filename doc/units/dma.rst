@@ -168,9 +168,11 @@ issued only when fewer than six groups hold an H slot (g minus the number of
 hslot_release_i pulses) and first_beat(g) < beat_position + lead. The lead is
 estimate_lead_neumann when the template's inverse mode is INV_NEUMANN or
 INV_MATCHED with fallback disabled, and estimate_lead_cholesky otherwise.
-first_beat(g) is summed by adding T x S x N/16 per group. The first burst of
-a group also waits until 16M cycles have passed since the previous group's
-first burst. Without this spacing the lead releases about five groups at
+first_beat(g) is summed by adding T x S x N/16 per group. In both walkers
+a lead of zero is taken as one beat, because beat_position stays 0 until a
+beat has been applied and the first burst would never be issued. The first
+burst of a group also waits until 16M cycles have passed since the previous
+group's first burst. Without this spacing the lead releases about five groups at
 once at job start, and the last of them waits behind the others in the
 Cholesky array long enough to miss the filter-ready bound (1,555 cycles
 measured in use_case_1). Estimate beats are tagged on the way out with
@@ -347,6 +349,9 @@ occasional restarts, frees the R buffer up to 24 cycles before the span's
 L^-1 is ready and reports an upper bound of the cycles left. Its second
 L^-1 buffer is freed when the estimates of the span two back have been
 taken, and the estimates of a span are taken only once its L^-1 is ready.
+A job in which no stream moves for 20,000 cycles fails. It is then ended
+with an abort, so that a run with a raised error limit goes on to the next
+job.
 The skid aborts hold the chosen readies until every chosen skid entry is
 full. When a walker runs dry behind the holds for 400 cycles, because
 sample bursts wait for commits and estimate groups for H slots, the
@@ -375,6 +380,10 @@ the interface specification.
    read and write error pulse counts         after each job
    AW within 8 cycles of the beat            jobs with AW, W ready high
    one sample beat per cycle at 200 cycles   throughput jobs
+   sample bursts and group starts within     walker monitor, every job
+   the lead, a lead of zero as one beat
+   a job completes with each lead register   lead_zero jobs
+   at zero
    no valid or ready in reset, request in    reset in mid-traffic
    the first cycle after reset
    abort: no new AR or AW, no strobed W,     aborts with bursts owed on every
@@ -426,7 +435,11 @@ estimate bursts, an abort with covariance beats owed, and a group start
 held to within one cycle of W_N or of 16M where 16M is the longer. The
 irc_spacing jobs run N = 64 with M = 16 and N = 16 with M = 4 with every
 other hold open. The plain jobs
-get IRC leads of one beat, which they must ignore. The write model
+get IRC leads of one beat, which they must ignore. The lead_zero jobs run
+N = 64, M = 4, S = 6, T = 2 and 24 subcarriers against the memory in order
+at 200 cycles with every ready high, each with one lead register at zero:
+SAMPLE_LEAD, the Cholesky or the Neumann half of ESTIMATE_LEAD, or the
+half of IRC_LEAD that an IRC job of the same mode uses. The write model
 returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,

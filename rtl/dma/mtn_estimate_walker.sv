@@ -77,6 +77,7 @@ module mtn_estimate_walker
   logic                        span_end;
   logic                        factored;
   logic                        accept;
+  logic  [      LeadWidth-1:0] mode_lead;
   logic  [      LeadWidth-1:0] lead;
   logic  [         SeqWidth:0] groups_held;
   logic  [   SpacingWidth-1:0] layer_spacing;
@@ -104,11 +105,16 @@ module mtn_estimate_walker
 
   always_comb begin
     if (walk_q.irc) begin
-      lead = walk_q.neumann_lead ? ctrl_i.irc_lead_neumann : ctrl_i.irc_lead_cholesky;
+      mode_lead = walk_q.neumann_lead ? ctrl_i.irc_lead_neumann : ctrl_i.irc_lead_cholesky;
     end else begin
-      lead = walk_q.neumann_lead ? ctrl_i.estimate_lead_neumann : ctrl_i.estimate_lead_cholesky;
+      mode_lead = walk_q.neumann_lead ? ctrl_i.estimate_lead_neumann :
+                                        ctrl_i.estimate_lead_cholesky;
     end
   end
+
+  // A lead of zero counts as one beat, as in the sample walker, because
+  // group 0 would otherwise wait for a position that never moves
+  assign lead = (mode_lead == '0) ? LeadWidth'(1) : mode_lead;
 
   assign groups_held = {1'b0, walk_q.group} - released_q;
 

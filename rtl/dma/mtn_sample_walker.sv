@@ -65,6 +65,7 @@ module mtn_sample_walker
   logic  [                1:0] start_weight;
   logic  [ChunkBeatsWidth-1:0] capped_remain;
   logic  [     TokenWidth-1:0] cost;
+  logic  [      LeadWidth-1:0] lead;
   logic                        paced;
   logic  [BurstBeatsWidth-1:0] beats;
   logic                        chunk_end;
@@ -111,6 +112,10 @@ module mtn_sample_walker
   assign group_end = chunk_end && (walk_q.symbol == walk_q.last_symbol);
   assign next_group_addr = walk_q.group_addr + (AxiAddrWidth'(walk_q.chunk_beats) << BeatShift);
 
+  // A lead of zero counts as one beat. The position stays at zero until a
+  // beat has been applied, so the first burst would otherwise never issue.
+  assign lead = (ctrl_i.sample_lead == '0) ? LeadWidth'(1) : ctrl_i.sample_lead;
+
   assign req_valid_o = walk_q.active && paced &&
                        ({1'b0, walk_q.beat_index} < beat_limit_q) &&
                        ({1'b0, walk_q.group} < committed_q);
@@ -131,9 +136,8 @@ module mtn_sample_walker
       beat_limit_q <= '0;
       committed_q  <= '0;
     end else begin
-      beat_limit_q <= (BeatIndexWidth + 1)'(pace_i.beat_position)
-                    + (BeatIndexWidth + 1)'(ctrl_i.sample_lead);
-      committed_q <= pace_i.committed_groups;
+      beat_limit_q <= (BeatIndexWidth + 1)'(pace_i.beat_position) + (BeatIndexWidth + 1)'(lead);
+      committed_q  <= pace_i.committed_groups;
     end
   end
 

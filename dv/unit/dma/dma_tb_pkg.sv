@@ -14,6 +14,9 @@ package dma_tb_pkg;
   localparam int unsigned SkidWait = 400;
   localparam int unsigned SkidAttempts = 8;
 
+  // Cycles without a beat on any stream after which a job counts as hung
+  localparam int unsigned StallCycles = 20_000;
+
   // Clock period in time units, and the cycles from a covariance span
   // falling due to the point where no estimate burst may pass it
   localparam int unsigned ClockPeriod = 2;
@@ -23,6 +26,11 @@ package dma_tb_pkg;
   // factorization, one already admitted to the read engine and one on the
   // walker's handshake
   localparam int unsigned RestartStarts = 2;
+
+  // A lead register written with zero acts as a lead of one beat
+  function automatic int unsigned lead_beats(int unsigned lead);
+    return (lead == 0) ? 1 : lead;
+  endfunction
 
   // ===========================================================================
   // Memory patterns

@@ -200,6 +200,7 @@ module tb;
   int unsigned        expected_read_errors = 0;
 
   logic        [31:0] sample_addr_q            [$];
+  int unsigned        sample_beat_of           [logic [31:0]];
   int unsigned        group_end_q              [$];
   int unsigned        group_count;
   int unsigned        finished_groups;
@@ -287,6 +288,7 @@ module tb;
   function automatic void plan_samples(job_cfg_t cfg);
     int unsigned beats_per_re;
     sample_addr_q.delete();
+    sample_beat_of.delete();
     group_end_q.delete();
     beats_per_re = cfg.antennas / 16;
     for (int unsigned group = 0; group < group_count; group++) begin
@@ -298,6 +300,7 @@ module tb;
         chunk_beats = size_of_group(cfg, group) * beats_per_re;
         if ((int'(chunk[11:0]) + 64 * chunk_beats) > 4096) read_page_splits++;
         for (int unsigned beat = 0; beat < chunk_beats; beat++) begin
+          sample_beat_of[chunk+64*beat] = sample_addr_q.size();
           sample_addr_q.push_back(chunk + 64 * beat);
         end
       end
@@ -813,7 +816,7 @@ module tb;
       if (int'(linv_ready) <= span) groups_in_factor_lead++;
     end
     first_beat = (group == 0) ? 0 : group_end_q[group-1];
-    if (first_beat >= pace_position + cfg_now.irc_lead) begin
+    if (first_beat >= pace_position + lead_beats(cfg_now.irc_lead)) begin
       fail($sformatf("%s: group %0d issued at beat %0d, beyond position %0d and IRC lead %0d",
                      cfg_now.name, group, first_beat, pace_position, cfg_now.irc_lead));
     end
@@ -858,6 +861,54 @@ module tb;
       end
       group_start_seen = 1'b1;
       group_start_time = $time;
+    end
+  end
+
+  // ===========================================================================
+  // Leads at the walkers' handshakes
+  // ===========================================================================
+
+  // A sample burst and the first burst of an estimate group are taken only
+  // while their first beat lies less than the lead ahead of the position,
+  // a lead of zero counting as one. The walkers compare with a position at
+  // least one cycle old, and the position only rises, so the check against
+  // the current one holds as well.
+  int unsigned sample_lead_checks = 0;
+  int unsigned estimate_lead_checks = 0;
+
+  function automatic int unsigned estimate_lead_of(job_cfg_t cfg);
+    bit neumann;
+    neumann = !cfg.fallback && ((cfg.mode == INV_NEUMANN) || (cfg.mode == INV_MATCHED));
+    if (cfg.irc) return int'(LeadWidth'(cfg.irc_lead));
+    return neumann ? int'(LeadWidth'(cfg.estimate_lead / 2)) : int'(LeadWidth'(cfg.estimate_lead));
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_running && u_dma.sample_req_valid && u_dma.sample_req_ready) begin
+      if (!sample_beat_of.exists(u_dma.sample_req.addr)) begin
+        fail($sformatf("%s: sample burst at %h outside the job", cfg_now.name,
+                       u_dma.sample_req.addr));
+      end else begin
+        sample_lead_checks++;
+        if (sample_beat_of[u_dma.sample_req.addr] >=
+            pace_position + lead_beats(int'(LeadWidth'(cfg_now.sample_lead)))) begin
+          fail($sformatf("%s: sample burst at beat %0d, beyond position %0d and lead %0d",
+                         cfg_now.name, sample_beat_of[u_dma.sample_req.addr], pace_position,
+                         cfg_now.sample_lead));
+        end
+      end
+    end
+    if (rst_ni && job_running && u_dma.estimate_req_valid && u_dma.estimate_req_ready &&
+        estimate_group_start(u_dma.estimate_req.addr)) begin
+      int unsigned group;
+      int unsigned first_beat;
+      group      = (u_dma.estimate_req.addr - cfg_now.estimate_base) / cfg_now.group_stride;
+      first_beat = (group == 0) ? 0 : group_end_q[group-1];
+      estimate_lead_checks++;
+      if (first_beat >= pace_position + lead_beats(estimate_lead_of(cfg_now))) begin
+        fail($sformatf("%s: group %0d taken at beat %0d, beyond position %0d and lead %0d",
+                       cfg_now.name, group, first_beat, pace_position, estimate_lead_of(cfg_now)));
+      end
     end
   end
 
@@ -1037,6 +1088,29 @@ module tb;
     error_high       = cfg.error_high;
   endfunction
 
+  function automatic int unsigned stream_progress();
+    return sample_index + estimate_beats + cov_index + released_groups + llr_index + report_index;
+  endfunction
+
+  task automatic end_hung_job(job_cfg_t cfg);
+    int unsigned waited;
+    job_abort <= 1'b1;
+    @(posedge clk_i);
+    job_running = 1'b0;
+    waited = 0;
+    while (!abort_done && (waited < 5000)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (!abort_done) fail($sformatf("%s: bus not quiet after the abort of the hung job", cfg.name));
+    job_abort  <= 1'b0;
+    job_active <= 1'b0;
+    job_clear  <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
   task automatic run_job(job_cfg_t cfg);
     longint      start;
     int unsigned wait_cycles;
@@ -1044,6 +1118,8 @@ module tb;
     int unsigned write_errors_before;
     int unsigned slave_write_errors_before;
     longint      hold_max;
+    int unsigned progress;
+    int unsigned idle_count;
 
     seen_antennas[cfg.antennas]     = 1'b1;
     seen_group_size[cfg.group_size] = 1'b1;
@@ -1085,7 +1161,27 @@ module tb;
     repeat ($urandom_range(50, 400)) @(posedge clk_i);
     fetch_descriptor(32'h0900_0000 + 64 * $urandom_range(0, 1023), cfg.error_salt);
 
-    while (!job_streams_done() || desc_busy) @(posedge clk_i);
+    // A job whose streams stand still for StallCycles has hung. It fails and
+    // is ended by an abort, so that a run with a raised error limit goes on
+    // to the jobs after it.
+    progress   = stream_progress();
+    idle_count = 0;
+    while ((!job_streams_done() || desc_busy) && (idle_count < StallCycles)) begin
+      @(posedge clk_i);
+      if (stream_progress() != progress) begin
+        progress   = stream_progress();
+        idle_count = 0;
+      end else begin
+        idle_count++;
+      end
+    end
+    if (idle_count >= StallCycles) begin
+      fail($sformatf("%s: no beat for %0d cycles, %0d of %0d sample beats, %0d of %0d groups' estimates",
+                     cfg.name, StallCycles, sample_index, sample_addr_q.size(), estimate_group,
+                     group_count));
+      end_hung_job(cfg);
+      return;
+    end
     job_running = 1'b0;
 
     wait_cycles = 0;
@@ -1678,6 +1774,30 @@ module tb;
     cfg.strict      = 1'b1;
     run_job(cfg);
 
+    // Each lead register at zero, which must act as a lead of one beat. The
+    // Neumann job gets an ESTIMATE_LEAD of one, so that only the half it
+    // uses is zero.
+    for (int job = 0; job < 5; job++) begin
+      string names[5];
+      names = '{"sample", "estimate_cholesky", "estimate_neumann", "irc_cholesky", "irc_neumann"};
+      cfg             = base_cfg($sformatf("lead_zero_%s", names[job]), 64, 6, 2, 24);
+      if (job >= 3) irc_settings(cfg, 2);
+      cfg.layers      = 4;
+      cfg.reorder     = 1'b0;
+      cfg.ready_pct   = 100;
+      cfg.consume_pct = 100;
+      cfg.write_pct   = 100;
+      cfg.mode        = (job == 2 || job == 4) ? INV_NEUMANN : INV_CHOLESKY;
+      case (job)
+        0:       cfg.sample_lead = 0;
+        1:       cfg.estimate_lead = 0;
+        2:       cfg.estimate_lead = 1;
+        default: cfg.irc_lead = 0;
+      endcase
+      if (cfg.irc) cfg.cov_ready_pct = 100;
+      run_job(cfg);
+    end
+
     // Reset in mid-traffic, then a full job
     cfg = base_cfg("reset", 32, 4, 6, 20);
     run_reset(cfg);
@@ -1879,6 +1999,9 @@ module tb;
     run_job(cfg);
 
     // Coverage of the job list
+    if ((sample_lead_checks == 0) || (estimate_lead_checks == 0)) fail("no lead checked");
+    $display("lead checks: %0d sample bursts, %0d estimate groups", sample_lead_checks,
+             estimate_lead_checks);
     foreach (seen_antennas[value]) $display("covered N = %0d", value);
     if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
       fail("N not covered");
