@@ -670,8 +670,8 @@ three times per group:
   write port takes one beat per cycle.
 * the matrix stream interval, the longest of the estimate walker's group
   spacing of 16M cycles (section 5, ESTIMATE_LEAD), the Gram array's N
-  cycles, the estimate fetch of N beats on read master 1 at about 0.64 beat
-  per cycle, the interval of the inverse unit the group takes, and that of
+  cycles, the estimate fetch of N beats on read master 1 at one beat per
+  cycle, the interval of the inverse unit the group takes, and that of
   the former's product stage, which every group passes in every mode.
 * the bank turnover, (C + L + T S max(N/16, B) + D) / 3 cycles, with C
   the time from the claim of a bank to its commit, L the memory latency
@@ -684,12 +684,13 @@ The unit intervals at N = 64 and M = 16 are 230 cycles for the Cholesky
 array, 206 for the triangular stage of the former, 39 (k of 1 or 2) or 75
 (k = 3) for the Neumann unit, and about 150 for the product stage, as
 measured by make unit-chol, unit-former and unit-neumann. The estimate
-fetch takes about 100 cycles. At M = 16 the walker spacing of 256
-cycles is the longest in every mode. At M = 8 the spacing is 128 cycles,
-below the product stage. The unit intervals at M = 8 are not specified,
-and are taken to be at most their values at M = 16, so a group at M = 8
-lies between 128 and 150 cycles on the series and between 128 and 230
-cycles on the Cholesky array before the bank turnover is counted.
+fetch takes about 64 cycles (inflight_n64_t1 of make unit-dma). At M = 16
+the walker spacing of 256 cycles is the longest in every mode. At M = 8
+the spacing is 128 cycles, below the product stage. The unit intervals at
+M = 8 are not specified, and are taken to be at most their values at
+M = 16, so a group at M = 8 lies between 128 and 150 cycles on the series
+and between 128 and 230 cycles on the Cholesky array before the bank
+turnover is counted.
 
 The terms of the bank turnover at N = 64 are listed below. L is 200 cycles
 in the fixed mode of the testbench memory.
@@ -868,8 +869,9 @@ be the larger number of R beats outstanding on one read master when the
 sequence starts, and B_W the number of W beats still owed then for bursts
 whose AW has been presented. The next job's descriptor AR is presented on
 read master 1 at most L + max(B_R, B_W) + 16 cycles after the abort cycle.
-B_R is at most 256 (the reorder buffer of master 0) and B_W at most 128
-(eight bursts of 16 beats), so the bound is never more than L + 272 cycles.
+B_R is at most 256 (the reorder buffer of each read master) and B_W at
+most 128 (eight bursts of 16 beats), so the bound is never more than
+L + 272 cycles.
 When no job is queued, the record of the ended job is written within the
 same bound. A memory that lowers a ready or delays a response adds its
 delay to the bound.

@@ -378,6 +378,12 @@ below with the macros that the wrapper builds.
    u_former.u_group_slots.u_k_store          64 x 576     fakeregfile_64x64    9      gain rows of two groups
    ========================================= ============ ==================== ====== ===============================
 
+The estimate reorder buffer now has 256 words in 32 macros, as the sample
+reorder buffer has, so the DMA holds 73 macros. Every result in this
+document that includes the DMA was obtained with 128 words and 57 macros,
+and neither the unit nor the block has been synthesized, laid out or
+checked for equivalence since.
+
 The Gram queues hold at most nine rows each, one per credit, but the macros
 are 64 words deep, and only the field that its reader uses is kept, so
 synthesis removes the unread half of each queue's macros.
@@ -730,7 +736,7 @@ A few units take settings of their own, as listed below.
    ============== ======================= =====================================
    mtn_monitor    core utilization 12%    7,825 port bits must fit the die edge
    mtn_normalizer core utilization 20%    7,632 port bits must fit the die edge
-   mtn_dma        core utilization 30%    spreads 57 register files
+   mtn_dma        core utilization 30%    spreads 73 register files
    ============== ======================= =====================================
 
 Every write bit of mtn_hbuf runs from its input port through one input

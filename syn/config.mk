@@ -45,7 +45,7 @@ ifeq ($(UNIT),mtn_normalizer)
   export CORE_UTILIZATION  = 20
 endif
 
-# A sparser core spreads the 57 register files of the DMA
+# A sparser core spreads the 73 register files of the DMA
 ifeq ($(UNIT),mtn_dma)
   export CORE_UTILIZATION  = 30
 endif

@@ -125,7 +125,7 @@ read in flight and the engine sustains one beat per cycle.
    ============================= ============== ==============
    Item                          Master 0       Master 1
    ============================= ============== ==============
-   reorder buffer (512 bits)     256 beats      128 beats
+   reorder buffer (512 bits)     256 beats      256 beats
    burst slots, ARID range       64, 0 to 63    64, 0 to 63
    output FIFO                   4 beats        4 beats
    ============================= ============== ==============
@@ -384,6 +384,8 @@ the interface specification.
    the lead, a lead of zero as one beat
    a job completes with each lead register   lead_zero jobs
    at zero
+   at least 16 bursts in flight (AR          inflight_n64_t7 on both masters,
+   handshakes less last R beats)             inflight_n64_t1 on master 1
    no valid or ready in reset, request in    reset in mid-traffic
    the first cycle after reset
    abort: no new AR or AW, no strobed W,     aborts with bursts owed on every
@@ -444,6 +446,27 @@ returns B responses out of order across IDs whenever the read models
 reorder. With the memory in order at 200 cycles and every ready
 high, master 0 delivers 2,688 beats in 2,688 cycles at N = 64, S = 6,
 T = 14, both with a large sample lead and with the default lead of 208.
-Master 1 is bounded by its 128-beat buffer to about 0.64 beat per cycle at
-200 cycles of latency, above the 0.19 beat per cycle that 64-beat groups
-need at a 336-cycle group period.
+The inflight jobs are bound by the estimate fetch (M = 1, S = 2, 24
+subcarriers, SAMPLE_LEAD and both halves of ESTIMATE_LEAD at 0xFFFF) and
+run against the memory in order at 200 cycles with every ready high. The
+most bursts in flight in seed 1 of ``make unit-dma`` are listed below.
+
+.. table:: Bursts in flight at 200 cycles of latency
+
+   ================= ==== ==== =========== ===========
+   Job               N    T    Master 0    Master 1
+   ================= ==== ==== =========== ===========
+   inflight_n16_t1   16   1    3           8
+   inflight_n32_t1   32   1    4           15
+   inflight_n64_t1   64   1    4           22
+   inflight_irc_n64  64   1    1           16
+   inflight_n64_t7   64   7    23          21
+   ================= ==== ==== =========== ===========
+
+At T = 1 a job has only 12 sample bursts, and at N = 16 and 32 the six H
+slots hold at most 96 and 192 estimate beats, so these jobs cannot reach
+16 bursts on every master. The IRC job has one-group spans, and its count
+on master 1 depends on how its covariance and estimate bursts overlap, so
+it is printed and not judged. In inflight_n64_t1 master 1 delivers 768
+estimate beats in 769 cycles, so its 256-beat buffer covers 200 cycles of
+latency at one beat per cycle.

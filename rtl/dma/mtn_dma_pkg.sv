@@ -25,7 +25,7 @@ package mtn_dma_pkg;
   localparam logic [AntennaIndexWidth:0] Antennas64 = 64;
 
   localparam int unsigned Rob0Depth = 256;
-  localparam int unsigned Rob1Depth = 128;
+  localparam int unsigned Rob1Depth = 256;
   localparam int unsigned ReadBursts = 64;
   localparam int unsigned StageDepth = 64;
   localparam int unsigned WriteBursts = 64;

@@ -38,7 +38,6 @@ module dma_axi_read_slave
   // Statistics
   int unsigned bursts = 0;
   int unsigned beats = 0;
-  int unsigned max_inflight = 0;
   int unsigned page_splits = 0;
   int unsigned errors = 0;
 
@@ -95,7 +94,6 @@ module dma_axi_read_slave
         table_q[id] = burst;
         order_q.push_back(id);
         bursts++;
-        if (table_q.num() > max_inflight) max_inflight = table_q.num();
       end
       arready_o <= !ar_hold && ($urandom_range(0, 99) < ready_pct);
 

@@ -17,6 +17,10 @@ package dma_tb_pkg;
   // Cycles without a beat on any stream after which a job counts as hung
   localparam int unsigned StallCycles = 20_000;
 
+  // Bursts that each read master must have in flight at once in the
+  // estimate-bound job against the fixed latency
+  localparam int unsigned MinBurstsInFlight = 16;
+
   // Clock period in time units, and the cycles from a covariance span
   // falling due to the point where no estimate burst may pass it
   localparam int unsigned ClockPeriod = 2;

@@ -253,6 +253,27 @@ module tb;
     end
   end
 
+  // Bursts in flight on each read master, AR handshakes less last R beats,
+  // and the most seen in the current job
+  int unsigned        rd0_bursts_open = 0;
+  int unsigned        rd1_bursts_open = 0;
+  int unsigned        rd0_bursts_max = 0;
+  int unsigned        rd1_bursts_max = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd0_bursts_open = 0;
+      rd1_bursts_open = 0;
+    end else begin
+      if (rd0_arvalid && rd0_arready) rd0_bursts_open++;
+      if (rd0_rvalid && rd0_rready && rd0_r.last) rd0_bursts_open--;
+      if (rd1_arvalid && rd1_arready) rd1_bursts_open++;
+      if (rd1_rvalid && rd1_rready && rd1_r.last) rd1_bursts_open--;
+      if (rd0_bursts_open > rd0_bursts_max) rd0_bursts_max = rd0_bursts_open;
+      if (rd1_bursts_open > rd1_bursts_max) rd1_bursts_max = rd1_bursts_open;
+    end
+  end
+
   function automatic void fail(string text);
     failures++;
     $error("%s", text);
@@ -1130,12 +1151,10 @@ module tb;
     u_rd0.valid_pct    = cfg.ready_pct;
     u_rd0.reorder      = cfg.reorder;
     u_rd0.error_salt   = cfg.error_salt;
-    u_rd0.max_inflight = 0;
     u_rd1.ready_pct    = cfg.ready_pct;
     u_rd1.valid_pct    = cfg.ready_pct;
     u_rd1.reorder      = cfg.reorder;
     u_rd1.error_salt   = cfg.error_salt;
-    u_rd1.max_inflight = 0;
     set_error_window(cfg);
     u_wr.ready_pct     = cfg.strict ? 100 : cfg.ready_pct;
     u_wr.reorder       = cfg.reorder;
@@ -1144,6 +1163,8 @@ module tb;
     u_wr.beat_shown.delete();
     u_wr.max_pending = 0;
     handshake_time.delete();
+    rd0_bursts_max = 0;
+    rd1_bursts_max = 0;
 
     expected_read_errors      = 0;
     read_errors_before        = read_error_pulses;
@@ -1269,7 +1290,7 @@ module tb;
       "%s N=%0d S=%0d T=%0d K=%0d R=%0d: %0d cycles, sample %0d beats in %0d cycles, estimate %0d beats in %0d cycles, in flight rd0 %0d rd1 %0d, B pending %0d, hold %0d",
       cfg.name, cfg.antennas, cfg.group_size, cfg.symbols, cfg.subcarriers, cfg.record_bytes,
       cycle - start, sample_addr_q.size(), sample_last - sample_first + 1, estimate_beats,
-      estimate_last - estimate_first + 1, u_rd0.max_inflight, u_rd1.max_inflight, u_wr.max_pending,
+      estimate_last - estimate_first + 1, rd0_bursts_max, rd1_bursts_max, u_wr.max_pending,
       hold_max);
     if (cfg.irc) begin
       if (cov_ar_index != cov_burst_addr_q.size()) begin
@@ -1871,6 +1892,45 @@ module tb;
     if (u_wr.max_pending < 16) fail($sformatf("only %0d write bursts in flight", u_wr.max_pending));
     $display("write rate: %0d W beats in %0d cycles, %0d bursts in flight", w_rate_beats,
              w_rate_cycles, u_wr.max_pending);
+
+    // Estimate-bound jobs against the fixed latency with every lead open,
+    // at T = 1 for N = 16, 32 and 64 and an IRC job of one-group spans, and
+    // at T = 7. A T = 1 job has 12 sample bursts in all, and at N = 16 and
+    // 32 the six H slots hold master 1 to 96 and 192 estimate beats, so
+    // master 1 is judged at N = 64 and both masters at T = 7. The IRC count
+    // depends on how covariance and estimate bursts overlap, and is printed.
+    for (int job = 0; job < 5; job++) begin
+      int unsigned antennas;
+      int unsigned symbols;
+      antennas = (job >= 3) ? 64 : (16 << job);
+      symbols  = (job == 4) ? 7 : 1;
+      cfg = base_cfg((job == 3) ? "inflight_irc_n64" : $sformatf("inflight_n%0d_t%0d", antennas,
+                     symbols), antennas, 2, symbols, 24);
+      if (job == 3) begin
+        irc_settings(cfg, 1);
+        cfg.irc_lead      = 16'hffff;
+        cfg.cov_ready_pct = 100;
+      end
+      cfg.layers        = 1;
+      cfg.reorder       = 1'b0;
+      cfg.ready_pct     = 100;
+      cfg.consume_pct   = 100;
+      cfg.write_pct     = 100;
+      cfg.sample_lead   = 16'hffff;
+      cfg.estimate_lead = 32'hffff;
+      run_job(cfg);
+      $display("%s: most bursts in flight, master 0 %0d, master 1 %0d", cfg.name, rd0_bursts_max,
+               rd1_bursts_max);
+      if ((job == 2) && (rd1_bursts_max < MinBurstsInFlight)) begin
+        fail($sformatf("%s: %0d bursts in flight on master 1, expected %0d", cfg.name,
+                       rd1_bursts_max, MinBurstsInFlight));
+      end
+      if ((job == 4) &&
+          ((rd0_bursts_max < MinBurstsInFlight) || (rd1_bursts_max < MinBurstsInFlight))) begin
+        fail($sformatf("%s: %0d bursts in flight on master 0 and %0d on master 1, expected %0d",
+                       cfg.name, rd0_bursts_max, rd1_bursts_max, MinBurstsInFlight));
+      end
+    end
 
     // Write IDs and responses out of ID order
     if (u_wr.ids_seen.num() < 2) fail("one write ID only");
