@@ -11,7 +11,15 @@ package dma_tb_pkg;
   localparam int unsigned HoldLimit = 8;
   localparam int unsigned AbortSlack = 9;
   localparam longint Watchdog = 400_000;
-  localparam int unsigned SkidWait = 4000;
+  localparam int unsigned SkidWait = 400;
+  localparam int unsigned SkidAttempts = 8;
+
+  // Cycles without a beat on any stream after which a job counts as hung
+  localparam int unsigned StallCycles = 20_000;
+
+  // Bursts that each read master must have in flight at once in the
+  // estimate-bound job against the fixed latency
+  localparam int unsigned MinBurstsInFlight = 16;
 
   // Clock period in time units, and the cycles from a covariance span
   // falling due to the point where no estimate burst may pass it
@@ -22,6 +30,11 @@ package dma_tb_pkg;
   // factorization, one already admitted to the read engine and one on the
   // walker's handshake
   localparam int unsigned RestartStarts = 2;
+
+  // A lead register written with zero acts as a lead of one beat
+  function automatic int unsigned lead_beats(int unsigned lead);
+    return (lead == 0) ? 1 : lead;
+  endfunction
 
   // ===========================================================================
   // Memory patterns

@@ -200,6 +200,7 @@ module tb;
   int unsigned        expected_read_errors = 0;
 
   logic        [31:0] sample_addr_q            [$];
+  int unsigned        sample_beat_of           [logic [31:0]];
   int unsigned        group_end_q              [$];
   int unsigned        group_count;
   int unsigned        finished_groups;
@@ -252,6 +253,27 @@ module tb;
     end
   end
 
+  // Bursts in flight on each read master, AR handshakes less last R beats,
+  // and the most seen in the current job
+  int unsigned        rd0_bursts_open = 0;
+  int unsigned        rd1_bursts_open = 0;
+  int unsigned        rd0_bursts_max = 0;
+  int unsigned        rd1_bursts_max = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd0_bursts_open = 0;
+      rd1_bursts_open = 0;
+    end else begin
+      if (rd0_arvalid && rd0_arready) rd0_bursts_open++;
+      if (rd0_rvalid && rd0_rready && rd0_r.last) rd0_bursts_open--;
+      if (rd1_arvalid && rd1_arready) rd1_bursts_open++;
+      if (rd1_rvalid && rd1_rready && rd1_r.last) rd1_bursts_open--;
+      if (rd0_bursts_open > rd0_bursts_max) rd0_bursts_max = rd0_bursts_open;
+      if (rd1_bursts_open > rd1_bursts_max) rd1_bursts_max = rd1_bursts_open;
+    end
+  end
+
   function automatic void fail(string text);
     failures++;
     $error("%s", text);
@@ -287,6 +309,7 @@ module tb;
   function automatic void plan_samples(job_cfg_t cfg);
     int unsigned beats_per_re;
     sample_addr_q.delete();
+    sample_beat_of.delete();
     group_end_q.delete();
     beats_per_re = cfg.antennas / 16;
     for (int unsigned group = 0; group < group_count; group++) begin
@@ -298,6 +321,7 @@ module tb;
         chunk_beats = size_of_group(cfg, group) * beats_per_re;
         if ((int'(chunk[11:0]) + 64 * chunk_beats) > 4096) read_page_splits++;
         for (int unsigned beat = 0; beat < chunk_beats; beat++) begin
+          sample_beat_of[chunk+64*beat] = sample_addr_q.size();
           sample_addr_q.push_back(chunk + 64 * beat);
         end
       end
@@ -602,7 +626,7 @@ module tb;
     if (irc_active) begin
       // Gate and release times, from the values of the cycle ending here
       while (gate_marked < int'(linv_ready)) begin
-        gate_time[gate_marked] = $time;
+        if (!gate_time.exists(gate_marked)) gate_time[gate_marked] = $time;
         gate_marked++;
       end
       if ((int'(linv_ready) < span_count) && factor_due() &&
@@ -813,7 +837,7 @@ module tb;
       if (int'(linv_ready) <= span) groups_in_factor_lead++;
     end
     first_beat = (group == 0) ? 0 : group_end_q[group-1];
-    if (first_beat >= pace_position + cfg_now.irc_lead) begin
+    if (first_beat >= pace_position + lead_beats(cfg_now.irc_lead)) begin
       fail($sformatf("%s: group %0d issued at beat %0d, beyond position %0d and IRC lead %0d",
                      cfg_now.name, group, first_beat, pace_position, cfg_now.irc_lead));
     end
@@ -858,6 +882,54 @@ module tb;
       end
       group_start_seen = 1'b1;
       group_start_time = $time;
+    end
+  end
+
+  // ===========================================================================
+  // Leads at the walkers' handshakes
+  // ===========================================================================
+
+  // A sample burst and the first burst of an estimate group are taken only
+  // while their first beat lies less than the lead ahead of the position,
+  // a lead of zero counting as one. The walkers compare with a position at
+  // least one cycle old, and the position only rises, so the check against
+  // the current one holds as well.
+  int unsigned sample_lead_checks = 0;
+  int unsigned estimate_lead_checks = 0;
+
+  function automatic int unsigned estimate_lead_of(job_cfg_t cfg);
+    bit neumann;
+    neumann = !cfg.fallback && ((cfg.mode == INV_NEUMANN) || (cfg.mode == INV_MATCHED));
+    if (cfg.irc) return int'(LeadWidth'(cfg.irc_lead));
+    return neumann ? int'(LeadWidth'(cfg.estimate_lead / 2)) : int'(LeadWidth'(cfg.estimate_lead));
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && job_running && u_dma.sample_req_valid && u_dma.sample_req_ready) begin
+      if (!sample_beat_of.exists(u_dma.sample_req.addr)) begin
+        fail($sformatf("%s: sample burst at %h outside the job", cfg_now.name,
+                       u_dma.sample_req.addr));
+      end else begin
+        sample_lead_checks++;
+        if (sample_beat_of[u_dma.sample_req.addr] >=
+            pace_position + lead_beats(int'(LeadWidth'(cfg_now.sample_lead)))) begin
+          fail($sformatf("%s: sample burst at beat %0d, beyond position %0d and lead %0d",
+                         cfg_now.name, sample_beat_of[u_dma.sample_req.addr], pace_position,
+                         cfg_now.sample_lead));
+        end
+      end
+    end
+    if (rst_ni && job_running && u_dma.estimate_req_valid && u_dma.estimate_req_ready &&
+        estimate_group_start(u_dma.estimate_req.addr)) begin
+      int unsigned group;
+      int unsigned first_beat;
+      group      = (u_dma.estimate_req.addr - cfg_now.estimate_base) / cfg_now.group_stride;
+      first_beat = (group == 0) ? 0 : group_end_q[group-1];
+      estimate_lead_checks++;
+      if (first_beat >= pace_position + lead_beats(estimate_lead_of(cfg_now))) begin
+        fail($sformatf("%s: group %0d taken at beat %0d, beyond position %0d and lead %0d",
+                       cfg_now.name, group, first_beat, pace_position, estimate_lead_of(cfg_now)));
+      end
     end
   end
 
@@ -1037,6 +1109,29 @@ module tb;
     error_high       = cfg.error_high;
   endfunction
 
+  function automatic int unsigned stream_progress();
+    return sample_index + estimate_beats + cov_index + released_groups + llr_index + report_index;
+  endfunction
+
+  task automatic end_hung_job(job_cfg_t cfg);
+    int unsigned waited;
+    job_abort <= 1'b1;
+    @(posedge clk_i);
+    job_running = 1'b0;
+    waited = 0;
+    while (!abort_done && (waited < 5000)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (!abort_done) fail($sformatf("%s: bus not quiet after the abort of the hung job", cfg.name));
+    job_abort  <= 1'b0;
+    job_active <= 1'b0;
+    job_clear  <= 1'b1;
+    @(posedge clk_i);
+    job_clear <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
   task automatic run_job(job_cfg_t cfg);
     longint      start;
     int unsigned wait_cycles;
@@ -1044,6 +1139,8 @@ module tb;
     int unsigned write_errors_before;
     int unsigned slave_write_errors_before;
     longint      hold_max;
+    int unsigned progress;
+    int unsigned idle_count;
 
     seen_antennas[cfg.antennas]     = 1'b1;
     seen_group_size[cfg.group_size] = 1'b1;
@@ -1054,12 +1151,10 @@ module tb;
     u_rd0.valid_pct    = cfg.ready_pct;
     u_rd0.reorder      = cfg.reorder;
     u_rd0.error_salt   = cfg.error_salt;
-    u_rd0.max_inflight = 0;
     u_rd1.ready_pct    = cfg.ready_pct;
     u_rd1.valid_pct    = cfg.ready_pct;
     u_rd1.reorder      = cfg.reorder;
     u_rd1.error_salt   = cfg.error_salt;
-    u_rd1.max_inflight = 0;
     set_error_window(cfg);
     u_wr.ready_pct     = cfg.strict ? 100 : cfg.ready_pct;
     u_wr.reorder       = cfg.reorder;
@@ -1068,6 +1163,8 @@ module tb;
     u_wr.beat_shown.delete();
     u_wr.max_pending = 0;
     handshake_time.delete();
+    rd0_bursts_max = 0;
+    rd1_bursts_max = 0;
 
     expected_read_errors      = 0;
     read_errors_before        = read_error_pulses;
@@ -1085,7 +1182,27 @@ module tb;
     repeat ($urandom_range(50, 400)) @(posedge clk_i);
     fetch_descriptor(32'h0900_0000 + 64 * $urandom_range(0, 1023), cfg.error_salt);
 
-    while (!job_streams_done() || desc_busy) @(posedge clk_i);
+    // A job whose streams stand still for StallCycles has hung. It fails and
+    // is ended by an abort, so that a run with a raised error limit goes on
+    // to the jobs after it.
+    progress   = stream_progress();
+    idle_count = 0;
+    while ((!job_streams_done() || desc_busy) && (idle_count < StallCycles)) begin
+      @(posedge clk_i);
+      if (stream_progress() != progress) begin
+        progress   = stream_progress();
+        idle_count = 0;
+      end else begin
+        idle_count++;
+      end
+    end
+    if (idle_count >= StallCycles) begin
+      fail($sformatf("%s: no beat for %0d cycles, %0d of %0d sample beats, %0d of %0d groups' estimates",
+                     cfg.name, StallCycles, sample_index, sample_addr_q.size(), estimate_group,
+                     group_count));
+      end_hung_job(cfg);
+      return;
+    end
     job_running = 1'b0;
 
     wait_cycles = 0;
@@ -1173,7 +1290,7 @@ module tb;
       "%s N=%0d S=%0d T=%0d K=%0d R=%0d: %0d cycles, sample %0d beats in %0d cycles, estimate %0d beats in %0d cycles, in flight rd0 %0d rd1 %0d, B pending %0d, hold %0d",
       cfg.name, cfg.antennas, cfg.group_size, cfg.symbols, cfg.subcarriers, cfg.record_bytes,
       cycle - start, sample_addr_q.size(), sample_last - sample_first + 1, estimate_beats,
-      estimate_last - estimate_first + 1, u_rd0.max_inflight, u_rd1.max_inflight, u_wr.max_pending,
+      estimate_last - estimate_first + 1, rd0_bursts_max, rd1_bursts_max, u_wr.max_pending,
       hold_max);
     if (cfg.irc) begin
       if (cov_ar_index != cov_burst_addr_q.size()) begin
@@ -1341,16 +1458,31 @@ module tb;
            (!skids.write || u_dma.u_write_engine.aw_skid_valid_q);
   endfunction
 
-  // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst
+  // Hold ARREADY or AWREADY low until every chosen skid entry holds a burst.
+  // A walker can run dry behind the holds, because sample bursts wait for
+  // commits and estimate groups for H slots, which a held sample AR stops.
+  // The holds are then released for a while and set again.
   task automatic fill_skids(job_cfg_t cfg, skid_set_t skids, output int unsigned waited);
+    int unsigned held;
     check_priority = 1'b0;
-    u_rd0.ar_hold = skids.sample;
-    u_rd1.ar_hold = skids.estimate;
-    u_wr.aw_hold  = skids.write;
-    waited        = 0;
-    while (!skids_full(skids) && (waited < SkidWait)) begin
-      @(posedge clk_i);
-      waited++;
+    waited         = 0;
+    for (int attempt = 0; (attempt < SkidAttempts) && !skids_full(skids); attempt++) begin
+      u_rd0.ar_hold = skids.sample;
+      u_rd1.ar_hold = skids.estimate;
+      u_wr.aw_hold  = skids.write;
+      held          = 0;
+      while (!skids_full(skids) && (held < SkidWait)) begin
+        @(posedge clk_i);
+        held++;
+        waited++;
+      end
+      if (!skids_full(skids)) begin
+        release_skids();
+        repeat ($urandom_range(20, 100)) begin
+          @(posedge clk_i);
+          waited++;
+        end
+      end
     end
     if (!skids_full(skids)) fail($sformatf("%s: skid entries %b never filled", cfg.name, skids));
   endtask
@@ -1663,6 +1795,30 @@ module tb;
     cfg.strict      = 1'b1;
     run_job(cfg);
 
+    // Each lead register at zero, which must act as a lead of one beat. The
+    // Neumann job gets an ESTIMATE_LEAD of one, so that only the half it
+    // uses is zero.
+    for (int job = 0; job < 5; job++) begin
+      string names[5];
+      names = '{"sample", "estimate_cholesky", "estimate_neumann", "irc_cholesky", "irc_neumann"};
+      cfg             = base_cfg($sformatf("lead_zero_%s", names[job]), 64, 6, 2, 24);
+      if (job >= 3) irc_settings(cfg, 2);
+      cfg.layers      = 4;
+      cfg.reorder     = 1'b0;
+      cfg.ready_pct   = 100;
+      cfg.consume_pct = 100;
+      cfg.write_pct   = 100;
+      cfg.mode        = (job == 2 || job == 4) ? INV_NEUMANN : INV_CHOLESKY;
+      case (job)
+        0:       cfg.sample_lead = 0;
+        1:       cfg.estimate_lead = 0;
+        2:       cfg.estimate_lead = 1;
+        default: cfg.irc_lead = 0;
+      endcase
+      if (cfg.irc) cfg.cov_ready_pct = 100;
+      run_job(cfg);
+    end
+
     // Reset in mid-traffic, then a full job
     cfg = base_cfg("reset", 32, 4, 6, 20);
     run_reset(cfg);
@@ -1736,6 +1892,45 @@ module tb;
     if (u_wr.max_pending < 16) fail($sformatf("only %0d write bursts in flight", u_wr.max_pending));
     $display("write rate: %0d W beats in %0d cycles, %0d bursts in flight", w_rate_beats,
              w_rate_cycles, u_wr.max_pending);
+
+    // Estimate-bound jobs against the fixed latency with every lead open,
+    // at T = 1 for N = 16, 32 and 64 and an IRC job of one-group spans, and
+    // at T = 7. A T = 1 job has 12 sample bursts in all, and at N = 16 and
+    // 32 the six H slots hold master 1 to 96 and 192 estimate beats, so
+    // master 1 is judged at N = 64 and both masters at T = 7. The IRC count
+    // depends on how covariance and estimate bursts overlap, and is printed.
+    for (int job = 0; job < 5; job++) begin
+      int unsigned antennas;
+      int unsigned symbols;
+      antennas = (job >= 3) ? 64 : (16 << job);
+      symbols  = (job == 4) ? 7 : 1;
+      cfg = base_cfg((job == 3) ? "inflight_irc_n64" : $sformatf("inflight_n%0d_t%0d", antennas,
+                     symbols), antennas, 2, symbols, 24);
+      if (job == 3) begin
+        irc_settings(cfg, 1);
+        cfg.irc_lead      = 16'hffff;
+        cfg.cov_ready_pct = 100;
+      end
+      cfg.layers        = 1;
+      cfg.reorder       = 1'b0;
+      cfg.ready_pct     = 100;
+      cfg.consume_pct   = 100;
+      cfg.write_pct     = 100;
+      cfg.sample_lead   = 16'hffff;
+      cfg.estimate_lead = 32'hffff;
+      run_job(cfg);
+      $display("%s: most bursts in flight, master 0 %0d, master 1 %0d", cfg.name, rd0_bursts_max,
+               rd1_bursts_max);
+      if ((job == 2) && (rd1_bursts_max < MinBurstsInFlight)) begin
+        fail($sformatf("%s: %0d bursts in flight on master 1, expected %0d", cfg.name,
+                       rd1_bursts_max, MinBurstsInFlight));
+      end
+      if ((job == 4) &&
+          ((rd0_bursts_max < MinBurstsInFlight) || (rd1_bursts_max < MinBurstsInFlight))) begin
+        fail($sformatf("%s: %0d bursts in flight on master 0 and %0d on master 1, expected %0d",
+                       cfg.name, rd0_bursts_max, rd1_bursts_max, MinBurstsInFlight));
+      end
+    end
 
     // Write IDs and responses out of ID order
     if (u_wr.ids_seen.num() < 2) fail("one write ID only");
@@ -1864,6 +2059,9 @@ module tb;
     run_job(cfg);
 
     // Coverage of the job list
+    if ((sample_lead_checks == 0) || (estimate_lead_checks == 0)) fail("no lead checked");
+    $display("lead checks: %0d sample bursts, %0d estimate groups", sample_lead_checks,
+             estimate_lead_checks);
     foreach (seen_antennas[value]) $display("covered N = %0d", value);
     if (!(seen_antennas.exists(16) && seen_antennas.exists(32) && seen_antennas.exists(64)))
       fail("N not covered");
