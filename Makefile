@@ -368,9 +368,17 @@ TOP_TESTS += irc_identity irc_slot irc_neumann irc_retry irc_fail irc_bus_error 
              irc_modes gls_irc
 TOP_TESTS += irc_inr30 irc_inr40 irc_inr50 irc_saturate
 
-# Failing tests listed in the README's known issues: they run, and a failure
-# is printed but does not fail the target
-TOP_KNOWN_FAILING ?= irc_neumann throughput.cholesky.s6.m16.span8
+# Measurements that miss their target and are listed in the README's known
+# issues, as run:measurement. The run gets them in +KNOWN_MISS, prints the
+# figure and a KNOWN-MISS line for such a miss, and fails on every other
+# check as any run does.
+TOP_KNOWN_MISSES ?= irc_neumann:filter_ready_max \
+                    throughput.cholesky.s6.m16.span8:group_interval_mean
+comma := ,
+empty :=
+space := $(empty) $(empty)
+known_miss_arg = $(if $(filter $(1):%,$(TOP_KNOWN_MISSES)),+KNOWN_MISS=$(subst $(space),$(comma),$(strip \
+                   $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_KNOWN_MISSES))))))
 
 # The simulator is four-state and builds the RAMs from the register-file
 # model, which drives X where the macro defines no output. It runs the tests
@@ -403,15 +411,18 @@ top_run_name = $(if $(findstring :,$(1)),$(subst :,.,$(1)),$(1).1)
 TOP_RUNS     = $(foreach entry,$(call top_order,$(TOP_TESTS)),$(BUILD)/top/$(call top_run_name,$(entry)).done)
 TOP_SIM_RUNS = $(foreach entry,$(call top_order,$(TOP_SIM_TESTS)),$(BUILD)/top-sim/$(call top_run_name,$(entry)).done)
 
-# A run passes on exit code 0. A failing test of TOP_KNOWN_FAILING is printed
-# and does not fail the target.
+# A run passes on exit code 0, and one that only missed a measurement of
+# TOP_KNOWN_MISSES is printed as a known issue.
 # $(1) simulator name, $(2) command, $(3) log, $(4) after a pass, $(5) after a
 # failure
 define top_verdict
 if $(2) > $(3) 2>&1; then \
-  $(4) echo "PASS $(1) $$test seed $$seed"; \
-elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
-  $(5) echo "KNOWN ISSUE $(1) $$test seed $$seed fails, see the README"; \
+  $(4) misses=$$(sed -n 's/^KNOWN-MISS \([^ ]*\).*/\1/p' $(3) | paste -s -d ' '); \
+  if [ -n "$$misses" ]; then \
+    echo "KNOWN ISSUE $(1) $$test seed $$seed misses $$misses, see the README"; \
+  else \
+    echo "PASS $(1) $$test seed $$seed"; \
+  fi; \
 else \
   $(5) tail -30 $(3); echo "FAIL $(1) $$test seed $$seed"; exit 1; \
 fi
@@ -450,7 +461,7 @@ $(BUILD)/top/%.done: $(TOP_BUILD)
 	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); data=$(BUILD)/top/$*.dat; \
 	rm -f $$data; \
 	$(call top_verdict,verilator,$(TOP_BUILD) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed \
-	  +verilator+rand+reset+2 +verilator+coverage+file+$$data,$(BUILD)/top/$*.log, \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$$data $(call known_miss_arg,$(basename $*)),$(BUILD)/top/$*.log, \
 	  [ -s $$data ] || { echo "FAIL verilator $$test seed $$seed: no coverage data"; exit 1; };, \
 	  rm -f $$data;); \
 	grep -h '^MEASURE' $(BUILD)/top/$*.log | sed "s/^/$$test: /" || true; \
@@ -459,7 +470,7 @@ $(BUILD)/top/%.done: $(TOP_BUILD)
 $(BUILD)/top-sim/%.done:
 	@mkdir -p $(BUILD)/top-sim
 	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
-	$(call top_verdict,simulator,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed,$$test),$(BUILD)/top-sim/$*.log); \
+	$(call top_verdict,simulator,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),$$seed,+TEST=$$test +SEED=$$seed $(call known_miss_arg,$(basename $*)),$$test),$(BUILD)/top-sim/$*.log); \
 	grep -h '^MEASURE' $(BUILD)/top-sim/$*.log | sed "s/^/$$test: /" || true; \
 	touch $@
 
@@ -500,13 +511,8 @@ THROUGHPUT_DONE      = $(foreach inverse,$(THROUGHPUT_INVERSES),$(foreach group,
 $(BUILD)/throughput/%.done:
 	@mkdir -p $(BUILD)/throughput
 	@set -- $(subst ., ,$*); inverse=$$1; group=$${2#s}; layers=$${3#m}; span=$${4#span}; log=$(BUILD)/throughput/$*.log; \
-	if $(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers $${span:++SPAN=$$span},throughput) > $$log 2>&1; then \
-	  echo "PASS throughput $*"; \
-	elif [[ " $(TOP_KNOWN_FAILING) " == *" throughput.$* "* ]]; then \
-	  echo "KNOWN ISSUE throughput $* fails, see the README"; \
-	else \
-	  tail -30 $$log; echo "FAIL throughput $*"; exit 1; \
-	fi; \
+	test=$*; seed=1; \
+	$(call top_verdict,throughput,$(call sim_top_run,$(TB_SIM_F),$(MODEL_C) $(TB_C),1,+TEST=throughput +SEED=1 +INVERSE=$$inverse +GROUP=$$group +LAYERS=$$layers $${span:++SPAN=$$span} $(call known_miss_arg,throughput.$*),throughput),$$log); \
 	grep -h '^MEASURE' $$log | sed "s/^/$*: /" || true; \
 	touch $@
 
@@ -578,7 +584,7 @@ COVERAGE_TOP_RUNS   = $(foreach entry,$(call top_order,$(COVERAGE_TOP_TESTS)), \
 # missing or older than its build runs here first.
 coverage:
 	$(MAKE) --no-print-directory -s -k -j$(JOBS) $(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS)
-	TOP_KNOWN_FAILING="$(TOP_KNOWN_FAILING)" COVER_KNOWN_MISSING="$(COVER_KNOWN_MISSING)" \
+	COVER_KNOWN_MISSING="$(COVER_KNOWN_MISSING)" \
 	  dv/coverage/run.sh $(BUILD)/cov $(COVERAGE_UNIT_RUNS:.done=.dat) \
 	  --top $(COVERAGE_TOP_RUNS:.done=.dat)
 

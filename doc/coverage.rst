@@ -54,8 +54,9 @@ regression (TOP_TESTS) writes build/top/TEST.SEED.dat. ``make coverage``
 reruns a unit seed or a top-level test only where its data is missing or
 older than its build, and then runs dv/coverage/run.sh over the data of
 the unit seeds and of COVERAGE_TOP_TESTS, which is TOP_TESTS unless it is
-set. A test listed in TOP_KNOWN_FAILING may fail, and its data is then
-left out. The reduced-size unit runs carry no coverage.
+set. Every one of them must pass and leave its data, also a run that
+misses only a measurement of TOP_KNOWN_MISSES. The reduced-size unit runs
+carry no coverage.
 
 In the CI run of 440c009 on a clean clone pinned to two cores, beside other
 work on the machine, the test stage, which makes every run that the

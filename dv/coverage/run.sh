@@ -7,8 +7,7 @@
 # Usage: run.sh OUT UNIT_DATA... --top TOP_DATA...
 # The Makefile passes the data files that the Verilator runs of make test
 # wrote, one per unit seed and one per top-level test and seed
-# (build/top/TEST.SEED.dat). A file missing from the list fails, except the
-# top-level data of a test in TOP_KNOWN_FAILING, which is left out.
+# (build/top/TEST.SEED.dat). A file missing from the list fails.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -35,13 +34,8 @@ for file in "$@"; do
     ((top_given)) && top_data+=("$file")
     continue
   fi
-  name=$(basename "$file" .dat)
-  if ((top_given)) && [[ " ${TOP_KNOWN_FAILING:-} " == *" ${name%.*} "* ]]; then
-    echo "KNOWN ISSUE coverage: no data from $name, see the README"
-  else
-    echo "FAIL coverage: no data in $file"
-    status=1
-  fi
+  echo "FAIL coverage: no data in $file"
+  status=1
 done
 
 # =============================================================================

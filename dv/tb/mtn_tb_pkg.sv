@@ -226,17 +226,45 @@ package mtn_tb_pkg;
     $display("INFO:  [%0d] %s", cycle_count, message);
   endfunction
 
+  // Measurements whose miss is a known issue, named in +KNOWN_MISS=name,..
+  string known_misses[$];
+  bit    known_misses_read = 1'b0;
+
+  function automatic bit known_miss(string name);
+    string list;
+    int    start = 0;
+
+    if (!known_misses_read) begin
+      known_misses_read = 1'b1;
+      if ($value$plusargs("KNOWN_MISS=%s", list)) begin
+        for (int i = 0; i <= list.len(); i++) begin
+          if (i < list.len() && list[i] != ",") continue;
+          if (i > start) known_misses.push_back(list.substr(start, i - 1));
+          start = i + 1;
+        end
+      end
+    end
+    foreach (known_misses[i]) if (known_misses[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A miss of a listed measurement is tagged and does not count as an error
+  function automatic void measure_missed(string name, real value, real limit);
+    if (known_miss(name)) $display("KNOWN-MISS %s %0.2f %0.2f", name, value, limit);
+    else error_count++;
+  endfunction
+
   function automatic bit measure(string name, real value, real limit);
     bit pass = value <= limit;
     $display("MEASURE %s %0.1f %0.1f %s", name, value, limit, pass ? "PASS" : "FAIL");
-    if (!pass) error_count++;
+    if (!pass) measure_missed(name, value, limit);
     return pass;
   endfunction
 
   function automatic bit measure_at_least(string name, real value, real limit);
     bit pass = value >= limit;
     $display("MEASURE %s %0.2f %0.2f %s", name, value, limit, pass ? "PASS" : "FAIL");
-    if (!pass) error_count++;
+    if (!pass) measure_missed(name, value, limit);
     return pass;
   endfunction
 
