@@ -306,8 +306,11 @@ test-units-sim:
 # =============================================================================
 
 # Figures of the model's IRC test that fail and are listed in the README's
-# known issues: they run and print, and do not fail the target
+# known issues: they run and print, and do not fail the target. The program
+# must still end on its own, with MODEL_CHECKS_EXIT and its summary line as
+# the last line, and every FAIL line counted there.
 MODEL_KNOWN_FAILING ?= irc_identity_llr_excess irc_inr40_sinr_worst_db
+MODEL_CHECKS_EXIT   := 3
 
 test-model:
 	mkdir -p $(BUILD)/model
@@ -329,13 +332,21 @@ test-accuracy:
 	  || { grep -E 'FAIL' $(BUILD)/model/accuracy_test.log | head -8; echo "FAIL model accuracy"; exit 1; }
 	echo "PASS model accuracy"
 	$(CC) -O2 -std=c99 -Idv/model -o $(BUILD)/model/irc_test dv/model/test/mtn_irc_test.c $(MODEL_C) -lm
-	if $(BUILD)/model/irc_test > $(BUILD)/model/irc_test.log 2>&1; then \
+	log=$(BUILD)/model/irc_test.log; status=0; \
+	$(BUILD)/model/irc_test > $$log 2>&1 || status=$$?; \
+	summary=$$(tail -n 1 $$log | sed -n 's/^[0-9][0-9]* passed, \([0-9][0-9]*\) failed$$/\1/p'); \
+	fails=$$(grep -c '^FAIL: ' $$log || true); \
+	others=$$(grep '^FAIL: ' $$log | sed 's/^FAIL: //' \
+	          | grep -cvxF -e '-' $(addprefix -e ,$(MODEL_KNOWN_FAILING)) || true); \
+	if [ $$status -eq 0 ] && [ "$$summary" = 0 ] && [ $$fails -eq 0 ]; then \
 	  echo "PASS model IRC"; \
-	elif ! grep '^FAIL: ' $(BUILD)/model/irc_test.log | sed 's/^FAIL: //' \
-	       | grep -qvxF -e '-' $(addprefix -e ,$(MODEL_KNOWN_FAILING)); then \
+	elif [ $$status -eq $(MODEL_CHECKS_EXIT) ] && [ "$$summary" = "$$fails" ] && [ $$fails -gt 0 ] \
+	     && [ $$others -eq 0 ]; then \
 	  echo "KNOWN ISSUE model IRC: $(MODEL_KNOWN_FAILING) fails, see the README"; \
 	else \
-	  grep -E 'FAIL' $(BUILD)/model/irc_test.log | head -8; echo "FAIL model IRC"; exit 1; \
+	  grep -E 'FAIL' $$log | head -8; \
+	  echo "FAIL model IRC: exit $$status, summary '$$(tail -n 1 $$log)', $$fails FAIL lines, $$others not known"; \
+	  exit 1; \
 	fi
 	grep '^MEASURE' $(BUILD)/model/irc_test.log
 

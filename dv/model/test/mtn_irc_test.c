@@ -14,6 +14,10 @@
 
 static const int interferer_inr[4] = { 2000, 1500, 1000, 500 };
 
+/* Exit code when checks failed and the program ran to its summary line.
+ * make test-accuracy (MODEL_CHECKS_EXIT) takes no other failing end. */
+#define EXIT_CHECKS_FAILED 3
+
 /* ---------------------------------------------------------------------------
  * Helpers
  * ------------------------------------------------------------------------- */
@@ -751,5 +755,5 @@ int main(void)
   test_rejection();
   test_identity();
   printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return failed ? EXIT_CHECKS_FAILED : 0;
 }
