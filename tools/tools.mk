@@ -17,6 +17,13 @@ $(POPPY) sim -f $(1) $(3) --top $(2) $(foreach param,$(6),-G $(param)) --seed $(
   --stop-after-errors 1 $(5)
 endef
 
+# Simulator: as sim_run, and how the run ended written to $(7), which
+# tools/sim_end.sh reads
+# $(1) to $(6) as sim_run, $(7) status file
+define sim_run_ended
+$(call sim_run,$(1),$(2),$(3),$(4),$(5),$(6)) --status $(7) --status-ended
+endef
+
 # Simulator: one top-level test, stopping at the first error, and from a
 # random two-state start of the block for the random_init test
 # $(1) file list, $(2) C sources, $(3) seed, $(4) plusargs, $(5) test name
