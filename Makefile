@@ -618,13 +618,19 @@ mutants-rows:
 mutants-equivalence:
 	JOBS=$(JOBS) dv/mutants/equivalence/run.sh
 
-# Build and run steps of one mutant's test, with the simulator
+# Build and run steps of one mutant's test, with the simulator. Each seed
+# writes how its run ended to MUTANT_STATUS/seedSEED.status, from which
+# dv/mutants/run.sh tells a failed check from any other end.
+MUTANT_STATUS ?= $(BUILD)/mutant-status
+
 mutant-build-unit-%:
 	$(call sim_lint,$($*_F),$($*_TOP),$($*_C))
 
 mutant-run-unit-%:
+	rm -rf $(MUTANT_STATUS)
+	mkdir -p $(MUTANT_STATUS)
 	for seed in $(UNIT_SEEDS); do \
-	  $(call sim_run,$($*_F),$($*_TOP),$($*_C),$$seed,+seed=$$seed); \
+	  $(call sim_run_ended,$($*_F),$($*_TOP),$($*_C),$$seed,+seed=$$seed,,$(MUTANT_STATUS)/seed$$seed.status); \
 	done
 
 # =============================================================================
