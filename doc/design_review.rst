@@ -441,3 +441,71 @@ come from the make targets named with them.
      - medium
      - The port delays count from a virtual clock, which is ideal before CTS as the unit's clock is. After CTS the flow refers them to the clock pin of the unit's register nearest the mean latency at WC and BC, with the budgets of 10% of the period and 50 ps unchanged, and every unit but the two of interference-rejection combining was laid out again (Matane-MIMO Synthesis Results, sections 7.1 and 7.2).
      - make pnr, which fails a unit with a port delay left on the ideal edge
+
+9. Review at the Ports
+======================
+
+The block was tested at its ports against the requirements and the
+specification, and its constraints and CI flow were read, after the
+sign-off of interference-rejection combining. The faults found are below,
+each with the test that failed before its fix and passes after it.
+
+.. list-table:: Review at the ports
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - SAMPLE_LEAD, a half of ESTIMATE_LEAD or a half of IRC_LEAD written as zero. Each walker issues while the beat index lies below the applied position plus the lead, and the position stays 0 until a beat is applied, so the first burst is never issued and the job hangs until an abort, a flush or its deadline.
+     - high
+     - A lead of zero acts as a lead of one beat and still reads as zero (Matane-MIMO Interface, sections 5 and 11.6).
+     - lead_zero, and the lead_zero jobs of unit-dma
+   * - 60
+     - Uplink, N = 32, M = 2, 16- to 256-QAM, SNR 28 dB, llr_scale 1/256. The nested Gray form equals max-log only in the inner region of each bit, so 465 of 1,152 LLRs lay more than 1.5 codes plus 2% from max-log (the 16-QAM sign bit at -2.99 gave -93 against -124).
+     - high
+     - Each LLR is the max-log value j_k (abs(L_k) - j_k + 1) of the distance L_k to the nearest boundary, with j_k the points from the hard decision to that boundary (SINR and Demapper Arithmetic, section 6), in the RTL and both model paths.
+     - maxlog, unit-demap, make test-model
+   * - 61
+     - Reset from a random state, 300 idle cycles with assertions on. noise_term_exp_range judged the unreset exponent flops of the Neumann unit's noise term and fired in 6 of 40 states.
+     - medium
+     - The noise term carries a reset valid beside its datapath, and the assertion judges valid rows only. No other assertion reads unqualified datapath flops.
+     - idle_random_init in Verilator and the simulator
+   * - 62
+     - IRC job, N = 32, span 0 with attempt 0 failing at step 14. The covariance factor's remaining count ran down while the retry waited for the refill of the failed attempt, and reached zero about 8 cycles before the buffer was valid.
+     - medium
+     - The count holds while a retry waits for that refill (Covariance Factor Arithmetic, section 12.2).
+     - irc_factor_remaining, the window-wait sequence of unit-cov
+   * - 63
+     - Soft mapper alone, job_clear_i in the cycle of the table fill's last write. table_fill_once required TabDone in the next cycle, while the clear returns the table to TabIdle.
+     - low
+     - The property excludes a clear in the cycle of the last write.
+     - the clear sweep of unit-soft
+   * - 64
+     - Estimate-bound jobs against a 200-cycle memory. Read master 1 admitted a burst only with its beats reserved in a 128-beat reorder buffer, so at most eight 16-beat bursts were in flight against the 16 of the requirements.
+     - medium
+     - Read master 1 has a 256-beat reorder buffer as master 0. At N = 16 and 32 the six H slots still hold it below 16 (known issue).
+     - bursts_in_flight, the inflight jobs of unit-dma
+   * - 65
+     - The constraints gave rst_ni no input delay and a false path through the final report, so no run timed the release at any register.
+     - medium
+     - rst_ni has the port delays of the other inputs. The exception covers synthesis and placement only, before the reset net is buffered, and make pnr fails a unit whose recovery or removal from rst_ni is negative or missing after CTS.
+     - make pnr
+   * - 66
+     - A known-failing top-level run passed whatever failed in it, bit mismatches and the watchdog included, and its coverage data was dropped.
+     - medium
+     - Only the named measurement of a run is waived (TOP_KNOWN_MISSES), any other failure fails the run, and the run keeps its coverage data.
+     - make test-top
+   * - 67
+     - The model's IRC test passed the accuracy target when it printed a known FAIL line and then crashed.
+     - low
+     - A known failure is accepted only on the program's own failure exit after its final summary line.
+     - make test-accuracy
+   * - 68
+     - A mutant row counted as killed whenever its run failed, so a failure of the unmodified design at a seed that only the mutant runs used counted as a kill of every row of that unit.
+     - medium
+     - Each mutant command first runs on the unmodified tree, the stage fails if that run fails, and only a failed check counts as a kill.
+     - make mutants
