@@ -161,8 +161,9 @@ group merge, of the scheduler's share of the abort time bound and of the
 ownership of the L^-1 buffers by the covariance factor unit and the
 whitening array at 16 antennas, with a planted fault for each property)
 and `mutants` (the table of deliberate test bugs in `dv/mutants/`, each
-applied to a copy of the RTL, and the equivalence proofs of the rows that
-no test can kill). The Makefile gives the reason for each test of
+applied to a copy of the RTL after the same test has passed on an
+unmodified copy, a row counting as killed only by a failed check, and the
+equivalence proofs of the rows that no test can kill). The Makefile gives the reason for each test of
 TOP_SIM_TESTS, which need four-state values or the RAMs as synthesized.
 `make synth` synthesizes the full design and runs outside CI, as does
 `make test-throughput`, which runs 45 full slots three at a time, four of
@@ -347,7 +348,9 @@ check, with its reason. None of them fails `make ci`.
 - From about 30 dB INR the noise floor of a span's covariance lies within the rounding of its 16-bit words, so the covariance as delivered can be indefinite or its smallest pivots lie at the underflow limit, and the span is factored with the loading of a retry, which limits the rejection of IRC at those levels (Matane-MIMO Interface, section 11.3). A covariance whose pivots stay above that limit while a column of its L^-1 grows past 2^14 times its diagonal, such as a chain of nearly collinear rows, still saturates the covariance factor's working word. Its span then fails and its groups are detected as plain MMSE, flagged and counted, and the group report tells such a span from one that underflowed only when it saturated before attempt 2 (Covariance Factor Arithmetic, section 9). The widened covariance factor unit meets 2,083 ps at 16 antennas by 3 ps in its synthesis estimate, under the 20 ps margin aimed at, on the term sums of its lanes, and by 109.0 ps after layout. It was not synthesized at 64 antennas, nor the whole block with it, whose synthesis needed 22.7 GB before the unit grew by about half in cells at 16 antennas. The 18-bit inverse root of each pivot scales its column of L by an error of about 2^-17, which a pivot near the noise floor at 30 dB INR enlarges to about 2^-7 in the whitening, and a wider root was not built (Covariance Factor Arithmetic, section 7).
 - Release 1.0 counts mutant 22 (the reset value of the former's drain_sel_q) as killed by unit-former, but the unmodified design failed that run as well. With seed 2 the simulator placed a bank claim of the product stage in the cycle of a job clear, and the testbench's bank model counted the claim, which the former and the filter banks both drop, so the next job was checked against the wrong banks. Every former row that seed 1 did not kill was therefore counted as killed by seed 2, and the mutant figures of release 1.0 for the former are not reliable. The bank model now drops such a claim. Mutant 22 cannot reach a port, because drain_sel_q is read only by a drain write, which always follows the block that loads it, and the row is proved equivalent from reset (dv/mutants/proved.tsv). After that change row 21 is killed by unit-former and row 22 survives it, as expected.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
-- Read master 1 sustains about 0.64 beat per cycle with its 128-beat reorder buffer. That covers the estimate load of 0.19 beat per cycle at N = 64.
+- At N = 16 and 32 read master 1 holds fewer bursts in flight than the 16 of the requirements in estimate-bound jobs against a 200-cycle memory: 6 and 12 in bursts_in_flight, and 8 and 15 in the inflight jobs of `make unit-dma`. The estimate walker can hold no more beats than the six H slots take, 96 at N = 16 and 192 at N = 32. At N = 64 read master 1 reaches 16 in bursts_in_flight (22 in unit-dma), and read master 0 reaches 16 in its sample-bound job. More H slots in the H buffer, the Gram array, the former and the whitening array would lift the bound at the smaller N, and were not built.
+- The whole block's reset is not timed. Synthesis leaves the asynchronous reset net to layout unbuffered and keeps rst_ni as a false path, and the block is laid out only unit by unit, where recovery and removal from rst_ni are timed at each unit's own port from CTS on (Matane-MIMO Synthesis Results, section 7.1). In the unit layouts the exception also covers detailed placement, after the resizer has buffered the net, because the flow writes no new constraints before CTS.
+- lead_zero bounds each job by the sum of its steps, with 16 cycles a wait that the Matane-MIMO Interface does not give, so it catches a hang or a gross slowdown and not a modest one. irc_factor_remaining and idle_random_init see a failed assertion through the simulators' stop at the first error, which `make test` keeps; with a raised error limit such a run would print PASS.
 - A write beat can wait more than 8 cycles in the write engine when AW or W is back-pressured or 64 bursts await their B responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write channels flow.
 - The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3). abort_geometry checks that case at the ports in simulation, where the step can be located only to within one cycle (Matane-MIMO Verification, section 9).
 - At the top level, erased_gain_column erases a weak channel column (a copy of layer 0's at 2^-7) whose gain column is not zero, and checks that the column is kept, bit for bit against the model and through a bound on the SINR of layer 0. The bound relies on the weak column being collinear with a kept layer, and the test asserts that it separates keeping the column from zeroing it only at M = 2, so in its k = 3 job the bit-exact comparison alone tells the two rules apart. No downlink output depends on the column, so its downlink job checks the erasure alone (Matane-MIMO Verification, section 9).
