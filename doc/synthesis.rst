@@ -147,6 +147,16 @@ changed block rather than from a change of that path.
    Input            166 ps   psel_i to u_registers/u_template_bank.staging_q
    ================ ======== ==========================================================
 
+The run at 44f2a0b holds the RTL after the review at the ports (Design
+Review, section 9), with the widened covariance factor unit, the paired
+schedule of the whitening array, the max-log demapper and the 256-beat
+reorder buffer of read master 1. It ran alone on the machine with two
+threads and was stopped by the operating system at 24.3 GB after 22
+minutes, in technology mapping, where about a fifth of the gates come from
+the 64 lanes of the covariance factor unit. This RTL has therefore no
+whole-block synthesis, and no equivalence or gate-level run on a
+whole-block netlist.
+
 The run at 2a09c8b holds the RTL of release 1.0. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
 with no logic after them, as does every other output of the block (section
