@@ -608,46 +608,66 @@ layout.
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
    Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     25,981       4,108     54%     +678.0     0.0     +33.1     0     0     0     0        pass        3.1
-   mtn_scheduler  full     24,365       3,468     55%     +434.9     0.0     +23.9     0     0     0     0        pass        4.8
-   mtn_monitor    full     43,524       7,002     13%     +207.3     0.0     +19.8     0     0     0     0        pass        6.7
-   mtn_normalizer full     103,347      11,903    21%     +203.2     0.0     +21.3     0     0     0     0        pass        9.8
-   mtn_cholesky   full     187,960      25,330    53%     +204.1     0.0     +20.0     0     0     0     0        pass        20.3
-   mtn_apply      N=16 M=4 215,146      28,393    53%     +200.9     0.0     +22.7     0     0     0     0        pass        9.4
-   mtn_dma        full     75,415       22,436    32%     +182.4     0.0     +11.3     0     0     0     0        pass        4.7
-   mtn_hbuf       full     10,943       11,882    52%     +1100.5    0.0     +21.2     0     0     0     0        pass        3.0
-   mtn_demapper   full     417,295      51,418    53%     +189.8     0.0     +15.2     0     0     0     0        pass        51.9
-   mtn_gram       M=8      187,774      31,907    53%     +194.0     0.0     +22.5     0     0     0     0        pass        33.7
-   mtn_former     M=8      552,882      70,546    53%     +218.2     0.0     +20.0     0     0     0     0        pass        53.8
-   mtn_neumann    M=8      347,678      47,882    53%     +163.5     0.0     +16.4     0     0     0     0        pass        22.2
-   mtn_covariance N=16     377,416      56,686    56%     +115.3     0.0     +4.6      0     0     0     0        pass        14.1
+   mtn_registers  full     26,609       4,199     54%     +654.7     0.0     +32.9     0     0     0     0        pass        0.9
+   mtn_scheduler  full     25,352       3,616     55%     +484.9     0.0     +24.3     0     0     0     0        pass        1.7
+   mtn_monitor    full     42,756       6,992     13%     +184.7     0.0     +18.5     0     0     0     0        pass        2.2
+   mtn_normalizer full     105,520      12,071    21%     +268.1     0.0     +21.6     0     0     0     0        pass        5.2
+   mtn_cholesky   full     188,974      25,359    53%     +210.3     0.0     +22.0     0     0     0     0        pass        7.2
+   mtn_apply      N=16 M=4 214,340      28,381    53%     +194.9     0.0     +21.6     0     0     0     0        pass        10.8
+   mtn_dma        full     81,405       26,668    32%     +192.5     0.0     +6.5      0     0     0     0        pass        2.7
+   mtn_hbuf       full     10,942       11,881    52%     +1101.7    0.0     +27.1     0     0     0     0        pass        1.6
+   mtn_demapper   full     496,379      60,751    53%     +177.7     0.0     +15.1     0     0     0     0        pass        15.2
+   mtn_gram       M=8      187,785      31,794    42%     +203.1     0.0     +22.6     0     0     0     0        pass        4.8
+   mtn_former     M=8      535,782      69,357    53%     +212.5     0.0     +16.4     0     0     0     0        pass        12.7
+   mtn_neumann    M=8      349,165      48,053    53%     +123.2     0.0     +20.1     0     0     0     0        pass        10.9
+   mtn_covariance N=16     528,443      77,895    53%     +184.3     0.0     +11.9     0     0     0     0        pass        17.6
    mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-Every unit passes. The rows of every unit but mtn_covariance and
-mtn_whiten come from layouts with the port delays counted from the clock
-at the unit's registers (section 7.1), with the constraints of fb008f0,
-whose RTL is that of a283063. They ran
-with three threads and at most two layouts at a time, on a machine that
-other jobs held at a load of 15 to 22 on eight cores, so their run times
-are longer than those of earlier rounds. The layout steps of mtn_former
-and mtn_demapper peaked at 7.3 and 5.2 GB. The first equivalence proof of
-mtn_former, beside two layouts and with the checker's default thread
-count, ran out of its hour, and the second passed with three threads
-(EQUIV_THREADS) in 17 minutes.
+Every unit passes. The rows of every unit but mtn_whiten come from
+layouts with the port delays counted from the clock at the unit's
+registers (section 7.1) and with rst_ni timed from CTS on, at the commits
+given in the README, whose RTL of each unit is that of 44f2a0b. They ran
+with two or three threads and up to three layouts at a time beside the
+unit and top-level tests. The Gram array congested in global routing at
+50% utilization with rst_ni timed, beside the register files of its A
+queue, and is laid out at 40%. The worst recovery and removal slack of
+rst_ni at each unit is listed below.
 
-The rows of mtn_covariance and mtn_whiten, the units of
-interference-rejection combining, were not laid out again, and keep the
-port delays counted from the ideal clock edge. The row of mtn_whiten was
-laid out from the RTL at daf2c13 with three threads beside the unit and
-top-level tests, and its layout peaked at 12.9 GB. Its 256 complex MACs do
-not shrink with the antenna count, so it has about as many cells at 16
-antennas as at 64. The row of mtn_covariance was laid out from the RTL at
-480c73d with two threads beside a CI run, and peaked at 6.4 GB.
+.. table:: Recovery and removal of rst_ni in the final reports
+
+   ============== ============ ============ =========== ===========
+   Unit           Recovery WC  Recovery BC  Removal WC  Removal BC
+   ============== ============ ============ =========== ===========
+   mtn_registers  +1187.5      +1514.6      +121.8      +80.9
+   mtn_scheduler  +1416.4      +1623.8      +89.4       +61.4
+   mtn_monitor    +1229.8      +1514.5      +55.8       +46.8
+   mtn_normalizer +1068.8      +1464.9      +76.0       +59.6
+   mtn_cholesky   +1092.4      +1464.0      +67.1       +59.2
+   mtn_apply      +1056.3      +1439.8      +91.1       +63.9
+   mtn_dma        +995.0       +1420.8      +203.9      +117.0
+   mtn_hbuf       +1664.3      +1737.0      +151.3      +104.0
+   mtn_demapper   +684.9       +1271.5      +235.6      +138.4
+   mtn_gram       +893.2       +1380.7      +37.7       +36.0
+   mtn_former     +677.6       +1254.0      +210.3      +126.4
+   mtn_neumann    +644.4       +1250.9      +202.9      +124.8
+   mtn_covariance +661.5       +1272.6      +284.9      +153.2
+   ============== ============ ============ =========== ===========
+
+The row of mtn_whiten was not laid out again. It comes from the RTL at
+daf2c13, before the paired schedule, with the port delays counted from the
+ideal clock edge and rst_ni as a false path, with three threads beside the
+unit and top-level tests, and its layout peaked at 12.9 GB. Its 256
+complex MACs do not shrink with the antenna count, so it has about as many
+cells at 16 antennas as at 64. A layout of its current RTL with the
+constraints of this round was stopped by the operating system for lack of
+memory in detailed routing at 12.0 GB beside two other layouts, and a
+second was stopped to free the machine for the test runs.
 
 The mean clock latency at the registers after CTS, which the port delays
 now follow, and the hold buffers of the two hold repairs (after CTS and
-after global routing) are listed below for the units of this round.
+after global routing) are listed below for the layouts of fb008f0, the
+round before rst_ni was timed.
 
 .. table:: Clock latency and hold buffers
 
@@ -1211,9 +1231,13 @@ their routed netlists from ``make pnr`` (section 7.2) and keeps the rest in
 RTL, which needs far less memory. The normalizer and the demapper cannot be
 listed there, because their unit netlists flatten the unpacked
 bank_const_i array into one vector that the RTL top level cannot connect.
-That form passed the smoke test with the routed netlists of mtn_registers,
-mtn_scheduler, mtn_monitor and mtn_cholesky, and it was not rerun with
-gls_uplink.
+The RTL of 44f2a0b, which has no whole-block netlist (section 2), ran in
+that form with the routed netlists of mtn_registers, mtn_scheduler,
+mtn_hbuf, mtn_dma, mtn_monitor and mtn_cholesky from the layouts of
+section 7.2. gls_uplink (2 jobs) and gls_irc (1 job, span 1 retried once)
+were bit exact, with the control outputs known on all 2,517 and 2,728
+cycles after reset, in 11 and 10 s. The other units are laid out only at
+reduced sizes or cannot be connected, and ran in RTL.
 
 The run checks function and reset only. Timing is left to the reports of
 sections 2 and 7, and the downlink path and the other top-level tests run

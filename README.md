@@ -45,6 +45,21 @@ IRC. Soft-input parallel interference cancellation, the second item of the
 later work, is being built: its soft mapper exists and is tested alone,
 and it is not part of the block (see the known issues).
 
+Testing the block at its ports and reading its constraints and CI flow then
+found the faults of the Design Review, section 9, which are mended. The
+LLRs are exact max-log values in every decision region of every bit, a lead
+register written as zero acts as a lead of one beat, read master 1 has a
+256-beat reorder buffer, the covariance factor's remaining count holds
+while a retry waits for its refill, and the noise term's assertion judges
+only valid rows. The unit layouts time the recovery and removal of rst_ni
+from CTS on, a known-failing test is waived only for its named measurement,
+and the model's IRC test and the mutant runs count only a real failure.
+Every unit but the whitening array is laid out again on this RTL, as listed below. The whole-block
+synthesis of this RTL ran out of the machine's memory, so it has no
+equivalence or gate-level run on a whole-block netlist, and the gate-level
+tests ran instead with the routed netlists of the six full-size units
+whose netlists the RTL top level can connect.
+
 ## Block diagram
 
 ```
@@ -254,30 +269,36 @@ The figures of interference-rejection combining are listed below with the same m
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
-| Units laid out again with the port delays counted from the clock at their registers, every unit but the covariance factor unit and the whitening array | passes | 12 of 12 pass, the former with +218.2 ps at WC | `make pnr` | table below |
+| Units laid out again with the port delays counted from the clock at their registers and the recovery and removal of rst_ni timed from CTS on | passes | 13 of the 14 units laid out and passing, the whitening array not laid out again (known issue); lowest setup slack +123.2 ps at WC (Neumann unit), lowest reset slack +36.0 ps (removal in the Gram array at BC) | `make pnr` | table below |
+| LLRs against the max-log value of the double path of each RE, N = 32, M = 2, 16-, 64- and 256-QAM, SNR 28 dB, llr_scale 1/256, at least 8 LLRs in every decision region of every bit (maxlog) | within 1.5 codes plus 2% of the value | worst difference 0.51 codes, at least 36 LLRs in every region, and bit exact against the bit-true model | `make test-top` | 82019a8 |
+| Bursts in flight on each read master against a 200-cycle memory, estimate-bound jobs at N = 16, 32 and 64, an IRC job and a sample-bound job (bursts_in_flight) | at least 16 | 16 on read master 0 and 16 on read master 1 (6 and 12 at N = 16 and 32, known issue) | `make test-top` | 82019a8 |
+| Job with one lead register at zero, each of the five lead fields in turn (lead_zero) | completes | 3,177 to 6,246 cycles from the push, bit exact | `make test-top` | 82019a8 |
+| Idle block from a random initial state, assertions on from the release of reset (idle_random_init) | no assertion fires | none in seeds 1 to 100 in Verilator and in the simulator | `make test-top`, `make test-top-sim` | 7f216c0 |
+| Whole-block synthesis of the RTL after the review at the ports | slack at least 0 | stopped by the operating system at 24.3 GB after 22 minutes on two threads, alone on the machine (known issue) | `make synth` | 44f2a0b |
+| Uplink and IRC tests with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset | `make gls` with GLS_UNITS | 44f2a0b, with the unit layouts below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 | Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 100 minutes on two cores and 40 minutes on eight (targets), 120 minutes (limit) | passes in 92 minutes (5,496 s, two jobs, beside a layout on three other cores). Stages: lint 58 s, test 2,901 s, elab 19 s, coverage 37 s, formal 1,155 s, mutants 1,326 s. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 5570ec3 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
-The unit layouts of `make pnr` are listed below with the size each unit was laid out at and its cell count (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size. Every row meets setup at WC. Every row but the covariance factor unit and the whitening array comes from a layout of the RTL of a283063 with the port delays counted from the clock at a register of the unit, which follows the built clock tree (Matane-MIMO Synthesis Results, section 7.1). The row of the covariance factor unit comes from a layout of its widened RTL at dbeee78 and the row of the whitening array from its RTL at daf2c13, before its paired schedule, both with the port delays counted from the ideal clock edge.
+The unit layouts of `make pnr` are listed below with the size each unit was laid out at, its cell count and the worst recovery and removal slack of rst_ni over both corners (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size, and every row but the whitening array's meets recovery and removal of rst_ni at both corners. Each row but the whitening array's was laid out at the commit named, whose RTL of that unit is the RTL of 44f2a0b, with the port delays counted from the clock at a register of the unit (Matane-MIMO Synthesis Results, section 7.1). The row of the whitening array comes from its RTL at daf2c13, before its paired schedule, with the port delays counted from the ideal clock edge and rst_ni untimed.
 
-| Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Make target | Commit |
-|---|---|---|---|---|---|---|
-| mtn_registers | full | 25,981 | +678.0 | +33.1 | `make pnr-mtn_registers` | fb008f0 |
-| mtn_scheduler | full | 24,365 | +434.9 | +23.9 | `make pnr-mtn_scheduler` | fb008f0 |
-| mtn_monitor | full | 43,524 | +207.3 | +19.8 | `make pnr-mtn_monitor` | fb008f0 |
-| mtn_normalizer | full | 103,347 | +203.2 | +21.3 | `make pnr-mtn_normalizer` | fb008f0 |
-| mtn_cholesky | full | 187,960 | +204.1 | +20.0 | `make pnr-mtn_cholesky` | fb008f0 |
-| mtn_apply | N = 16, M = 4 | 215,146 | +200.9 | +22.7 | `make pnr-mtn_apply` | fb008f0 |
-| mtn_dma | full | 75,415 | +182.4 | +11.3 | `make pnr-mtn_dma` | fb008f0 |
-| mtn_hbuf | full | 10,943 | +1,100.5 | +21.2 | `make pnr-mtn_hbuf` | fb008f0 |
-| mtn_demapper | full | 417,295 | +189.8 | +15.2 | `make pnr-mtn_demapper` | fb008f0 |
-| mtn_gram | M = 8 | 187,774 | +194.0 | +22.5 | `make pnr-mtn_gram` | fb008f0 |
-| mtn_former | M = 8 | 552,882 | +218.2 | +20.0 | `make pnr-mtn_former` | fb008f0 |
-| mtn_neumann | M = 8 | 347,678 | +163.5 | +16.4 | `make pnr-mtn_neumann` | fb008f0 |
-| mtn_covariance | N = 16 | 517,887 | +220.8 | +16.4 | `make pnr-mtn_covariance` | 5570ec3 |
-| mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | `make pnr-mtn_whiten` | daf2c13 |
+| Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Recovery, removal (ps) | Make target | Commit |
+|---|---|---|---|---|---|---|---|
+| mtn_registers | full | 26,609 | +654.7 | +32.9 | +1,187.5, +80.9 | `make pnr-mtn_registers` | 6c7e324 |
+| mtn_scheduler | full | 25,352 | +484.9 | +24.3 | +1,416.4, +61.4 | `make pnr-mtn_scheduler` | 6c7e324 |
+| mtn_monitor | full | 42,756 | +184.7 | +18.5 | +1,229.8, +46.8 | `make pnr-mtn_monitor` | 6c7e324 |
+| mtn_normalizer | full | 105,520 | +268.1 | +21.6 | +1,068.8, +59.6 | `make pnr-mtn_normalizer` | 6c7e324 |
+| mtn_cholesky | full | 188,974 | +210.3 | +22.0 | +1,092.4, +59.2 | `make pnr-mtn_cholesky` | 6c7e324 |
+| mtn_apply | N = 16, M = 4 | 214,340 | +194.9 | +21.6 | +1,056.3, +63.9 | `make pnr-mtn_apply` | 6c7e324 |
+| mtn_dma | full | 81,405 | +192.5 | +6.5 | +995.0, +117.0 | `make pnr-mtn_dma` | 82019a8 |
+| mtn_hbuf | full | 10,942 | +1,101.7 | +27.1 | +1,664.3, +104.0 | `make pnr-mtn_hbuf` | 6c7e324 |
+| mtn_demapper | full | 496,379 | +177.7 | +15.1 | +684.9, +138.4 | `make pnr-mtn_demapper` | 95eefd3 |
+| mtn_gram | M = 8 | 187,785 | +203.1 | +22.6 | +893.2, +36.0 | `make pnr-mtn_gram` | fdec70a |
+| mtn_former | M = 8 | 535,782 | +212.5 | +16.4 | +677.6, +126.4 | `make pnr-mtn_former` | 7f216c0 |
+| mtn_neumann | M = 8 | 349,165 | +123.2 | +20.1 | +644.4, +124.8 | `make pnr-mtn_neumann` | 7f216c0 |
+| mtn_covariance | N = 16 | 528,443 | +184.3 | +11.9 | +661.5, +153.2 | `make pnr-mtn_covariance` | 7f216c0 |
+| mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | not timed | `make pnr-mtn_whiten` | daf2c13 |
 
 The figures of the throughput table below come from `make test-throughput`
 at 0af7695, whose logic is that of 6509552, release 1.0. The later RTL
@@ -325,8 +346,8 @@ The slot bound of 230,000 cycles applies from spans of 8 groups.
 Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
-- Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4).
-- The whitening array was not laid out again after the port delays of the layout constraints were moved from the ideal clock edge to the clock at a register of the unit (the covariance factor unit was, at 5570ec3). Its layout therefore still pads every input path by the latency of the clock tree for hold, and gives it that latency for setup (Matane-MIMO Synthesis Results, section 7.4). It is also that of its RTL before the paired schedule, which was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e) and not laid out.
+- Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4). With rst_ni timed, the Gram array at 8 layers left global routing congested beside the register files of its A queue at 50% utilization (one run at 6c7e324), and it is laid out at 40%.
+- The whitening array was not laid out again in the round of the port delays on the clock tree or in the round that times rst_ni. Its layout is that of its RTL at daf2c13, before the paired schedule, with the port delays counted from the ideal clock edge and rst_ni as a false path, so it pads every input path by the latency of the clock tree for hold and gives it that latency for setup (Matane-MIMO Synthesis Results, sections 7.2 and 7.4). Its current RTL was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e). One layout of it at 6c7e324 was stopped by the operating system for lack of memory in detailed routing, at 12.0 GB beside two other layouts, and a second was stopped to free the machine for the test runs.
 - A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
@@ -335,9 +356,10 @@ check, with its reason. None of them fails `make ci`.
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
+- The RTL after the review at the ports has no whole-block synthesis. `make synth` at 44f2a0b, alone on the machine with two threads, was stopped by the operating system at 24.3 GB after 22 minutes in technology mapping, where about a fifth of the gates come from the 64 lanes of the widened covariance factor unit (Matane-MIMO Synthesis Results, section 2). One attempt was made. Without that netlist this RTL has no whole-block equivalence proof (`make equiv`) and no gate-level run on the whole block (`make gls`). gls_uplink and gls_irc ran bit exact with the routed netlists of the six full-size units that the RTL top level can connect (registers, scheduler, H buffer, DMA, monitor and Cholesky array) and the rest in RTL. The whole-block figures of a283063 in the next line are those of the RTL before the widened covariance factor unit, the paired whitening schedule, the max-log demapper and the 256-beat reorder buffer.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
 - The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, its group_interval_mean listed in TOP_KNOWN_MISSES). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 56).
-- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 2b8349e group 2 takes 457 cycles, while the mean is 438.3 (476 and 445.1 before the schedule of 2b8349e). The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). The filter_ready_max of irc_neumann is listed in TOP_KNOWN_MISSES.
+- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 07b040d group 2 takes 457 cycles and group 3 444, the only group of 546 above 450, with a mean of 438.3, the same in seeds 1 to 3 (476 and 445.1 before the schedule of 2b8349e). The testbench counts from the R handshake of a group's last estimate beat to the commit of its filter bank. A count of the same job with five other channel draws, from outside the testbench, gave 467 to 480 cycles at group 2 and 447 to 460 at group 3. The testbench did not reproduce it, and the difference was not traced. The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). The filter_ready_max of irc_neumann is listed in TOP_KNOWN_MISSES.
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
 - The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. Its 18-bit inverse root scales each column of L by an error of about 2^-17. In a copy of the unit checker a 24-bit root took the worst whitening error of the sweep from 0.032 to 0.005, but it needs a second Newton step and a correction multiply in every lane, about 120 cycles more a span at N = 64, and was not built. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
 - The reported SINR of an IRC group, which also scales its LLRs, follows the span's covariance words and the loading of its retry, not the interference that the filter meets. In a probe of the model at 30 dB INR (N = 64, M = 4, two interferers, SNR 30 dB, cov_load_step 0x0040), spans of the true covariance retried once and reported 28.6 to 30.7 dB per layer and group where their filters reach 46.5 to 48.6 dB against the true covariance, and the span of an estimated covariance that passed attempt 0 reported 48.9 to 51.9 dB against 42.0 to 44.8 dB. At 20 dB INR the two lie within 0.28 dB of each other with the true covariance. The LLRs of such groups are scaled by about 18 dB too little or 9 dB too much. No test bounds this, because the agreement targets of the Matane-MIMO Interface, section 11.7, compare the SINR with the double path of the same words and loading.
