@@ -192,8 +192,8 @@ ends early the counters are read again and taken as the new start,
 because the model cannot say how far such a job got.
 
 The abort watch starts at the abort cycle of the Matane-MIMO Interface,
-section 10, except that an error response starts it in the cycle it is
-taken, one or two cycles before its abort cycle. An ABORT write starts it
+section 10, which for an error response is the second cycle after a
+failing R beat and the cycle after a failing B response. An ABORT write starts it
 one cycle after its access phase when it names the job that the tracker
 saw fetched, and a flush always starts it there. In
 deadline_running it starts at the expiry of the running job, counted from

@@ -427,12 +427,15 @@ module mtn_tracker
       // Beats owed when the sequence starts, at the latest three cycles in
       if (abort_watch && cycle <= abort_cycle + AbortStartCycles) note_beats_owed();
 
-      // An error response starts the abort sequence of its job
+      // An error response starts the abort sequence of its job. Its abort
+      // cycle is the second cycle after a failing R beat and the cycle
+      // after a failing B response.
       if (!abort_watch &&
           ((ports.rd0_rvalid && ports.rd0_rready && ports.rd0_r.resp != AxiRespOkay) ||
-           (ports.rd1_rvalid && ports.rd1_rready && ports.rd1_r.resp != AxiRespOkay) ||
-           (ports.wr_bvalid && ports.wr_bready && ports.wr_b.resp != AxiRespOkay)))
-        watch_abort();
+           (ports.rd1_rvalid && ports.rd1_rready && ports.rd1_r.resp != AxiRespOkay)))
+        watch_abort(cycle + 2);
+      else if (!abort_watch && ports.wr_bvalid && ports.wr_bready && ports.wr_b.resp != AxiRespOkay)
+        watch_abort(cycle + 1);
 
       // Read master 0, samples
       if (ports.rd0_arvalid && ports.rd0_arready) begin
