@@ -385,8 +385,7 @@ TOP_TESTS += lead_zero bursts_in_flight irc_factor_remaining
 # issues, as run:measurement. The run gets them in +KNOWN_MISS, prints the
 # figure and a KNOWN-MISS line for such a miss, and fails on every other
 # check as any run does.
-TOP_KNOWN_MISSES ?= irc_neumann:filter_ready_max \
-                    throughput.cholesky.s6.m16.span8:group_interval_mean
+TOP_KNOWN_MISSES ?=
 comma := ,
 empty :=
 space := $(empty) $(empty)

@@ -156,6 +156,11 @@ branches (93.7%). The covariance unit's lanes hold most of the new branch
 points, of which 5,531 of 5,952 (93%) were taken. irc_neumann, which fails
 its filter-ready bound, is left out of that run.
 
+The CI run of 978d941 on eight cores, with the max-log demapper and the
+tests of the review at the ports, measured 6,802 of 6,886 lines (98.8%)
+and 10,154 of 10,721 branches (94.7%), and hit 155 of 155 bins, with every
+top-level test of TOP_TESTS in the data.
+
 5. Cover Point Results
 ======================
 

@@ -487,7 +487,7 @@ each with the test that failed before its fix and passes after it.
    * - 64
      - Estimate-bound jobs against a 200-cycle memory. Read master 1 admitted a burst only with its beats reserved in a 128-beat reorder buffer, so at most eight 16-beat bursts were in flight against the 16 of the requirements.
      - medium
-     - Read master 1 has a 256-beat reorder buffer as master 0. At N = 16 and 32 the six H slots still hold it below 16 (known issue).
+     - Read master 1 has a 256-beat reorder buffer as master 0, which also brings irc_neumann to 447 cycles against its 450 and the IRC slot of spans of 8 groups to 337.0 cycles a group against 336. At N = 16 and 32 the six H slots still hold it below 16 (known issue).
      - bursts_in_flight, the inflight jobs of unit-dma
    * - 65
      - The constraints gave rst_ni no input delay and a false path through the final report, so no run timed the release at any register.

@@ -252,7 +252,7 @@ The figures of interference-rejection combining are listed below with the same m
 | IRC slot job cycles from the descriptor read (irc_slot) | at most 230,000 | 194,067 | `make test-top` | a385f73 |
 | IRC filter ready after the last estimate beat, Cholesky, every group of irc_slot | at most 1,200 | max 1,026, mean 990.0 | `make test-top` | a385f73 |
 | IRC RE latency, every RE of irc_slot | at most 64 | max 46, mean 45.3 | `make test-top` | a385f73 |
-| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 457 (1 of 546 groups above 450, group 2 at the start of the job), mean 438.3 (known issue) | `make test-top` | 2b8349e |
+| IRC filter ready, Neumann k = 2, fallback disabled, every group (irc_neumann) | at most 450 | max 447, mean 438.3, with the 256-beat reorder buffer of read master 1 (max 457 at 07b040d, before it) | `make test-top` | 978d941 |
 | L^-1 of a 64 x 64 covariance ready after its last beat, without retry | at most 2,300 | 1,745 (worst 1,746) | `make unit-cov` | dbeee78 |
 | IRC against plain MMSE at R = N0 I, every mode, top level (irc_identity) | section 11.1 table | no LLR outside the table, SINR within 0.02 dB | `make test-top` | c3d082f with dbeee78 |
 | IRC against plain MMSE at R = N0 I, N/M >= 2, every mode, bit-true model | section 11.1 table | SINR within 0.056 dB, same modes and masks, LLR excess over the table 1.50 at N = 16, M = 8 (known issue) | `make test-accuracy` | 4cf2ef3 |
@@ -278,6 +278,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Uplink and IRC tests with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset | `make gls` with GLS_UNITS | 44f2a0b, with the unit layouts below |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 | Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 100 minutes on two cores and 40 minutes on eight (targets), 120 minutes (limit) | passes in 92 minutes (5,496 s, two jobs, beside a layout on three other cores). Stages: lint 58 s, test 2,901 s, elab 19 s, coverage 37 s, formal 1,155 s, mutants 1,326 s. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 5570ec3 |
+| Continuous integration on a clean clone with an empty HOME, eight cores, after the review at the ports | passes within 40 minutes on eight cores (target) | passes in 24 minutes (1,419 s, eight jobs, a layout beside the mutant stage). Stages: lint 40 s, test 787 s, elab 9 s, coverage 19 s, formal 161 s, mutants 403 s. 98.8% lines and 94.7% branches, 155 of 155 cover bins, 33 of 33 planted formal faults caught, mutants 38 killed, 2 waived (2 and 43) and 3 proved equivalent (16, 22 and 39) | `.ci/run` (`make ci`) | 978d941 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
@@ -328,7 +329,7 @@ target. The job-cycle bound of 230,000 applies at S = 6.
 | Matched filter | 10 | 167 at S = 2 | 169.0 (277,918) | | | |
 
 The IRC slots below, Cholesky at M = 16 and S = 6 with two interferers and
-spans of 1 to 8 groups, come from `make test-throughput` at 504f3c9. A
+spans of 1 to 8 groups, come from `make test-throughput` at 504f3c9, and the row of 8 groups from its run at 978d941. A
 span adds the fetch and factorization of its covariance, about 2,105
 cycles at N = 64, so the target interval is the larger of 336 cycles and
 2,105 divided by the span length (Matane-MIMO Interface, section 11.7).
@@ -339,7 +340,7 @@ The slot bound of 230,000 cycles applies from spans of 8 groups.
 | 1 | 2,105 | 2,115.0 | 1,156,914 |
 | 2 | 1,053 | 1,057.5 | 579,884 |
 | 4 | 527 | 528.0 | 292,244 |
-| 8 | 336 | 347.3 at 2b8349e, 348.4 at 504f3c9 (above the 2% margin, known issue) | 193,478 at 2b8349e |
+| 8 | 336 | 337.0 at 978d941, with the 256-beat reorder buffer of read master 1 (347.3 at 2b8349e) | 187,860 at 978d941 |
 
 ## Known issues
 
@@ -358,8 +359,7 @@ check, with its reason. None of them fails `make ci`.
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
 - The RTL after the review at the ports has no whole-block synthesis. `make synth` at 44f2a0b, alone on the machine with two threads, was stopped by the operating system at 24.3 GB after 22 minutes in technology mapping, where about a fifth of the gates come from the 64 lanes of the widened covariance factor unit (Matane-MIMO Synthesis Results, section 2). One attempt was made. Without that netlist this RTL has no whole-block equivalence proof (`make equiv`) and no gate-level run on the whole block (`make gls`). gls_uplink and gls_irc ran bit exact with the routed netlists of the six full-size units that the RTL top level can connect (registers, scheduler, H buffer, DMA, monitor and Cholesky array) and the rest in RTL. The whole-block figures of a283063 in the next line are those of the RTL before the widened covariance factor unit, the paired whitening schedule, the max-log demapper and the 256-beat reorder buffer.
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
-- The IRC slot with spans of 8 groups sustains one group every 347.3 cycles against the 336 of its target, 3.4% above, in one run at 2b8349e (throughput.cholesky.s6.m16.span8 of `make test-throughput`, its group_interval_mean listed in TOP_KNOWN_MISSES). Its job of 193,478 cycles meets the slot bound. A run with the estimate walker's waits printed showed the walker held about 190 cycles once per span while the span's covariance bursts go first, and the group spacing of 336 cycles at N = 64 (Matane-MIMO Interface, section 11.4) lets it make up none of them. A spacing of 320 cycles, tried on a copy, gave 345.7 cycles, because the first group of each span still takes 334 cycles in the whitening array (Design Review, row 56).
-- IRC Neumann k = 2 misses its filter-ready target of 450 cycles at the start of a slot: in irc_neumann at 07b040d group 2 takes 457 cycles and group 3 444, the only group of 546 above 450, with a mean of 438.3, the same in seeds 1 to 3 (476 and 445.1 before the schedule of 2b8349e). The testbench counts from the R handshake of a group's last estimate beat to the commit of its filter bank. A count of the same job with five other channel draws, from outside the testbench, gave 467 to 480 cycles at group 2 and 447 to 460 at group 3. The testbench did not reproduce it, and the difference was not traced. The whitening array sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more. B takes 160 issues of its 256 MACs at N = 64, because each cell adds one product per cycle, and H~ at least 139 (Whitening Array Arithmetic, section 10.3). The filter_ready_max of irc_neumann is listed in TOP_KNOWN_MISSES.
+- irc_neumann meets its filter-ready target of 450 cycles by 3 cycles (447 at 978d941), since the 256-beat reorder buffer of read master 1 lets the estimates of a span's first groups arrive sooner. With the 128-beat buffer group 2 took 457 cycles by the testbench's count, from the R handshake of a group's last estimate beat to the commit of its filter bank, and a count of that RTL from outside the testbench, with five other channel draws, gave 467 to 480 cycles. The testbench did not reproduce that count and the difference was not traced, so the margin is confirmed by one count only. The whitening array still sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more (Whitening Array Arithmetic, section 10.3).
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
 - The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. Its 18-bit inverse root scales each column of L by an error of about 2^-17. In a copy of the unit checker a 24-bit root took the worst whitening error of the sweep from 0.032 to 0.005, but it needs a second Newton step and a correction multiply in every lane, about 120 cycles more a span at N = 64, and was not built. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
 - The reported SINR of an IRC group, which also scales its LLRs, follows the span's covariance words and the loading of its retry, not the interference that the filter meets. In a probe of the model at 30 dB INR (N = 64, M = 4, two interferers, SNR 30 dB, cov_load_step 0x0040), spans of the true covariance retried once and reported 28.6 to 30.7 dB per layer and group where their filters reach 46.5 to 48.6 dB against the true covariance, and the span of an estimated covariance that passed attempt 0 reported 48.9 to 51.9 dB against 42.0 to 44.8 dB. At 20 dB INR the two lie within 0.28 dB of each other with the true covariance. The LLRs of such groups are scaled by about 18 dB too little or 9 dB too much. No test bounds this, because the agreement targets of the Matane-MIMO Interface, section 11.7, compare the SINR with the double path of the same words and loading.
