@@ -621,11 +621,10 @@ layout.
    mtn_former     M=8      535,782      69,357    53%     +212.5     0.0     +16.4     0     0     0     0        pass        12.7
    mtn_neumann    M=8      349,165      48,053    53%     +123.2     0.0     +20.1     0     0     0     0        pass        10.9
    mtn_covariance N=16     528,443      77,895    53%     +184.3     0.0     +11.9     0     0     0     0        pass        17.6
-   mtn_whiten     N=16     1,187,727    149,284   55%     +47.5      0.0     +8.1      0     0     0     0        pass        34.3
+   mtn_whiten     N=16     1,214,604    153,505   53%     +103.2     0.0     +18.0     0     0     0     0        pass        21.8
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
 
-Every unit passes. The rows of every unit but mtn_whiten come from
-layouts with the port delays counted from the clock at the unit's
+Every unit passes. The rows come from layouts with the port delays counted from the clock at the unit's
 registers (section 7.1) and with rst_ni timed from CTS on, at the commits
 given in the README, whose RTL of each unit is that of 44f2a0b. They ran
 with two or three threads and up to three layouts at a time beside the
@@ -652,17 +651,14 @@ rst_ni at each unit is listed below.
    mtn_former     +677.6       +1254.0      +210.3      +126.4
    mtn_neumann    +644.4       +1250.9      +202.9      +124.8
    mtn_covariance +661.5       +1272.6      +284.9      +153.2
+   mtn_whiten     +1069.8      +1441.5      +74.9       +59.9
    ============== ============ ============ =========== ===========
 
-The row of mtn_whiten was not laid out again. It comes from the RTL at
-daf2c13, before the paired schedule, with the port delays counted from the
-ideal clock edge and rst_ni as a false path, with three threads beside the
-unit and top-level tests, and its layout peaked at 12.9 GB. Its 256
-complex MACs do not shrink with the antenna count, so it has about as many
-cells at 16 antennas as at 64. A layout of its current RTL with the
-constraints of this round was stopped by the operating system for lack of
-memory in detailed routing at 12.0 GB beside two other layouts, and a
-second was stopped to free the machine for the test runs.
+The layout of mtn_whiten peaked at 13.5 GB. Its 256 complex MACs do not
+shrink with the antenna count, so it has about as many cells at 16
+antennas as at 64. Its first layout at 6c7e324 was stopped by the
+operating system for lack of memory in detailed routing beside two other
+layouts, and the run of the table ran beside the last stage of a CI run.
 
 The mean clock latency at the registers after CTS, which the port delays
 now follow, and the hold buffers of the two hold repairs (after CTS and

@@ -54,7 +54,7 @@ while a retry waits for its refill, and the noise term's assertion judges
 only valid rows. The unit layouts time the recovery and removal of rst_ni
 from CTS on, a known-failing test is waived only for its named measurement,
 and the model's IRC test and the mutant runs count only a real failure.
-Every unit but the whitening array is laid out again on this RTL, as listed below. The whole-block
+Every unit is laid out again on this RTL, as listed below. The whole-block
 synthesis of this RTL ran out of the machine's memory, so it has no
 equivalence or gate-level run on a whole-block netlist, and the gate-level
 tests ran instead with the routed netlists of the six full-size units
@@ -261,7 +261,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Whitening array, N = 64, M = 1, 8 and 16: last H beat to last H~ beat and to its slot message, and group interval | reported | first group of a span 111 and 281 cycles, interval 334; later groups 101 and 271, interval 317; the same at every M | `make unit-whiten` | 2b8349e |
 | Abort of an IRC job to the next job's descriptor read (irc_abort) | at most 328 and 336 | 312 and 216 | `make test-top` | a385f73 |
 | L^-1 buffer ownership of the covariance factor unit and the whitening array at 16 antennas | proved, faults caught | unbounded k-induction, 9 of 9 planted faults caught | `make formal` | 795a526 |
-| Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,187,727 cells, +47.5 ps WC, +8.1 ps hold BC, equivalence pass, 34 minutes, 12.9 GB | `make pnr-mtn_whiten` | daf2c13 |
+| Whitening array laid out at 16 antennas, every net routed, no DRC violation, no negative slack, routed netlist proved equal | passes | 1,214,604 cells, +103.2 ps WC, +18.0 ps hold BC, rst_ni timed, equivalence pass, 22 minutes of layout, 13.5 GB | `make pnr-mtn_whiten` | 6c7e324 |
 | Line and branch coverage of the RTL with the IRC units and tests, every unit and top-level test | 90% each | 98.5% lines, 93.7% branches | `make coverage` | 8614b40 |
 | Cover points of the test plan with the 8 IRC points | every bin hit | 155 of 155 bins in 32 points | `make coverage` | 8614b40 |
 | Mutants with the 7 rows of the IRC units, every row against its test | every one, at most two waived | 36 killed, 2 waived (2 and 43), 3 proved equivalent (16, 22 and 39; their proofs rerun at cbb0d91 in 39, 342 and 63 s), of 41 | `make mutants` | 8614b40 |
@@ -269,7 +269,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Whole-block synthesis with IRC, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (6,817,289 cells, 942,805 registers, 980,408 um^2), 24 minutes and 22.7 GB alone on the machine with two threads; 38 ps at 39a7729, before the layout changes of the DMA, Gram array and former | `make synth` | a283063 |
 | New modules of the whole-block netlist proved equal to the RTL | proved or listed | mtn_covariance (1,214,638 cells, 1,063 s) and mtn_whiten (1,148,645 cells, 1,253 s) pass at 64 antennas, as do the top, hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array; normalizer, former, Neumann unit and filter application not run (known issue) | `make equiv` | a283063 |
 | IRC job on the whole-block netlist with cell models, from unknown values (gls_irc: N = 16, two spans, span 1 retried once) | bit exact, control outputs known | bit exact, control outputs known on all 2,728 cycles after reset, 44 s, 13.8 GB; gls_uplink also bit exact | `make gls` | a283063 |
-| Units laid out again with the port delays counted from the clock at their registers and the recovery and removal of rst_ni timed from CTS on | passes | 13 of the 14 units laid out and passing, the whitening array not laid out again (known issue); lowest setup slack +123.2 ps at WC (Neumann unit), lowest reset slack +36.0 ps (removal in the Gram array at BC) | `make pnr` | table below |
+| Units laid out again with the port delays counted from the clock at their registers and the recovery and removal of rst_ni timed from CTS on | passes | 14 of 14 pass; lowest setup slack +103.2 ps at WC (whitening array), lowest reset slack +36.0 ps (removal in the Gram array at BC) | `make pnr` | table below |
 | LLRs against the max-log value of the double path of each RE, N = 32, M = 2, 16-, 64- and 256-QAM, SNR 28 dB, llr_scale 1/256, at least 8 LLRs in every decision region of every bit (maxlog) | within 1.5 codes plus 2% of the value | worst difference 0.51 codes, at least 36 LLRs in every region, and bit exact against the bit-true model | `make test-top` | 82019a8 |
 | Bursts in flight on each read master against a 200-cycle memory, estimate-bound jobs at N = 16, 32 and 64, an IRC job and a sample-bound job (bursts_in_flight) | at least 16 | 16 on read master 0 and 16 on read master 1 (6 and 12 at N = 16 and 32, known issue) | `make test-top` | 82019a8 |
 | Job with one lead register at zero, each of the five lead fields in turn (lead_zero) | completes | 3,177 to 6,246 cycles from the push, bit exact | `make test-top` | 82019a8 |
@@ -282,7 +282,7 @@ The figures of interference-rejection combining are listed below with the same m
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
-The unit layouts of `make pnr` are listed below with the size each unit was laid out at, its cell count and the worst recovery and removal slack of rst_ni over both corners (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size, and every row but the whitening array's meets recovery and removal of rst_ni at both corners. Each row but the whitening array's was laid out at the commit named, whose RTL of that unit is the RTL of 44f2a0b, with the port delays counted from the clock at a register of the unit (Matane-MIMO Synthesis Results, section 7.1). The row of the whitening array comes from its RTL at daf2c13, before its paired schedule, with the port delays counted from the ideal clock edge and rst_ni untimed.
+The unit layouts of `make pnr` are listed below with the size each unit was laid out at, its cell count and the worst recovery and removal slack of rst_ni over both corners (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size, and every row meets recovery and removal of rst_ni at both corners. Each row was laid out at the commit named, whose RTL of that unit is the RTL of 44f2a0b, with the port delays counted from the clock at a register of the unit (Matane-MIMO Synthesis Results, section 7.1).
 
 | Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Recovery, removal (ps) | Make target | Commit |
 |---|---|---|---|---|---|---|---|
@@ -299,7 +299,7 @@ The unit layouts of `make pnr` are listed below with the size each unit was laid
 | mtn_former | M = 8 | 535,782 | +212.5 | +16.4 | +677.6, +126.4 | `make pnr-mtn_former` | 7f216c0 |
 | mtn_neumann | M = 8 | 349,165 | +123.2 | +20.1 | +644.4, +124.8 | `make pnr-mtn_neumann` | 7f216c0 |
 | mtn_covariance | N = 16 | 528,443 | +184.3 | +11.9 | +661.5, +153.2 | `make pnr-mtn_covariance` | 7f216c0 |
-| mtn_whiten | N = 16 | 1,187,727 | +47.5 | +8.1 | not timed | `make pnr-mtn_whiten` | daf2c13 |
+| mtn_whiten | N = 16 | 1,214,604 | +103.2 | +18.0 | +1,069.8, +59.9 | `make pnr-mtn_whiten` | 6c7e324 |
 
 The figures of the throughput table below come from `make test-throughput`
 at 0af7695, whose logic is that of 6509552, release 1.0. The later RTL
@@ -348,7 +348,6 @@ Each line below is a feature not yet built, a missed target or a failing
 check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4). With rst_ni timed, the Gram array at 8 layers left global routing congested beside the register files of its A queue at 50% utilization (one run at 6c7e324), and it is laid out at 40%.
-- The whitening array was not laid out again in the round of the port delays on the clock tree or in the round that times rst_ni. Its layout is that of its RTL at daf2c13, before the paired schedule, with the port delays counted from the ideal clock edge and rst_ni as a false path, so it pads every input path by the latency of the clock tree for hold and gives it that latency for setup (Matane-MIMO Synthesis Results, sections 7.2 and 7.4). Its current RTL was synthesized alone at 16 antennas with 14 ps of slack by the estimate of the layout (`make build/pnr/mtn_whiten/synth.done` at 2b8349e). One layout of it at 6c7e324 was stopped by the operating system for lack of memory in detailed routing, at 12.0 GB beside two other layouts, and a second was stopped to free the machine for the test runs.
 - A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
 - The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
