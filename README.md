@@ -54,7 +54,9 @@ while a retry waits for its refill, and the noise term's assertion judges
 only valid rows. The unit layouts time the recovery and removal of rst_ni
 from CTS on, a known-failing test is waived only for its named measurement,
 and the model's IRC test and the mutant runs count only a real failure.
-Every unit is laid out again on this RTL, as listed below. The whole-block
+With the larger reorder buffer the IRC Neumann filter-ready target and the
+interval of IRC slots with spans of 8 groups are met, so no measurement is
+waived. Every unit is laid out again on this RTL, as listed below. The whole-block
 synthesis of this RTL ran out of the machine's memory, so it has no
 equivalence or gate-level run on a whole-block netlist, and the gate-level
 tests ran instead with the routed netlists of the six full-size units
