@@ -105,7 +105,7 @@ if {$top eq "mtn_mimo"} {
 # that the whole design is timed; report_memories lists them.
 set_memory_limit 1048576
 set_reset_inputs rst_ni
-set_thread_count [env_or SYNTH_THREADS 2]
+set_thread_count [env_or SYNTH_THREADS 1]
 
 # =============================================================================
 # Constraints and build
