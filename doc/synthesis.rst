@@ -20,7 +20,7 @@ The settings are listed below.
                             SIMPLE)
    Register files           fakeregfile_64x64
    Hierarchy                each unit a module of its own, built in place
-   Threads                  2 for the whole block, to fit 24 GB, and
+   Threads                  1 for the whole block, to fit 24 GB, and
                             PNR_CORES for a unit run of ``make pnr``
    Defines                  SYNTHESIS, MTN_RAM_MACROS
    Constraints              syn/mtn_mimo.sdc
@@ -95,6 +95,7 @@ section 9 take unit by unit. The runs before it are flat. The run at
    2a09c8b 4,418,716 619,280   623,358      61 ps   8 minutes, 16.9 GB
    39a7729 6,753,755 942,689   976,272      38 ps   15 minutes, 24.0 GB
    a283063 6,817,289 942,805   980,408      6 ps    24 minutes, 22.7 GB
+   44f2a0b 7,673,801 1,033,189 1,098,332    12 ps   27 minutes, 21.5 GB
    ======= ========= ========= ============ ======= =====================
 
 The run at 39a7729 adds interference-rejection combining, with the
@@ -128,8 +129,7 @@ queues for its write inputs and register the job-context fields that the
 Gram array and the former multiply by. It meets the clock with 6 ps to
 spare, under the margin of 20 ps aimed at. A first run at that commit on
 four threads was stopped by the operating system at 24.3 GB after ten
-minutes, and the run of the table took two threads, so ``make synth`` now
-builds on two. Its worst paths are listed below. The worst lies in the
+minutes, and the run of the table took two threads. Its worst paths are listed below. The worst lies in the
 Neumann unit, whose RTL is that of release 1.0 and whose path had 40 ps at
 39a7729, so the loss comes from how synthesis spent the slack of the
 changed block rather than from a change of that path.
@@ -150,12 +150,15 @@ changed block rather than from a change of that path.
 The run at 44f2a0b holds the RTL after the review at the ports (Design
 Review, section 9), with the widened covariance factor unit, the paired
 schedule of the whitening array, the max-log demapper and the 256-beat
-reorder buffer of read master 1. It ran alone on the machine with two
-threads and was stopped by the operating system at 24.3 GB after 22
-minutes, in technology mapping, where about a fifth of the gates come from
-the 64 lanes of the covariance factor unit. This RTL has therefore no
-whole-block synthesis, and no equivalence or gate-level run on a
-whole-block netlist.
+reorder buffer of read master 1. It ran alone on the machine with one
+thread, which ``make synth`` now takes, and meets the clock with 12 ps to spare by the
+estimate of the layout, under the margin of 20 ps aimed at, on the term
+sums of a covariance lane (u_covariance/g_lane[12].u_lane.pair_q to
+term_q). A first run at that commit with two threads was stopped by the
+operating system at 24.3 GB after 22 minutes, in technology mapping. On
+its netlist the top module, mtn_hbuf, mtn_scheduler, mtn_registers,
+mtn_monitor and mtn_dma are proved equal to the RTL in 1 to 12 s each,
+as is mtn_cholesky, and the other units were not run for lack of time.
 
 The run at 2a09c8b holds the RTL of release 1.0. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
@@ -1227,13 +1230,15 @@ their routed netlists from ``make pnr`` (section 7.2) and keeps the rest in
 RTL, which needs far less memory. The normalizer and the demapper cannot be
 listed there, because their unit netlists flatten the unpacked
 bank_const_i array into one vector that the RTL top level cannot connect.
-The RTL of 44f2a0b, which has no whole-block netlist (section 2), ran in
-that form with the routed netlists of mtn_registers, mtn_scheduler,
-mtn_hbuf, mtn_dma, mtn_monitor and mtn_cholesky from the layouts of
-section 7.2. gls_uplink (2 jobs) and gls_irc (1 job, span 1 retried once)
-were bit exact, with the control outputs known on all 2,517 and 2,728
-cycles after reset, in 11 and 10 s. The other units are laid out only at
-reduced sizes or cannot be connected, and ran in RTL.
+The RTL of 44f2a0b ran in that form with the routed netlists of
+mtn_registers, mtn_scheduler, mtn_hbuf, mtn_dma, mtn_monitor and
+mtn_cholesky from the layouts of section 7.2. gls_uplink (2 jobs) and
+gls_irc (1 job, span 1 retried once) were bit exact, with the control
+outputs known on all 2,517 and 2,728 cycles after reset, in 11 and 10 s.
+The other units are laid out only at reduced sizes or cannot be connected,
+and ran in RTL. On the whole-block netlist of 44f2a0b (section 2) the two
+tests were bit exact as well, with the same counts of known control
+outputs, in 113 and 57 s.
 
 The run checks function and reset only. Timing is left to the reports of
 sections 2 and 7, and the downlink path and the other top-level tests run

@@ -56,11 +56,10 @@ from CTS on, a known-failing test is waived only for its named measurement,
 and the model's IRC test and the mutant runs count only a real failure.
 With the larger reorder buffer the IRC Neumann filter-ready target and the
 interval of IRC slots with spans of 8 groups are met, so no measurement is
-waived. Every unit is laid out again on this RTL, as listed below. The whole-block
-synthesis of this RTL ran out of the machine's memory, so it has no
-equivalence or gate-level run on a whole-block netlist, and the gate-level
-tests ran instead with the routed netlists of the six full-size units
-whose netlists the RTL top level can connect.
+waived. Every unit is laid out again on this RTL, as listed below. The whole block
+meets the clock in synthesis by 12 ps on one thread, and the gate-level
+tests gls_uplink and gls_irc ran bit exact on its netlist. Only part of
+its netlist is proved equal to the RTL (known issue).
 
 ## Block diagram
 
@@ -276,8 +275,8 @@ The figures of interference-rejection combining are listed below with the same m
 | Bursts in flight on each read master against a 200-cycle memory, estimate-bound jobs at N = 16, 32 and 64, an IRC job and a sample-bound job (bursts_in_flight) | at least 16 | 16 on read master 0 and 16 on read master 1 (6 and 12 at N = 16 and 32, known issue) | `make test-top` | 82019a8 |
 | Job with one lead register at zero, each of the five lead fields in turn (lead_zero) | completes | 3,177 to 6,246 cycles from the push, bit exact | `make test-top` | 82019a8 |
 | Idle block from a random initial state, assertions on from the release of reset (idle_random_init) | no assertion fires | none in seeds 1 to 100 in Verilator and in the simulator | `make test-top`, `make test-top-sim` | 7f216c0 |
-| Whole-block synthesis of the RTL after the review at the ports | slack at least 0 | stopped by the operating system at 24.3 GB after 22 minutes on two threads, alone on the machine (known issue) | `make synth` | 44f2a0b |
-| Uplink and IRC tests with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset | `make gls` with GLS_UNITS | 44f2a0b, with the unit layouts below |
+| Whole-block synthesis of the RTL after the review at the ports, slack at 2,083 ps by the estimate of the layout | at least 0 | 12 ps (7,673,801 cells, 1,033,189 registers, 1,098,332 um^2), 27 minutes and 21.5 GB alone on the machine with one thread; a run on two threads was stopped at 24.3 GB | `make synth` | 44f2a0b |
+| Uplink and IRC tests on the whole-block netlist with cell models, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset, 113 and 57 s; also bit exact with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block (GLS_UNITS) | `make gls` | 44f2a0b |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 | Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 100 minutes on two cores and 40 minutes on eight (targets), 120 minutes (limit) | passes in 92 minutes (5,496 s, two jobs, beside a layout on three other cores). Stages: lint 58 s, test 2,901 s, elab 19 s, coverage 37 s, formal 1,155 s, mutants 1,326 s. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 5570ec3 |
 | Continuous integration on a clean clone with an empty HOME, eight cores, after the review at the ports | passes within 40 minutes on eight cores (target) | passes in 24 minutes (1,419 s, eight jobs, a layout beside the mutant stage). Stages: lint 40 s, test 787 s, elab 9 s, coverage 19 s, formal 161 s, mutants 403 s. 98.8% lines and 94.7% branches, 155 of 155 cover bins, 33 of 33 planted formal faults caught, mutants 38 killed, 2 waived (2 and 43) and 3 proved equivalent (16, 22 and 39) | `.ci/run` (`make ci`) | 978d941 |
@@ -358,7 +357,7 @@ check, with its reason. None of them fails `make ci`.
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
-- The RTL after the review at the ports has no whole-block synthesis. `make synth` at 44f2a0b, alone on the machine with two threads, was stopped by the operating system at 24.3 GB after 22 minutes in technology mapping, where about a fifth of the gates come from the 64 lanes of the widened covariance factor unit (Matane-MIMO Synthesis Results, section 2). One attempt was made. Without that netlist this RTL has no whole-block equivalence proof (`make equiv`) and no gate-level run on the whole block (`make gls`). gls_uplink and gls_irc ran bit exact with the routed netlists of the six full-size units that the RTL top level can connect (registers, scheduler, H buffer, DMA, monitor and Cholesky array) and the rest in RTL. The whole-block figures of a283063 in the next line are those of the RTL before the widened covariance factor unit, the paired whitening schedule, the max-log demapper and the 256-beat reorder buffer.
+- The whole block after the review at the ports meets 2,083 ps by 12 ps in synthesis at 44f2a0b, under the 20 ps margin aimed at, on the term sums of a covariance lane, and fits the machine only on one thread (21.5 GB in 27 minutes; a run on two threads was stopped by the operating system at 24.3 GB), so `make synth` now builds on one thread. On its netlist the top module with the units as boxes, hbuf, scheduler, registers, monitor and DMA are proved equal to the RTL (`make equiv-<module>`, 1 to 12 s each), as is the Cholesky array; the demapper, normalizer, Gram array, former, filter application, Neumann unit, whitening array and covariance factor unit were not run for lack of time. The unit layouts prove their routed netlists at the sizes of the table above (Matane-MIMO Synthesis Results, section 8.3).
 - The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
 - irc_neumann meets its filter-ready target of 450 cycles by 3 cycles (447 at 978d941), since the 256-beat reorder buffer of read master 1 lets the estimates of a span's first groups arrive sooner. With the 128-beat buffer group 2 took 457 cycles by the testbench's count, from the R handshake of a group's last estimate beat to the commit of its filter bank, and a count of that RTL from outside the testbench, with five other channel draws, gave 467 to 480 cycles. The testbench did not reproduce that count and the difference was not traced, so the margin is confirmed by one count only. The whitening array still sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more (Whitening Array Arithmetic, section 10.3).
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
