@@ -277,7 +277,7 @@ by the read and every later record sets JOB_DONE again.
    Offset   Name                Type Description
    ======== =================== ==== =======================================
    0x000    ID                  RO   0x4D544E31
-   0x004    VERSION             RO   0x00010000
+   0x004    VERSION             RO   0x00010001
    0x008    CTRL                RW   control
    0x00C    STATUS              RO   status
    0x010    IRQ_ENABLE          RW   interrupt enables, as IRQ_STATUS
@@ -309,7 +309,7 @@ by the read and every later record sets JOB_DONE again.
    ======== =================== ==== =======================================
 
 VERSION holds the major release in bits 31:16 and the minor release in
-bits 15:0, so 0x00010000 is release 1.0.
+bits 15:0, so 0x00010001 is release 1.1.
 
 The CTRL, STATUS and IRQ bits are below. Every counter is cleared by reset
 only and saturates at 2^32 - 1.

@@ -186,7 +186,7 @@ package mtn_tb_pkg;
   localparam int unsigned TemplateIrcWord = 8;
 
   localparam logic [31:0] IdValue = 32'h4D54_4E31;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
 
   // CTRL bits
   localparam int unsigned CtrlDrain = 0;

@@ -40,7 +40,7 @@ package mtn_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegFactorLead = 12'h068;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4D54_4E31;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0001;
 
   // Templates
   localparam int unsigned TemplateWords = 9;

@@ -39,7 +39,7 @@
 #define MTN_FACTOR_LEAD             0x068u
 
 #define MTN_ID_VALUE                0x4D544E31u
-#define MTN_VERSION_VALUE           0x00010000u
+#define MTN_VERSION_VALUE           0x00010001u
 
 /* =============================================================================
  * Templates

@@ -937,7 +937,7 @@ module tb;
 
   task automatic test_reset_values();
     apb_expect(AddrId, 32'h4D54_4E31);
-    apb_expect(AddrVersion, 32'h0001_0000);
+    apb_expect(AddrVersion, 32'h0001_0001);
     apb_expect(AddrCtrl, 32'h0);
     apb_expect(AddrStatus, 32'h0);
     apb_expect(AddrIrqEnable, 32'h0);
@@ -1064,7 +1064,7 @@ module tb;
       apb_write(read_only[i], 32'hFFFF_FFFF, 1'b1);
     end
     apb_expect(AddrId, 32'h4D54_4E31);
-    apb_expect(AddrVersion, 32'h0001_0000);
+    apb_expect(AddrVersion, 32'h0001_0001);
     apb_expect(AddrCplCount, 32'h0);
     apb_expect(AddrJobCount, 32'h0);
     apb_expect(AddrCovRetryCount, 32'h0);
