@@ -562,16 +562,18 @@ module tb_soft_mapper;
     end
   endtask
 
-  // Clear at the end of a job, after which no state of the job may be left
-  // A beat offered and not taken is held until the clear, as the DMA does.
-  task automatic clear_job(string name);
+  // Clear at the end of a job, after which no state of the job may be left.
+  // The requests drop gap_cycles before job_clear is asserted, and the clear
+  // sweep passes zero to clear in the cycle it chose. A beat offered and not
+  // taken is held until the clear, as the DMA does.
+  task automatic clear_job(string name, int gap_cycles);
     job_active = 1'b0;
     reserve       <= 1'b0;
     free          <= 1'b0;
     scale_read_en <= 1'b0;
     inv_read_en   <= 1'b0;
     ratio_read_en <= 1'b0;
-    @(posedge clk);
+    repeat (gap_cycles) @(posedge clk);
     job_clear <= 1'b1;
     @(posedge clk);
     job_clear   <= 1'b0;
@@ -644,7 +646,7 @@ module tb_soft_mapper;
     $display("job %s: M %2d R %3d S %2d/%2d T %2d groups %2d scale %5d done in %0d cycles", name,
              layers, record_bytes, group_size, last_size, symbols, groups, scale_value,
              cycle - start);
-    clear_job(name);
+    clear_job(name, 1);
   endtask
 
   // Ends a job at a chosen point by a clear or by a reset
@@ -686,13 +688,13 @@ module tb_soft_mapper;
       rst_n = 1'b1;
       check_idle({name, " first cycle"});
     end else begin
-      clear_job(name);
+      clear_job(name, 1);
     end
     finish_checks(name);
   endtask
 
   // Clear in the given cycle after the job start, with the traffic of the
-  // job running. A beat offered and not taken is held until the clear.
+  // job running
   task automatic clear_at(string name, int delay);
     job_start <= 1'b1;
     @(posedge clk);
@@ -705,18 +707,7 @@ module tb_soft_mapper;
     join_none
     repeat (delay - 1) @(posedge clk);
     disable fork;
-    job_active = 1'b0;
-    reserve       <= 1'b0;
-    free          <= 1'b0;
-    scale_read_en <= 1'b0;
-    inv_read_en   <= 1'b0;
-    ratio_read_en <= 1'b0;
-    job_clear     <= 1'b1;
-    @(posedge clk);
-    job_clear   <= 1'b0;
-    prior_valid <= 1'b0;
-    @(posedge clk);
-    check_idle(name);
+    clear_job(name, 0);
   endtask
 
   // A clear in every cycle of one job: the table fill, the first beats,
