@@ -219,20 +219,6 @@ module tb_covariance
     return (n == 16) ? 448 : ((n == 32) ? 864 : 1745);
   endfunction
 
-  // A span whose attempt 0 underflows at the step of the given row
-  function automatic void add_underflow_span(int n, int row);
-    int c;
-    if (span_total >= MaxSpans) begin
-      $fatal(1, "span store full");
-    end
-    c = cov_add_underflow(n, row, load_step);
-    if (c != span_total) begin
-      $fatal(1, "no underflow at step %0d at N = %0d with load step %0d", row, n, load_step);
-    end
-    span_kind[span_total] = KindUnderflow;
-    span_total++;
-  endfunction
-
   function automatic antennas_e antenna_code(int n);
     return (n == 16) ? ANT_16 : ((n == 32) ? ANT_32 : ANT_64);
   endfunction
@@ -241,14 +227,25 @@ module tb_covariance
     return Lanes << cov_rand(SizeChoices);
   endfunction
 
-  function automatic void add_span(int n, int kind);
-    int c;
+  // The row applies to KindUnderflow alone, whose attempt 0 underflows at
+  // the step of that row. Such a span without a row is refused.
+  function automatic void add_span(int n, int kind, int row = -1);
+    int    c;
+    string drawn;
     if (span_total >= MaxSpans) begin
       $fatal(1, "span store full");
     end
-    c = cov_add(n, kind, load_step);
+
+    if (kind == KindUnderflow) begin
+      c     = cov_add_underflow(n, row, load_step);
+      drawn = $sformatf("underflow at step %0d", row);
+    end else begin
+      c     = cov_add(n, kind, load_step);
+      drawn = $sformatf("case of kind %0d", kind);
+    end
+
     if (c != span_total) begin
-      $fatal(1, "no case of kind %0d at N = %0d with load step %0d", kind, n, load_step);
+      $fatal(1, "no %s at N = %0d with load step %0d", drawn, n, load_step);
     end
     span_kind[span_total] = kind;
     span_total++;
@@ -1146,14 +1143,14 @@ module tb_covariance
     set_pace(0, 100, 0, 0);
     if (MaxN >= 32) begin
       antennas = 32;
-      add_underflow_span(antennas, 14);
+      add_span(antennas, KindUnderflow, 14);
       add_span(antennas, KindWell);
       run_job("window-wait", 4);
     end
     if (MaxN >= 64) begin
       antennas = 64;
       for (int row = 14; row < 64; row += 16) begin
-        add_underflow_span(antennas, row);
+        add_span(antennas, KindUnderflow, row);
       end
       add_span(antennas, KindWell);
       run_job("window-wait", 4);
