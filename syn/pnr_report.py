@@ -129,10 +129,12 @@ def unit_figures(pnr_dir, unit):
 
     resets = reset_checks(finish, finish_path)
 
-    # The slow corner sets every worst setup path and the fast one every worst
-    # hold path. Another corner here means the figures are not the ones asked.
-    if setup["corner"] != "WC" or hold["corner"] != "BC":
-        raise ReportError(f"{unit}: worst setup at {setup['corner']}, worst hold at {hold['corner']}")
+    # Both corners must be timed. The worst hold path is usually at BC, but an
+    # input path can be worse at WC, where the clock reaches the register
+    # later against the same port delay.
+    for row in (setup, hold):
+        if row["corner"] not in CORNERS:
+            raise ReportError(f"{unit}: worst path at corner {row['corner']}")
 
     metrics_path = logs / "6_report.json"
     metrics = json.loads(read_text(metrics_path))
@@ -204,7 +206,7 @@ def main():
     failed = False
 
     print(f"{'unit':<15} {'size':<16} {'cells':>9} {'area um2':>10} {'util':>5} "
-          f"{'WNS WC':>8} {'TNS WC':>10} {'hold BC':>8} {'slew':>5} {'cap':>5} "
+          f"{'WNS':>8} {'TNS':>10} {'hold':>8} {'slew':>5} {'cap':>5} "
           f"{'DRC':>5} {'unrouted':>8} {'equiv':>6} {'min':>5}")
     for unit in sys.argv[2:]:
         try:
@@ -223,7 +225,8 @@ def main():
         figures = [f"{check} " + " ".join(f"{corner} {resets[(check, corner)]['slack']:.1f}"
                                            for corner in CORNERS)
                    for check, _ in RESET_CHECKS]
-        print(f"  rst_ni slack {', '.join(figures)}")
+        print(f"  worst setup at {row['setup_path']['corner']}, worst hold at {row['hold_path']['corner']}, "
+              f"rst_ni slack {', '.join(figures)}")
 
         misses = []
         if row["wns"] < 0:
