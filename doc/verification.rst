@@ -401,12 +401,13 @@ The detection and register tests are listed below.
                      256-QAM on both layers                               max-log value of the double path of its
                                                                           RE, at least 8 such LLRs in every
                                                                           decision region of every bit
-   lead_zero         one lead field at zero after a reset, each in turn:  record within the serial bound below
-                     SAMPLE_LEAD and both halves of ESTIMATE_LEAD and     (_job_cycles), the register reads back
-                     IRC_LEAD. N 64, M 4, S 6, T 2, K 24, 16-QAM, no      as written
-                     deadline, Cholesky, or Neumann k = 2 without
-                     fallback for the Neumann halves, spans of 2 for
-                     IRC_LEAD
+   lead_zero         one lead field at one and then at zero, each run     both runs bit exact with their records
+                     after a reset, each field in turn: SAMPLE_LEAD and   within the serial bound below
+                     both halves of ESTIMATE_LEAD and IRC_LEAD. N 64,     (_job_cycles), the same cycles from the
+                     M 4, S 6, T 2, K 24, 16-QAM, no deadline,            push and from the descriptor request to
+                     Cholesky, or Neumann k = 2 without fallback for the  the record and the same bursts on each
+                     Neumann halves, spans of 2 for IRC_LEAD              read master in both, the register reads
+                                                                          back as written
    bursts_in_flight  every lead at its largest value: Cholesky at M 1,    rd0_in_flight_max and rd1_in_flight_max
                      S 2, T 1, K 24, QPSK and N of 16, 32 and 64, an IRC  over the jobs, each job's largest counts
                      job of N 64, M 1, S 2, T 1, K 12 with one-group      printed as reported figures
@@ -430,7 +431,11 @@ walkers, the read engine and the application, which the interface does not
 give. With L = 200 the bound is 11,584 cycles for the plain jobs and 18,824
 for the IRC jobs. A job without its record by then is reported with its
 bursts on each read master, and block and memory are reset for the next
-field.
+run. The two runs of a field use the same job, memory image and register
+writes after a reset of block and memory, with the memory in order at
+200 cycles, so a zero lead that does not act exactly as a lead of one
+shows as a difference in cycles or bursts. The other half of ESTIMATE_LEAD
+or IRC_LEAD keeps its reset value in both runs.
 
 bursts_in_flight holds the largest count on each read master over its jobs
 to the target of the requirements. The estimate-bound jobs load read

@@ -90,68 +90,80 @@ function automatic mtn_job lead_job(lead_field_e field);
   return job;
 endfunction
 
-// Register and value with the field at zero and the other half at reset
-task automatic lead_register(lead_field_e field, output logic [11:0] register,
+// Register and value with the field at the given lead and the other half at
+// reset
+task automatic lead_register(lead_field_e field, logic [15:0] lead, output logic [11:0] register,
                              output logic [31:0] value);
   case (field)
     LeadSample: begin
       register = RegSampleLead;
-      value    = 32'h0;
+      value    = {16'h0, lead};
     end
     LeadEstimateCholesky: begin
       register = RegEstimateLead;
-      value    = {EstimateLeadNeumannDefault, 16'h0};
+      value    = {EstimateLeadNeumannDefault, lead};
     end
     LeadEstimateNeumann: begin
       register = RegEstimateLead;
-      value    = {16'h0, EstimateLeadCholeskyDefault};
+      value    = {lead, EstimateLeadCholeskyDefault};
     end
     LeadIrcCholesky: begin
       register = RegIrcLead;
-      value    = {IrcLeadNeumannDefault, 16'h0};
+      value    = {IrcLeadNeumannDefault, lead};
     end
     default: begin
       register = RegIrcLead;
-      value    = {16'h0, IrcLeadCholeskyDefault};
+      value    = {lead, IrcLeadCholeskyDefault};
     end
   endcase
 endtask
 
-// One field at zero from reset. A job that is not done within its bound is
-// reported with its read bursts, and the block and memory are reset, so
-// that the other fields still run. The model has no lead input, so the
-// LLRs do not depend on the leads.
-task automatic run_lead_zero(lead_field_e field);
-  mtn_job          job = lead_job(field);
+// A zero lead must act exactly as this one
+localparam logic [15:0] LeadReference = 16'd1;
+
+typedef struct {
+  bit              ended;
+  longint unsigned push_to_record;
+  longint unsigned job_cycles;
+  int unsigned     rd0_bursts;
+  int unsigned     rd1_bursts;
+} lead_run_t;
+
+// One run of the job from reset with the field at the given lead. A job
+// that is not done within its bound is reported with its read bursts, and
+// the block is reset, so that the other runs still take place. The model
+// has no lead input, so the LLRs do not depend on the leads.
+task automatic run_lead(mtn_job job, lead_field_e field, logic [15:0] lead, output lead_run_t run);
   logic     [11:0] register;
   logic     [31:0] value;
-  int unsigned     bound;
+  int unsigned     bound = lead_record_bound(job);
   longint unsigned pushed;
   mode_counts_t    counts;
 
+  run = '{default: 0};
   pulse_reset(1'b1);
   scoreboard.forget_all();
   u_mem.configure_fixed(200);
   setup_block();
   sync_cov_counters();
-  lead_register(field, register, value);
+  lead_register(field, lead, register, value);
   u_apb.write(register, value);
   u_apb.expect_read(register, value);
 
-  prepare(job);
-  bound = lead_record_bound(job);
   load_template(job);
   u_tracker.arm(job, 1'b0);
   u_tracker.clear_counts();
   push_accepted(job);
   pushed = u_tracker.cycle;
 
-  step($sformatf("%s: waiting up to %0d cycles for the record", job.describe(), bound));
+  step($sformatf(
+       "%s, lead %0d: waiting up to %0d cycles for the record", job.describe(), lead, bound));
   while (!u_tracker.job_ended && u_tracker.cycle < pushed + bound) wait_cycles(1);
   if (!u_tracker.job_ended) begin
     tb_error($sformatf(
-             "%s: no record within %0d cycles of the push, %0d sample and %0d descriptor, covariance or estimate bursts issued",
+             "%s, lead %0d: no record within %0d cycles of the push, %0d sample and %0d descriptor, covariance or estimate bursts issued",
              job.describe(),
+             lead,
              bound,
              u_tracker.rd0_bursts,
              u_tracker.rd1_bursts
@@ -166,12 +178,62 @@ task automatic run_lead_zero(lead_field_e field);
   counts = check_group_modes(job);
   if (job.irc_enable) expect_cov_counters(job.describe());
   u_apb.expect_read(register, value);
-  void'(measure({job.name, "_job_cycles"}, real'(u_tracker.job_end - u_tracker.job_start),
-                real'(bound)));
+
+  run.ended          = 1'b1;
+  run.push_to_record = u_tracker.job_end - pushed;
+  run.job_cycles     = u_tracker.job_end - u_tracker.job_start;
+  run.rd0_bursts     = u_tracker.rd0_bursts;
+  run.rd1_bursts     = u_tracker.rd1_bursts;
+  tb_info($sformatf(
+          "%s, lead %0d: record %0d cycles after the push, %0d after the descriptor request, %0d sample and %0d rd1 bursts",
+          job.describe(),
+          lead,
+          run.push_to_record,
+          run.job_cycles,
+          run.rd0_bursts,
+          run.rd1_bursts
+          ));
 endtask
 
+// The same job and memory image with the field at the reference lead and
+// then at zero. Both runs must be bit exact and take exactly the same
+// cycles and read bursts.
+task automatic run_lead_zero(lead_field_e field);
+  mtn_job    job = lead_job(field);
+  lead_run_t reference;
+  lead_run_t zero;
+
+  prepare(job);
+  run_lead(job, field, LeadReference, reference);
+  run_lead(job, field, 16'd0, zero);
+  if (!reference.ended || !zero.ended) return;
+
+  if (zero.push_to_record != reference.push_to_record || zero.job_cycles != reference.job_cycles)
+    tb_error($sformatf(
+             "%s: record %0d cycles after the push and %0d after the descriptor request at lead 0, %0d and %0d at lead %0d",
+             job.describe(),
+             zero.push_to_record,
+             zero.job_cycles,
+             reference.push_to_record,
+             reference.job_cycles,
+             LeadReference
+             ));
+  if (zero.rd0_bursts != reference.rd0_bursts || zero.rd1_bursts != reference.rd1_bursts)
+    tb_error($sformatf(
+             "%s: %0d sample and %0d rd1 bursts at lead 0, %0d and %0d at lead %0d",
+             job.describe(),
+             zero.rd0_bursts,
+             zero.rd1_bursts,
+             reference.rd0_bursts,
+             reference.rd1_bursts,
+             LeadReference
+             ));
+  void'(measure({job.name, "_job_cycles"}, real'(zero.job_cycles), real'(lead_record_bound(job))));
+endtask
+
+// Ten runs, each of which may wait out its bound
 task automatic test_lead_zero();
-  watchdog_limit = 150_000;
+  watchdog_limit = 300_000;
   for (int field = 0; field < LeadCount; field++) run_lead_zero(lead_field_e'(field));
 endtask
 
