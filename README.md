@@ -273,7 +273,7 @@ The figures of interference-rejection combining are listed below with the same m
 | Units laid out again with the port delays counted from the clock at their registers and the recovery and removal of rst_ni timed from CTS on | passes | 14 of 14 pass; lowest setup slack +103.2 ps at WC (whitening array), lowest reset slack +36.0 ps (removal in the Gram array at BC) | `make pnr` | table below |
 | LLRs against the max-log value of the double path of each RE, N = 32, M = 2, 16-, 64- and 256-QAM, SNR 28 dB, llr_scale 1/256, at least 8 LLRs in every decision region of every bit (maxlog) | within 1.5 codes plus 2% of the value | worst difference 0.51 codes, at least 36 LLRs in every region, and bit exact against the bit-true model | `make test-top` | 82019a8 |
 | Bursts in flight on each read master against a 200-cycle memory, estimate-bound jobs at N = 16, 32 and 64, an IRC job and a sample-bound job (bursts_in_flight) | at least 16 | 16 on read master 0 and 16 on read master 1 (6 and 12 at N = 16 and 32, known issue) | `make test-top` | 82019a8 |
-| Job with one lead register at zero, each of the five lead fields in turn (lead_zero) | completes | 3,177 to 6,246 cycles from the push, bit exact | `make test-top` | 82019a8 |
+| Job with one lead field at zero against the same job with that field at one, each of the five lead fields in turn (lead_zero) | acts as a lead of one beat, reads as zero | bit exact, with the same cycles (3,177 to 6,246 from the descriptor request to the record) and read bursts as at a lead of one | `make test-top` | 7dfad17 |
 | Idle block from a random initial state, assertions on from the release of reset (idle_random_init) | no assertion fires | none in seeds 1 to 100 in Verilator and in the simulator | `make test-top`, `make test-top-sim` | 7f216c0 |
 | Whole-block synthesis of the RTL after the review at the ports, slack at 2,083 ps by the estimate of the layout | at least 0 | 12 ps (7,673,801 cells, 1,033,189 registers, 1,098,332 um^2), 27 minutes and 21.5 GB alone on the machine with one thread; a run on two threads was stopped at 24.3 GB | `make synth` | 44f2a0b |
 | Uplink and IRC tests on the whole-block netlist with cell models, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset, 113 and 57 s; also bit exact with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block (GLS_UNITS) | `make gls` | 44f2a0b |
@@ -372,7 +372,7 @@ check, with its reason. None of them fails `make ci`.
 - The write engine's beat, strobe and WLAST properties are proved on a projection (one watched beat, one data bit, a one-word staging RAM model) and only to a bounded depth, and the 64-burst limit has no planted fault, because the smallest one needs 65 bursts (Matane-MIMO Formal Proofs, sections 4 and 5).
 - At N = 16 and 32 read master 1 holds fewer bursts in flight than the 16 of the requirements in estimate-bound jobs against a 200-cycle memory: 6 and 12 in bursts_in_flight, and 8 and 15 in the inflight jobs of `make unit-dma`. The estimate walker can hold no more beats than the six H slots take, 96 at N = 16 and 192 at N = 32. At N = 64 read master 1 reaches 16 in bursts_in_flight (22 in unit-dma), and read master 0 reaches 16 in its sample-bound job. More H slots in the H buffer, the Gram array, the former and the whitening array would lift the bound at the smaller N, and were not built.
 - The whole block's reset is not timed. Synthesis leaves the asynchronous reset net to layout unbuffered and keeps rst_ni as a false path, and the block is laid out only unit by unit, where recovery and removal from rst_ni are timed at each unit's own port from CTS on (Matane-MIMO Synthesis Results, section 7.1). In the unit layouts the exception also covers detailed placement, after the resizer has buffered the net, because the flow writes no new constraints before CTS.
-- lead_zero bounds each job by the sum of its steps, with 16 cycles a wait that the Matane-MIMO Interface does not give, so it catches a hang or a gross slowdown and not a modest one. irc_factor_remaining and idle_random_init see a failed assertion through the simulators' stop at the first error, which `make test` keeps; with a raised error limit such a run would print PASS.
+- irc_factor_remaining and idle_random_init see a failed assertion through the simulators' stop at the first error, which `make test` keeps; with a raised error limit such a run would print PASS.
 - A write beat can wait more than 8 cycles in the write engine when AW or W is back-pressured or 64 bursts await their B responses, so the 8-cycle flush of a partly filled LLR beat holds only while the write channels flow.
 - The abort time bound (Matane-MIMO Interface, section 10.5) is proved for the scheduler's share only. The time the DMA takes to become quiet is checked in the DMA unit testbench with a strict memory and is not proved, and a cause that arrives before the job starts, while the geometry unit runs its 16 cycles, is not covered by the proof (Matane-MIMO Formal Proofs, section 9.3). abort_geometry checks that case at the ports in simulation, where the step can be located only to within one cycle (Matane-MIMO Verification, section 9).
 - At the top level, erased_gain_column erases a weak channel column (a copy of layer 0's at 2^-7) whose gain column is not zero, and checks that the column is kept, bit for bit against the model and through a bound on the SINR of layer 0. The bound relies on the weak column being collinear with a kept layer, and the test asserts that it separates keeping the column from zeroing it only at M = 2, so in its k = 3 job the bit-exact comparison alone tells the two rules apart. No downlink output depends on the column, so its downlink job checks the erasure alone (Matane-MIMO Verification, section 9).
