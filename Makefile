@@ -714,7 +714,23 @@ EQUIV_RESET     ?=
 EQUIV_DIR       := $(BUILD)/equiv
 EQUIV_MODULES   := $(EQUIV_DIR)/modules
 
-.PRECIOUS: $(EQUIV_MODULES)/split.done $(EQUIV_DIR)/%/equiv.status
+# The proofs of these modules take as hints the stages of a separate
+# synthesis of the unit at full size with the layout constraints, without
+# which they gave no answer within the hour (Matane-MIMO Synthesis Results,
+# section 8.3).
+EQUIV_UNIT_HINTS ?= mtn_normalizer mtn_apply
+EQUIV_HINTS      := $(EQUIV_DIR)/hints
+equiv_stages      = $(if $(filter $(1),$(EQUIV_UNIT_HINTS)),$(EQUIV_HINTS)/$(1)/syn/$(1)/stages,$(EQUIV_STAGES))
+
+.PRECIOUS: $(EQUIV_MODULES)/split.done $(EQUIV_DIR)/%/equiv.status $(EQUIV_HINTS)/%/synth.done
+
+$(EQUIV_HINTS)/%/synth.done:
+	@mkdir -p $(EQUIV_HINTS)/$*
+	$(call synth_unit,$*,$(EQUIV_HINTS)/$*/syn,) > $(EQUIV_HINTS)/$*/synth.log 2>&1 \
+	  || { tail -20 $(EQUIV_HINTS)/$*/synth.log; echo "FAIL synthesis of $* for hints"; exit 1; }
+	touch $@
+
+$(foreach module,$(EQUIV_UNIT_HINTS),$(eval $(EQUIV_DIR)/$(module)/equiv.status: $(EQUIV_HINTS)/$(module)/synth.done))
 
 $(EQUIV_MODULES)/split.done: $(EQUIV_NETLIST)
 	rm -rf $(EQUIV_MODULES)
@@ -728,7 +744,7 @@ $(EQUIV_DIR)/%/equiv.status: $(EQUIV_MODULES)/split.done
 	EQUIV_BOXES="$(if $(filter $(EQUIV_TOP),$*),$$(paste -s -d " " $(EQUIV_MODULES)/units.txt))" \
 	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_BUDGET_GB=$(EQUIV_BUDGET_GB) EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_RESET=$(EQUIV_RESET) \
 	  /usr/bin/time -v -o $(EQUIV_DIR)/$*/time.txt \
-	  $(call equiv_run,$*,$(EQUIV_MODULES)/$*.v,$(EQUIV_STAGES),$(EQUIV_DIR)/$*/work) \
+	  $(call equiv_run,$*,$(EQUIV_MODULES)/$*.v,$(call equiv_stages,$*),$(EQUIV_DIR)/$*/work) \
 	  || status=$$?; \
 	echo $$status > $@; \
 	[ $$status -eq 0 ] || { echo "FAIL equivalence of $* (exit $$status)"; exit 1; }
