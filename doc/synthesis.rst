@@ -600,18 +600,18 @@ relaxed to meet them.
 The results of ``make pnr`` are given below. Cells are the standard cells
 and macros of the routed unit without fill cells, and area and
 utilization are those of the same cells in the core. WNS and TNS are the
-worst and total setup slack at WC, and hold is the worst hold slack at BC,
-in picoseconds. Slew and Cap count the pins above their maximum slew and
-capacitance. The run time is the wall time of the layout from floorplan
+worst and total setup slack at WC, and hold is the worst hold slack of
+both corners, which lies at BC unless the row names WC, in picoseconds.
+Slew and Cap count the pins above their maximum slew and capacitance. The run time is the wall time of the layout from floorplan
 to GDS, on a shared machine of eight cores with three threads for the
 layout.
 
 .. table:: Unit layouts at 2,083 ps
 
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold BC   Slew  Cap   DRC   Unrouted Equivalence Minutes
+   Unit           Size     Cells        Area um^2 Util    WNS WC     TNS WC  Hold      Slew  Cap   DRC   Unrouted Equivalence Minutes
    ============== ======== ============ ========= ======= ========== ======= ========= ===== ===== ===== ======== =========== =======
-   mtn_registers  full     26,609       4,199     54%     +654.7     0.0     +32.9     0     0     0     0        pass        0.9
+   mtn_registers  full     26,379       4,181     54%     +684.8     0.0     +28.6 WC  0     0     0     0        pass        1.4
    mtn_scheduler  full     25,352       3,616     55%     +484.9     0.0     +24.3     0     0     0     0        pass        1.7
    mtn_monitor    full     42,756       6,992     13%     +184.7     0.0     +18.5     0     0     0     0        pass        2.2
    mtn_normalizer full     105,520      12,071    21%     +268.1     0.0     +21.6     0     0     0     0        pass        5.2
@@ -629,7 +629,11 @@ layout.
 
 Every unit passes. The rows come from layouts with the port delays counted from the clock at the unit's
 registers (section 7.1) and with rst_ni timed from CTS on, at the commits
-given in the README, whose RTL of each unit is that of 44f2a0b. They ran
+given in the README, whose RTL of each unit is that of 44f2a0b, but for
+mtn_registers, which was laid out on one core at 054b1af, where VERSION
+reads release 1.1. Its worst hold path runs from the input status_i to a
+register, and is worse at WC because the clock reaches the register later
+against the same input delay. The others ran
 with two or three threads and up to three layouts at a time beside the
 unit and top-level tests. The Gram array congested in global routing at
 50% utilization with rst_ni timed, beside the register files of its A
@@ -641,7 +645,7 @@ rst_ni at each unit is listed below.
    ============== ============ ============ =========== ===========
    Unit           Recovery WC  Recovery BC  Removal WC  Removal BC
    ============== ============ ============ =========== ===========
-   mtn_registers  +1187.5      +1514.6      +121.8      +80.9
+   mtn_registers  +977.0       +1411.8      +81.1       +65.2
    mtn_scheduler  +1416.4      +1623.8      +89.4       +61.4
    mtn_monitor    +1229.8      +1514.5      +55.8       +46.8
    mtn_normalizer +1068.8      +1464.9      +76.0       +59.6
@@ -960,83 +964,62 @@ had none. The stages also hold the block as one flat module with the ports
 of mtn_mimo, and the checker leaves out every stage whose ports or boxes
 differ from those of the reference. On a small netlist of the scheduler
 with its three submodules kept in the same way, it read none of the 22
-stages in the proof of the job queue or of the top. The stages of a
-separate synthesis of the unit do not help either. Given as hints to the
-proof of the monitor module, they raised its time from 70 s to 256 s and
-its memory from 0.6 GB to 1.2 GB. The proofs of this section therefore run
-without hints.
+stages in the proof of the job queue or of the top.
 
-The results for the netlist of ``make synth`` at a283063, the RTL of
-interference-rejection combining after the layout changes of section 7.4,
-are listed below. The proofs ran without a reset, with the budget of one
-hour and 6 to 8 GB, two to four at a time beside a CI run.
+The stages of a separate synthesis of the unit at full size, with the
+layout constraints, serve as hints for the units in EQUIV_UNIT_HINTS, and
+``make equiv`` runs that synthesis first. They are given to the
+normalizer, whose proof gave no answer within the hour without them in
+five attempts, and to the filter application, which passed without them
+only from reset. The checker reports that it took them as data only, and
+that their stage ladder did not decide the proof. For a small unit they
+cost time, and the proof of the monitor module given them took 256 s and
+1.2 GB against 70 s and 0.6 GB without, so the other units run without
+hints.
 
-.. table:: Whole-block netlist at a283063 by module (make equiv)
+The results for the netlist of ``make synth`` at 44f2a0b (7,673,801
+cells), the RTL after the mends of the Design Review, section 9, are
+listed below. The proofs ran without a reset, with three threads and a
+budget of one hour each, two or three at a time, and the memory budget
+was 8 GB at first. The covariance factor unit and the whitening array ran
+out of 8 GB in their first minute and passed with 12 GB. Time and peak
+memory are those of the checker.
 
-   ============== ========= ========= ======== =========== ==========================
-   Module         Cells     Result    Time     Peak memory Note
-   ============== ========= ========= ======== =========== ==========================
-   mtn_mimo (top) 2,990     pass      1 s      0.2 GB      14 unit boxes compared at
-                                                           their pins
-   mtn_hbuf       2,157     pass      1 s      0.1 GB
-   mtn_scheduler  20,311    pass      2 s      0.1 GB
-   mtn_registers  21,835    pass      5 s      0.3 GB
-   mtn_monitor    35,702    pass      9 s      0.4 GB
-   mtn_dma        50,551    pass      75 s     0.7 GB
-   mtn_normalizer 93,954    not run
-   mtn_cholesky   170,918   pass      125 s    2.0 GB
-   mtn_demapper   390,335   pass      770 s    2.9 GB
-   mtn_gram       548,916   pass      696 s    3.3 GB
-   mtn_former     996,853   not run
-   mtn_apply      1,052,635 not run
-   mtn_neumann    1,066,849 not run
-   mtn_whiten     1,148,645 pass      1,253 s  6.0 GB
-   mtn_covariance 1,214,638 pass      1,063 s  4.5 GB
-   ============== ========= ========= ======== =========== ==========================
-
-Both units of interference-rejection combining are proved at 64 antennas,
-with their register files compared at their pins. The normalizer, the
-former, the Neumann unit and the filter application were not run on this
-netlist for lack of time. In the runs of release 1.0 below, the first
-three gave no answer within the hour and the filter application passed
-only from reset in 30 minutes. These four are proved only through the
-routed netlists of their unit layouts, at the sizes of section 7.2, and
-the whole-block netlist is not proved equal to the RTL.
-
-The results for the netlist of ``make synth`` at 39a7729, with
-interference-rejection combining, are listed below. The proofs ran with
-the budget of one hour and 9 GB, the covariance factor unit and the
-whitening array side by side beside unit layouts. Cells are the library
-cells and register files of each module, and time and peak memory are
-those of the proof with the writing of its reference.
-
-.. table:: Whole-block netlist at 39a7729 by module (make equiv)
+.. table:: Whole-block netlist at 44f2a0b by module (make equiv)
 
    ============== ========= ========= ======== =========== ==========================
    Module         Cells     Result    Time     Peak memory Note
    ============== ========= ========= ======== =========== ==========================
-   mtn_mimo (top) 3,157     pass      1 s      0.2 GB      14 unit boxes compared at
+   mtn_mimo (top) 3,242     pass      1 s      0.2 GB      14 unit boxes compared at
                                                            their pins
-   mtn_hbuf       2,159     pass      1 s      0.1 GB
-   mtn_scheduler  20,486    pass      3 s      0.1 GB
-   mtn_registers  21,633    pass      6 s      0.3 GB
-   mtn_dma        50,285    pass      11 s     0.5 GB
-   mtn_covariance 1,200,998 pass      1,247 s  4.4 GB
-   mtn_whiten     1,129,760 pass      1,495 s  6.0 GB
+   mtn_hbuf       2,152     pass      1 s      0.2 GB
+   mtn_scheduler  21,329    pass      2 s      0.3 GB
+   mtn_registers  22,082    pass      5 s      0.4 GB
+   mtn_monitor    35,769    pass      9 s      0.6 GB
+   mtn_dma        52,306    pass      12 s     0.5 GB
+   mtn_normalizer 92,884    pass      202 s    2.3 GB      unit hints
+   mtn_cholesky   173,332   pass      129 s    2.2 GB
+   mtn_demapper   474,506   pass      982 s    4.5 GB
+   mtn_gram       541,682   pass      744 s    4.3 GB
+   mtn_former     998,369   no answer 3,601 s  7.6 GB      unit hints
+   mtn_apply      1,061,332 pass      954 s    6.7 GB      unit hints
+   mtn_neumann    1,078,805 no answer 3,593 s  7.5 GB      unit hints, 16,559 points
+                                                           undecided
+   mtn_whiten     1,237,202 pass      1,101 s  8.0 GB
+   mtn_covariance 1,878,809 pass      1,827 s  10.5 GB
    ============== ========= ========= ======== =========== ==========================
 
-Both units of interference-rejection combining are proved at 64 antennas,
-with their register files compared at their pins (200 in the covariance
-factor unit and 8 in the whitening array). The proofs of the Gram array and
-the demapper on this netlist were stopped after the RTL of the DMA, the
-Gram array and the former changed (section 7.4), and the monitor, the
-Cholesky array, the normalizer, the former, the Neumann unit and the filter
-application were not run on it. The RTL of the monitor, the Cholesky array,
-the normalizer and the filter application is that of release 1.0, whose
-whole-block results are given next.
+Thirteen of the fifteen modules are proved, which hold 5,596,627 of the
+7,673,801 cells. The former and the Neumann unit gave no answer within
+the hour with the hints of their own synthesis, as in every earlier
+attempt without them and from reset, which are listed for release 1.0
+below, so EQUIV_UNIT_HINTS leaves them out. The checker left 16,559
+compare points of the Neumann unit's inv_o undecided. Both are proved only through the routed netlists of their
+unit layouts at 8 layers (section 7.2), so the whole-block netlist is not
+proved equal to the RTL at full size.
 
 The results for the netlist of ``make synth`` at 2a09c8b (4,418,716 cells),
-the release, are listed below. The top and the units up to the Gram array
+release 1.0, are listed below. The top and the units up to the Gram array
 ran one at a time with two threads, beside unit layouts, the tests of CI
 and the longer proofs. The normalizer and the former ran with three
 threads and the filter application and the Neumann unit from reset with
@@ -1094,58 +1077,6 @@ The modules that are not proved are proved at reduced sizes instead,
 where their routed netlists are proved equal to the RTL at the size of
 their layout (section 7.2). The whole-block netlist is therefore not
 proved equal to the RTL at full size.
-
-The results for the netlist of ``make synth`` at e50cf1d (4,403,869 cells)
-are listed below. Cells are the library cells and register files of each
-module, and time and peak memory are those of the proof with the writing of
-its reference, on a shared machine of eight cores.
-
-.. table:: Whole-block netlist by module (make equiv)
-
-   ============== ========= ========= ======== =========== ==========================
-   Module         Cells     Result    Time     Peak memory Note
-   ============== ========= ========= ======== =========== ==========================
-   mtn_mimo (top) 2,504     pass      2 s      0.1 GB      12 unit boxes compared at
-                                                           their pins
-   mtn_hbuf       2,152     pass      1 s      0.1 GB
-   mtn_scheduler  18,931    pass      6 s      0.1 GB
-   mtn_registers  20,836    pass      20 s     0.3 GB
-   mtn_monitor    35,580    pass      70 s     0.6 GB
-   mtn_dma        46,970    pass      28 s     0.5 GB
-   mtn_normalizer 93,223    no answer 3,590 s  3.0 GB      time-out, 10,738 points
-                                                           undecided
-   mtn_cholesky   171,961   pass      310 s    1.5 GB      budget of 3,200 s
-   mtn_demapper   387,297   pass      1,939 s  2.7 GB      second run (1)
-   mtn_gram       541,849   pass      1,513 s  3.2 GB
-   mtn_former     975,484   not run
-   mtn_neumann    1,047,912 not run
-   mtn_apply      1,059,170 not run
-   ============== ========= ========= ======== =========== ==========================
-
-(1) The first run, with a budget of 2,400 s, was stopped by the operating
-system after 424 s at 2.8 GB, when the machine, which other jobs shared,
-ran out of memory. The second ran with the budget of one hour.
-
-The normalizer module gave no answer within the hour. The checker left
-10,738 compare points undecided, and found no partner in the netlist for
-3,807 of the 16,245 register bits of the reference (12,438 in the
-netlist). It named some of them as merged or constant. The ladder of the
-whole-block stages records the fate of each of these registers, so the
-second attempt was given, as hints, the lines of that ladder for the
-normalizer with the unit's prefix taken off and the unit module itself as
-its one stage. That attempt ran with a budget of 1,800 s and 4 GB, and was
-stopped after 253 s at 1.6 GB, when other jobs left the machine with
-466 MB of free memory. The same kind of ladder, cut for the monitor, was
-taken by the checker, but that proof was stopped after 600 s on one
-thread, against 70 s without hints on three. Whether such a ladder helps
-a large unit is therefore not known, and ``make equiv`` does not cut
-one.
-
-The proof of the Cholesky module ran with a budget of 3,200 s, for lack
-of time. The former, the Neumann unit and the filter application were not
-run, for the same reason. The whole-block netlist is therefore not proved
-equal to the RTL. Nine of its thirteen modules are proved, which hold
-1,228,080 of its 4,403,869 cells.
 
 9. Gate-Level Simulation
 ========================
