@@ -96,6 +96,7 @@ section 9 take unit by unit. The runs before it are flat. The run at
    39a7729 6,753,755 942,689   976,272      38 ps   15 minutes, 24.0 GB
    a283063 6,817,289 942,805   980,408      6 ps    24 minutes, 22.7 GB
    44f2a0b 7,673,801 1,033,189 1,098,332    12 ps   27 minutes, 21.5 GB
+   054b1af 7,561,207 1,033,189 1,088,386    6 ps    26 minutes, 21.5 GB
    ======= ========= ========= ============ ======= =====================
 
 The run at 39a7729 adds interference-rejection combining, with the
@@ -155,10 +156,16 @@ thread, which ``make synth`` now takes, and meets the clock with 12 ps to spare 
 estimate of the layout, under the margin of 20 ps aimed at, on the term
 sums of a covariance lane (u_covariance/g_lane[12].u_lane.pair_q to
 term_q). A first run at that commit with two threads was stopped by the
-operating system at 24.3 GB after 22 minutes, in technology mapping. On
-its netlist the top module, mtn_hbuf, mtn_scheduler, mtn_registers,
-mtn_monitor and mtn_dma are proved equal to the RTL in 1 to 12 s each,
-as is mtn_cholesky, and the other units were not run for lack of time.
+operating system at 24.3 GB after 22 minutes, in technology mapping. Its
+netlist is proved module by module in section 8.3.
+
+The run at 054b1af holds the RTL of release 1.1, which differs from
+44f2a0b only in the VERSION value. It meets the clock with 6 ps to spare,
+under the margin of 20 ps aimed at, on the product of a filter
+coefficient in the filter application (u_apply/u_filter_banks.coef_o to
+u_mac_array.imag_imag_q). Every module of its netlist differs from the
+netlist of 44f2a0b, the units whose RTL is the same included, and it has
+112,594 cells fewer with the same registers.
 
 The run at 2a09c8b holds the RTL of release 1.0. Every APB access
 takes one wait state, so prdata_o, pslverr_o and pready_o leave registers
@@ -1017,6 +1024,31 @@ below, so EQUIV_UNIT_HINTS leaves them out. The checker left 16,559
 compare points of the Neumann unit's inv_o undecided. Both are proved only through the routed netlists of their
 unit layouts at 8 layers (section 7.2), so the whole-block netlist is not
 proved equal to the RTL at full size.
+
+The netlist of ``make synth`` at 054b1af, the RTL of release 1.1, was
+proved in part before the release, one module at a time with two threads
+and a memory budget of 6 to 12 GB, beside the CI run of the release. The
+results are listed below. The filter application, the whitening array,
+the covariance factor unit, the former and the Neumann unit were not run
+on it.
+
+.. table:: Whole-block netlist at 054b1af by module (make equiv)
+
+   ============== ========= ========= ======== =========== ==========================
+   Module         Cells     Result    Time     Peak memory Note
+   ============== ========= ========= ======== =========== ==========================
+   mtn_mimo (top) 2,937     pass      1 s      0.2 GB      14 unit boxes compared at
+                                                           their pins
+   mtn_hbuf       2,164     pass      1 s      0.2 GB
+   mtn_scheduler  21,382    pass      2 s      0.3 GB
+   mtn_registers  21,945    pass      5 s      0.4 GB
+   mtn_monitor    35,563    pass      9 s      0.5 GB
+   mtn_dma        52,194    pass      11 s     0.6 GB
+   mtn_normalizer 92,562    pass      255 s    2.1 GB      unit hints
+   mtn_cholesky   169,514   pass      125 s    2.0 GB
+   mtn_demapper   474,107   pass      1,648 s  4.8 GB
+   mtn_gram       534,561   pass      844 s    4.5 GB
+   ============== ========= ========= ======== =========== ==========================
 
 The results for the netlist of ``make synth`` at 2a09c8b (4,418,716 cells),
 release 1.0, are listed below. The top and the units up to the Gram array

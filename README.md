@@ -15,51 +15,48 @@ through an APB4 register file.
 
 ## Release
 
-Release 1.0 of Matane-MIMO is commit bbd50bc, tagged v1.0, and its VERSION
-register reads 0x00010000. It contains every feature of the first release of the
-requirements, as listed under Features: uplink detection and downlink
-precoding at every N, M, group size, modulation and inverse mode, the
-latency and throughput bounds, the registers, the job queue with its
-deadlines, abort, flush and drain, and the sign-off runs of synthesis,
-layout, equivalence and gate-level simulation with the figures and misses
-given below. Interference-rejection combining and the other later work of
-the requirements are not part of it.
+Release 1.1 of Matane-MIMO is tagged v1.1, and its VERSION register reads
+0x00010001. It adds interference-rejection combining (IRC), the first item
+of the later work of the requirements, to release 1.0 (commit bbd50bc,
+tagged v1.0, VERSION 0x00010000). Release 1.0 holds uplink detection and
+downlink precoding at every N, M, group size, modulation and inverse mode,
+the latency and throughput bounds, the registers, and the job queue with
+its deadlines, abort, flush and drain. Release 1.1 adds the covariance
+factor unit, the whitening array and the IRC paths of the other units, as
+listed under Features, with their specification, reference model paths
+and tests.
 
-Since the release, interference-rejection combining (IRC) has been added
-as the first item of the later work, with its own specification, reference
-model paths and tests, and signed off: the whole block with IRC meets the
-clock in synthesis, its two new units and the units it changed are laid
-out, the new modules of the whole-block netlist are proved equal to the
-RTL and an IRC job runs bit exact at gate level, all at a283063. The
-figures and the misses are given below.
+Release 1.1 also holds the mends of the faults of the Design Review,
+section 9. The LLRs are exact max-log values in every decision region of
+every bit, a lead register written as zero acts as a lead of one beat,
+read master 1 has a 256-beat reorder buffer, the covariance factor's
+remaining count holds while a retry waits for its refill, and the noise
+term's assertion judges only valid rows. The unit layouts time the
+recovery and removal of rst_ni from CTS on, a known-failing test is waived
+only for its named measurement, and the model's IRC test and the mutant
+runs count only a real failure. No measurement is waived.
 
-After that sign-off the covariance factor unit took a wider number format,
-so that no covariance with interferers up to 50 dB INR saturates its
-working L^-1 and any saturation that remains fails the span like a failed
-factorization instead of clamping without a flag. The whitening array
-reuses kept L^-1 rows and pairs short with long rows in its H~ issues, and
-the layout constraints refer the port delays to the built clock tree. The
-whole-block synthesis, equivalence and gate-level runs were not repeated
-on this RTL, so VERSION still reads 1.0 and no release has been cut with
-IRC. Soft-input parallel interference cancellation, the second item of the
-later work, is being built: its soft mapper exists and is tested alone,
-and it is not part of the block (see the known issues).
+The sign-off runs of the release are listed below with their figures and
+misses. Every unit is laid out with rst_ni timed, six of them at reduced
+sizes, the registers unit at the RTL of the release and the others at the
+RTL of 44f2a0b, which differs from the release only in the VERSION value.
+At 44f2a0b the whole block meets the clock in synthesis by 12 ps, thirteen
+of the fifteen modules of its netlist are proved equal to the RTL, and
+gls_uplink and gls_irc run bit exact on it. The former and the Neumann
+unit are proved only at the sizes of their layouts (known issue).
 
-Testing the block at its ports and reading its constraints and CI flow then
-found the faults of the Design Review, section 9, which are mended. The
-LLRs are exact max-log values in every decision region of every bit, a lead
-register written as zero acts as a lead of one beat, read master 1 has a
-256-beat reorder buffer, the covariance factor's remaining count holds
-while a retry waits for its refill, and the noise term's assertion judges
-only valid rows. The unit layouts time the recovery and removal of rst_ni
-from CTS on, a known-failing test is waived only for its named measurement,
-and the model's IRC test and the mutant runs count only a real failure.
-With the larger reorder buffer the IRC Neumann filter-ready target and the
-interval of IRC slots with spans of 8 groups are met, so no measurement is
-waived. Every unit is laid out again on this RTL, as listed below. The whole block
-meets the clock in synthesis by 12 ps on one thread, and the gate-level
-tests gls_uplink and gls_irc ran bit exact on its netlist. Only part of
-its netlist is proved equal to the RTL (known issue).
+Synthesized again at the RTL of the release (054b1af), the whole block
+meets the clock by 6 ps (7,561,207 cells), under the 20 ps margin aimed
+at. Every module of that netlist differs from the one of 44f2a0b, the
+units whose RTL is the same included, so the proofs of 44f2a0b do not
+carry over to it. On it gls_uplink and gls_irc are bit exact and
+the top, hbuf, scheduler, registers, monitor, DMA, normalizer, Cholesky array, demapper and Gram array are proved equal to the RTL. The
+filter application, the whitening array, the covariance factor unit, the
+former and the Neumann unit were not run on it (known issue).
+
+Soft-input parallel interference cancellation (PIC), the second item of
+the later work, is not released. Its soft mapper exists and is tested
+alone, and it is not part of the block (see the known issues).
 
 ## Block diagram
 
@@ -273,21 +270,26 @@ The figures of interference-rejection combining are listed below with the same m
 | Units laid out again with the port delays counted from the clock at their registers and the recovery and removal of rst_ni timed from CTS on | passes | 14 of 14 pass; lowest setup slack +103.2 ps at WC (whitening array), lowest reset slack +36.0 ps (removal in the Gram array at BC) | `make pnr` | table below |
 | LLRs against the max-log value of the double path of each RE, N = 32, M = 2, 16-, 64- and 256-QAM, SNR 28 dB, llr_scale 1/256, at least 8 LLRs in every decision region of every bit (maxlog) | within 1.5 codes plus 2% of the value | worst difference 0.51 codes, at least 36 LLRs in every region, and bit exact against the bit-true model | `make test-top` | 82019a8 |
 | Bursts in flight on each read master against a 200-cycle memory, estimate-bound jobs at N = 16, 32 and 64, an IRC job and a sample-bound job (bursts_in_flight) | at least 16 | 16 on read master 0 and 16 on read master 1 (6 and 12 at N = 16 and 32, known issue) | `make test-top` | 82019a8 |
-| Job with one lead field at zero against the same job with that field at one, each of the five lead fields in turn (lead_zero) | acts as a lead of one beat, reads as zero | bit exact, with the same cycles (3,177 to 6,246 from the descriptor request to the record) and read bursts as at a lead of one | `make test-top` | 7dfad17 |
+| Job with one lead field at zero against the same job with that field at one, each of the five lead fields in turn (lead_zero) | acts as a lead of one beat, reads as zero | bit exact, with the same cycles (3,177 to 6,246 from the descriptor request to the record) and read bursts as at a lead of one | `make test-top` | 4f99f9b |
 | Idle block from a random initial state, assertions on from the release of reset (idle_random_init) | no assertion fires | none in seeds 1 to 100 in Verilator and in the simulator | `make test-top`, `make test-top-sim` | 7f216c0 |
 | Whole-block synthesis of the RTL after the review at the ports, slack at 2,083 ps by the estimate of the layout | at least 0 | 12 ps (7,673,801 cells, 1,033,189 registers, 1,098,332 um^2), 27 minutes and 21.5 GB alone on the machine with one thread; a run on two threads was stopped at 24.3 GB | `make synth` | 44f2a0b |
+| Whole-block netlist of `make synth` proved equal to the RTL, unit by unit, after the review at the ports | the top and every unit | 13 of 15 modules (5,596,627 of 7,673,801 cells): the top, hbuf, scheduler, registers, monitor, DMA, normalizer, Cholesky, demapper, Gram array, filter application, whitening array (1,101 s) and covariance factor unit (1,827 s, 10.5 GB), each without a reset; the former and the Neumann unit gave no answer within the hour (known issue) | `make equiv` | 44f2a0b |
 | Uplink and IRC tests on the whole-block netlist with cell models, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset, 113 and 57 s; also bit exact with the routed netlists of the registers, scheduler, H buffer, DMA, monitor and Cholesky array in the RTL block (GLS_UNITS) | `make gls` | 44f2a0b |
 | Continuous integration on a clean clone with an empty HOME, with IRC | passes | passes in 67 minutes (4,048 s, four jobs, beside equivalence proofs on the machine), 33 of 33 planted formal faults caught | `.ci/run` (`make ci`) | 8614b40 |
 | Continuous integration on a clean clone with an empty HOME, pinned to two cores (taskset), every test run once in Verilator with coverage | passes within 100 minutes on two cores and 40 minutes on eight (targets), 120 minutes (limit) | passes in 92 minutes (5,496 s, two jobs, beside a layout on three other cores). Stages: lint 58 s, test 2,901 s, elab 19 s, coverage 37 s, formal 1,155 s, mutants 1,326 s. Not run on eight cores with this structure | `.ci/run` (`make ci`) | 5570ec3 |
 | Continuous integration on a clean clone with an empty HOME, eight cores, after the review at the ports | passes within 40 minutes on eight cores (target) | passes in 24 minutes (1,419 s, eight jobs, a layout beside the mutant stage). Stages: lint 40 s, test 787 s, elab 9 s, coverage 19 s, formal 161 s, mutants 403 s. 98.8% lines and 94.7% branches, 155 of 155 cover bins, 33 of 33 planted formal faults caught, mutants 38 killed, 2 waived (2 and 43) and 3 proved equivalent (16, 22 and 39) | `.ci/run` (`make ci`) | 978d941 |
+| Whole-block synthesis at the RTL of release 1.1, slack at 2,083 ps by the estimate of the layout | at least 0 | 6 ps (7,561,207 cells, 1,033,189 registers, 1,088,386 um^2), 26 minutes and 21.5 GB alone on the machine with one thread, under the 20 ps margin aimed at | `make synth` | 054b1af |
+| Netlist of that synthesis proved equal to the RTL, unit by unit | the top and every unit | 10 of 15 modules (the top, hbuf, scheduler, registers, monitor, DMA, normalizer, Cholesky, demapper in 1,648 s and Gram array in 844 s), each without a reset; filter application, whitening array, covariance factor unit, former and Neumann unit not run on it (known issue) | `make equiv` | 054b1af |
+| Uplink and IRC tests on that netlist with cell models, from unknown values (gls_uplink, gls_irc) | bit exact, control outputs known | both bit exact, control outputs known on all 2,517 and 2,728 cycles after reset, 57 and 66 s | `make gls` | 054b1af |
+| Continuous integration on a clean clone with an empty HOME, eight cores, release 1.1 | passes within 40 minutes on eight cores (target) | passes in 20 minutes (1,160 s, eight jobs, one equivalence proof on two threads beside it). Stages: lint 26 s, test 651 s, elab 7 s, coverage 13 s, formal 132 s, mutants 331 s. 98.8% lines and 94.7% branches, 155 of 155 cover bins, 33 of 33 planted formal faults caught, mutants 38 killed, 2 waived (2 and 43) and 3 proved equivalent (16, 22 and 39) | `.ci/run` (`make ci`) | 090d154 |
 
 The figures of the table above that `make ci` measures come from one run of the CI script on a clean clone of the release commit bbd50bc, which took 69 minutes with four jobs while other builds shared the machine. The others come from the targets and commits named with them. The RTL of release 1.0 is that of 6509552. It differs from 2a09c8b, where the block was synthesized, proved and simulated at gate level, in assertions, covers, elaboration checks of the parameters, line breaks and the package of one type, and in no logic. The commits after 6509552 change documents, testbenches and scripts only.
 
-The unit layouts of `make pnr` are listed below with the size each unit was laid out at, its cell count and the worst recovery and removal slack of rst_ni over both corners (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup at WC and hold at BC with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size, and every row meets recovery and removal of rst_ni at both corners. Each row was laid out at the commit named, whose RTL of that unit is the RTL of 44f2a0b, with the port delays counted from the clock at a register of the unit (Matane-MIMO Synthesis Results, section 7.1).
+The unit layouts of `make pnr` are listed below with the size each unit was laid out at, its cell count and the worst recovery and removal slack of rst_ni over both corners (Matane-MIMO Synthesis Results, section 7.2). Every row routes every net with no DRC violation, meets setup and hold at both corners with no slew or capacitance violation, and has its routed netlist proved equal to the RTL at its size, and every row meets recovery and removal of rst_ni at both corners. Setup is worst at WC and hold at BC except where the hold column names WC. Each row was laid out at the commit named, whose RTL of that unit is the RTL of 44f2a0b, with the port delays counted from the clock at a register of the unit (Matane-MIMO Synthesis Results, section 7.1). The registers unit was laid out again on one core at 054b1af, which sets VERSION for release 1.1.
 
-| Unit | Size | Cells | WNS WC (ps) | Hold BC (ps) | Recovery, removal (ps) | Make target | Commit |
+| Unit | Size | Cells | WNS WC (ps) | Hold (ps) | Recovery, removal (ps) | Make target | Commit |
 |---|---|---|---|---|---|---|---|
-| mtn_registers | full | 26,609 | +654.7 | +32.9 | +1,187.5, +80.9 | `make pnr-mtn_registers` | 6c7e324 |
+| mtn_registers | full | 26,379 | +684.8 | +28.6 at WC | +977.0, +65.2 | `make pnr-mtn_registers` | 054b1af |
 | mtn_scheduler | full | 25,352 | +484.9 | +24.3 | +1,416.4, +61.4 | `make pnr-mtn_scheduler` | 6c7e324 |
 | mtn_monitor | full | 42,756 | +184.7 | +18.5 | +1,229.8, +46.8 | `make pnr-mtn_monitor` | 6c7e324 |
 | mtn_normalizer | full | 105,520 | +268.1 | +21.6 | +1,068.8, +59.6 | `make pnr-mtn_normalizer` | 6c7e324 |
@@ -350,15 +352,16 @@ check, with its reason. None of them fails `make ci`.
 
 - Layout (`make pnr`) passes for every unit, six of them only at reduced sizes: the filter application at 16 antennas and 4 layers, the covariance factor unit and the whitening array at 16 antennas, and the Neumann unit, the former and the Gram array at 8 layers. At full size the Gram array of release 1.0 left global routing congested beside the register files of its queue (one run), the Neumann unit was stopped twice for lack of memory beside other layouts, and the former missed hold by 10.0 ps at WC with 71 max-slew violations in the better of two runs, before the slew repair (Matane-MIMO Synthesis Results, sections 7.2 and 7.4). With rst_ni timed, the Gram array at 8 layers left global routing congested beside the register files of its A queue at 50% utilization (one run at 6c7e324), and it is laid out at 40%.
 - A unit layout takes the neighbour's register at the mean clock latency of the unit's own registers, with the port budgets of 10% of the period and 50 ps. Skew between units in the block's clock tree is not covered by the unit layouts, and the whole block is not laid out.
-- The whole-block netlist of `make synth` at 2a09c8b is not proved equal to the RTL (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top module and the units hbuf, scheduler, registers, monitor, DMA, Cholesky, demapper and Gram array pass, and the filter application passes from reset. The normalizer gave no answer in an hour without a reset and again from reset, with the same 10,736 points undecided as in three earlier attempts. The former found no register relation in an hour and ran out of a 14 GB budget from reset after 2,434 s, and the Neumann unit ran out of its hour from reset. These three are proved only at the reduced sizes of their layouts (Matane-MIMO Synthesis Results, section 7.2).
+- The whole-block netlist of `make synth` at 44f2a0b is not proved equal to the RTL at full size (`make equiv`, Matane-MIMO Synthesis Results, section 8.3). The top and twelve of the fourteen units pass, which hold 5,596,627 of its 7,673,801 cells. The former and the Neumann unit gave no answer within the hour, with the stages of a synthesis of their own as hints (7.6 and 7.5 GB; 16,559 points of the Neumann unit's inv_o undecided) as in every attempt since release 1.0 without them and from reset. These two are proved only at 8 layers, the size of their layouts (Matane-MIMO Synthesis Results, section 7.2).
+- The whole-block netlist of the RTL of release 1.1 (054b1af) is proved only in part: the top, hbuf, scheduler, registers, monitor, DMA, normalizer, Cholesky array, demapper and Gram array pass. The filter application, whitening array and covariance factor unit, which pass on the netlist of 44f2a0b, were not run on it for lack of time, nor were the former and the Neumann unit (`make equiv`, Matane-MIMO Synthesis Results, section 8.3).
 - The Neumann unit, the former and the Gram array run at their reduced layer counts (unit-neumann_m8, unit-neumann_m4, unit-former_m8, unit-gram_m8 and unit-gram_m4, in Verilator and the simulator) with seed 1 only, and these runs are not counted in `make coverage`. At reduced size the Neumann unit's first output row leaves two cycles sooner after the start, and its assertion neumann_check_in_time checks in these runs that the monitor fields are taken before it. The filter application also runs at the 16 antennas and 4 layers of its layout (unit-apply_n16m4, in Verilator and the simulator) with seed 1 only, and this run is not counted in `make coverage` either.
 - The gate-level run (`make gls`) covers one uplink test and one IRC test of two spans at 16 antennas on the whole-block netlist, without timing. The downlink path and the other top-level tests run in RTL only (Matane-MIMO Synthesis Results, section 9).
 - The top-level tests outside TOP_SIM_TESTS run in Verilator alone, which is two-state and keeps the RAMs in registers. For them no check can see an unknown value, and the register-file model, whose unknown output stands for the undefined output of the macro, is not run. Every top-level test ran in the simulator as well until CI was brought within its time (Matane-MIMO Verification, section 8).
 - The register files are simulated with the project's own model of them (dv/macros), because the Verilog model in the kit does not match the pins of its own LEF and Liberty views. The model drives X wherever those views leave the output undefined.
 - The Gram queues read their head word again in every cycle that they wait, across all 19 register-file tiles of a row, and their ready inputs select the read address of every tile. The power cost of this and any share in the congestion of the full-size Gram layout were not measured (Design Review, row 49).
 - Four arrays over 4,096 bits stay in registers: the filter banks, the former's Y slots and its L and T rows, and the Neumann unit's operand banks, because each is read many rows a cycle.
-- The whole block after the review at the ports meets 2,083 ps by 12 ps in synthesis at 44f2a0b, under the 20 ps margin aimed at, on the term sums of a covariance lane, and fits the machine only on one thread (21.5 GB in 27 minutes; a run on two threads was stopped by the operating system at 24.3 GB), so `make synth` now builds on one thread. On its netlist the top module with the units as boxes, hbuf, scheduler, registers, monitor and DMA are proved equal to the RTL (`make equiv-<module>`, 1 to 12 s each), as is the Cholesky array; the demapper, normalizer, Gram array, former, filter application, Neumann unit, whitening array and covariance factor unit were not run for lack of time. The unit layouts prove their routed netlists at the sizes of the table above (Matane-MIMO Synthesis Results, section 8.3).
-- The sign-off of interference-rejection combining leaves these gaps. The whole block with IRC meets 2,083 ps by 6 ps at a283063, under the 20 ps margin aimed at, on a Neumann operand path that had 40 ps at 39a7729, and its synthesis needs 22.7 GB of the machine's 24 GB on two threads (a run on four threads was stopped at 24.3 GB). The covariance factor unit and the whitening array are laid out at 16 antennas only. On the whole-block netlist of a283063 the top, hbuf, scheduler, registers, monitor, DMA, Cholesky array, demapper, Gram array, covariance factor unit and whitening array are proved equal to the RTL; the normalizer, former, Neumann unit and filter application were not run on it for lack of time (Matane-MIMO Synthesis Results, section 8.3).
+- The whole block after the review at the ports meets 2,083 ps by 12 ps in synthesis at 44f2a0b, under the 20 ps margin aimed at, on the term sums of a covariance lane, and fits the machine only on one thread (21.5 GB in 27 minutes; a run on two threads was stopped by the operating system at 24.3 GB), so `make synth` builds on one thread.
+- The covariance factor unit and the whitening array are laid out at 16 antennas only (Matane-MIMO Synthesis Results, section 7.3).
 - irc_neumann meets its filter-ready target of 450 cycles by 3 cycles (447 at 978d941), since the 256-beat reorder buffer of read master 1 lets the estimates of a span's first groups arrive sooner. With the 128-beat buffer group 2 took 457 cycles by the testbench's count, from the R handshake of a group's last estimate beat to the commit of its filter bank, and a count of that RTL from outside the testbench, with five other channel draws, gave 467 to 480 cycles. The testbench did not reproduce that count and the difference was not traced, so the margin is confirmed by one count only. The whitening array still sends B 271 cycles after the last H beat in the later groups of a span and 281 in the first, where the budget of the plan allows 200, and the former takes about 178 more (Whitening Array Arithmetic, section 10.3).
 - The bit-true model's IRC-against-plain agreement at R = N0 I misses the LLR figure of the Matane-MIMO Interface, section 11.1, at N = 16, M = 8 and 30 dB (auto mode: an LLR excess of 1.50 over 2 + abs(LLR)/32, Cholesky 0.09). Each path lies within the table of the double path alone. The Whitening Array Arithmetic, section 9, attributes the difference to the independent roundings of A~ and A in the Gram array and the inverse, not to the bits of W that the rounded-up norm shift costs, and keeps the norm shift as it was, so the figure is unchanged at 07a042b (`make test-accuracy`). Rounding the norm shift to the nearest bit, or joining its fraction to the row energy, left the excess at 1.50 on a copy of the model (Design Review, row 57). The figure is in MODEL_KNOWN_FAILING and the test stays in.
 - The bit-true model misses the SINR figure of its IRC accuracy sweep at 30 and 40 dB INR (`make test-accuracy`, irc_inr40_sinr_worst_db in MODEL_KNOWN_FAILING): one case of 705 lies 0.356 dB from the double path against 0.2 dB (Neumann k = 2, N = 16, M = 4, four interferers, INR and SNR 30 dB, no retried span), where the Matane-MIMO Interface, section 11.7, now sets the target up to 40 dB INR. A copy of the model that took the double-precision L^-1 of the same span, rounded to the same 18-bit output, met it, so the remaining error lies in the factorization of the Covariance Factor Arithmetic, sections 5 to 8. Its 18-bit inverse root scales each column of L by an error of about 2^-17. In a copy of the unit checker a 24-bit root took the worst whitening error of the sweep from 0.032 to 0.005, but it needs a second Newton step and a correction multiply in every lane, about 120 cycles more a span at N = 64, and was not built. L^-1 R L^-H lies within 0.060 of I against 1/16, and no span of the sweep fails up to 50 dB. From 30 dB the 16-bit covariance words (Matane-MIMO Interface, section 11.3) can be indefinite, and at 40 and 50 dB every span is factored after a retry with diagonal loading.
